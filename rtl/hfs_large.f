@@ -1,0 +1,2 @@
++define+HFS_BUILD_LARGE
+rtl/hfs_pkg.sv

@@ -1,0 +1,424 @@
+// Shared definitions of hornfels-demod
+package hfs_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned antennas;
+    int unsigned cir_taps;
+  } hfs_cfg_t;
+
+  localparam hfs_cfg_t HFS_CFG_SMALL = '{antennas: 1, cir_taps: 32};
+  localparam hfs_cfg_t HFS_CFG_LARGE = '{antennas: 2, cir_taps: 64};
+
+  // The build's file list selects the default configuration of hfs_top.
+`ifdef HFS_BUILD_LARGE
+  localparam hfs_cfg_t HFS_CFG_BUILD = HFS_CFG_LARGE;
+`else
+  localparam hfs_cfg_t HFS_CFG_BUILD = HFS_CFG_SMALL;
+`endif
+
+  localparam int unsigned MAX_ANTENNAS = 2;
+  localparam int unsigned MAX_CIR_TAPS = 64;
+
+  // Port widths
+  localparam int unsigned ADC_W = 12;
+  localparam int unsigned AGC_W = 12;
+  localparam int unsigned APB_AW = 16;
+  localparam int unsigned APB_DW = 32;
+
+  // Core sample and symbol widths
+  localparam int unsigned IQ_W = 16;
+  localparam int unsigned SYM_IDX_W = 32;
+  localparam int unsigned FRAME_IDX_W = 16;
+  localparam int unsigned PHASE_IDX_W = 8;
+  localparam int unsigned PHASE_COUNT_W = 9;
+
+  // Frame geometry
+  localparam int unsigned BODY_LEN = 3780;
+  localparam int unsigned CARRIER_W = 12;
+  localparam int unsigned PN_DEG_W = 4;
+  localparam int unsigned PN_MAX_DEG = 9;
+  localparam int unsigned PN_MAX_LEN = 511;
+  localparam int unsigned PN_LEN_W = 9;
+  localparam int unsigned AMBLE_W = 10;
+  localparam int unsigned HEAD_MAX_LEN = 945;
+  localparam int unsigned HEAD_LEN_W = 10;
+  localparam int unsigned MARGIN_W = 8;
+  localparam int unsigned LAG_W = 11;
+
+  // NCO words
+  localparam int unsigned CNCO_W = 32;
+  localparam int unsigned TNCO_W = 32;
+  localparam int unsigned TNCO_FRAC_W = 30;
+  localparam int unsigned UPD_LEAD_SYMS = 4;
+
+  // Matched filter
+  localparam int unsigned FIR_MAX_TAPS = 129;
+  localparam int unsigned FIR_HALF_TAPS = (FIR_MAX_TAPS + 1) / 2;
+  localparam int unsigned FIR_COEF_W = 16;
+  localparam int unsigned FIR_LEN_W = 8;
+
+  // Correlator
+  localparam int unsigned CORR_LANES = 24;
+  localparam int unsigned CORR_ACC_W = 24;
+  localparam int unsigned ENERGY_W = 40;
+  localparam int unsigned DELAY_W = 6;
+  localparam int unsigned RING_DEPTH = 2048;
+
+  // Channel estimate
+  localparam int unsigned CIR_W = 18;
+  localparam int unsigned TAP_IDX_W = 6;
+  localparam int unsigned NOISE_W = 24;
+
+  // Buffers
+  localparam int unsigned STORE_ROWS = 4736;
+  localparam int unsigned MEM_AW = 13;
+  localparam int unsigned MEM_DW = 32;
+  localparam int unsigned JOB_RD_LAT = 2;
+
+  // FFT, equalizer and output
+  localparam int unsigned FFT_W = 16;
+  localparam int unsigned TWIDDLE_W = 18;
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned CSI_W = 8;
+  localparam int unsigned MER_W = 16;
+  localparam int unsigned AXIS_DW = 48;
+  localparam int unsigned AXIS_UW = 25;
+
+  // Complex values
+  typedef struct packed {
+    logic signed [ADC_W-1:0] im;
+    logic signed [ADC_W-1:0] re;
+  } hfs_adc_t;
+
+  typedef struct packed {
+    logic signed [IQ_W-1:0] im;
+    logic signed [IQ_W-1:0] re;
+  } hfs_cplx_t;
+
+  typedef struct packed {
+    logic signed [CORR_ACC_W-1:0] im;
+    logic signed [CORR_ACC_W-1:0] re;
+  } hfs_acc_t;
+
+  typedef struct packed {
+    logic signed [CIR_W-1:0] im;
+    logic signed [CIR_W-1:0] re;
+  } hfs_cir_t;
+
+  // ADC-to-core FIFO word; brk marks the first sample after a flush
+  typedef struct packed {
+    logic brk;
+    hfs_adc_t iq;
+  } hfs_fifo_word_t;
+
+  // Symbol stream metadata, one beat per on-time 1-sps symbol
+  typedef struct packed {
+    logic [SYM_IDX_W-1:0] idx;
+    logic brk;
+  } hfs_sym_meta_t;
+
+  // Head mode
+  typedef struct packed {
+    logic [PN_DEG_W-1:0] degree;
+    logic [AMBLE_W-1:0]  pre_len;
+    logic [AMBLE_W-1:0]  post_len;
+  } hfs_head_mode_t;
+
+  // Frame event: head k starts at symbol index t0
+  typedef enum logic [1:0] {
+    HFS_MOVE_NONE  = 2'd0,
+    HFS_MOVE_EARLY = 2'd1,
+    HFS_MOVE_LATE  = 2'd2
+  } hfs_move_e;
+
+  typedef struct packed {
+    logic [SYM_IDX_W-1:0] t0;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic [PHASE_IDX_W-1:0] phase;
+    hfs_head_mode_t mode;
+    logic locked;
+    hfs_move_e move;
+    logic discard;
+  } hfs_frame_event_t;
+
+  // NCO updates, each applied at symbol index apply_at
+  typedef struct packed {
+    logic [CNCO_W-1:0] freq;
+    logic [SYM_IDX_W-1:0] apply_at;
+  } hfs_cnco_upd_t;
+
+  typedef struct packed {
+    logic [TNCO_W-1:0] rate;
+    logic signed [TNCO_FRAC_W:0] phase_step;
+    logic [SYM_IDX_W-1:0] apply_at;
+  } hfs_tnco_upd_t;
+
+  // Correlator job interface
+  typedef enum logic [1:0] {
+    HFS_PASS_COARSE = 2'd0,
+    HFS_PASS_SEARCH = 2'd1,
+    HFS_PASS_TRACK = 2'd2,
+    HFS_PASS_CIR = 2'd3
+  } hfs_pass_e;
+
+  typedef struct packed {
+    hfs_pass_e pass;
+    logic [SYM_IDX_W-1:0] first;
+    logic signed [LAG_W-1:0] lag_first;
+    logic [LAG_W-1:0] lags;
+    logic [DELAY_W-1:0] delay;
+    logic [PHASE_IDX_W-1:0] phase;
+    logic [FRAME_IDX_W-1:0] frame;
+  } hfs_corr_req_t;
+
+  typedef struct packed {
+    hfs_pass_e pass;
+    logic signed [LAG_W-1:0] lag;
+    logic [ENERGY_W-1:0] energy;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic last;
+  } hfs_corr_rsp_t;
+
+  // Sparse channel estimate, one beat per retained tap
+  typedef struct packed {
+    logic signed [LAG_W-1:0] pos;
+    hfs_cir_t value;
+  } hfs_tap_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+    logic [TAP_IDX_W-1:0] index;
+    hfs_tap_t tap;
+    logic last;
+  } hfs_tap_beat_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+    logic [NOISE_W-1:0] noise_var;
+    logic [TAP_IDX_W:0] taps;
+    logic span_warn;
+    logic long_echo;
+  } hfs_cir_done_t;
+
+  // Buffer port seen by the frame jobs; read data follows after JOB_RD_LAT cycles
+  typedef struct packed {
+    logic en;
+    logic we;
+    logic [MEM_AW-1:0] addr;
+    logic [MEM_DW-1:0] wdata;
+  } hfs_mem_req_t;
+
+  // Frame jobs
+  typedef enum logic {
+    HFS_FFT_BODY = 1'b0,
+    HFS_FFT_CHANNEL = 1'b1
+  } hfs_fft_kind_e;
+
+  typedef struct packed {
+    hfs_fft_kind_e kind;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+  } hfs_fft_req_t;
+
+  typedef struct packed {
+    logic signed [EXP_W-1:0] exponent;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+  } hfs_fft_rsp_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+    hfs_head_mode_t mode;
+    logic [PHASE_IDX_W-1:0] phase_this;
+    logic [PHASE_IDX_W-1:0] phase_next;
+    logic [MARGIN_W-1:0] margin;
+  } hfs_pnr_req_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic antenna;
+  } hfs_pnr_rsp_t;
+
+  typedef struct packed {
+    logic next;
+    logic antenna;
+    logic [TAP_IDX_W-1:0] index;
+  } hfs_tap_rd_t;
+
+  typedef struct packed {
+    logic signed [EXP_W-1:0] exponent_y;
+    logic signed [EXP_W-1:0] exponent_h;
+    logic [NOISE_W-1:0] noise_var;
+  } hfs_eq_ant_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic [PHASE_IDX_W-1:0] phase;
+  } hfs_eq_req_t;
+
+  typedef struct packed {
+    logic [FRAME_IDX_W-1:0] frame;
+    logic signed [EXP_W-1:0] exponent;
+    logic [MER_W-1:0] mer;
+  } hfs_eq_rsp_t;
+
+  // Output stream
+  typedef struct packed {
+    logic [PHASE_IDX_W-1:0] phase;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic start;
+  } hfs_axis_user_t;
+
+  typedef struct packed {
+    logic signed [EXP_W-1:0] exponent;
+    logic [CSI_W-1:0] csi;
+    logic signed [IQ_W-1:0] q;
+    logic signed [IQ_W-1:0] i;
+  } hfs_axis_data_t;
+
+  // Phase table and derived table reads, answered combinationally
+  typedef struct packed {logic [PHASE_IDX_W-1:0] index;} hfs_tbl_rd_t;
+
+  typedef struct packed {
+    logic [PN_MAX_DEG-1:0] state;
+    logic [PN_LEN_W-1:0]   shift;
+  } hfs_tbl_rsp_t;
+
+  typedef struct packed {logic [PN_LEN_W-1:0] diff;} hfs_slip_rd_t;
+
+  typedef struct packed {
+    logic hit;
+    logic ambiguous;
+    logic [PHASE_IDX_W-1:0] index;
+  } hfs_slip_rsp_t;
+
+  // Active configuration, one sub-struct per consumer
+  typedef struct packed {
+    logic [3:0] dc_shift;
+    logic agc_enable;
+    logic [15:0] agc_target;
+    logic [3:0] agc_attack_shift;
+    logic [3:0] agc_settle_shift;
+    logic [AGC_W-1:0] agc_init;
+    logic iq_enable;
+    logic [3:0] iq_step_shift;
+  } hfs_fe_cfg_t;
+
+  typedef struct packed {
+    logic [TNCO_W-1:0] tnco_nominal;
+    logic [FIR_LEN_W-1:0] fir_taps;
+    logic [FIR_HALF_TAPS-1:0][FIR_COEF_W-1:0] fir_coef;
+  } hfs_rsmp_cfg_t;
+
+  typedef struct packed {
+    hfs_head_mode_t mode;
+    logic [PN_MAX_DEG-1:0] pn_taps;
+    logic [PN_MAX_DEG-1:0] pn_base;
+    logic [PHASE_COUNT_W-1:0] phase_count;
+    logic [MARGIN_W-1:0] margin;
+    logic [15:0] settle_syms;
+    logic coarse_bypass;
+    logic [DELAY_W-1:0] coarse_d1;
+    logic [DELAY_W-1:0] coarse_d2;
+    logic [3:0] coarse_avg;
+    logic [CNCO_W-1:0] wrap_dist;
+    logic [7:0] search_eta;
+    logic [3:0] search_adapt_shift;
+    logic [7:0] search_timeout;
+    logic [3:0] confirm_count;
+    logic [HEAD_LEN_W-1:0] bsw;
+    logic [HEAD_LEN_W-1:0] fsw;
+    logic [7:0] switch_margin;
+    logic [3:0] switch_frames;
+    logic [7:0] path_thr;
+    logic [7:0] thr_floor;
+    logic [3:0] thr_avg_shift;
+    logic [7:0] loss_count;
+    logic [3:0] reacq_limit;
+    logic scan_enable;
+  } hfs_acq_cfg_t;
+
+  typedef struct packed {
+    logic fine_enable;
+    logic timing_enable;
+    logic [4:0] dpll_shift;
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+    logic nco_hold;
+    logic [CNCO_W-1:0] nco_hold_freq;
+    logic [9:0] apply_offset;
+  } hfs_trk_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] avg_shift;
+    logic [7:0] thr_factor;
+    logic [TAP_IDX_W:0] taps;
+  } hfs_chest_cfg_t;
+
+  typedef struct packed {
+    logic [1:0]  constellation;
+    logic [15:0] const_power;
+    logic [7:0]  csi_scale;
+  } hfs_eq_cfg_t;
+
+  typedef struct packed {logic enable;} hfs_out_cfg_t;
+
+  typedef struct packed {
+    hfs_fe_cfg_t fe;
+    hfs_rsmp_cfg_t rsmp;
+    hfs_acq_cfg_t acq;
+    hfs_trk_cfg_t trk;
+    hfs_chest_cfg_t chest;
+    hfs_eq_cfg_t eq;
+    hfs_out_cfg_t out;
+  } hfs_regset_t;
+
+  // Status, per antenna and per block
+  typedef struct packed {
+    logic [AGC_W-1:0] agc_gain;
+    logic [15:0] sat_count;
+    logic [15:0] power;
+  } hfs_fe_status_t;
+
+  typedef enum logic [2:0] {
+    HFS_ACQ_SETTLE  = 3'd0,
+    HFS_ACQ_COARSE1 = 3'd1,
+    HFS_ACQ_COARSE2 = 3'd2,
+    HFS_ACQ_SEARCH  = 3'd3,
+    HFS_ACQ_IDENT   = 3'd4,
+    HFS_ACQ_CONFIRM = 3'd5,
+    HFS_ACQ_LOCKED  = 3'd6
+  } hfs_acq_state_e;
+
+  typedef struct packed {
+    hfs_acq_state_e state;
+    logic [ENERGY_W-1:0] peak_r2;
+    logic [ENERGY_W-1:0] window_energy;
+    logic [PHASE_IDX_W-1:0] phase;
+    logic signed [LAG_W-1:0] main_path;
+  } hfs_acq_status_t;
+
+  typedef struct packed {
+    logic signed [CNCO_W-1:0] cfo;
+    logic signed [TNCO_W-1:0] sco;
+  } hfs_trk_status_t;
+
+  // Pulses into the counters and interrupt status
+  typedef struct packed {
+    logic lock_gained;
+    logic lock_lost;
+    logic frame_done;
+    logic frame_drop;
+    logic fifo_flush;
+    logic fifo_overflow;
+    logic deadline_miss;
+    logic span_warn;
+    logic long_echo;
+    logic boundary_move;
+  } hfs_event_t;
+
+endpackage

@@ -1,0 +1,1 @@
+rtl/hfs_pkg.sv
