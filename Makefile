@@ -29,7 +29,7 @@ TESTS += $(1)
 test-$(1): $(BUILD)/results/$(1).res
 	@cat $$<
 $(BUILD)/results/$(1).res: FORCE $(8)
-	@HFS_BUILD_CMD="$(VERILATOR) $(VL_SIM_FLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o sim $(3)" \
+	@HFS_BUILD_CMD="rm -rf $(BUILD)/$(1)/obj && $(VERILATOR) $(VL_SIM_FLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o sim $(3)" \
 	 HFS_PRE_CMD="$(6)" \
 	 HFS_RUN_CMD="cd $(BUILD)/$(1) && obj/sim $(VL_SIM_RUN) $(5)" \
 	 HFS_POST_CMD="$(7)" \

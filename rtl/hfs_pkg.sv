@@ -23,6 +23,7 @@ package hfs_pkg;
   // Port widths
   localparam int unsigned ADC_W = 12;
   localparam int unsigned AGC_W = 12;
+  localparam logic [AGC_W-1:0] AGC_RESET_CODE = 12'd2048;
   localparam int unsigned APB_AW = 16;
   localparam int unsigned APB_DW = 32;
 
@@ -75,9 +76,12 @@ package hfs_pkg;
   localparam int unsigned MEM_AW = 13;
   localparam int unsigned MEM_DW = 32;
   localparam int unsigned JOB_RD_LAT = 2;
+  localparam int unsigned TAP_RD_LAT = 2;
+  localparam int unsigned CHAN_LOAD_SHIFT = 3;
 
   // FFT, equalizer and output
   localparam int unsigned FFT_W = 16;
+  localparam int unsigned FFT_HEADROOM_W = 4;
   localparam int unsigned TWIDDLE_W = 18;
   localparam int unsigned EXP_W = 8;
   localparam int unsigned CSI_W = 8;
@@ -169,6 +173,7 @@ package hfs_pkg;
     logic [LAG_W-1:0] lags;
     logic [DELAY_W-1:0] delay;
     logic [PHASE_IDX_W-1:0] phase;
+    logic [PN_MAX_DEG-1:0] state;
     logic [FRAME_IDX_W-1:0] frame;
   } hfs_corr_req_t;
 
@@ -179,6 +184,38 @@ package hfs_pkg;
     logic [FRAME_IDX_W-1:0] frame;
     logic last;
   } hfs_corr_rsp_t;
+
+  // Measurements from acquisition to the tracking loops
+  localparam int unsigned COARSE_SUM_W = 32;
+  localparam int unsigned PEAK_POWER_W = 34;
+  localparam int unsigned ANGLE_W = 16;
+
+  typedef struct packed {
+    logic wrap;
+    logic down;
+    logic [DELAY_W-1:0] delay;
+    logic signed [COARSE_SUM_W-1:0] re;
+    logic signed [COARSE_SUM_W-1:0] im;
+    logic [SYM_IDX_W-1:0] last_idx;
+  } hfs_coarse_meas_t;
+
+  typedef struct packed {
+    logic signed [ANGLE_W-1:0] angle;
+    logic [SYM_IDX_W-1:0] apply_at;
+    logic skipped;
+  } hfs_coarse_result_t;
+
+  typedef struct packed {
+    logic pair;
+    logic [SYM_IDX_W-1:0] pos;
+    logic [SYM_IDX_W-1:0] pos_next;
+    logic [SYM_IDX_W-1:0] last_idx;
+    logic [PEAK_POWER_W-1:0] early;
+    logic [PEAK_POWER_W-1:0] on_time;
+    logic [PEAK_POWER_W-1:0] late;
+    hfs_acc_t [MAX_ANTENNAS-1:0] value;
+    hfs_acc_t [MAX_ANTENNAS-1:0] value_next;
+  } hfs_peak_t;
 
   // Sparse channel estimate, one beat per retained tap
   typedef struct packed {
@@ -211,6 +248,17 @@ package hfs_pkg;
     logic [MEM_DW-1:0] wdata;
   } hfs_mem_req_t;
 
+  // Buffer owners inside the scheduler
+  typedef enum logic [2:0] {
+    HFS_OWN_NONE   = 3'd0,
+    HFS_OWN_WRITER = 3'd1,
+    HFS_OWN_PNR    = 3'd2,
+    HFS_OWN_FFT    = 3'd3,
+    HFS_OWN_EQ     = 3'd4,
+    HFS_OWN_LOAD   = 3'd5,
+    HFS_OWN_READ   = 3'd6
+  } hfs_owner_e;
+
   // Frame jobs
   typedef enum logic {
     HFS_FFT_BODY = 1'b0,
@@ -221,6 +269,7 @@ package hfs_pkg;
     hfs_fft_kind_e kind;
     logic [FRAME_IDX_W-1:0] frame;
     logic antenna;
+    logic [FFT_HEADROOM_W-1:0] headroom;
   } hfs_fft_req_t;
 
   typedef struct packed {
@@ -266,6 +315,13 @@ package hfs_pkg;
     logic [MER_W-1:0] mer;
   } hfs_eq_rsp_t;
 
+  // Output buffer word written by the equalizer
+  typedef struct packed {
+    logic [CSI_W-1:0] csi;
+    logic signed [IQ_W-1:0] q;
+    logic signed [IQ_W-1:0] i;
+  } hfs_out_word_t;
+
   // Output stream
   typedef struct packed {
     logic [PHASE_IDX_W-1:0] phase;
@@ -295,6 +351,20 @@ package hfs_pkg;
     logic ambiguous;
     logic [PHASE_IDX_W-1:0] index;
   } hfs_slip_rsp_t;
+
+  // Commit verdict and table state inside hfs_regs
+  typedef struct packed {
+    logic rejected;
+    logic err_length;
+    logic err_poly;
+    logic err_entry;
+    logic err_count;
+    logic [PHASE_COUNT_W-1:0] amb_run;
+    logic no_unique;
+    logic tables_valid;
+    logic active_bank;
+    logic dirty;
+  } hfs_regs_commit_status_t;
 
   // Active configuration, one sub-struct per consumer
   typedef struct packed {
@@ -363,6 +433,7 @@ package hfs_pkg;
     logic [1:0]  constellation;
     logic [15:0] const_power;
     logic [7:0]  csi_scale;
+    logic [15:0] grid_step;
   } hfs_eq_cfg_t;
 
   typedef struct packed {logic enable;} hfs_out_cfg_t;
@@ -376,6 +447,13 @@ package hfs_pkg;
     hfs_eq_cfg_t eq;
     hfs_out_cfg_t out;
   } hfs_regset_t;
+
+  // Configuration copy that the frame jobs of one frame use, taken at its head
+  typedef struct packed {
+    hfs_acq_cfg_t acq;
+    hfs_eq_cfg_t  eq;
+    hfs_out_cfg_t out;
+  } hfs_frame_cfg_t;
 
   // Status, per antenna and per block
   typedef struct packed {

@@ -1,0 +1,69 @@
+Budgets
+=======
+
+Numerical loss
+--------------
+
+The requirements allow the equalized carriers to lose at most 0.25 dB of MER
+against the double-precision model at 25 dB SNR. A loss of 0.25 dB at 25 dB
+means the fixed-point noise of the whole chain must stay about 37 dB below the
+signal (10 log10(10^(25/10) / (10^(0.025) - 1)) is about 37.3 dB). We split
+that noise power among the units as below. Shares add as powers, and the
+shares in the table sum to about 38.6 dB below the signal, which leaves about
+1.3 dB of margin on the 37.3 dB allowance.
+
+=========================== ================ ======================================
+unit                        noise below sig  main contributors
+=========================== ================ ======================================
+front end (DC, AGC, IQ)     at least 50 dB   12-bit ADC word, DC and IQ rounding
+resampler and matched filter at least 45 dB   Farrow coefficients, filter rounding
+channel estimate (CIR)      at least 42 dB   correlation noise, tap quantization
+FFT (two transforms)        at least 62 dB   block floating point, 18-bit twiddles
+equalizer                   at least 45 dB   reciprocal, exponent alignment
+=========================== ================ ======================================
+
+The channel estimate share is dominated by the estimation noise that the
+double-precision model also has. The fixed-point part of it (rounding of the
+taps and of the averaging) is what the share bounds. Each unit section states
+how its share is reached, and the unit tests measure it where a test exists.
+
+Acquisition time
+----------------
+
+The requirements ask for the first valid frame within 12 frames of reset. The
+stages take, with one averaging frame per coarse stage and one confirmation:
+
+======================================= ==========
+stage                                   frames
+======================================= ==========
+AGC settle                              0.2
+coarse stage, D = 10                    2
+coarse stage, D = 50                    2
+code search                             1
+head-phase identification (rotating)    1
+confirm                                 1
+head k+1 and frame processing           1.6
+total                                   8.8
+======================================= ==========
+
+A coarse stage needs two frames because its peak is known only when its
+frame-length window closes, and the correction applies a fixed offset after
+that. A failed phase identification costs two to three frames more, which
+still fits the 12-frame limit.
+
+Correlator occupancy
+--------------------
+
+During acquisition the sliding search takes one full correlation per symbol,
+about 12 cycles at L = 255 and 22 cycles at L = 511 of the 50.79 cycles per
+symbol, which is 23% and 44% of the correlator. Locked, the correlator serves
+the tracking window (about 1,700 cycles at FH420 and 3,200 at FH945) and the
+circular CIR (2,800 and 11,200) per frame and antenna.
+
+Frame processing
+----------------
+
+Per frame in the large build at FH420 (FH945 in parentheses), in core cycles:
+PN removal about 16,000 (33,000), channel loads 8,000, four FFTs 90,800 and
+the equalizer 3,800. Frame processing therefore takes about 56% of the
+213,333-cycle frame.
