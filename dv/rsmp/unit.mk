@@ -1,0 +1,16 @@
+# Resampler tests: Farrow, NCOs, derotation and matched filter
+RSMP_SOURCES := rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_rsmp_nco.sv rtl/hfs_rsmp_farrow.sv \
+  rtl/hfs_rsmp_mf.sv rtl/hfs_rsmp.sv dv/rsmp/hfs_rsmp_tb.sv
+RSMP_CHECK = $(BUILD)/model/hfs_check rsmp $(BUILD)/$(1)
+
+# Two antennas, random input, bunched FIFO timing, SCO and carrier updates, a break, a late update
+$(eval $(call hfs_sim_test,rsmp_random,hfs_rsmp_tb,$(RSMP_SOURCES),-GANTENNAS=2,+scenario=random,,\
+  $(call RSMP_CHECK,rsmp_random),$(BUILD)/model/hfs_check))
+
+# One antenna, tone through a one-tap filter: update placement, phase continuity, chain SNR
+$(eval $(call hfs_sim_test,rsmp_tone,hfs_rsmp_tb,$(RSMP_SOURCES),-GANTENNAS=1,+scenario=tone,,\
+  $(call RSMP_CHECK,rsmp_tone),$(BUILD)/model/hfs_check))
+
+# Two antennas, core reset in mid-stream and an update in the first cycle after it
+$(eval $(call hfs_sim_test,rsmp_reset,hfs_rsmp_tb,$(RSMP_SOURCES),-GANTENNAS=2,+scenario=reset,,\
+  $(call RSMP_CHECK,rsmp_reset),$(BUILD)/model/hfs_check))
