@@ -1,0 +1,322 @@
+Channel estimation (hfs_chest)
+==============================
+
+``hfs_chest`` turns the circular correlation of every head into a sparse
+channel estimate per antenna. It takes the CIR beats of ``hfs_corr``, scales
+them to tap units, rotates and re-indexes the running average of the previous
+heads onto the new head, averages, measures the noise floor on lags where no
+path can be, and keeps the strongest taps above a threshold with their
+positions. The taps leave as a burst of tap beats followed by one
+``cir_done`` beat per antenna, as set out in the conventions section.
+
+Every antenna has its own lane with its own CIR average RAM. The lanes run
+in parallel on the same beats and hand their results to the output in
+antenna order.
+
+Ports
+-----
+
+===================== ===== =========================================================
+port                  dir   meaning
+===================== ===== =========================================================
+``clk``, ``rst_n``    in    core clock, asynchronous active-low reset
+``cfg``               in    ``hfs_chest_cfg_t``: ``avg_shift``, ``thr_factor``, ``taps``
+``margin``            in    ``acq.margin`` of the active configuration
+``frame_valid``       in    frame event pulse from ``hfs_acq``
+``frame_event``       in    ``hfs_frame_event_t``
+``long_echo``         in    long-echo indication of the scan in ``hfs_acq`` (level)
+``corr_rsp_valid``    in    correlator beat
+``corr_rsp``          in    ``RSP_T`` (``hfs_corr_rsp_t``)
+``corr_value``        in    ``hfs_acc_t [CFG.antennas-1:0]``
+``tap_valid``         out   one beat per retained tap
+``tap``               out   ``hfs_tap_beat_t``
+``cir_done_valid``    out   one beat per head and antenna, after its taps
+``cir_done``          out   ``hfs_cir_done_t``
+``busy``              out   a head is being processed
+``overrun``           out   sticky: a CIR beat arrived while the unit was busy
+===================== ===== =========================================================
+
+Only beats with ``pass`` equal to ``HFS_PASS_CIR`` are taken. Correlator
+beats of other passes are ignored.
+
+Notation
+--------
+
+``L = 2^d - 1`` with d the degree, ``G = pre_len + L + post_len`` and
+``m = margin``. The lag index of a beat is ``i = lag + m``, from 0 to
+``L - 1``. A path of delay p shows at lag p for ``-m <= p <= G - L - m``.
+This range is the clean estimation span. At FH420 it runs from -m to
+``165 - m``, and at FH945 from -m to ``434 - m``. With m = 20 at FH420 the
+span runs from -20 to 145 symbols, and at FH945 from -20 to 414.
+
+``>>>`` is an arithmetic right shift (floor). ``rnd(v, s)`` is
+``(v + 2^(s-1)) >>> s`` for s > 0 and v for s = 0, which rounds half up.
+``satN(v)`` clips v to the N-bit signed range. Complex operations work on
+``re`` and ``im`` separately unless a formula says otherwise.
+
+Per-head operation
+------------------
+
+Configuration
+~~~~~~~~~~~~~
+
+The unit keeps the mode (degree, pre_len, post_len) of the last frame event
+and adds up the ``move`` fields of every event since the previous completed
+CIR pass (``HFS_MOVE_EARLY`` counts -1, ``HFS_MOVE_LATE`` +1) into the
+re-index distance D, clipped to -4 to +4 after every event. On the first beat
+of a CIR pass it takes the mode, ``margin``, ``cfg`` and D for the whole
+head. An event in the same cycle as that beat counts for the next pass. The
+average is *restarted* on this head when any of these holds:
+
+* it is the first head after reset,
+* an event with ``discard`` set arrived since the previous completed pass,
+* degree, pre_len, post_len or margin differ from the previous completed pass.
+
+A pass completes with its ``last`` beat, and only then are its moves and its
+discard used up.
+
+The retained tap count limit is ``n_max = taps`` when ``1 <= taps <=
+CFG.cir_taps``, and ``CFG.cir_taps`` otherwise.
+
+Input scaling
+~~~~~~~~~~~~~
+
+Each beat value ``c`` (24-bit, per antenna and part) becomes a tap-unit value
+
+::
+
+  x(i) = sat18(rnd(c, d - 2))
+
+so that ``x`` is the sample-unit tap with two fractional bits, minus the
+m-sequence bias. A single path of chip amplitude A, whose beat reads ``L A``,
+gives ``x`` near ``4 A``. We call ``x16(i) = x(i) >>> 2`` and
+``a16 = a >>> 2`` the 16-bit tops used for every power.
+
+Phase alignment
+~~~~~~~~~~~~~~~
+
+Let ``a_old(i)`` be the stored average of the previous head and
+``i' = (i + D) mod L``, the same physical delay against the new boundary.
+Unless the average restarts, the unit forms
+
+::
+
+  pr(i) = x16r(i) a16r_old(i') + x16i(i) a16i_old(i')      (33-bit)
+  pi(i) = x16i(i) a16r_old(i') - x16r(i) a16i_old(i')
+  zr = sum_i rnd(pr(i), 10),  zi = sum_i rnd(pi(i), 10)     (33-bit, i = 0 .. L-1)
+
+and normalizes z to a unit phasor ``w`` in Q2.14:
+
+1. ``b = max(bitlen(zr), bitlen(zi))``, where ``bitlen(v)`` is the number of
+   bits of v without its sign (``bitlen(v) = bitlen(-1 - v)`` for negative
+   v, and 0 for 0 and -1). If b is 0, ``w = (16384, 0)`` and steps 2 and 3
+   are skipped.
+2. ``zs = z >>> (b - 15)`` when b > 15, else ``zs = z << (15 - b)``. Then
+   ``w = zs >>> 1``.
+3. Six iterations of
+
+   ::
+
+     q  = (wr^2 + wi^2) >>> 14
+     f  = (49152 - q) >>> 1
+     wr = (wr f) >>> 14,  wi = (wi f) >>> 14
+
+   which pull ``|w|`` to 1 from anywhere between 0.5 and 1.42.
+
+The previous average is then rotated by w:
+
+::
+
+  ar_rot(i) = sat18(rnd(ar_old(i') wr - ai_old(i') wi, 14))
+  ai_rot(i) = sat18(rnd(ar_old(i') wi + ai_old(i') wr, 14))
+
+Averaging
+~~~~~~~~~
+
+With ``s = avg_shift``, the new average is
+
+::
+
+  a(i) = sat18(a_rot(i) + rnd(x(i) - a_rot(i), s))
+
+and ``a(i) = x(i)`` when the average restarts. The unit keeps ``a`` for the
+next head.
+
+Noise floor
+~~~~~~~~~~~
+
+The off-window lags are ``G - L - m + 1`` to ``L - m - 1``, which no path
+inside the span reaches. There are ``2L - G - 1`` of them (89 at FH420 and
+76 at FH945). The noise floor uses the first K of them, from index
+``i0 = G - L + 1`` upward, where K is the largest of 64, 32, 16 and 8 that
+is not above ``2L - G - 1`` and k = log2 K. With fewer than 8 off-window
+lags, K is 0 and both floors below are 0.
+
+For a value v over those K lags (``v = x16`` for the raw floor and
+``v = a16`` for the averaged one):
+
+::
+
+  Sp = sum (vr^2 + vi^2)                 (38-bit)
+  mu = (sum v) >>> k                     (per part, 16-bit)
+  F  = max(0, (Sp >> k) - (mur^2 + mui^2))   (32-bit, unsigned)
+
+Subtracting the mean removes the m-sequence bias, which at 25 dB SNR is
+stronger than the noise on an averaged tap.
+
+The noise variance reported for the equalizer is the per-sample noise power
+in sample units squared, divided by 16:
+
+::
+
+  noise_var = min(2^24 - 1, max(1, F_raw << (d - 4)))
+
+because a raw tap carries ``L / (L + 1)^2`` of the sample noise power.
+
+Threshold and selection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``mu_avg`` the mean of the averaged floor, ``e(i) = sat16(a16(i) -
+mu_avg)`` per part, ``P(i) = er(i)^2 + ei(i)^2`` (32-bit) and
+
+::
+
+  T = min(2^32 - 1, (F_avg thr_factor) >> 4)
+
+(``thr_factor`` is unsigned with four fractional bits), lag i is a candidate
+when ``P(i) > T``. Taking the off-window mean off first matters because,
+after a few heads of averaging, the floor falls below the power of the
+m-sequence bias, and every lag whose noise adds to the bias would pass.
+
+The candidates are offered in ascending i to an insertion register of
+``n_max`` entries, kept in descending P. A candidate goes in
+behind every entry whose P is greater than or equal to its own, so on equal
+power the lower lag ranks first, and whatever falls past entry ``n_max - 1``
+is lost. The result is the ``n <= n_max`` strongest candidates, in that
+order.
+
+Bias removal
+~~~~~~~~~~~~
+
+The m-sequence bias is estimated from the retained taps alone, because
+``c = (L + 1) h - H`` with ``H`` the sum of all paths, so the retained taps
+satisfy ``b = S / (L + 1 - n)`` with ``S`` their sum. The unit solves this by
+four fixed-point iterations, per part:
+
+::
+
+  S  = sum over retained i of a(i)       (24-bit)
+  b0 = 0
+  b(j+1) = (S + n b(j) + 2^(d-1)) >>> d,   j = 0 .. 3
+
+and outputs every retained tap as ``h(i) = sat18(a(i) + b4)``.
+
+Output
+------
+
+For antenna 0 and then for antenna 1, the unit sends the n retained taps in
+insertion-register order, as ``hfs_tap_beat_t`` beats on consecutive cycles:
+``frame`` of the CIR beats, ``antenna``, ``index`` 0 to n - 1, ``pos = i - m``,
+``value = h(i)`` and ``last`` on index n - 1. The ``cir_done`` beat follows in
+the next cycle with ``noise_var``, ``taps = n``, ``span_warn`` and
+``long_echo``. When n is 0, only the ``cir_done`` beat is sent.
+
+``span_warn`` is set when a retained tap lies past the clean span
+(``pos > G - L - m``). ``long_echo`` is the ``long_echo`` input sampled with
+the ``cir_done`` beat. A path beyond G aliases in the circular correlation and
+cannot be told apart from a path inside the lag range, so that flag comes from
+the linear long-echo scan.
+
+Timing
+------
+
+A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
+before its first output, with n the retained taps (about 3,200 cycles at
+FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. The lanes
+of both antennas work at the same time. A CIR pass that starts while the
+previous head is still being processed is dropped whole, sets the sticky
+``overrun`` output and leaves the average as it was.
+
+A pass whose beats stop before ``last`` (a flush of the correlator) is
+abandoned when a beat of another frame arrives, and that beat starts a new
+pass. An abandoned pass leaves the average, the moves and the discard as
+they were.
+
+Reset
+-----
+
+A reset drops the head in processing without output, clears ``overrun`` and
+forgets the average, so the next head restarts it. The core reset also resets
+the correlator, so no pass continues across it.
+
+Memories
+--------
+
+Each lane has one ``hfs_ram_sp`` of 1,024 rows of 36 bits: two banks of 512
+rows, each row holding ``{im[17:0], re[17:0]}``. The raw scaled values of a
+head are written into the bank that does not hold the average, and the new
+average overwrites them there lag by lag, after which the banks swap. This
+keeps the rows under the 39-bit macro width (the RAM maps onto one
+2,048 x 39 macro) and avoids any read-after-write hazard when the re-index
+distance wraps. The RAM contents are not reset and a bank is never
+read before this head or the previous one has written it.
+
+Echoes beyond ``L - m``
+-----------------------
+
+An echo inside the guard but beyond ``L - m`` (FH420, m = 20, main path at
+0 and a -6 dB echo at 300) shows at lag ``300 - 255 = 45`` in the circular
+correlation, so its tap carries the wrong delay, PN removal subtracts its
+chips at the wrong place and the channel response gets the wrong phase
+slope. Such an echo is also past the clean span and raises ``span_warn``.
+We adopt the fix of giving each retained tap its true delay from the linear
+correlation of the long-echo scan in ``hfs_acq`` (a tap at lag p whose scan
+shows the path at ``p + L`` is moved there) and of extending PN removal and
+the frame store to delays up to G. This landing does not build it: the tap
+positions stay inside ``-m`` to ``L - m - 1`` and such channels are flagged by
+``span_warn`` only.
+
+Test vectors
+------------
+
+The ``chest_*`` testbenches write three files in their run directory, each
+with one record per line of whitespace-separated decimal integers after a
+first line starting with ``#`` that names the fields.
+
+``chest_pass.txt`` has one record per CIR pass offered to the unit:
+
+=============== ==============================================================
+field           meaning
+=============== ==============================================================
+``seq``         pass number from 0
+``frame``       ``frame`` of the CIR beats
+``degree``      mode of the last frame event
+``pre``         ``pre_len``
+``post``        ``post_len``
+``margin``      ``margin`` input
+``avg_shift``   ``cfg.avg_shift``
+``thr_factor``  ``cfg.thr_factor``
+``taps``        ``cfg.taps``
+``move``        re-index distance D after clipping (-4 to 4)
+``discard``     1 when an event with ``discard`` set arrived since the
+                previous completed pass
+``long_echo``   ``long_echo`` input
+``antennas``    ``CFG.antennas``
+``cir_taps``    ``CFG.cir_taps``
+=============== ==============================================================
+
+``chest_beats.txt`` has one record per CIR beat: ``seq lag re0 im0`` and,
+with two antennas, ``re1 im1`` (signed 24-bit values).
+
+``chest_out.txt`` has one record per output beat: ``seq kind antenna index
+pos re im noise_var taps span_warn long_echo``. ``kind`` is 0 for a tap beat
+(``noise_var`` to ``long_echo`` are 0) and 1 for a ``cir_done`` beat (``index``
+to ``im`` are 0).
+
+Passes dropped for overrun, passes cut short by a flush and passes cut by a
+reset are not recorded. The
+testbench sends an event with ``discard`` after every reset, so the first
+pass recorded after it restarts the average, as the reset does.
+
+The checker replays the passes in order, keeping the averages between them,
+and compares every output record. It is run as ``hfs_check chest <dir>``.

@@ -1,0 +1,159 @@
+PN removal (hfs_pnr)
+====================
+
+``hfs_pnr`` makes the stored body of a frame cyclic, so that one 3,780-point
+FFT sees the channel as a product. It runs on one antenna's frame store per
+job. At the body end it regenerates the chips of head k+1, convolves them with
+head k+1's sparse CIR and subtracts the result. At the body start it does the
+same with head k's chips and CIR, and in the same pass adds what the channel
+spilled past the body end onto the body start and what it spilled before the
+body start onto the body end. Four lanes work on four consecutive rows at a
+time.
+
+Ports
+-----
+
+===================== ===== =========================================================
+port                  dir   meaning
+===================== ===== =========================================================
+``clk``, ``rst_n``    in    core clock, asynchronous active-low reset
+``cfg``               in    ``hfs_acq_cfg_t`` of the frame snapshot (``pn_taps``)
+``req_valid``         in    job request
+``req_ready``         out   request accepted when both are high
+``req``               in    ``REQ_T`` (``hfs_pnr_req_t``)
+``rsp_valid``         out   one-cycle completion pulse
+``rsp``               out   ``RSP_T`` (``hfs_pnr_rsp_t``): frame and antenna of the job
+``mem``               out   ``hfs_mem_req_t``, the frame store port
+``mem_rdata``         in    read data, ``JOB_RD_LAT`` = 2 cycles after the request
+``tap_rd_valid``      out   tap read request
+``tap_rd``            out   ``hfs_tap_rd_t``: head (``next``), antenna, index
+``tap_rd_data``       in    ``hfs_tap_t``, ``TAP_RD_LAT`` = 2 cycles after the request
+``tbl_rd``            out   ``hfs_tbl_rd_t``, phase-table index
+``tbl_rsp``           in    ``hfs_tbl_rsp_t``, answered in the same cycle
+``busy``              out   a job is running
+===================== ===== =========================================================
+
+The request is taken when ``req_valid`` and ``req_ready`` are both high and
+``req_ready`` is high only while the unit is idle. The job reads and writes
+its store from the cycle after acceptance up to the cycle before
+``rsp_valid``.
+
+Store layout and notation
+-------------------------
+
+Store row r holds the symbol ``t0_k + G - m + r``, where
+``G = pre_len + L + post_len``, ``L = 2^degree - 1`` (255 for degree 8 and
+511 for any other value, as in the generator) and ``m = margin`` of the
+request. The body is rows m to m + 3,779, and head k+1 starts at row
+``E = 3780 + m``. The tap port returns head k's taps against ``t0_k`` and head
+k+1's taps already re-indexed to head k's boundary, so E holds whatever
+boundary move the next head made. A word is ``{im[31:16], re[15:0]}``.
+
+For head h (k or k+1) with phase-table state ``sigma_h``, the chip of index j
+(0 to G - 1) is ``s_h(j) = 1 - 2 b_h(j)``, where ``b_h(j)`` is bit j of the
+head-chip generator ``hfs_chipgen`` started with ``init_state = sigma_h``,
+``pn_taps`` and the degree, as in the leaves section. Bit 0 is sent as +1,
+as in the correlator.
+
+``rnd(v, 2) = (v + 2) >>> 2`` rounds half up and ``sat16`` clips to
+-32,768 and 32,767, per part.
+
+Operation
+---------
+
+A job runs these steps in order:
+
+1. It reads the states of ``phase_next`` and then ``phase_this`` from the
+   phase-table port.
+2. It generates head k+1's G chips into the chip buffer.
+3. End pass, rows ``r = 3779`` to ``3780 + L - 1`` (L + 1 rows): with every
+   tap t of head k+1 (index 0 to ``CFG.cir_taps - 1``, position ``p_t``,
+   value ``v_t``),
+
+   ::
+
+     acc(r) = sum over t with 0 <= r - E - p_t < G of s_(k+1)(r - E - p_t) v_t
+     y(r)  <- sat16(y(r) - rnd(acc(r), 2))
+
+4. It generates head k's G chips into the chip buffer.
+5. Start pass, rows ``r = 0`` to ``L - 1``: with head k's taps and the
+   partner row ``p = r + 3780`` as the end pass left it,
+
+   ::
+
+     acc(r) = sum over t with 0 <= r + G - m - p_t < G of s_k(r + G - m - p_t) v_t
+     u      = sat16(y(r) + y(p) - rnd(acc(r), 2))
+
+   u is written to row r when ``r >= m`` and to row p when ``r < m``.
+
+``acc`` is exact in 24 bits. Tap indices at or past the head's tap count read
+as position 0 and value 0 and add nothing. Rows 0 to m - 1 and rows from
+``3780 + m`` up are left holding intermediate values, and rows from
+``3780 + L`` up are not touched.
+
+Why this is the cyclic body
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tap of head k at position p puts chip j of head k into row ``j + p - G +
+m``, which for every p in the lag range lies below L - 1, so the start pass
+clears head k from every row it reaches. Head k+1's taps reach from row
+``E - m - 1 = 3779`` (a pre-echo at -m after a move of -1) upward, and the
+end pass clears head k+1 from there to the last row the body's spill reaches,
+``3780 + L - 1``. What is left outside the body is the spill of the body
+itself: before the body start (rows 0 to m - 1, pre-echoes) and after the
+body end (rows ``3780 + m`` up, post-echoes). Adding each spill row to the
+row 3,780 away folds the linear convolution into the cyclic one. For
+example, at FH420 with m = 20, a -6 dB pre-echo at -20 puts the first body
+symbol into row 0, and row 0 is added onto row 3,780, the last body row but
+19, where the cyclic convolution wants it.
+
+Throughput
+----------
+
+The passes work on blocks of four consecutive rows, one lane per row, and the
+last block of a pass has fewer active lanes. A block reads its rows (and in
+the start pass its partner rows), then streams the ``CFG.cir_taps`` taps of
+the head through all four lanes, one tap per cycle, then writes its rows. Chip
+generation takes G cycles per head. A block takes N + 14 cycles in the end
+pass and N + 18 in the start pass, for N = ``CFG.cir_taps``. The testbench
+measures 11,086 cycles per job at FH420 and 22,376 at FH945 with 64 taps,
+against the budgets of 16,000 and 33,000.
+
+Reset
+-----
+
+A reset ends the job at once: no response follows, the store is left partly
+processed, and the unit takes a request in the first cycle after the reset.
+
+Echoes beyond ``L - m``
+-----------------------
+
+The passes cover tap positions from ``-m - 1`` to ``L - m``, which is all
+that ``hfs_chest`` can report in this landing. To follow the fix for echoes
+inside the guard but beyond ``L - m`` (see the channel estimation section),
+both passes must be lengthened from L to G rows and the store must hold
+``3780 + G`` rows, for which the frame store is already sized. With the block
+schedule above that takes about 17,700 cycles at FH420 and 39,800 at FH945,
+over both budgets. To fit, a block must overlap its reads and writes with the
+tap stream (about N + 4 cycles per block) and stream only the head's retained
+taps, whose count the tap store holds. This landing does not build it.
+
+Test vectors
+------------
+
+The ``pnr_*`` testbenches write four files in their run directory, each with
+one record per line of whitespace-separated decimal integers after a first
+line starting with ``#`` that names the fields.
+
+``pnr_job.txt``, one record per job: ``seq frame antenna degree pre post
+margin pn_taps state_this state_next cir_taps``. The states are those the
+phase-table port returned.
+
+``pnr_taps.txt``, one record per tap the port returned, for indices 0 to
+``cir_taps - 1`` of both heads: ``seq next index pos re im``.
+
+``pnr_store_in.txt`` and ``pnr_store_out.txt``, one record per row before and
+after the job, for rows 0 to ``3780 + L - 1``: ``seq row re im``.
+
+The checker recomputes the store after every job and compares every row. It
+is run as ``hfs_check pnr <dir>``.

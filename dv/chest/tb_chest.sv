@@ -1,0 +1,454 @@
+// Channel estimation testbench: circular correlations of generated heads
+module tb_chest;
+  import hfs_pkg::*;
+
+  parameter int ANTENNAS = 1;
+  parameter int TAPS = 32;
+  parameter int DEGREE = 8;
+  parameter int PASSES = 10;
+
+  localparam hfs_cfg_t CFG = '{antennas: ANTENNAS, cir_taps: TAPS};
+  localparam int L = (1 << DEGREE) - 1;
+  localparam int PRE = (DEGREE == 8) ? 82 : 217;
+  localparam int POST = (DEGREE == 8) ? 83 : 217;
+  localparam int G = PRE + L + POST;
+  localparam int MARGIN = 20;
+  localparam int PATHS = 3;
+  localparam int SPAN_END = G - L - MARGIN;
+  localparam int FAR_DELAY = SPAN_END + 15;
+  localparam real PI = 3.14159265358979;
+  localparam real AMPLITUDE = 3000.0;
+  localparam real SNR_DB = 20.0;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  hfs_chest_cfg_t                  cfg;
+  logic             [MARGIN_W-1:0] margin;
+  logic                            frame_valid;
+  hfs_frame_event_t                frame_event;
+  logic                            long_echo;
+  logic                            corr_rsp_valid;
+  hfs_corr_rsp_t                   corr_rsp;
+  hfs_acc_t         [ANTENNAS-1:0] corr_value;
+  logic                            tap_valid;
+  hfs_tap_beat_t                   tap;
+  logic                            cir_done_valid;
+  hfs_cir_done_t                   cir_done;
+  logic                            busy;
+  logic                            overrun;
+
+  hfs_chest #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .margin        (margin),
+      .frame_valid   (frame_valid),
+      .frame_event   (frame_event),
+      .long_echo     (long_echo),
+      .corr_rsp_valid(corr_rsp_valid),
+      .corr_rsp      (corr_rsp),
+      .corr_value    (corr_value),
+      .tap_valid     (tap_valid),
+      .tap           (tap),
+      .cir_done_valid(cir_done_valid),
+      .cir_done      (cir_done),
+      .busy          (busy),
+      .overrun       (overrun)
+  );
+
+  // Stimulus helpers
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Our own m-sequence: x^8 + x^4 + x^3 + x^2 + 1 or x^9 + x^4 + 1
+  int chip[L];
+
+  task automatic make_sequence();
+    int bits[2*L];
+    for (int t = 0; t < DEGREE; t++) bits[t] = (t == 0) ? 1 : 0;
+    for (int t = 0; t + DEGREE < L; t++) begin
+      if (DEGREE == 8) bits[t+8] = bits[t+4] ^ bits[t+3] ^ bits[t+2] ^ bits[t];
+      else bits[t+9] = bits[t+4] ^ bits[t];
+    end
+    for (int t = 0; t < L; t++) chip[t] = 1 - 2 * bits[t];
+  endtask
+
+  // Channel: pre-echo, main path and a later echo, per antenna
+  int  path_delay      [ PATHS+1] = '{-6, 0, 25, FAR_DELAY};
+  real path_gain       [ PATHS+1] = '{0.5, 1.0, 0.3, 0.0};
+  real path_phase      [ANTENNAS]                           [PATHS+1];
+  int  span_seen       [ANTENNAS];
+  int  pre_len = PRE;
+  int  post_len = POST;
+  // Ambles so long that fewer than 8 off-window lags remain
+  localparam int LONG_AMBLE = (DEGREE == 8) ? 125 : 252;
+  real sigma2;
+
+  int  checks;
+  int  failures;
+  int  fd_pass;
+  int  fd_beats;
+  int  fd_out;
+  int  cycle;
+  int  seq;
+  int  taps_seen    [ANTENNAS];
+  int  done_seen    [ANTENNAS];
+  int  tap_pos      [ANTENNAS] [$];
+  real tap_re       [ANTENNAS] [$];
+  real tap_im       [ANTENNAS] [$];
+  int  noise_seen   [ANTENNAS];
+  int  bad_position;
+  int  bad_order;
+  int  last_antenna;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("check failed: %s", what);
+    end
+  endtask
+
+  // Output capture
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (rst_n && tap_valid) begin
+      int a;
+      a = int'(tap.antenna);
+      $fdisplay(fd_out, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0", seq, a, int'(tap.index),
+                int'(tap.tap.pos), int'(tap.tap.value.re), int'(tap.tap.value.im));
+      if (int'(tap.tap.pos) < -MARGIN || int'(tap.tap.pos) >= L - MARGIN) bad_position++;
+      if (int'(tap.index) != taps_seen[a] || a < last_antenna) bad_order++;
+      tap_pos[a].push_back(int'(tap.tap.pos));
+      tap_re[a].push_back(real'(tap.tap.value.re) / 4.0);
+      tap_im[a].push_back(real'(tap.tap.value.im) / 4.0);
+      taps_seen[a] = taps_seen[a] + 1;
+      last_antenna = a;
+    end
+    if (rst_n && cir_done_valid) begin
+      int a;
+      a = int'(cir_done.antenna);
+      $fdisplay(fd_out, "%0d 1 %0d 0 0 0 0 %0d %0d %0d %0d", seq, a, int'(cir_done.noise_var),
+                int'(cir_done.taps), int'(cir_done.span_warn), int'(cir_done.long_echo));
+      if (int'(cir_done.taps) != taps_seen[a] || int'(cir_done.taps) > TAPS) bad_order++;
+      noise_seen[a] = int'(cir_done.noise_var);
+      span_seen[a]  = int'(cir_done.span_warn);
+      done_seen[a]  = done_seen[a] + 1;
+      last_antenna  = a;
+    end
+    if (cycle > WATCHDOG * PASSES) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // One frame event
+  task automatic send_event(input int frame, input hfs_move_e move, input bit discard,
+                            input bit at_once = 1'b0);
+    if (!at_once) @(negedge clk);
+    frame_event               = '0;
+    frame_event.frame         = FRAME_IDX_W'(frame);
+    frame_event.mode.degree   = PN_DEG_W'(DEGREE);
+    frame_event.mode.pre_len  = AMBLE_W'(pre_len);
+    frame_event.mode.post_len = AMBLE_W'(post_len);
+    frame_event.locked        = 1'b1;
+    frame_event.move          = move;
+    frame_event.discard       = discard;
+    frame_valid               = 1'b1;
+    @(negedge clk);
+    frame_valid = 1'b0;
+  endtask
+
+  // One CIR pass of head `frame`, with boundary offset `shift` and phase `rotation`
+  task automatic send_pass(input int frame, input int shift, input real rotation, input bit record,
+                           input int move_sum, input bit discard, input int beats = L);
+    real window_re[ANTENNAS][L];
+    real window_im[ANTENNAS][L];
+    if (record) begin
+      $fdisplay(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
+                DEGREE, pre_len, post_len, MARGIN, int'(cfg.avg_shift), int'(cfg.thr_factor),
+                int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS);
+    end
+    for (int a = 0; a < ANTENNAS; a++) begin
+      for (int j = 0; j < L; j++) begin
+        window_re[a][j] = gauss() * $sqrt(sigma2 / 2.0);
+        window_im[a][j] = gauss() * $sqrt(sigma2 / 2.0);
+      end
+      for (int p = 0; p <= PATHS; p++) begin
+        real gr;
+        real gi;
+        int  delay;
+        gr    = AMPLITUDE * path_gain[p] * $cos(path_phase[a][p] + rotation);
+        gi    = AMPLITUDE * path_gain[p] * $sin(path_phase[a][p] + rotation);
+        delay = path_delay[p] - shift;
+        for (int j = 0; j < L; j++) begin
+          int c;
+          c = chip[((j-delay)%L+L)%L];
+          window_re[a][j] += gr * real'(c);
+          window_im[a][j] += gi * real'(c);
+        end
+      end
+      for (int j = 0; j < L; j++) begin
+        window_re[a][j] = $floor(window_re[a][j] + 0.5);
+        window_im[a][j] = $floor(window_im[a][j] + 0.5);
+      end
+    end
+    for (int lag = -MARGIN; lag < beats - MARGIN; lag++) begin
+      int sums_re[ANTENNAS];
+      int sums_im[ANTENNAS];
+      for (int a = 0; a < ANTENNAS; a++) begin
+        real sr;
+        real si;
+        sr = 0.0;
+        si = 0.0;
+        for (int j = 0; j < L; j++) begin
+          int w;
+          w = ((j + lag) % L + L) % L;
+          sr += real'(chip[j]) * window_re[a][w];
+          si += real'(chip[j]) * window_im[a][w];
+        end
+        sums_re[a] = int'(sr);
+        sums_im[a] = int'(si);
+      end
+      // Gaps between beats, as the correlator's blocks of 24 make them
+      @(negedge clk);
+      if ($urandom_range(7, 0) == 0) begin
+        corr_rsp_valid = 1'b0;
+        repeat ($urandom_range(3, 1)) @(negedge clk);
+      end
+      // Beats of other passes are ignored
+      if ($urandom_range(15, 0) == 0) begin
+        corr_rsp       = '0;
+        corr_rsp.pass  = HFS_PASS_TRACK;
+        corr_rsp.lag   = LAG_W'(lag);
+        corr_value     = '1;
+        corr_rsp_valid = 1'b1;
+        @(negedge clk);
+      end
+      corr_rsp       = '0;
+      corr_rsp.pass  = HFS_PASS_CIR;
+      corr_rsp.lag   = LAG_W'(lag);
+      corr_rsp.frame = FRAME_IDX_W'(frame);
+      corr_rsp.last  = (lag == L - MARGIN - 1);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        corr_value[a].re = CORR_ACC_W'(sums_re[a]);
+        corr_value[a].im = CORR_ACC_W'(sums_im[a]);
+      end
+      corr_rsp_valid = 1'b1;
+      if (record) begin
+        $fwrite(fd_beats, "%0d %0d", seq, lag);
+        for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_beats, " %0d %0d", sums_re[a], sums_im[a]);
+        $fwrite(fd_beats, "\n");
+      end
+    end
+    @(negedge clk);
+    corr_rsp_valid = 1'b0;
+  endtask
+
+  task automatic wait_output();
+    int guard;
+    guard = 0;
+    while (busy && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    @(posedge clk);
+    check(!busy, "head processed within 20,000 cycles");
+  endtask
+
+  // Retained taps against the true channel of the last head
+  task automatic check_channel(input int shift, input real rotation, input bit final_pass);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      real err;
+      real ref_power;
+      int  found;
+      err       = 0.0;
+      ref_power = 0.0;
+      found     = 0;
+      for (int p = 0; p < PATHS; p++) begin
+        real gr;
+        real gi;
+        int  hit;
+        gr = AMPLITUDE * path_gain[p] * $cos(path_phase[a][p] + rotation);
+        gi = AMPLITUDE * path_gain[p] * $sin(path_phase[a][p] + rotation);
+        ref_power += gr * gr + gi * gi;
+        hit = -1;
+        foreach (tap_pos[a][t]) if (tap_pos[a][t] == path_delay[p] - shift) hit = t;
+        if (hit >= 0) begin
+          found++;
+          err += (tap_re[a][hit] - gr) ** 2 + (tap_im[a][hit] - gi) ** 2;
+        end
+      end
+      if (final_pass) begin
+        $display(
+            "antenna %0d: %0d of %0d paths retained, %0d taps, tap error %.1f dB below the paths, noise_var %0d for %0d",
+            a, found, PATHS, tap_pos[a].size(), 10.0 * $log10(ref_power / (err + 1e-9)),
+            noise_seen[a], int'(sigma2 / 16.0));
+        check(found == PATHS, "every path retained at its position");
+        check(span_seen[a] == 0, "no span warning with every path inside the clean span");
+        check(10.0 * $log10(ref_power / (err + 1e-9)) > 25.0, "tap error 25 dB below the paths");
+        check(
+            real'(noise_seen[a]) > 0.6 * sigma2 / 16.0 && real'(noise_seen[a]) < 1.4 * sigma2 / 16.0,
+            "noise variance within 40% of the applied noise");
+      end
+      tap_pos[a].delete();
+      tap_re[a].delete();
+      tap_im[a].delete();
+    end
+  endtask
+
+  initial begin
+    int  shift;
+    int  move_sum;
+    real rotation;
+    bit  discard;
+    void'($urandom(DEGREE * 100 + ANTENNAS * 10 + 3));
+    make_sequence();
+    fd_pass  = $fopen("chest_pass.txt", "w");
+    fd_beats = $fopen("chest_beats.txt", "w");
+    fd_out   = $fopen("chest_out.txt", "w");
+    $fdisplay(
+        fd_pass,
+        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps");
+    if (ANTENNAS == 2) $fdisplay(fd_beats, "# seq lag re0 im0 re1 im1");
+    else $fdisplay(fd_beats, "# seq lag re0 im0");
+    $fdisplay(fd_out, "# seq kind antenna index pos re im noise_var taps span_warn long_echo");
+    for (int a = 0; a < ANTENNAS; a++) begin
+      for (int p = 0; p <= PATHS; p++) path_phase[a][p] = 2.0 * PI * uniform();
+      taps_seen[a] = 0;
+      done_seen[a] = 0;
+    end
+    sigma2         = AMPLITUDE * AMPLITUDE / (10.0 ** (SNR_DB / 10.0));
+    checks         = 0;
+    failures       = 0;
+    cycle          = 0;
+    bad_position   = 0;
+    bad_order      = 0;
+    last_antenna   = 0;
+    frame_valid    = 1'b0;
+    corr_rsp_valid = 1'b0;
+    corr_rsp       = '0;
+    corr_value     = '0;
+    frame_event    = '0;
+    long_echo      = 1'b0;
+    margin         = MARGIN_W'(MARGIN);
+    cfg.avg_shift  = 4'd2;
+    cfg.thr_factor = 8'd160;
+    cfg.taps       = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Heads with a residual frequency offset, a boundary move at pass 4 and a discard at pass 7
+    shift    = 0;
+    rotation = 0.0;
+    for (int k = 0; k < PASSES; k++) begin
+      hfs_move_e move;
+      move    = (k == 4) ? HFS_MOVE_LATE : (k == 6) ? HFS_MOVE_EARLY : HFS_MOVE_NONE;
+      discard = (k == 7);
+      if (k == 4) shift = 1;
+      if (k == 6) shift = -1;
+      move_sum  = (k == 4) ? 1 : (k == 6) ? -2 : 0;
+      long_echo = (k == 8);
+      if (k == PASSES - 1) cfg.taps = TAP_IDX_W'(2);
+      rotation += 0.3;
+      seq = k;
+      for (int a = 0; a < ANTENNAS; a++) begin
+        taps_seen[a] = 0;
+      end
+      last_antenna = 0;
+      // Two moves before one pass at pass 6, and no averaging at pass 5
+      if (k == 6) send_event(k + 200, HFS_MOVE_EARLY, 1'b0);
+      cfg.avg_shift = (k == 5) ? 4'd0 : 4'd2;
+      send_event(k, move, discard);
+      // A pass cut short by a correlator flush is abandoned when the next one starts
+      if (k == 4) send_pass(k + 100, shift, rotation, 1'b0, 0, 1'b0, L / 2);
+      send_pass(k, shift, rotation, 1'b1, move_sum, discard);
+      wait_output();
+      for (int a = 0; a < ANTENNAS; a++) begin
+        check(done_seen[a] == k + 1, $sformatf("pass %0d: one cir_done for antenna %0d", k, a));
+        if (k == PASSES - 1) check(taps_seen[a] <= 2, "programmed tap limit of 2 respected");
+      end
+      check_channel(shift, rotation, k == PASSES - 2);
+    end
+
+    // A pass arriving while a head is processed is dropped whole and flagged
+    cfg.taps = '0;
+    seq      = PASSES;
+    for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+    last_antenna = 0;
+    send_event(PASSES, HFS_MOVE_NONE, 1'b0);
+    send_pass(PASSES, shift, rotation, 1'b1, 0, 1'b0);
+    check(!overrun, "no overrun before the early pass");
+    send_event(PASSES + 1, HFS_MOVE_NONE, 1'b0);
+    send_pass(PASSES + 1, shift, rotation, 1'b0, 0, 1'b0);
+    check(overrun, "overrun raised by a pass during processing");
+    wait_output();
+    for (int a = 0; a < ANTENNAS; a++) begin
+      check(done_seen[a] == PASSES + 1, "the dropped pass produced no output");
+    end
+
+    // Reset while a head is processed, then an event in the first cycle after it
+    send_event(PASSES + 2, HFS_MOVE_NONE, 1'b0);
+    send_pass(PASSES + 2, shift, rotation, 1'b0, 0, 1'b0);
+    repeat (200) @(negedge clk);
+    check(busy, "head in processing before the reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!busy && !tap_valid && !cir_done_valid && !overrun, "reset drops the head at once");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    seq   = PASSES + 1;
+    for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+    last_antenna     = 0;
+    path_gain[PATHS] = 0.4;
+    send_event(PASSES + 3, HFS_MOVE_NONE, 1'b1, 1'b1);
+    send_pass(PASSES + 3, shift, rotation, 1'b1, 0, 1'b1);
+    wait_output();
+    for (int a = 0; a < ANTENNAS; a++) begin
+      check(done_seen[a] == PASSES + 2, "a head after the reset is processed from a fresh average");
+      check(span_seen[a] == 1, "span warning for a path past the clean span");
+    end
+
+    // A mode without off-window lags: no noise floor, every nonzero lag is a candidate
+    seq = PASSES + 2;
+    for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+    last_antenna = 0;
+    pre_len      = LONG_AMBLE;
+    post_len     = LONG_AMBLE;
+    send_event(PASSES + 4, HFS_MOVE_NONE, 1'b0);
+    send_pass(PASSES + 4, shift, rotation, 1'b1, 0, 1'b0);
+    wait_output();
+    for (int a = 0; a < ANTENNAS; a++) begin
+      check(done_seen[a] == PASSES + 3 && noise_seen[a] == 1 && taps_seen[a] == TAPS,
+            "without a floor the noise variance is 1 and the register fills");
+    end
+
+    check(bad_position == 0, "every tap position inside the lag range");
+    check(bad_order == 0, "taps numbered in order, cir_done after them, at most N taps");
+    $fclose(fd_pass);
+    $fclose(fd_beats);
+    $fclose(fd_out);
+    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 9 + 9) begin
+      $display("RESULT: PASS %0d checks", checks);
+    end else begin
+      $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,518 @@
+// Equalizer testbench: generated carriers through a static channel with AWGN
+module tb_eq;
+  import hfs_pkg::*;
+
+  parameter int ANTENNAS = 1;
+  parameter int JOBS = 9;
+
+  localparam hfs_cfg_t CFG = '{antennas: ANTENNAS, cir_taps: (ANTENNAS == 2) ? 64 : 32};
+  localparam int N = BODY_LEN;
+  localparam real PI = 3.14159265358979;
+  localparam real AMPLITUDE = 4096.0;
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  hfs_eq_cfg_t                               cfg;
+  logic                                      req_valid;
+  logic                                      req_ready;
+  hfs_eq_req_t                               req;
+  hfs_eq_ant_t   [ ANTENNAS-1:0]             ant;
+  logic                                      rsp_valid;
+  hfs_eq_rsp_t                               rsp;
+  hfs_mem_req_t  [ ANTENNAS-1:0]             y_mem;
+  logic          [ ANTENNAS-1:0][MEM_DW-1:0] y_rdata;
+  hfs_mem_req_t  [ ANTENNAS-1:0]             h_mem;
+  logic          [ ANTENNAS-1:0][MEM_DW-1:0] h_rdata;
+  logic                                      out_valid;
+  logic          [CARRIER_W-1:0]             out_addr;
+  hfs_out_word_t                             out_word;
+  logic                                      busy;
+
+  hfs_eq #(
+      .CFG(CFG)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req      (req),
+      .ant      (ant),
+      .rsp_valid(rsp_valid),
+      .rsp      (rsp),
+      .y_mem    (y_mem),
+      .y_rdata  (y_rdata),
+      .h_mem    (h_mem),
+      .h_rdata  (h_rdata),
+      .out_valid(out_valid),
+      .out_addr (out_addr),
+      .out_word (out_word),
+      .busy     (busy)
+  );
+
+  // Transform buffers with the job port latency
+  logic [  MEM_DW-1:0]             y_buffer[ANTENNAS][N];
+  logic [  MEM_DW-1:0]             h_buffer[ANTENNAS][N];
+  logic [ANTENNAS-1:0][MEM_DW-1:0] y_stage;
+  logic [ANTENNAS-1:0][MEM_DW-1:0] h_stage;
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < ANTENNAS; a++) begin
+      y_stage[a] <= y_mem[a].en ? y_buffer[a][y_mem[a].addr] : 'x;
+      h_stage[a] <= h_mem[a].en ? h_buffer[a][h_mem[a].addr] : 'x;
+    end
+    y_rdata <= y_stage;
+    h_rdata <= h_stage;
+  end
+
+  // Stimulus helpers
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  // Constellations: 0 4QAM, 1 16QAM, 2 64QAM, 3 32QAM cross
+  int constellation;
+  localparam int TOP_LEVEL[4] = '{1, 3, 7, 5};
+  localparam real MEAN_POWER[4] = '{2.0, 10.0, 42.0, 20.0};
+
+  task automatic qam_point(output int i, output int q);
+    int top;
+    top = TOP_LEVEL[constellation];
+    do begin
+      i = 2 * int'($urandom_range(top, 0)) - top;
+      q = 2 * int'($urandom_range(top, 0)) - top;
+    end while (constellation == 3 && (i == 5 || i == -5) && (q == 5 || q == -5));
+  endtask
+
+  function automatic int exponent_for(real peak);
+    int e;
+    e = -20;
+    while (peak / (2.0 ** e) >= 32767.0) e++;
+    return e;
+  endfunction
+
+  function automatic int quantize(real value, int e);
+    real scaled;
+    scaled = value / (2.0 ** e);
+    return int'($floor(scaled + 0.5));
+  endfunction
+
+  // Carrier data of the job in flight
+  real u_re       [       N];
+  real u_im       [       N];
+  real snr_double [       N];
+  real x_re_double[       N];
+  real x_im_double[       N];
+  int  out_i      [       N];
+  int  out_q      [       N];
+  int  out_csi    [       N];
+  int  ey         [ANTENNAS];
+  int  eh         [ANTENNAS];
+
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  int checks;
+  int failures;
+  int out_count;
+  int out_run;
+  int out_gap_errors;
+  int fd_job;
+  int fd_in;
+  int fd_out;
+  int fd_rsp;
+  int cycle;
+  int seq;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("check failed: %s", what);
+    end
+  endtask
+
+  // Output capture and the one-carrier-per-cycle rule
+  bit recording;
+  int responses;
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (rst_n && rsp_valid) responses++;
+    if (rst_n && recording && out_valid) begin
+      if (int'(out_addr) != out_count) begin
+        out_gap_errors++;
+      end
+      out_i[out_addr]   = int'(out_word.i);
+      out_q[out_addr]   = int'(out_word.q);
+      out_csi[out_addr] = int'(out_word.csi);
+      $fdisplay(fd_out, "%0d %0d %0d %0d %0d", seq, int'(out_addr), int'(out_word.i),
+                int'(out_word.q), int'(out_word.csi));
+      out_count = out_count + 1;
+      out_run   = out_run + 1;
+    end else if (recording) begin
+      if (out_run != 0 && out_run != N) begin
+        out_gap_errors++;
+      end
+      out_run = 0;
+    end
+    if (cycle > WATCHDOG * JOBS) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // Decision-directed MER of the outputs on the job's grid of step d
+  function automatic real mer_directed(real d);
+    real err;
+    real sig;
+    err = 0.0;
+    sig = 0.0;
+    for (int k = 0; k < N; k++) begin
+      real di;
+      real dq;
+      di = decide(real'(out_i[k]), d);
+      dq = decide(real'(out_q[k]), d);
+      // Cross 32QAM has no corners: the smaller part moves in
+      if (constellation == 3 && fabs(di) == 5.0 * d && fabs(dq) == 5.0 * d) begin
+        if (fabs(real'(out_i[k])) >= fabs(real'(out_q[k]))) dq = (dq < 0.0) ? -3.0 * d : 3.0 * d;
+        else di = (di < 0.0) ? -3.0 * d : 3.0 * d;
+      end
+      err += (real'(out_i[k]) - di) ** 2 + (real'(out_q[k]) - dq) ** 2;
+      sig += di ** 2 + dq ** 2;
+    end
+    return 10.0 * $log10(sig / err);
+  endfunction
+
+  function automatic real decide(real v, real d);
+    real level;
+    level = 2.0 * $floor(fabs(v) / (2.0 * d)) + 1.0;
+    if (level > real'(TOP_LEVEL[constellation])) level = real'(TOP_LEVEL[constellation]);
+    return (v < 0.0) ? -level * d : level * d;
+  endfunction
+
+  // A reset in the middle of a job drops it, and the unit takes a request in its first cycle
+  task automatic reset_mid_job();
+    recording = 1'b0;
+    @(negedge clk);
+    req_valid = 1'b1;
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid = 1'b0;
+    repeat (1500) @(negedge clk);
+    check(busy && out_valid, "job in flight before the reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!busy && !out_valid && !rsp_valid, "reset drops the job at once");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    check(req_ready, "request accepted in the first cycle after reset");
+    out_count = 0;
+    out_run   = 0;
+    recording = 1'b1;
+  endtask
+
+  // One job: build the channel, the carriers and the transforms, run and check
+  task automatic run_job(input int job, input real snr_db0, input real snr_db1, input bit multipath,
+                         input bit at_once = 1'b0, input int shape = 2, input bit corners = 1'b0);
+    real h_re          [ANTENNAS] [N];
+    real h_im          [ANTENNAS] [N];
+    real y_re          [ANTENNAS] [N];
+    real y_im          [ANTENNAS] [N];
+    real sigma2        [ANTENNAS];
+    real peak_y;
+    real peak_h;
+    real grid;
+    real err_power;
+    real sig_power;
+    real fx_err;
+    real mer_measured;
+    real mer_reported;
+    int  nv            [ANTENNAS];
+    int  taps_pos      [       3];
+    real taps_re       [ANTENNAS] [3];
+    real taps_im       [ANTENNAS] [3];
+    int  order         [       N];
+    int  wait_cycles;
+    int  bad_monotonic;
+    int  bad_csi;
+
+    taps_pos = '{-5, 0, 12};
+    for (int a = 0; a < ANTENNAS; a++) begin
+      real phase;
+      phase         = 2.0 * PI * uniform();
+      taps_re[a][1] = AMPLITUDE * $cos(phase);
+      taps_im[a][1] = AMPLITUDE * $sin(phase);
+      for (int t = 0; t < 3; t += 2) begin
+        real gain;
+        gain          = multipath ? ((t == 0) ? 0.5 : 0.3) : 0.0;
+        phase         = 2.0 * PI * uniform();
+        taps_re[a][t] = AMPLITUDE * gain * $cos(phase);
+        taps_im[a][t] = AMPLITUDE * gain * $sin(phase);
+      end
+      sigma2[a] = AMPLITUDE * AMPLITUDE / (10.0 ** (((a == 0) ? snr_db0 : snr_db1) / 10.0));
+      nv[a]     = int'(sigma2[a] / 16.0 + 0.5);
+      // The corner case reports no noise on antenna 0, which the unit reads as 1
+      if (corners && a == 0) nv[a] = 0;
+    end
+
+    constellation = shape;
+    grid          = $sqrt(real'(N) / MEAN_POWER[constellation]);
+    for (int k = 0; k < N; k++) begin
+      int i;
+      int q;
+      qam_point(i, q);
+      u_re[k] = grid * real'(i);
+      u_im[k] = grid * real'(q);
+    end
+
+    for (int a = 0; a < ANTENNAS; a++) begin
+      peak_y = 0.0;
+      peak_h = 0.0;
+      for (int k = 0; k < N; k++) begin
+        real nr;
+        real ni;
+        h_re[a][k] = 0.0;
+        h_im[a][k] = 0.0;
+        for (int t = 0; t < 3; t++) begin
+          real angle;
+          angle = -2.0 * PI * real'(k) * real'(taps_pos[t]) / real'(N);
+          h_re[a][k] += taps_re[a][t] * $cos(angle) - taps_im[a][t] * $sin(angle);
+          h_im[a][k] += taps_re[a][t] * $sin(angle) + taps_im[a][t] * $cos(angle);
+        end
+        nr         = gauss() * $sqrt(real'(N) * sigma2[a] / 2.0);
+        ni         = gauss() * $sqrt(real'(N) * sigma2[a] / 2.0);
+        y_re[a][k] = h_re[a][k] * u_re[k] - h_im[a][k] * u_im[k] + nr;
+        y_im[a][k] = h_re[a][k] * u_im[k] + h_im[a][k] * u_re[k] + ni;
+        if (fabs(y_re[a][k]) > peak_y) peak_y = fabs(y_re[a][k]);
+        if (fabs(y_im[a][k]) > peak_y) peak_y = fabs(y_im[a][k]);
+        if (fabs(h_re[a][k]) > peak_h) peak_h = fabs(h_re[a][k]);
+        if (fabs(h_im[a][k]) > peak_h) peak_h = fabs(h_im[a][k]);
+      end
+      ey[a] = exponent_for(peak_y);
+      eh[a] = exponent_for(peak_h);
+      for (int k = 0; k < N; k++) begin
+        logic [15:0] yr;
+        logic [15:0] yi;
+        logic [15:0] hr;
+        logic [15:0] hi;
+        yr = 16'(quantize(y_re[a][k], ey[a]));
+        yi = 16'(quantize(y_im[a][k], ey[a]));
+        hr = 16'(quantize(h_re[a][k], eh[a]));
+        hi = 16'(quantize(h_im[a][k], eh[a]));
+        // and some carriers lose their channel altogether
+        if (corners && k % 500 == 7) begin
+          hr = '0;
+          hi = '0;
+        end
+        y_buffer[a][k] = {yi, yr};
+        h_buffer[a][k] = {hi, hr};
+        // The double-precision reference works from the quantized inputs
+        y_re[a][k]     = real'($signed(yr)) * 2.0 ** ey[a];
+        y_im[a][k]     = real'($signed(yi)) * 2.0 ** ey[a];
+        h_re[a][k]     = real'($signed(hr)) * 2.0 ** eh[a];
+        h_im[a][k]     = real'($signed(hi)) * 2.0 ** eh[a];
+      end
+    end
+
+    // Double-precision MMSE with noise-weighted combining
+    for (int k = 0; k < N; k++) begin
+      real num_re;
+      real num_im;
+      real den;
+      num_re = 0.0;
+      num_im = 0.0;
+      den    = 0.0;
+      for (int a = 0; a < ANTENNAS; a++) begin
+        real s;
+        s = 16.0 * real'((nv[a] == 0) ? 1 : nv[a]);
+        num_re += (h_re[a][k] * y_re[a][k] + h_im[a][k] * y_im[a][k]) / s;
+        num_im += (h_re[a][k] * y_im[a][k] - h_im[a][k] * y_re[a][k]) / s;
+        den += (h_re[a][k] * h_re[a][k] + h_im[a][k] * h_im[a][k]) / s;
+      end
+      snr_double[k]  = den;
+      x_re_double[k] = num_re / (den + 1.0);
+      x_im_double[k] = num_im / (den + 1.0);
+    end
+
+    // Job vectors
+    $fwrite(fd_job, "%0d %0d %0d %0d %0d 32", job, 100 + job, ANTENNAS, constellation,
+            int'(grid * 128.0 + 0.5));
+    for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_job, " %0d %0d %0d", ey[a], eh[a], nv[a]);
+    $fwrite(fd_job, "\n");
+    for (int k = 0; k < N; k++) begin
+      $fwrite(fd_in, "%0d %0d", job, k);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        hfs_cplx_t y_word;
+        hfs_cplx_t h_word;
+        y_word = hfs_cplx_t'(y_buffer[a][k]);
+        h_word = hfs_cplx_t'(h_buffer[a][k]);
+        $fwrite(fd_in, " %0d %0d %0d %0d", int'(y_word.re), int'(y_word.im), int'(h_word.re),
+                int'(h_word.im));
+      end
+      $fwrite(fd_in, "\n");
+    end
+
+    // Run
+    cfg.constellation = 2'(constellation);
+    cfg.const_power   = 16'd0;
+    cfg.csi_scale     = 8'd32;
+    cfg.grid_step     = 16'(int'(grid * 128.0 + 0.5));
+    req.frame         = FRAME_IDX_W'(100 + job);
+    req.phase         = PHASE_IDX_W'(job);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      ant[a].exponent_y = EXP_W'(ey[a]);
+      ant[a].exponent_h = EXP_W'(eh[a]);
+      ant[a].noise_var  = NOISE_W'(nv[a]);
+    end
+    seq       = job;
+    out_count = 0;
+    if (!at_once) @(negedge clk);
+    req_valid = 1'b1;
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid   = 1'b0;
+    wait_cycles = 0;
+    while (!rsp_valid) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    $fdisplay(fd_rsp, "%0d %0d %0d %0d", job, int'(rsp.frame), int'(rsp.exponent), int'(rsp.mer));
+    @(posedge clk);
+
+    check(out_count == N, $sformatf("job %0d wrote %0d carriers", job, out_count));
+    check(rsp.frame == FRAME_IDX_W'(100 + job), "response frame");
+    check($signed(rsp.exponent) == -7, "response exponent");
+
+    // Fixed-point error against double precision, and MER against the sent carriers
+    err_power = 0.0;
+    sig_power = 0.0;
+    fx_err    = 0.0;
+    for (int k = 0; k < N; k++) begin
+      real xr;
+      real xi;
+      xr = real'(out_i[k]) / 128.0;
+      xi = real'(out_q[k]) / 128.0;
+      fx_err += (xr - x_re_double[k]) ** 2 + (xi - x_im_double[k]) ** 2;
+      err_power += (xr - u_re[k]) ** 2 + (xi - u_im[k]) ** 2;
+      sig_power += u_re[k] ** 2 + u_im[k] ** 2;
+    end
+    mer_measured = 10.0 * $log10(sig_power / err_power);
+    mer_reported = real'(rsp.mer) * 10.0 * $log10(2.0) / 256.0;
+
+    // Combining never does worse than the better antenna alone in double precision,
+    // unless a noise variance is reported wrong on purpose
+    if (ANTENNAS == 2 && !corners) begin
+      int  best;
+      real single_err;
+      best       = (snr_db0 >= snr_db1) ? 0 : 1;
+      single_err = 0.0;
+      for (int k = 0; k < N; k++) begin
+        real s;
+        real den;
+        real xr;
+        real xi;
+        s   = 16.0 * real'((nv[best] == 0) ? 1 : nv[best]);
+        den = h_re[best][k] ** 2 + h_im[best][k] ** 2 + s;
+        xr  = (h_re[best][k] * y_re[best][k] + h_im[best][k] * y_im[best][k]) / den;
+        xi  = (h_re[best][k] * y_im[best][k] - h_im[best][k] * y_re[best][k]) / den;
+        single_err += (xr - u_re[k]) ** 2 + (xi - u_im[k]) ** 2;
+      end
+      $display("job %0d: better antenna alone %.2f dB, combined %.2f dB", job, 10.0 * $log10
+               (sig_power / single_err), mer_measured);
+      check(mer_measured >= 10.0 * $log10(sig_power / single_err),
+            "combined MER at least that of the better antenna");
+    end
+    $display(
+        "job %0d: MER %.2f dB against the sent carriers, reported %.2f dB, fixed-point noise %.1f dB below signal, %0d cycles",
+        job, mer_measured, mer_reported, 10.0 * $log10(sig_power / fx_err), wait_cycles);
+    check(10.0 * $log10(sig_power / fx_err) >= 45.0,
+          "equalizer share of the numerical budget (45 dB)");
+    $display("job %0d: decision-directed MER %.2f dB", job, mer_directed(grid * 128.0));
+    check(fabs(mer_reported - mer_directed(grid * 128.0)) < 0.3,
+          "reported MER within 0.3 dB of the decision-directed MER in real arithmetic");
+
+    // CSI follows the SNR
+    for (int k = 0; k < N; k++) order[k] = k;
+    order.sort() with (snr_double[item]);
+    bad_monotonic = 0;
+    bad_csi       = 0;
+    for (int j = 1; j < N; j++) begin
+      if (snr_double[order[j]] > snr_double[order[j-1]] * 1.001 &&
+          out_csi[order[j]] < out_csi[order[j-1]]) begin
+        bad_monotonic++;
+      end
+    end
+    for (int k = 0; k < N; k++) begin
+      real expected;
+      expected = 8.0 * $ln(snr_double[k]) / $ln(2.0);
+      if (expected < 0.0) expected = 0.0;
+      if (expected > 255.0) expected = 255.0;
+      if (fabs(real'(out_csi[k]) - expected) > 2.0) bad_csi++;
+    end
+    check(bad_monotonic == 0, $sformatf("CSI decreasing with SNR at %0d carriers", bad_monotonic));
+    check(bad_csi == 0, $sformatf("CSI off the log-SNR scale at %0d carriers", bad_csi));
+  endtask
+
+  initial begin
+    void'($urandom(ANTENNAS * 1000 + 17));
+    fd_job = $fopen("eq_job.txt", "w");
+    fd_in  = $fopen("eq_in.txt", "w");
+    fd_out = $fopen("eq_out.txt", "w");
+    fd_rsp = $fopen("eq_rsp.txt", "w");
+    if (ANTENNAS == 2) begin
+      $fdisplay(fd_job,
+                "# seq frame antennas constellation grid_step csi_scale ey0 eh0 nv0 ey1 eh1 nv1");
+      $fdisplay(fd_in, "# seq k yr0 yi0 hr0 hi0 yr1 yi1 hr1 hi1");
+    end else begin
+      $fdisplay(fd_job, "# seq frame antennas constellation grid_step csi_scale ey0 eh0 nv0");
+      $fdisplay(fd_in, "# seq k yr0 yi0 hr0 hi0");
+    end
+    $fdisplay(fd_out, "# seq k i q csi");
+    $fdisplay(fd_rsp, "# seq frame exponent mer");
+    checks         = 0;
+    failures       = 0;
+    cycle          = 0;
+    responses      = 0;
+    recording      = 1'b1;
+    out_gap_errors = 0;
+    out_run        = 0;
+    req_valid      = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    run_job(0, 25.0, 15.0, 1'b0);
+    run_job(1, 25.0, 15.0, 1'b1);
+    run_job(2, 15.0, 25.0, 1'b1);
+    run_job(3, 35.0, 35.0, 1'b1);
+    reset_mid_job();
+    run_job(4, 25.0, 25.0, 1'b1, 1'b1);
+    run_job(5, 18.0, 12.0, 1'b1, 1'b0, 0);
+    run_job(6, 22.0, 22.0, 1'b1, 1'b0, 1);
+    run_job(7, 25.0, 20.0, 1'b1, 1'b0, 3);
+    run_job(8, 25.0, 25.0, 1'b1, 1'b0, 2, 1'b1);
+
+    check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
+    check(responses == JOBS, "one response per completed job, none for the dropped one");
+    $fclose(fd_job);
+    $fclose(fd_in);
+    $fclose(fd_out);
+    $fclose(fd_rsp);
+    if (failures == 0 && checks == JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 5) begin
+      $display("RESULT: PASS %0d checks", checks);
+    end else begin
+      $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+# Equalizer tests
+EQ_RTL := rtl/hfs_pkg.sv rtl/hfs_eq_seed_rom.sv rtl/hfs_eq_recip.sv rtl/hfs_eq_mer.sv rtl/hfs_eq.sv
+
+$(eval $(call hfs_sim_test,eq_small,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=1,,,\
+  $(BUILD)/model/hfs_check eq $(BUILD)/eq_small,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,eq_large,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=2,,,\
+  $(BUILD)/model/hfs_check eq $(BUILD)/eq_large,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,eq_recip,tb_eq_recip,rtl/hfs_eq_seed_rom.sv rtl/hfs_eq_recip.sv \
+  dv/eq/tb_eq_recip.sv,,,,,))

@@ -1,0 +1,372 @@
+// PN removal testbench: a generated frame through a static channel with a pre-echo
+module tb_pnr;
+  import hfs_pkg::*;
+
+  parameter int TAPS = 64;
+  parameter int DEGREE = 8;
+
+  localparam hfs_cfg_t CFG = '{antennas: 2, cir_taps: TAPS};
+  localparam int L = (1 << DEGREE) - 1;
+  localparam int PRE = (DEGREE == 8) ? 82 : 217;
+  localparam int POST = (DEGREE == 8) ? 83 : 217;
+  localparam int G = PRE + L + POST;
+  localparam int N = BODY_LEN;
+  localparam int MARGIN = 20;
+  localparam int ROWS = N + L;
+  localparam int PATHS = 3;
+  localparam int JOBS = 5;
+  localparam real PI = 3.14159265358979;
+  localparam real AMPLITUDE = 2000.0;
+  localparam int BUDGET = (DEGREE == 8) ? 16000 : 33000;
+  localparam int WATCHDOG = 200000;
+  localparam logic [PN_MAX_DEG-1:0] PN_TAPS = (DEGREE == 8) ? 9'h01d : 9'h011;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  hfs_acq_cfg_t              cfg;
+  logic                      req_valid;
+  logic                      req_ready;
+  hfs_pnr_req_t              req;
+  logic                      rsp_valid;
+  hfs_pnr_rsp_t              rsp;
+  hfs_mem_req_t              mem;
+  logic         [MEM_DW-1:0] mem_rdata;
+  logic                      tap_rd_valid;
+  hfs_tap_rd_t               tap_rd;
+  hfs_tap_t                  tap_rd_data;
+  hfs_tbl_rd_t               tbl_rd;
+  hfs_tbl_rsp_t              tbl_rsp;
+  logic                      busy;
+
+  hfs_pnr #(
+      .CFG(CFG)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .req_valid   (req_valid),
+      .req_ready   (req_ready),
+      .req         (req),
+      .rsp_valid   (rsp_valid),
+      .rsp         (rsp),
+      .mem         (mem),
+      .mem_rdata   (mem_rdata),
+      .tap_rd_valid(tap_rd_valid),
+      .tap_rd      (tap_rd),
+      .tap_rd_data (tap_rd_data),
+      .tbl_rd      (tbl_rd),
+      .tbl_rsp     (tbl_rsp),
+      .busy        (busy)
+  );
+
+  // Frame store with the registered job port: data two cycles after the request
+  logic [MEM_DW-1:0] store      [STORE_ROWS];
+  logic [MEM_DW-1:0] read_stage;
+  int                accesses;
+
+  always @(posedge clk) begin
+    if (mem.en) begin
+      accesses++;
+      if (mem.we) store[mem.addr] <= mem.wdata;
+      else read_stage <= store[mem.addr];
+    end
+    mem_rdata <= read_stage;
+  end
+
+  // Tap store: head k and head k+1, two cycles of latency
+  hfs_tap_t taps      [2][TAPS];
+  hfs_tap_t tap_stage;
+
+  always @(posedge clk) begin
+    tap_stage   <= tap_rd_valid ? taps[tap_rd.next][tap_rd.index] : 'x;
+    tap_rd_data <= tap_stage;
+  end
+
+  // Phase table: four entries of our own
+  logic [PN_MAX_DEG-1:0] table_state[4] = '{9'h001, 9'h0a5, 9'h13c, 9'h077};
+
+  always_comb begin
+    tbl_rsp.state = table_state[tbl_rd.index[1:0]] & PN_MAX_DEG'((1 << DEGREE) - 1);
+    tbl_rsp.shift = '0;
+  end
+
+  // Stimulus helpers
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic int round_int(real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // Head chips from the generator definition: Fibonacci LFSR, bit 0 sent as +1
+  task automatic head_chips(input logic [PN_MAX_DEG-1:0] start, output real chips[G]);
+    logic [PN_MAX_DEG-1:0] s;
+    s = start;
+    for (int i = 0; i < G; i++) begin
+      logic f;
+      chips[i] = s[0] ? -1.0 : 1.0;
+      f        = 1'b0;
+      for (int j = 0; j < DEGREE; j++) f ^= PN_TAPS[j] & s[j];
+      for (int j = 0; j < DEGREE - 1; j++) s[j] = s[j+1];
+      s[DEGREE-1] = f;
+    end
+  endtask
+
+  int checks;
+  int failures;
+  int cycle;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("check failed: %s", what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > WATCHDOG * JOBS) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  int fd_job;
+  int fd_taps;
+  int fd_in;
+  int fd_out;
+
+  // A reset in the middle of a job drops it, and the unit takes a request in its first cycle
+  int responses;
+
+  always @(posedge clk) if (rst_n && rsp_valid) responses++;
+
+  task automatic reset_mid_job();
+    @(negedge clk);
+    req_valid = 1'b1;
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid = 1'b0;
+    repeat (3000) @(negedge clk);
+    check(busy, "job in flight before the reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!busy && !mem.en && !tap_rd_valid && !rsp_valid, "reset drops the job at once");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    check(req_ready, "request accepted in the first cycle after reset");
+  endtask
+
+  // One job: head k, body, head k+1 through the channel, then PN removal
+  task automatic run_job(input int job, input real snr_db, input int phase_this,
+                         input int phase_next, input bit at_once = 1'b0, input bit edges = 1'b0);
+    real               chips_this    [         G];
+    real               chips_next    [         G];
+    real               body_re       [         N];
+    real               body_im       [         N];
+    real               tx_re         [     G+N+G];
+    real               tx_im         [     G+N+G];
+    real               gain_re       [     PATHS];
+    real               gain_im       [     PATHS];
+    int                delay         [     PATHS];
+    real               sigma;
+    real               err;
+    real               ref_power;
+    int                cycles;
+    int                untouched_bad;
+    logic [MEM_DW-1:0] beyond        [STORE_ROWS];
+
+    // The edges case puts paths at both ends of the lag range
+    if (edges) delay = '{-MARGIN, 0, L - MARGIN - 1};
+    else delay = '{-6, 0, 25};
+    for (int p = 0; p < PATHS; p++) begin
+      real magnitude;
+      real angle;
+      magnitude  = (p == 1) ? 1.0 : (p == 0) ? 0.5 : 0.3;
+      angle      = 2.0 * PI * uniform();
+      gain_re[p] = magnitude * $cos(angle);
+      gain_im[p] = magnitude * $sin(angle);
+    end
+    head_chips(table_state[phase_this] & PN_MAX_DEG'((1 << DEGREE) - 1), chips_this);
+    head_chips(table_state[phase_next] & PN_MAX_DEG'((1 << DEGREE) - 1), chips_next);
+
+    // Transmitted symbols from t0_k: head k, body, head k+1
+    for (int i = 0; i < G; i++) begin
+      tx_re[i]     = AMPLITUDE * chips_this[i];
+      tx_im[i]     = 0.0;
+      tx_re[G+N+i] = AMPLITUDE * chips_next[i];
+      tx_im[G+N+i] = 0.0;
+    end
+    for (int n = 0; n < N; n++) begin
+      body_re[n] = AMPLITUDE / $sqrt(42.0) * real'(2 * int'($urandom_range(7, 0)) - 7);
+      body_im[n] = AMPLITUDE / $sqrt(42.0) * real'(2 * int'($urandom_range(7, 0)) - 7);
+      tx_re[G+n] = body_re[n];
+      tx_im[G+n] = body_im[n];
+    end
+
+    // Received store rows, row r = symbol G - m + r after t0_k
+    sigma = (snr_db > 90.0) ? 0.0 : AMPLITUDE * $sqrt(0.5 / (10.0 ** (snr_db / 10.0)));
+    for (int r = 0; r < STORE_ROWS; r++) begin
+      real yr;
+      real yi;
+      yr = sigma * gauss();
+      yi = sigma * gauss();
+      for (int p = 0; p < PATHS; p++) begin
+        int t;
+        t = G - MARGIN + r - delay[p];
+        if (t >= 0 && t < G + N + G) begin
+          yr += gain_re[p] * tx_re[t] - gain_im[p] * tx_im[t];
+          yi += gain_re[p] * tx_im[t] + gain_im[p] * tx_re[t];
+        end
+      end
+      if (yr > 32767.0) yr = 32767.0;
+      if (yr < -32768.0) yr = -32768.0;
+      if (yi > 32767.0) yi = 32767.0;
+      if (yi < -32768.0) yi = -32768.0;
+      store[r]  = {16'(round_int(yi)), 16'(round_int(yr))};
+      beyond[r] = store[r];
+    end
+
+    // Taps in Q15.2 of the sample unit, the same channel for both heads
+    for (int h = 0; h < 2; h++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        taps[h][t] = '0;
+        if (t < PATHS) begin
+          taps[h][t].pos      = LAG_W'(delay[t]);
+          taps[h][t].value.re = CIR_W'(round_int(4.0 * AMPLITUDE * gain_re[t]));
+          taps[h][t].value.im = CIR_W'(round_int(4.0 * AMPLITUDE * gain_im[t]));
+        end
+        $fdisplay(fd_taps, "%0d %0d %0d %0d %0d %0d", job, h, t, int'(taps[h][t].pos),
+                  int'(taps[h][t].value.re), int'(taps[h][t].value.im));
+      end
+    end
+    $fdisplay(fd_job, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", job, 200 + job, job % 2,
+              DEGREE, PRE, POST, MARGIN, int'(PN_TAPS), int'(tbl_rsp_state(phase_this)),
+              int'(tbl_rsp_state(phase_next)), TAPS);
+    for (int r = 0; r < ROWS; r++) begin
+      hfs_cplx_t word;
+      word = hfs_cplx_t'(store[r]);
+      $fdisplay(fd_in, "%0d %0d %0d %0d", job, r, int'(word.re), int'(word.im));
+    end
+
+    // Run
+    cfg               = '0;
+    cfg.pn_taps       = PN_TAPS;
+    req.frame         = FRAME_IDX_W'(200 + job);
+    req.antenna       = 1'(job % 2);
+    req.mode.degree   = PN_DEG_W'(DEGREE);
+    req.mode.pre_len  = AMBLE_W'(PRE);
+    req.mode.post_len = AMBLE_W'(POST);
+    req.phase_this    = PHASE_IDX_W'(phase_this);
+    req.phase_next    = PHASE_IDX_W'(phase_next);
+    req.margin        = MARGIN_W'(MARGIN);
+    accesses          = 0;
+    if (!at_once) @(negedge clk);
+    req_valid = 1'b1;
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid = 1'b0;
+    cycles    = 0;
+    while (!rsp_valid) begin
+      @(posedge clk);
+      cycles++;
+    end
+    @(posedge clk);
+    check(rsp.frame == FRAME_IDX_W'(200 + job) && rsp.antenna == 1'(job % 2),
+          "response carries the job's frame and antenna");
+    check(cycles <= BUDGET, $sformatf("job took %0d cycles against %0d", cycles, BUDGET));
+
+    for (int r = 0; r < ROWS; r++) begin
+      hfs_cplx_t word;
+      word = hfs_cplx_t'(store[r]);
+      $fdisplay(fd_out, "%0d %0d %0d %0d", job, r, int'(word.re), int'(word.im));
+    end
+    untouched_bad = 0;
+    for (int r = ROWS; r < STORE_ROWS; r++) if (store[r] !== beyond[r]) untouched_bad++;
+    check(untouched_bad == 0, "rows past 3780 + L untouched");
+
+    // The body must now be the cyclic convolution of the sent body with the channel
+    err       = 0.0;
+    ref_power = 0.0;
+    for (int n = 0; n < N; n++) begin
+      real       cr;
+      real       ci;
+      hfs_cplx_t word;
+      cr = 0.0;
+      ci = 0.0;
+      for (int p = 0; p < PATHS; p++) begin
+        int t;
+        t = ((n - delay[p]) % N + N) % N;
+        cr += gain_re[p] * body_re[t] - gain_im[p] * body_im[t];
+        ci += gain_re[p] * body_im[t] + gain_im[p] * body_re[t];
+      end
+      word = hfs_cplx_t'(store[MARGIN+n]);
+      err += (real'(word.re) - cr) ** 2 + (real'(word.im) - ci) ** 2;
+      ref_power += cr * cr + ci * ci;
+    end
+    $display(
+        "job %0d: %0d cycles, %0d store accesses, body against the cyclic convolution %.1f dB (SNR %.0f dB)",
+        job, cycles, accesses, 10.0 * $log10(ref_power / err), snr_db);
+    if (snr_db > 90.0) begin
+      check(10.0 * $log10(ref_power / err) > 60.0, "noise-free body cyclic to 60 dB");
+    end else begin
+      check(10.0 * $log10(ref_power / err) > snr_db - 2.0,
+            "noisy body cyclic to within 2 dB of the SNR");
+    end
+  endtask
+
+  function automatic logic [PN_MAX_DEG-1:0] tbl_rsp_state(int index);
+    return table_state[index] & PN_MAX_DEG'((1 << DEGREE) - 1);
+  endfunction
+
+  initial begin
+    void'($urandom(DEGREE * 7 + TAPS));
+    fd_job  = $fopen("pnr_job.txt", "w");
+    fd_taps = $fopen("pnr_taps.txt", "w");
+    fd_in   = $fopen("pnr_store_in.txt", "w");
+    fd_out  = $fopen("pnr_store_out.txt", "w");
+    $fdisplay(fd_job,
+              "# seq frame antenna degree pre post margin pn_taps state_this state_next cir_taps");
+    $fdisplay(fd_taps, "# seq next index pos re im");
+    $fdisplay(fd_in, "# seq row re im");
+    $fdisplay(fd_out, "# seq row re im");
+    checks    = 0;
+    failures  = 0;
+    responses = 0;
+    cycle     = 0;
+    req_valid = 1'b0;
+    req       = '0;
+    cfg       = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    run_job(0, 100.0, 0, 1);
+    run_job(1, 25.0, 1, 2);
+    run_job(2, 100.0, 3, 0);
+    reset_mid_job();
+    run_job(3, 100.0, 2, 3, 1'b1);
+    run_job(4, 100.0, 1, 3, 1'b0, 1'b1);
+    check(responses == JOBS, "one response per completed job, none for the dropped one");
+
+    $fclose(fd_job);
+    $fclose(fd_taps);
+    $fclose(fd_in);
+    $fclose(fd_out);
+    if (failures == 0 && checks == JOBS * 4 + 4) begin
+      $display("RESULT: PASS %0d checks", checks);
+    end else begin
+      $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+# PN removal tests
+PNR_RTL := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_chipgen.sv rtl/hfs_pnr.sv
+
+$(eval $(call hfs_sim_test,pnr_fh420,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=8,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh420,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,pnr_fh945,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=9,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945,$(BUILD)/model/hfs_check))

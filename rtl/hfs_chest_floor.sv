@@ -1,0 +1,117 @@
+// Noise floors of the channel estimate, threshold and noise variance.
+//
+// Raw and averaged values of the first K off-window lags are summed as they
+// pass. Four steps then form each floor as the mean power less the power of
+// the mean, which removes the m-sequence bias, and from them the selection
+// threshold and the noise variance for the equalizer.
+module hfs_chest_floor
+  import hfs_pkg::*;
+(
+    input logic clk,
+
+    input logic               clear,
+    input logic               sample,
+    input logic               sample_raw,
+    input logic signed [15:0] sample_re,
+    input logic signed [15:0] sample_im,
+    input logic        [31:0] sample_sq,
+
+    input logic       compute,
+    input logic [1:0] step,
+    input logic [2:0] shift,
+    input logic       enable,
+    input logic       degree_nine,
+    input logic [7:0] thr_factor,
+
+    output logic signed [       15:0] mean_re,
+    output logic signed [       15:0] mean_im,
+    output logic        [       31:0] threshold,
+    output logic        [NOISE_W-1:0] noise_var
+);
+
+  localparam int unsigned SP_W = 38;
+  localparam int unsigned S1_W = 22;
+
+  // Sums
+  logic        [SP_W-1:0] raw_sp;
+  logic signed [S1_W-1:0] raw_s1_re;
+  logic signed [S1_W-1:0] raw_s1_im;
+  logic        [SP_W-1:0] avg_sp;
+  logic signed [S1_W-1:0] avg_s1_re;
+  logic signed [S1_W-1:0] avg_s1_im;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      raw_sp    <= '0;
+      raw_s1_re <= '0;
+      raw_s1_im <= '0;
+      avg_sp    <= '0;
+      avg_s1_re <= '0;
+      avg_s1_im <= '0;
+    end else if (sample) begin
+      if (sample_raw) begin
+        raw_sp    <= raw_sp + SP_W'(sample_sq);
+        raw_s1_re <= raw_s1_re + S1_W'(sample_re);
+        raw_s1_im <= raw_s1_im + S1_W'(sample_im);
+      end else begin
+        avg_sp    <= avg_sp + SP_W'(sample_sq);
+        avg_s1_re <= avg_s1_re + S1_W'(sample_re);
+        avg_s1_im <= avg_s1_im + S1_W'(sample_im);
+      end
+    end
+  end
+
+  // Floors
+  logic signed [15:0] raw_mu_re;
+  logic signed [15:0] raw_mu_im;
+  logic        [31:0] raw_mean_sq;
+  logic        [31:0] avg_mean_sq;
+  logic        [31:0] raw_floor;
+  logic        [31:0] avg_floor;
+
+  function automatic logic [31:0] floor_of(input logic [SP_W-1:0] sp, input logic [2:0] k,
+                                           input logic [31:0] mean_sq, input logic on);
+    logic [SP_W-1:0] power;
+    power = sp >> k;
+    if (!on || power <= SP_W'(mean_sq)) begin
+      return '0;
+    end
+    return 32'(power - SP_W'(mean_sq));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (compute) begin
+      unique case (step)
+        2'd0: begin
+          raw_mu_re <= 16'(raw_s1_re >>> shift);
+          raw_mu_im <= 16'(raw_s1_im >>> shift);
+          mean_re   <= 16'(avg_s1_re >>> shift);
+          mean_im   <= 16'(avg_s1_im >>> shift);
+        end
+        2'd1: begin
+          raw_mean_sq <= 32'(32'(raw_mu_re) * 32'(raw_mu_re)) + 32'(32'(raw_mu_im) * 32'(raw_mu_im));
+          avg_mean_sq <= 32'(32'(mean_re) * 32'(mean_re)) + 32'(32'(mean_im) * 32'(mean_im));
+        end
+        2'd2: begin
+          raw_floor <= floor_of(raw_sp, shift, raw_mean_sq, enable);
+          avg_floor <= floor_of(avg_sp, shift, avg_mean_sq, enable);
+        end
+        default: begin
+          logic [39:0] scaled_floor;
+          logic [39:0] scaled_noise;
+          scaled_floor = (40'(avg_floor) * 40'(thr_factor)) >> 4;
+          threshold <= (scaled_floor > 40'(32'hffff_ffff)) ? 32'hffff_ffff : scaled_floor[31:0];
+          scaled_noise = degree_nine ? (40'(raw_floor) << 5) : (40'(raw_floor) << 4);
+          if (scaled_noise > 40'(2 ** NOISE_W - 1)) begin
+            noise_var <= '1;
+          end else if (scaled_noise == '0) begin
+            noise_var <= NOISE_W'(1);
+          end else begin
+            noise_var <= scaled_noise[NOISE_W-1:0];
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// Unit phasor of the frame-to-frame rotation, from the correlation z
+module hfs_chest_phasor #(
+    parameter int unsigned Z_W = 33
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  start,
+    input logic signed [Z_W-1:0] z_re,
+    input logic signed [Z_W-1:0] z_im,
+
+    output logic signed [15:0] w_re,
+    output logic signed [15:0] w_im
+);
+
+  localparam int unsigned ITERATIONS = 6;
+  localparam int unsigned LAST = 1 + 4 * ITERATIONS;
+
+  function automatic logic [5:0] bit_length(input logic signed [Z_W-1:0] value);
+    logic [Z_W-1:0] magnitude;
+    logic [    5:0] count_bits;
+    magnitude  = value[Z_W-1] ? ~value : value;
+    count_bits = '0;
+    for (int b = 0; b < Z_W; b++) begin
+      if (magnitude[b]) begin
+        count_bits = 6'(b + 1);
+      end
+    end
+    return count_bits;
+  endfunction
+
+  // Step 0 measures z, step 1 shifts it, then each iteration takes four steps
+  logic [4:0] count;
+  logic [1:0] phase;
+  logic       running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      count   <= '0;
+      phase   <= '0;
+    end else if (start) begin
+      running <= 1'b1;
+      count   <= '0;
+      phase   <= '0;
+    end else if (running) begin
+      count <= count + 5'd1;
+      if (count >= 5'd2) begin
+        phase <= phase + 2'd1;
+      end
+      if (count == 5'(LAST)) begin
+        running <= 1'b0;
+      end
+    end
+  end
+
+  logic        [ 5:0] z_length;
+  logic signed [31:0] w_sq_re;
+  logic signed [31:0] w_sq_im;
+  logic signed [32:0] w_norm;
+  logic signed [16:0] w_gain;
+
+  always_ff @(posedge clk) begin
+    if (running) begin
+      if (count == 5'd0) begin
+        z_length <= (bit_length(z_re) > bit_length(z_im)) ? bit_length(z_re) : bit_length(z_im);
+      end else if (count == 5'd1) begin
+        logic signed [Z_W-1:0] shifted_re;
+        logic signed [Z_W-1:0] shifted_im;
+        if (z_length == '0) begin
+          shifted_re = Z_W'(32768);
+          shifted_im = '0;
+        end else if (z_length > 6'd15) begin
+          shifted_re = z_re >>> (z_length - 6'd15);
+          shifted_im = z_im >>> (z_length - 6'd15);
+        end else begin
+          shifted_re = z_re <<< (6'd15 - z_length);
+          shifted_im = z_im <<< (6'd15 - z_length);
+        end
+        w_re <= 16'(shifted_re >>> 1);
+        w_im <= 16'(shifted_im >>> 1);
+      end else if (z_length != '0) begin
+        // q = |w|^2, f = (3 - q) / 2, w = w f
+        unique case (phase)
+          2'd0: begin
+            w_sq_re <= 32'(w_re) * 32'(w_re);
+            w_sq_im <= 32'(w_im) * 32'(w_im);
+          end
+          2'd1: begin
+            w_norm <= (33'(w_sq_re) + 33'(w_sq_im)) >>> 14;
+          end
+          2'd2: begin
+            w_gain <= 17'((33'sd49152 - w_norm) >>> 1);
+          end
+          default: begin
+            w_re <= 16'((33'(w_re) * 33'(w_gain)) >>> 14);
+            w_im <= 16'((33'(w_im) * 33'(w_gain)) >>> 14);
+          end
+        endcase
+      end
+    end
+  end
+
+endmodule

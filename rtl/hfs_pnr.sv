@@ -1,0 +1,434 @@
+// PN removal on one antenna's frame store.
+//
+// Head k+1's chips, convolved with its sparse CIR, come off the rows around the
+// body end first. Then head k's come off the rows at the body start, and in the
+// same pass every spill row is folded onto the row 3,780 away, which leaves
+// the body cyclic. Each pass runs in blocks of four rows, one lane per row,
+// with the head's taps streamed through all four lanes.
+module hfs_pnr
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG   = HFS_CFG_BUILD,
+    parameter type      REQ_T = hfs_pnr_req_t,
+    parameter type      RSP_T = hfs_pnr_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hfs_acq_cfg_t cfg,
+
+    // Job
+    input  logic req_valid,
+    output logic req_ready,
+    input  REQ_T req,
+    output logic rsp_valid,
+    output RSP_T rsp,
+
+    // Frame store
+    output hfs_mem_req_t              mem,
+    input  logic         [MEM_DW-1:0] mem_rdata,
+
+    // Taps of heads k and k+1
+    output logic        tap_rd_valid,
+    output hfs_tap_rd_t tap_rd,
+    input  hfs_tap_t    tap_rd_data,
+
+    // Phase table
+    output hfs_tbl_rd_t  tbl_rd,
+    input  hfs_tbl_rsp_t tbl_rsp,
+
+    output logic busy
+);
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned TAPS = CFG.cir_taps;
+  localparam int unsigned ROW_W = 14;
+  localparam int unsigned ACC_W = 24;
+  localparam int unsigned WRAP = BODY_LEN;
+
+  typedef logic signed [ROW_W-1:0] row_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_TABLE,
+    ST_CHIPS,
+    ST_READ,
+    ST_TAPS,
+    ST_DRAIN,
+    ST_WRITE,
+    ST_DONE
+  } state_e;
+
+  // Job registers
+  state_e                   state;
+  logic                     start_pass;
+  logic   [FRAME_IDX_W-1:0] frame_q;
+  logic                     antenna_q;
+  logic   [   PN_DEG_W-1:0] degree_q;
+  logic   [ PN_MAX_DEG-1:0] pn_taps_q;
+  logic   [PHASE_IDX_W-1:0] phase_this_q;
+  logic   [PHASE_IDX_W-1:0] phase_next_q;
+  logic   [   MARGIN_W-1:0] margin_q;
+  logic   [ PN_MAX_DEG-1:0] state_this;
+  logic   [ PN_MAX_DEG-1:0] state_next;
+  logic   [ HEAD_LEN_W-1:0] head_len;
+  logic   [   PN_LEN_W-1:0] length;
+
+  assign req_ready = (state == ST_IDLE);
+  assign busy      = (state != ST_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) begin
+      logic [PN_LEN_W-1:0] sequence_length;
+      sequence_length = (req.mode.degree == PN_DEG_W'(8)) ? PN_LEN_W'(255) : PN_LEN_W'(511);
+      frame_q <= req.frame;
+      antenna_q <= req.antenna;
+      degree_q <= req.mode.degree;
+      pn_taps_q <= cfg.pn_taps;
+      phase_this_q <= req.phase_this;
+      phase_next_q <= req.phase_next;
+      margin_q <= req.margin;
+      length <= sequence_length;
+      head_len     <= HEAD_LEN_W'(req.mode.pre_len) + HEAD_LEN_W'(sequence_length)
+                    + HEAD_LEN_W'(req.mode.post_len);
+    end
+  end
+
+  // Phase-table states, read one after the other
+  logic table_step;
+
+  assign tbl_rd.index = table_step ? phase_this_q : phase_next_q;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TABLE) begin
+      if (table_step) begin
+        state_this <= tbl_rsp.state;
+      end else begin
+        state_next <= tbl_rsp.state;
+      end
+    end
+  end
+
+  // Chip buffer of the head in use
+  logic                    chips_start;
+  logic                    chips_valid;
+  logic                    chips_bit;
+  logic                    chips_last;
+  logic [  HEAD_LEN_W-1:0] chips_index;
+  logic [HEAD_MAX_LEN-1:0] chips;
+
+  hfs_chipgen u_chips (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .degree    (degree_q),
+      .taps      (pn_taps_q),
+      .init_state(start_pass ? state_this : state_next),
+      .head_len  (head_len),
+      .start     (chips_start),
+      .valid     (chips_valid),
+      .ready     (1'b1),
+      .chip      (chips_bit),
+      .index     (chips_index),
+      .last      (chips_last)
+  );
+
+  always_ff @(posedge clk) begin
+    if (chips_valid) begin
+      chips[chips_index] <= chips_bit;
+    end
+  end
+
+  // Rows of the pass and of the block
+  row_t               block_row;
+  row_t               pass_end;
+  row_t               offset;
+  logic [        3:0] read_count;
+  logic [TAP_IDX_W:0] tap_count;
+  logic [        2:0] drain_count;
+  logic [        1:0] write_lane;
+
+  // Start pass: j = r + G - m - p. End pass: j = r - (3780 + m) - p.
+  assign offset = start_pass ? row_t'(head_len) - row_t'(margin_q) : -row_t'(WRAP) - row_t'(margin_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= ST_IDLE;
+      start_pass  <= 1'b0;
+      table_step  <= 1'b0;
+      chips_start <= 1'b0;
+      block_row   <= '0;
+      pass_end    <= '0;
+      read_count  <= '0;
+      tap_count   <= '0;
+      drain_count <= '0;
+      write_lane  <= '0;
+      rsp_valid   <= 1'b0;
+    end else begin
+      chips_start <= 1'b0;
+      rsp_valid   <= 1'b0;
+      unique case (state)
+        ST_IDLE: begin
+          if (req_valid) begin
+            state      <= ST_TABLE;
+            table_step <= 1'b0;
+            start_pass <= 1'b0;
+          end
+        end
+        ST_TABLE: begin
+          table_step <= 1'b1;
+          if (table_step) begin
+            state       <= ST_CHIPS;
+            chips_start <= 1'b1;
+            block_row   <= row_t'(WRAP - 1);
+            pass_end    <= row_t'(WRAP) + row_t'(length);
+          end
+        end
+        ST_CHIPS: begin
+          if (chips_valid && chips_last) begin
+            state      <= ST_READ;
+            read_count <= '0;
+          end
+        end
+        ST_READ: begin
+          read_count <= read_count + 4'd1;
+          if (read_count == (start_pass ? 4'd7 : 4'd3)) begin
+            state     <= ST_TAPS;
+            tap_count <= '0;
+          end
+        end
+        ST_TAPS: begin
+          tap_count <= tap_count + 1'b1;
+          if (int'(tap_count) == TAPS - 1) begin
+            state       <= ST_DRAIN;
+            drain_count <= '0;
+          end
+        end
+        ST_DRAIN: begin
+          drain_count <= drain_count + 3'd1;
+          if (drain_count == 3'd5) begin
+            state      <= ST_WRITE;
+            write_lane <= '0;
+          end
+        end
+        ST_WRITE: begin
+          write_lane <= write_lane + 2'd1;
+          if (write_lane == 2'(LANES - 1)) begin
+            if (block_row + row_t'(LANES) < pass_end) begin
+              state      <= ST_READ;
+              block_row  <= block_row + row_t'(LANES);
+              read_count <= '0;
+            end else if (!start_pass) begin
+              state       <= ST_CHIPS;
+              start_pass  <= 1'b1;
+              chips_start <= 1'b1;
+              block_row   <= '0;
+              pass_end    <= row_t'(length);
+            end else begin
+              state <= ST_DONE;
+            end
+          end
+        end
+        ST_DONE: begin
+          state     <= ST_IDLE;
+          rsp_valid <= 1'b1;
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_DONE) begin
+      rsp.frame   <= frame_q;
+      rsp.antenna <= antenna_q;
+    end
+  end
+
+  // Lane rows and their memory words
+  row_t      [LANES-1:0] lane_row;
+  logic      [LANES-1:0] lane_active;
+  hfs_cplx_t [LANES-1:0] own_word;
+  hfs_cplx_t [LANES-1:0] partner_word;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_row
+    assign lane_row[l]    = block_row + row_t'(l);
+    assign lane_active[l] = lane_row[l] < pass_end;
+  end
+
+  // Reads: own row, and in the start pass the partner row 3,780 further on
+  logic [           1:0]      read_lane;
+  logic                       read_partner;
+  logic                       read_issue;
+  logic [JOB_RD_LAT-1:0]      data_valid;
+  logic [JOB_RD_LAT-1:0][1:0] data_lane;
+  logic [JOB_RD_LAT-1:0]      data_partner;
+
+  assign read_lane    = start_pass ? read_count[2:1] : read_count[1:0];
+  assign read_partner = start_pass && read_count[0];
+  assign read_issue   = (state == ST_READ) && lane_active[read_lane];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid <= '0;
+    end else begin
+      data_valid <= {data_valid[JOB_RD_LAT-2:0], read_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_lane    <= {data_lane[JOB_RD_LAT-2:0], read_lane};
+    data_partner <= {data_partner[JOB_RD_LAT-2:0], read_partner};
+    if (data_valid[JOB_RD_LAT-1]) begin
+      if (data_partner[JOB_RD_LAT-1]) begin
+        partner_word[data_lane[JOB_RD_LAT-1]] <= hfs_cplx_t'(mem_rdata);
+      end else begin
+        own_word[data_lane[JOB_RD_LAT-1]] <= hfs_cplx_t'(mem_rdata);
+      end
+    end
+  end
+
+  // Taps: read, place in the chip buffer, accumulate
+  logic        [TAP_RD_LAT-1:0]                 tap_valid_pipe;
+  logic                                         place_valid;
+  logic signed [     CIR_W-1:0]                 place_re;
+  logic signed [     CIR_W-1:0]                 place_im;
+  logic        [     LANES-1:0]                 place_hit;
+  logic        [     LANES-1:0][HEAD_LEN_W-1:0] place_index;
+  logic                                         add_valid;
+  logic        [     LANES-1:0]                 add_hit;
+  logic        [     LANES-1:0]                 add_negate;
+  logic signed [     CIR_W-1:0]                 add_re;
+  logic signed [     CIR_W-1:0]                 add_im;
+  acc_t        [     LANES-1:0]                 acc_re;
+  acc_t        [     LANES-1:0]                 acc_im;
+
+  assign tap_rd_valid   = (state == ST_TAPS);
+  assign tap_rd.next    = !start_pass;
+  assign tap_rd.antenna = antenna_q;
+  assign tap_rd.index   = TAP_IDX_W'(tap_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid_pipe <= '0;
+      place_valid    <= 1'b0;
+      add_valid      <= 1'b0;
+    end else begin
+      tap_valid_pipe <= {tap_valid_pipe[TAP_RD_LAT-2:0], tap_rd_valid};
+      place_valid    <= tap_valid_pipe[TAP_RD_LAT-1];
+      add_valid      <= place_valid;
+    end
+  end
+
+  // Chip index of the tap in every lane
+  always_ff @(posedge clk) begin
+    place_re <= tap_rd_data.value.re;
+    place_im <= tap_rd_data.value.im;
+    for (int l = 0; l < LANES; l++) begin
+      row_t chip_index;
+      chip_index = lane_row[l] + offset - row_t'(tap_rd_data.pos);
+      place_hit[l]   <= lane_active[l] && chip_index >= 0 && chip_index < row_t'(head_len);
+      place_index[l] <= HEAD_LEN_W'(chip_index);
+    end
+  end
+
+  // Chip value: bit 0 is +1, so the tap adds, bit 1 subtracts
+  always_ff @(posedge clk) begin
+    add_re <= place_re;
+    add_im <= place_im;
+    for (int l = 0; l < LANES; l++) begin
+      add_hit[l]    <= place_hit[l];
+      add_negate[l] <= chips[place_index[l]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_READ) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (add_valid) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (add_hit[l]) begin
+          acc_re[l] <= add_negate[l] ? acc_re[l] - acc_t'(add_re) : acc_re[l] + acc_t'(add_re);
+          acc_im[l] <= add_negate[l] ? acc_im[l] - acc_t'(add_im) : acc_im[l] + acc_t'(add_im);
+        end
+      end
+    end
+  end
+
+  // Results: the accumulator is rounded first, then folded and saturated
+  acc_t      [LANES-1:0] rounded_re;
+  acc_t      [LANES-1:0] rounded_im;
+  hfs_cplx_t [LANES-1:0] result;
+
+  function automatic logic signed [IQ_W-1:0] finish(input logic signed [IQ_W-1:0] own,
+                                                    input logic signed [IQ_W-1:0] partner,
+                                                    input acc_t rounded, input logic fold);
+    logic signed [ACC_W+1:0] value;
+    value = (ACC_W + 2)'(own) - (ACC_W + 2)'(rounded) + (fold ? (ACC_W + 2)'(partner) : '0);
+    if (value > (ACC_W + 2)'(32767)) begin
+      return IQ_W'(32767);
+    end else if (value < -(ACC_W + 2)'(32768)) begin
+      return -IQ_W'(32768);
+    end
+    return value[IQ_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state == ST_DRAIN && drain_count == 3'd4) begin
+      for (int l = 0; l < LANES; l++) begin
+        rounded_re[l] <= (acc_re[l] + acc_t'(2)) >>> 2;
+        rounded_im[l] <= (acc_im[l] + acc_t'(2)) >>> 2;
+      end
+    end
+    if (state == ST_DRAIN && drain_count == 3'd5) begin
+      for (int l = 0; l < LANES; l++) begin
+        result[l].re <= finish(own_word[l].re, partner_word[l].re, rounded_re[l], start_pass);
+        result[l].im <= finish(own_word[l].im, partner_word[l].im, rounded_im[l], start_pass);
+      end
+    end
+  end
+
+  // Writes
+  hfs_cplx_t              write_word;
+  logic      [MEM_AW-1:0] write_row;
+  logic                   write_issue;
+
+  assign write_issue = (state == ST_WRITE) && lane_active[write_lane];
+  assign write_word = result[write_lane];
+  assign write_row     = MEM_AW'((start_pass && lane_row[write_lane] < row_t'(margin_q))
+                       ? lane_row[write_lane] + row_t'(WRAP) : lane_row[write_lane]);
+
+  // Memory port
+  always_comb begin
+    mem = '0;
+    if (read_issue) begin
+      mem.en   = 1'b1;
+      mem.addr = MEM_AW'(read_partner ? lane_row[read_lane] + row_t'(WRAP) : lane_row[read_lane]);
+    end else if (write_issue) begin
+      mem.en    = 1'b1;
+      mem.we    = 1'b1;
+      mem.addr  = write_row;
+      mem.wdata = write_word;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(req));
+
+  a_rows_in_store :
+  assert property (@(posedge clk) disable iff (!rst_n) mem.en |-> int'(mem.addr) < STORE_ROWS);
+
+  a_rows_of_the_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mem.en |-> int'(mem.addr) < int'(length) || int'(mem.addr) >= int'(WRAP) - 1);
+
+  a_no_port_access_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !mem.en && !tap_rd_valid);
+
+  a_chips_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_TAPS |-> !chips_valid);
+`endif
+
+endmodule
