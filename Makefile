@@ -48,8 +48,9 @@ endef
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab FORCE $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
-  lint-format format
+.PHONY: all lint test elab FORCE lint-format format clean
+
+# lint-<build> and elab-<build> are pattern rules, so they stay off the .PHONY list
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on each build, then the format check

@@ -189,6 +189,7 @@ package hfs_pkg;
   localparam int unsigned COARSE_SUM_W = 32;
   localparam int unsigned PEAK_POWER_W = 34;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned FRAME_LEN_W = 13;
 
   typedef struct packed {
     logic wrap;
@@ -206,6 +207,10 @@ package hfs_pkg;
   } hfs_coarse_result_t;
 
   typedef struct packed {
+    logic alias_pair;
+    logic alias_last;
+    logic [FRAME_LEN_W-1:0] frame_len;
+    logic [HEAD_LEN_W:0] head_len;
     logic pair;
     logic [SYM_IDX_W-1:0] pos;
     logic [SYM_IDX_W-1:0] pos_next;
@@ -215,6 +220,8 @@ package hfs_pkg;
     logic [PEAK_POWER_W-1:0] late;
     hfs_acc_t [MAX_ANTENNAS-1:0] value;
     hfs_acc_t [MAX_ANTENNAS-1:0] value_next;
+    hfs_acc_t [MAX_ANTENNAS-1:0] value_early;
+    hfs_acc_t [MAX_ANTENNAS-1:0] value_late;
   } hfs_peak_t;
 
   // Sparse channel estimate, one beat per retained tap
@@ -410,6 +417,7 @@ package hfs_pkg;
     logic [7:0] loss_count;
     logic [3:0] reacq_limit;
     logic scan_enable;
+    logic [2:0] alias_heads;
   } hfs_acq_cfg_t;
 
   typedef struct packed {

@@ -92,6 +92,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_peak.sv" -match "*'beat'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'sym_meta'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'coarse_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'peak_q'*"
 // hfs_corr: the reference generators are read for their chip, not their state
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'gen_a_state'*"
 // hfs_corr: the last tag stage no longer needs the coarse flag, which only selects the product

@@ -1,0 +1,153 @@
+// Blind LMS IQ imbalance correction, z = y + w conj(y).
+//
+// The complex weight w adapts so that the mean of z^2 goes to zero, which is
+// where a proper signal has no image left. Each stage holds one multiply or one
+// add, so the update from sample n first reaches the products of sample n+6.
+module hfs_fe_iq
+  import hfs_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  hfs_adc_t       in,
+    input  logic           iq_enable,
+    input  logic     [3:0] iq_step_shift,
+    output hfs_adc_t       out
+);
+
+  localparam int unsigned W_W = 16;
+  localparam int unsigned WACC_W = 32;
+  localparam int unsigned PROD_W = W_W + ADC_W;
+  localparam int unsigned CORR_W = PROD_W + 1;
+  localparam int unsigned SUM_W = ADC_W + 2;
+  localparam int unsigned SQUARE_W = 2 * ADC_W;
+  localparam int unsigned GRAD_W = SQUARE_W + 1;
+  localparam int unsigned UPDATE_W = WACC_W + 1;
+
+  function automatic logic signed [ADC_W-1:0] sat_adc(logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(2 ** (ADC_W - 1) - 1)) begin
+      return {1'b0, {(ADC_W - 1) {1'b1}}};
+    end else if (value < -SUM_W'(2 ** (ADC_W - 1))) begin
+      return {1'b1, {(ADC_W - 1) {1'b0}}};
+    end
+    return ADC_W'(value);
+  endfunction
+
+  function automatic logic signed [WACC_W-1:0] clamp_acc(logic signed [UPDATE_W-1:0] value);
+    if (value > UPDATE_W'(64'sd2147483647)) begin
+      return {1'b0, {(WACC_W - 1) {1'b1}}};
+    end else if (value < -UPDATE_W'(64'sd2147483648)) begin
+      return {1'b1, {(WACC_W - 1) {1'b0}}};
+    end
+    return WACC_W'(value);
+  endfunction
+
+  logic signed [WACC_W-1:0] weight_re_acc;
+  logic signed [WACC_W-1:0] weight_im_acc;
+  logic signed [   W_W-1:0] weight_re;
+  logic signed [   W_W-1:0] weight_im;
+
+  assign weight_re = weight_re_acc[WACC_W-1-:W_W];
+  assign weight_im = weight_im_acc[WACC_W-1-:W_W];
+
+  // Products of w and conj(y)
+  logic signed [PROD_W-1:0] prod_rr;
+  logic signed [PROD_W-1:0] prod_ii;
+  logic signed [PROD_W-1:0] prod_ir;
+  logic signed [PROD_W-1:0] prod_ri;
+  hfs_adc_t                 delay_1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_rr <= '0;
+      prod_ii <= '0;
+      prod_ir <= '0;
+      prod_ri <= '0;
+      delay_1 <= '0;
+    end else begin
+      prod_rr <= weight_re * in.re;
+      prod_ii <= weight_im * in.im;
+      prod_ir <= weight_im * in.re;
+      prod_ri <= weight_re * in.im;
+      delay_1 <= in;
+    end
+  end
+
+  // Correction terms with the rounding half added
+  logic signed [CORR_W-1:0] corr_re;
+  logic signed [CORR_W-1:0] corr_im;
+  hfs_adc_t                 delay_2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_re <= '0;
+      corr_im <= '0;
+      delay_2 <= '0;
+    end else begin
+      corr_re <= CORR_W'(prod_rr) + CORR_W'(prod_ii) + CORR_W'(1 << 14);
+      corr_im <= CORR_W'(prod_ir) - CORR_W'(prod_ri) + CORR_W'(1 << 14);
+      delay_2 <= delay_1;
+    end
+  end
+
+  // Corrected sample
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+
+  assign sum_re = SUM_W'(delay_2.re) + SUM_W'(corr_re >>> 15);
+  assign sum_im = SUM_W'(delay_2.im) + SUM_W'(corr_im >>> 15);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out <= '0;
+    end else if (iq_enable) begin
+      out.re <= sat_adc(sum_re);
+      out.im <= sat_adc(sum_im);
+    end else begin
+      out <= delay_2;
+    end
+  end
+
+  // Gradient z^2
+  logic signed [SQUARE_W-1:0] square_re;
+  logic signed [SQUARE_W-1:0] square_im;
+  logic signed [SQUARE_W-1:0] product_ri;
+  logic signed [  GRAD_W-1:0] grad_re;
+  logic signed [  GRAD_W-1:0] grad_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_re  <= '0;
+      square_im  <= '0;
+      product_ri <= '0;
+      grad_re    <= '0;
+      grad_im    <= '0;
+    end else begin
+      square_re  <= out.re * out.re;
+      square_im  <= out.im * out.im;
+      product_ri <= out.re * out.im;
+      grad_re    <= GRAD_W'(square_re) - GRAD_W'(square_im);
+      grad_im    <= GRAD_W'(product_ri) <<< 1;
+    end
+  end
+
+  // Weight update
+  logic signed [UPDATE_W-1:0] update_re;
+  logic signed [UPDATE_W-1:0] update_im;
+
+  assign update_re = UPDATE_W'(weight_re_acc) - ((UPDATE_W'(grad_re) <<< 3) >>> iq_step_shift);
+  assign update_im = UPDATE_W'(weight_im_acc) - ((UPDATE_W'(grad_im) <<< 3) >>> iq_step_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_re_acc <= '0;
+      weight_im_acc <= '0;
+    end else if (!iq_enable) begin
+      weight_re_acc <= '0;
+      weight_im_acc <= '0;
+    end else begin
+      weight_re_acc <= clamp_acc(update_re);
+      weight_im_acc <= clamp_acc(update_im);
+    end
+  end
+
+endmodule
