@@ -1,0 +1,301 @@
+Reference model and stimulus generator
+======================================
+
+The reference model in ``dv/model`` is plain C11 with libm only. It is built
+into four programs by ``dv/model/unit.mk``: ``hfs_check`` recomputes the
+outputs of a unit from the inputs its testbench recorded and compares them,
+``hfs_gen`` makes DTMB stimulus, ``hfs_ref`` runs the receiver chain in double
+precision, and ``hfs_selftest`` checks the model itself. The model is
+written from the unit sections of this specification alone, so a
+disagreement between the model and the RTL is settled by the specification
+text.
+
+Structure
+---------
+
+The code is split by what it models, not by program:
+
+================== =============================================================
+file               content
+================== =============================================================
+``hfs_pn.c``       the ``hfs_lfsr`` step, m-sequence, phase table and head chips
+``hfs_fft.c``      mixed-radix transform and direct DFT in double precision
+``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, double
+                   MMSE equalizer, MER, and the reader of test-vector files
+``hfs_bittrue.c``  bit-true CORDIC, FFT, reciprocal, equalizer, CSI and MER
+                   estimate, with their self-tests
+``check_*.c``      one checker per unit, each reading that unit's vector files
+``hfs_ref.c``      the double-precision chain from samples to equalized carriers
+================== =============================================================
+
+The bit-true functions follow the arithmetic of the unit sections step by
+step, with every rounding and saturation at the place the section gives it.
+The double-precision functions compute the same quantities without rounding
+and set the accuracy targets. For the FFT and the equalizer both modes exist,
+and the self-test measures the bit-true one against the double one.
+
+Checkers
+--------
+
+``hfs_check UNIT DIR`` reads the files listed in the unit's "Test vectors"
+subsection from ``DIR``, prints the first ten mismatches with their record
+index, expected and seen value, and ends with ``RESULT: PASS`` or
+``RESULT: FAIL``. It exits non-zero on any mismatch, on a missing or
+unparsable file, on a missing field, on a record count other than the inputs
+imply and when nothing was compared. Fields are found by their names in the
+``#`` line, so their order in a file does not matter.
+
+=========== ======================================================= ===================
+unit        files read                                              what is compared
+=========== ======================================================= ===================
+``lfsr``    ``lfsr_vectors.txt``, ``chipgen_vectors.txt``           every state, chip
+                                                                    and ``last``
+``cordic``  ``cordic_vectors.txt``                                  every output
+``rsmp``    ``rsmp_cfg``, ``rsmp_coef``, ``rsmp_in``, ``rsmp_upd``, every half and
+            ``rsmp_half``, ``rsmp_sym`` (per ``segN/``)             symbol record
+``fft``     ``fft_vectors.txt``, ``fft_jobs.txt``                   every word and
+                                                                    exponent
+``corr``    ``cfg``, ``sym``, ``corr_req``, ``corr_rsp``            every beat
+``chest``   ``chest_pass``, ``chest_beats``, ``chest_out``          every output record
+``pnr``     ``pnr_job``, ``pnr_taps``, ``pnr_store_in``,            every row
+            ``pnr_store_out``
+``eq``      ``eq_job``, ``eq_in``, ``eq_out``, ``eq_rsp``           every word, CSI
+                                                                    and MER
+``trk``     ``trk_cfg``, ``trk_in``, ``cnco``, ``tnco``,            every update and
+            ``trk_miss``, ``sym``                                   skip
+``fe``      ``fe_vectors.txt``                                      gain and FIFO word
+                                                                    every cycle
+``sched``   ``sched_events``, ``sched_taps``, ``sched_cir``,        every channel-buffer
+            ``sched_chan``                                          row
+``regs``    ``commits``, ``entries``, ``slip``                      verdicts, shifts,
+                                                                    slip map
+``acq``     ``cfg``, ``acq_cfg``, ``corr_req``, ``corr_rsp``,       measurements, peak
+            ``frame``, ``trk_in``                                   reports and moves
+=========== ======================================================= ===================
+
+The FFT checker also prints the SQNR of every recorded transform against the
+double transform, and the equalizer checker the MER that the unit reported.
+The acquisition checker takes the recorded correlator beats as its input (the
+correlator checker verifies them on their own). Before lock it groups the
+COARSE and SEARCH requests into windows of F lags, takes each window's
+strongest beat, sums the coarse values over ``coarse_avg`` windows, applies
+the search candidate test with its running peak average, pairs the search
+peaks, and compares every coarse measurement and search peak report in
+``trk_in.txt``. From lock on it replays the significance test, the earliest
+path, the reference switch, the anchor and the boundary moves head by head,
+and compares the move and spacing of every frame event and every field of
+the locked peak reports. The path level at lock starts from the strongest
+beat of the last confirmation window. The reference lag at lock depends on
+the search peak level of the confirmation, so it is read from the first
+locked peak report, and ``pair`` of that report is not compared. The state
+sequence itself (timeouts, wrap steps, confirmations, losses) is not
+replayed.
+
+A few readings were chosen where a section left room, and each was sent to
+the unit's designer:
+
+* ``rsmp``: a timing or carrier update is taken as replaced by a later one of
+  its kind only when the later one applies no later than it does. Input
+  samples must be 12-bit and coefficients 16-bit, otherwise the check stops.
+* ``trk``: an update may be missing only where ``trk_miss.txt`` records a
+  skip of that measurement with a symbol index that proves it late. Alias
+  reports change neither the fine loop nor the timing loop, and the alias
+  correction does not depend on ``fine_enable``.
+* ``fe``: the FIFO word is compared from cycle 4 on, and ``written`` must be 0
+  before that. ``written`` is not predicted later, because it depends on the
+  FIFO state.
+* ``corr``: a request with ``flushed`` set owns the beats that still carry its
+  ``seq``, any prefix of its lags. The last two requests may also end early,
+  because one runs and one waits when the simulation stops.
+* ``acq``: a miss neither moves the boundary nor continues a run of early or
+  late heads, and the reference switch counts hits only.
+
+Stimulus generator
+------------------
+
+``hfs_gen`` builds a stream of DTMB multi-carrier frames and passes it through
+the channel and the receiver front of the testbench. Every frame is a BPSK
+head of ``pre + L + post`` chips (chip i of head k is ``m((i + s_k) mod L)``,
+bit 0 sent as +1) followed by 3,780 body symbols. The body is the inverse DFT
+of 3,780 Gray-coded 64QAM carriers scaled to unit power, so carrier k of the
+receiver's FFT is carrier k of ``carriers.txt``. The stream is shaped by an
+SRRC pulse, sent through static paths with optional Rayleigh fading, rotated
+by the carrier offset and sampled by a clock with the given offset. AWGN is
+added before the samples are rounded and clipped to the word width.
+
+The SNR is Es/N0 of the body, which is the SNR of a body symbol after an
+ideal matched filter. At the ADC rate the noise per sample is therefore
+``30.4 / 7.56`` times larger than at the symbol rate. Path gains are
+normalized to unit total power unless ``--no-normalize`` is given. The
+default polynomials are ``0x63`` (degree 8) and ``0x59`` (degree 9) in the
+``taps`` format of the LFSR, and the default base state is 1. A rotating table
+gets random shifts whose successive differences, including the wrap from the
+last entry to the first, are all distinct.
+
+================================= =========================================================
+option                            meaning (default)
+================================= =========================================================
+``--out DIR``                     output directory (required)
+``--seed N``                      seed of the table, data, channel and noise (1)
+``--frames N``                    whole frames generated (4)
+``--head 420|945``                amble lengths 82/83 at degree 8 or 217/217 at degree 9
+``--degree``, ``--pre``,          generator degree and amble lengths, overriding ``--head``
+``--post``
+``--taps N``, ``--base N``        feedback taps and base state (see above)
+``--phases const|rotate``         one-entry or rotating table (const)
+``--phase-count N``               entries of a rotating table (16)
+``--phase-first N``               table index of the first head (0)
+``--shift N``                     shift of the one constant entry (0)
+``--rate adc|sym``                30.4 MS/s ADC samples or 7.56 MS/s symbols (adc)
+``--antennas 1|2``                antennas, each with its own noise and path phases (1)
+``--bits N``, ``--rms LSB``       word width (12, or 16 for sym) and RMS of the noiseless
+                                  signal in LSB (a quarter of full scale)
+``--snr DB``                      Es/N0 of the body, ``inf`` for none (inf)
+``--snr1 DB``                     Es/N0 at the second antenna (as ``--snr``)
+``--cfo HZ``, ``--sco PPM``       carrier offset, and ADC clock error (positive is fast)
+``--timing SYMBOLS``              time of the first sample (0)
+``--lead SYMBOLS``                random 64QAM symbols before the first head (0)
+``--paths D:G:P,...``             delay in symbols, gain in dB, phase in degrees (0:0:0)
+``--doppler HZ``                  maximum Doppler of Rayleigh fading on every path (0)
+``--head-gain DB``                head amplitude against the body RMS (0)
+``--rolloff R``, ``--span N``     SRRC roll-off (0.05) and half length in symbols (64)
+================================= =========================================================
+
+In the symbol-rate mode the samples are those of the raised-cosine pulse, the
+SRRC after its own matched filter, taken at the symbol instants. A second
+antenna uses the delays and gains of the first with its own random phases.
+
+The generator writes these files, all in the vector format above except
+``params.txt``:
+
+================= ====================================================================
+file              records
+================= ====================================================================
+``adc.txt``       per sample ``re0 im0`` (and ``re1 im1``), or ``sym.txt`` at 1 sps
+``carriers.txt``  per frame and carrier ``frame carrier i q``, levels -7 to 7
+                  (divide by sqrt(42) for unit power)
+``frames.txt``    per frame ``frame phase shift t0``, t0 the transmitted index of
+                  the first head chip
+``config.txt``    ``degree taps base pre_len post_len phase_count phase_first``
+``phases.txt``    per table entry ``index state shift``
+``fir.txt``       ``d coef``, the 129-tap SRRC for the resampler at 2 sps in Q1.15,
+                  ``round(2^15 p(d / 2) / 2)``, so that the filtered pulse peaks at 1
+``params.txt``    every setting as ``key value`` text, the carrier phase drawn and the
+                  complex path gains
+================= ====================================================================
+
+For example, 8 frames of FH420 at 25 dB SNR over a static three-path channel
+with a 200 kHz offset and 50 ppm SCO are made by
+
+::
+
+  build/model/hfs_gen --out build/case --frames 8 --snr 25 --cfo 200000 \
+    --sco 50 --paths 0:0:0,7:-6:120,23:-12:-60
+
+Double-precision chain
+----------------------
+
+``hfs_ref DIR`` demodulates a generator run in double precision and prints
+the MER of every frame against ``carriers.txt`` and the MER over all of them.
+Frame timing, carrier offset and sampling clock are taken from the generator's
+settings, so the chain starts where the tracking loops would have converged.
+From there it follows the data path of the specification: matched filter at
+the symbol instants, circular-correlation CIR with recursive averaging, noise
+floor from the off-window lags, threshold and strongest-tap selection, bias
+from the retained taps, PN removal with the fold at both ends, the two
+transforms, and the MMSE combiner of the equalizer section. This is the
+reference of the MER target, and its options (``--margin``, ``--taps``,
+``--threshold`` in units of the averaged noise floor, ``--avg-shift``) must
+match the configuration of the RTL run it is compared with. The matched filter
+spans the generator's pulse (64 symbols each side) unless ``--mf-span 32``
+gives it the length of the 129-tap filter of the resampler. That truncation
+limits a clean three-path channel to 50.9 dB and costs 0.01 dB at 25 dB SNR.
+
+``--rtl FILE`` reads an output stream in the format of the scheduler's
+``sched_axis.txt`` (fields ``frame exponent q i`` are used), scales each
+carrier as ``(I + jQ) 2^exponent / sqrt(3780)``, matches every whole output
+frame to the transmitted frame it is closest to, and prints the MER of the
+stream and of the double chain over the same frames. With ``--loss-max``
+(0.25 for the requirement) and ``--frames-min`` (8) it is the MER target
+test. ``--sample-offset X`` moves every symbol instant by X symbols, to compare
+with an RTL run whose on-time sample is off the peak. ``--antenna A`` uses
+one antenna of a two-antenna run. ``--mer-min``,
+``--mer-max`` and ``--mer-min-file`` (a bound written by an earlier run with
+``--mer-out``) turn it into a test that prints ``RESULT``.
+
+====================================================== ==========
+case (FH420, 25 dB SNR, 8 frames, margin 20, 64 taps)  MER
+====================================================== ==========
+AWGN, no averaging                                     24.75 dB
+AWGN, ``avg_shift`` 2                                  24.75 dB
+three paths (0, 7 and 23 symbols; 0, -6 and -12 dB)    21.65 dB
+three paths, no noise, 200 kHz and 50 ppm offsets      60.61 dB
+====================================================== ==========
+
+The chain is sensitive to the sampling phase, because a path between two
+symbol instants spreads over many CIR lags. In the AWGN case with the 129-tap
+filter and 32 taps the MER is 24.74 dB on the peak and 24.20, 23.82 and 20.89
+dB with the instants 0.05, 0.1 and 0.5 symbol late.
+
+The noiseless case is limited by the 12-bit ADC words of the generator. The
+candidate test of the channel estimate takes the off-window mean off before
+it compares the tap power with the floor. Without that step (``--debias 0``)
+noise taps that add to the m-sequence bias pass once averaging has pulled the
+floor below the bias power, and the AWGN case with ``avg_shift`` 2 drops to
+24.39 dB.
+
+Self-test
+---------
+
+``make test-model_selftest`` checks the model against closed forms and checks
+the generator by round trips. The closed forms are the m-sequence balance and
+two-level autocorrelation, the shift-and-add property at D = 10 and 50, the
+head layout, the LFSR example of the leaves section, the transform against a
+direct DFT at six sizes, the CORDIC bounds of the leaves section over 20,000
+random inputs, the reciprocal bound over every input, the MMSE formula, and
+the power and autocorrelation of the fading process (J0 at 1 ms and at its
+first zero for 100 Hz). A symbol-rate run at a 10 kHz offset must lose
+``sin(pi f T L) / (L sin(pi f T))`` in head correlation within 0.1 dB, which
+is 1.69 dB at L = 255. The bit-true FFT must reach 62 dB SQNR on full-scale
+12-bit noise, and the bit-true equalizer must stay 45 dB below the double one,
+its budget shares.
+
+The round trips demodulate the generator's output with a receiver that knows
+the offsets and must find the transmitted carriers (at least 50 dB MER at the
+symbol rate and 45 dB through 12 bits, 24.6 to 25.4 dB at 25 dB SNR on each of
+two antennas). The correlator, channel-estimate and PN-removal checkers are
+run on vectors built from closed forms (a clean head gives ``L A`` at its peak
+and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a head convolved
+with one tap cancels exactly) and must fail on the same vectors with one value
+off by one LSB.
+
+``make test-model_fft_numpy`` compares both transforms of the model with
+``numpy.fft`` on random 12-bit input, and ``make test-model_chain`` runs the
+double-precision chain on a clean three-path case and a clean case with a
+pre-echo at -15 symbols (each at least 55 dB), on AWGN at 25 dB SNR (24.0 to
+25.2 dB), the output-stream comparison on a stream 15 dB better (must pass)
+and one 0.8 dB worse than the double chain (must fail), and on two antennas at
+25 and 15 dB over three paths, whose combination must reach at least the MER
+of the better antenna alone.
+
+Measured results
+----------------
+
+==================================================== ===================== ==========
+figure                                               make target           result
+==================================================== ===================== ==========
+bit-true FFT SQNR, full-scale 12-bit noise (4 seeds) model_selftest        67.1 to
+                                                                           69.5 dB
+bit-true FFT SQNR against numpy.fft (3 seeds)        model_fft_numpy       67.9 to
+                                                                           69.6 dB
+double FFT error against numpy.fft                   model_fft_numpy       1.2e-15
+bit-true equalizer noise below the double output     model_selftest        84.5 dB
+generator MER at 25 dB SNR, genie receiver           model_selftest        24.9 to
+                                                                           25.2 dB
+double chain, clean three-path case                  model_chain           60.61 dB
+double chain, clean pre-echo case                    model_chain           58.84 dB
+double chain, AWGN at 25 dB SNR                      model_chain           24.75 dB
+double chain, three paths, antenna 0 alone (25 dB)   model_chain           21.68 dB
+double chain, same run, both antennas (25, 15 dB)    model_chain           22.79 dB
+head correlation loss at 10 kHz (formula 1.691 dB)   model_selftest        1.691 dB
+==================================================== ===================== ==========

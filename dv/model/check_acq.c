@@ -1,0 +1,448 @@
+// Acquisition checker, locked state
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_check.h"
+
+#define WINDOW_MAX 8192
+#define NO_PATH (1 << 20)
+
+enum { PASS_TRACK = 2, PASS_CIR = 3, STATE_LOCKED = 6 };
+
+typedef struct {
+  int bsw, fsw, switch_margin, switch_frames, path_thr, thr_floor, thr_avg_shift, loss_count;
+  int coarse_avg, search_eta, search_adapt_shift;
+} acq_cfg_t;
+
+typedef struct {
+  int lags;
+  int lag_first;
+  int64_t power[WINDOW_MAX];
+  int64_t energy[WINDOW_MAX];
+  int64_t re[WINDOW_MAX][2], im[WINDOW_MAX][2];
+} window_t;
+
+static int64_t beat_power(const int64_t *re, const int64_t *im, int antennas) {
+  int64_t p = 0;
+  for (int a = 0; a < antennas; a++) p += (re[a] >> 8) * (re[a] >> 8) + (im[a] >> 8) * (im[a] >> 8);
+  return p;
+}
+
+// Beats of one request
+static int load_window(const hfs_vec_t *rsp, const int *rf, int antennas, long seq, window_t *w) {
+  int count = 0;
+  for (long r = 0; r < rsp->records && count < WINDOW_MAX; r++) {
+    if (hfs_vec_at(rsp, r, rf[0]) != seq) continue;
+    for (int a = 0; a < antennas; a++) {
+      w->re[count][a] = hfs_vec_at(rsp, r, rf[6 + 2 * a]);
+      w->im[count][a] = hfs_vec_at(rsp, r, rf[7 + 2 * a]);
+    }
+    w->energy[count] = hfs_vec_at(rsp, r, rf[5]);
+    w->power[count] = beat_power(w->re[count], w->im[count], antennas);
+    count++;
+  }
+  return count == w->lags ? 0 : -1;
+}
+
+static long find_track(const hfs_vec_t *req, const int *qf, uint32_t first, long from) {
+  for (long r = from; r < req->records; r++)
+    if (hfs_vec_at(req, r, qf[1]) == PASS_TRACK && (uint32_t)hfs_vec_at(req, r, qf[2]) == first)
+      return r;
+  return -1;
+}
+
+static int significant(const acq_cfg_t *cfg, int degree, int64_t pm, int64_t power,
+                       int64_t energy) {
+  int64_t eq = energy >> 16;
+  return power * 256 >= (int64_t)cfg->path_thr * pm &&
+         power * 256 >= (int64_t)cfg->thr_floor * ((eq << degree) - eq);
+}
+
+static int64_t at_lag(const window_t *w, const int64_t *v, int lag) {
+  int i = lag - w->lag_first;
+  return i >= 0 && i < w->lags ? v[i] : 0;
+}
+
+
+typedef struct {
+  const hfs_vec_t *req, *rsp, *trk;
+  const int *qf, *rf, *tf;
+  int antennas, degree, len, frame_len;
+  const acq_cfg_t *cfg;
+} acq_files_t;
+
+// Window of frame_len lags from consecutive 24-lag requests; beats in lag order
+static int load_search_window(const acq_files_t *in, long first_req, long count, window_t *w) {
+  w->lags = 0;
+  w->lag_first = 0;
+  for (long q = first_req; q < first_req + count; q++) {
+    static window_t part;
+    part.lags = (int)hfs_vec_at(in->req, q, in->qf[4]);
+    part.lag_first = 0;
+    if (part.lags > WINDOW_MAX ||
+        load_window(in->rsp, in->rf, in->antennas, hfs_vec_at(in->req, q, in->qf[0]), &part))
+      return -1;
+    for (int i = 0; i < part.lags; i++) {
+      if (w->lags >= WINDOW_MAX) return -1;
+      w->power[w->lags] = part.power[i];
+      w->energy[w->lags] = part.energy[i];
+      for (int a = 0; a < in->antennas; a++) {
+        w->re[w->lags][a] = part.re[i][a];
+        w->im[w->lags][a] = part.im[i][a];
+      }
+      w->lags++;
+    }
+  }
+  return 0;
+}
+
+static long next_report(const acq_files_t *in, long row, int kind) {
+  while (row < in->trk->records && hfs_vec_at(in->trk, row, in->tf[1]) != kind) row++;
+  return row;
+}
+
+static void compare_report(hfs_report_t *report, const acq_files_t *in, long row,
+                           const int64_t *want, const int *field, const char **name, int count) {
+  for (int k = 0; k < count; k++) {
+    int64_t seen = hfs_vec_at(in->trk, row, in->tf[field[k]]);
+    report->compared++;
+    if (seen != want[k]) {
+      char what[48];
+      snprintf(what, sizeof what, "trk_in %s", name[k]);
+      hfs_mismatch(report, row, what, want[k], seen);
+    }
+  }
+}
+
+// Coarse windows into coarse measurements, search windows into peak reports, up to lock_req
+static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock_req, long *coarse,
+                          long *search) {
+  long per_window = (in->frame_len + 23) / 24;
+  long coarse_row = 0, peak_row = 0;
+  int windows = 0;
+  int64_t cr = 0, ci = 0;
+  int have_avg = 0, previous_peak = 0;
+  int64_t pavg = 0;
+  uint32_t previous_u = 0, previous_end = 0;
+  int previous_pass = -1;
+  static window_t w;
+
+  for (long q = 0; q + per_window <= lock_req;) {
+    int pass = (int)hfs_vec_at(in->req, q, in->qf[1]);
+    if (pass != 0 && pass != 1) {
+      q++;
+      continue;
+    }
+
+    // A run restarts at any break in the 24-lag stepping
+    int run_ok = 1;
+    uint32_t w0 = (uint32_t)hfs_vec_at(in->req, q, in->qf[2]);
+    int delay = (int)hfs_vec_at(in->req, q, in->qf[5]);
+    for (long k = 0; k < per_window && run_ok; k++)
+      run_ok = hfs_vec_at(in->req, q + k, in->qf[1]) == pass &&
+               (uint32_t)hfs_vec_at(in->req, q + k, in->qf[2]) == w0 + 24u * (uint32_t)k &&
+               hfs_vec_at(in->req, q + k, in->qf[5]) == delay && !hfs_vec_at(in->req, q + k,
+                                                                             in->qf[6]);
+    if (!run_ok || load_search_window(in, q, per_window, &w) || w.lags != in->frame_len) {
+      q++;
+      continue;
+    }
+    if (pass != previous_pass) {
+      windows = 0;
+      cr = ci = 0;
+      have_avg = 0;
+      previous_peak = 0;
+    } else if (pass == 1 && w0 != previous_end + 1u - (uint32_t)(in->len - 1)) {
+      have_avg = 0;
+      previous_peak = 0;
+    }
+    previous_pass = pass;
+    previous_end = w0 + (uint32_t)(in->frame_len - 1 + in->len - 1);
+
+    if (pass == 0) {
+      int best = 0;
+      for (int i = 1; i < w.lags; i++)
+        if (w.power[i] > w.power[best]) best = i;
+      for (int a = 0; a < in->antennas; a++) {
+        cr = (int32_t)(cr + w.re[best][a]);
+        ci = (int32_t)(ci + w.im[best][a]);
+      }
+      int needed = in->cfg->coarse_avg > 0 ? in->cfg->coarse_avg : 1;
+      if (++windows >= needed) {
+        uint32_t end = w0 + (uint32_t)(in->frame_len - 1 + in->len - 1 + delay);
+        coarse_row = next_report(in, coarse_row, 0);
+        if (coarse_row >= in->trk->records) {
+          hfs_error(report, "no coarse measurement for the window ending at %u", end);
+        } else {
+          int64_t want[4] = {end, delay, cr, ci};
+          static const int field[4] = {2, 9, 11, 12};
+          static const char *name[4] = {"last_idx", "delay", "re0", "im0"};
+          compare_report(report, in, coarse_row, want, field, name, 4);
+          coarse_row++;
+          (*coarse)++;
+        }
+        windows = 0;
+        cr = ci = 0;
+      }
+    } else {
+      int best = -1;
+      for (int i = 0; i < w.lags; i++) {
+        int64_t eq = w.energy[i] >> 16;
+        int64_t floor = (int64_t)in->cfg->search_eta * ((eq << in->degree) - eq);
+        int candidate = w.power[i] * 256 >= floor && (!have_avg || w.power[i] * 4 >= pavg);
+        if (candidate && (best < 0 || w.power[i] > w.power[best])) best = i;
+      }
+      if (best >= 0) {
+        int64_t p0 = w.power[best];
+        pavg = have_avg ? pavg + ((p0 - pavg) >> in->cfg->search_adapt_shift) : p0;
+        have_avg = 1;
+        uint32_t u = w0 + (uint32_t)best;
+        int32_t slip = (int32_t)(u - previous_u - (uint32_t)in->frame_len);
+        int pair = previous_peak && slip >= -2 && slip <= 2;
+        uint32_t end = w0 + (uint32_t)(in->frame_len - 1 + in->len - 1);
+        peak_row = next_report(in, peak_row, 2);
+        if (peak_row >= in->trk->records) {
+          hfs_error(report, "no peak report for the search window ending at %u", end);
+        } else {
+          int64_t want[19] = {end, pair, u, u, best > 0 ? w.power[best - 1] : 0, w.power[best],
+                              best + 1 < w.lags ? w.power[best + 1] : 0};
+          for (int a = 0; a < 2; a++) {
+            int in_range = a < in->antennas;
+            want[7 + 2 * a] = in_range ? w.re[best][a] : 0;
+            want[8 + 2 * a] = in_range ? w.im[best][a] : 0;
+            want[11 + 2 * a] = in_range && best > 0 ? w.re[best - 1][a] : 0;
+            want[12 + 2 * a] = in_range && best > 0 ? w.im[best - 1][a] : 0;
+            want[15 + 2 * a] = in_range && best + 1 < w.lags ? w.re[best + 1][a] : 0;
+            want[16 + 2 * a] = in_range && best + 1 < w.lags ? w.im[best + 1][a] : 0;
+          }
+          static const int field[19] = {2,  3,  4,  5,  6,  7,  8,  11, 12, 13,
+                                        14, 19, 20, 21, 22, 23, 24, 25, 26};
+          static const char *name[19] = {"last_idx", "pair", "pos",  "pos_next", "early",
+                                         "on_time",  "late", "re0",  "im0",      "re1",
+                                         "im1",      "ere0", "eim0", "ere1",     "eim1",
+                                         "lre0",     "lim0", "lre1", "lim1"};
+          compare_report(report, in, peak_row, want, field, name, 19);
+          peak_row++;
+          (*search)++;
+        }
+        previous_u = u;
+      }
+      previous_peak = best >= 0;
+    }
+    q += per_window;
+  }
+}
+
+int hfs_check_acq(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "acq");
+  hfs_vec_t cfgv, acfg, req, rsp, frames, trk;
+  int cf[7], af[11], qf[7], rf[10], ff[6], tf[27];
+  if (hfs_load(&report, &cfgv, dir, "cfg.txt",
+               "degree pre_len post_len pn_taps pn_base margin antennas",
+               cf) ||
+      hfs_load(&report, &acfg, dir, "acq_cfg.txt",
+               "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count "
+               "coarse_avg search_eta search_adapt_shift",
+               af))
+    return hfs_report_finish(&report);
+  int antennas = (int)hfs_vec_at(&cfgv, 0, cf[6]);
+  if (antennas < 1 || antennas > 2 || cfgv.records != 1 || acfg.records != 1) {
+    hfs_error(&report, "cfg.txt or acq_cfg.txt must hold one record");
+    return hfs_report_finish(&report);
+  }
+  if (hfs_load(&report, &req, dir, "corr_req.txt", "seq pass first lag_first lags delay flushed",
+               qf) ||
+      hfs_load(&report, &rsp, dir, "corr_rsp.txt",
+               antennas == 2 ? "seq pass lag frame last energy re0 im0 re1 im1"
+                             : "seq pass lag frame last energy re0 im0",
+               rf) ||
+      hfs_load(&report, &frames, dir, "frame.txt", "t0 frame phase locked move discard", ff) ||
+      hfs_load(&report, &trk, dir, "trk_in.txt",
+               "seq kind last_idx pair pos pos_next early on_time late delay down re0 im0 re1 im1 "
+               "nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1",
+               tf))
+    return hfs_report_finish(&report);
+
+  int degree = (int)hfs_vec_at(&cfgv, 0, cf[0]);
+  int pre = (int)hfs_vec_at(&cfgv, 0, cf[1]), post = (int)hfs_vec_at(&cfgv, 0, cf[2]);
+  int margin = (int)hfs_vec_at(&cfgv, 0, cf[5]);
+  int len = (1 << (degree == 8 ? 8 : 9)) - 1;
+  int frame_len = pre + len + post + HFS_BODY_LEN;
+  int64_t v[11];
+  for (int k = 0; k < 11; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
+  acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2], (int)v[3], (int)v[4],  (int)v[5],
+                   (int)v[6], (int)v[7], (int)v[8], (int)v[9], (int)v[10]};
+  int switch_needed = cfg.switch_frames > 0 ? cfg.switch_frames : 1;
+  int loss_needed = cfg.loss_count > 0 ? cfg.loss_count : 1;
+
+  // Path level from the last confirmation
+  long first_locked = -1;
+  for (long r = 0; r < frames.records && first_locked < 0; r++)
+    if (hfs_vec_at(&frames, r, ff[3])) first_locked = r;
+  if (first_locked < 0) {
+    acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, &cfg};
+    long coarse_checked = 0, search_checked = 0;
+    check_prelock(&report, &files, req.records, &coarse_checked, &search_checked);
+    printf("acq: %ld coarse measurements, %ld search peaks, no locked head\n", coarse_checked,
+           search_checked);
+    return hfs_report_finish(&report);
+  }
+  uint32_t t0 = (uint32_t)hfs_vec_at(&frames, first_locked, ff[0]);
+  long track = find_track(&req, qf, t0 + (uint32_t)pre, 0);
+  acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, &cfg};
+  long coarse_checked = 0, search_checked = 0;
+  check_prelock(&report, &files, track < 0 ? req.records : track, &coarse_checked, &search_checked);
+  long confirm = -1;
+  for (long r = 0; r < (track < 0 ? req.records : track); r++)
+    if (hfs_vec_at(&req, r, qf[1]) == PASS_TRACK) confirm = r;
+  static window_t w;
+  if (confirm < 0) {
+    hfs_error(&report, "no confirmation window before the first locked head");
+    return hfs_report_finish(&report);
+  }
+  w.lag_first = (int)hfs_vec_at(&req, confirm, qf[3]);
+  w.lags = (int)hfs_vec_at(&req, confirm, qf[4]);
+  long confirm_seq = hfs_vec_at(&req, confirm, qf[0]);
+  if (w.lags > WINDOW_MAX || load_window(&rsp, rf, antennas, confirm_seq, &w)) {
+    hfs_error(&report, "confirmation window %ld incomplete", confirm);
+    return hfs_report_finish(&report);
+  }
+  int64_t pm = 0;
+  for (int i = 0; i < w.lags; i++)
+    if (w.power[i] > pm) pm = w.power[i];
+
+  // The reference lag at lock rests on the search peak level, so it is read from the first report
+  int lr = 0, anchor = 0, early_run = 0, late_run = 0, switch_run = 0, misses = 0;
+  int previous_hit = 0;
+  {
+    uint32_t end = t0 + (uint32_t)(pre + cfg.fsw + len - 1);
+    for (long r = 0; r < trk.records; r++)
+      if (hfs_vec_at(&trk, r, tf[1]) == 2 && (uint32_t)hfs_vec_at(&trk, r, tf[2]) == end) {
+        lr = (int32_t)((uint32_t)hfs_vec_at(&trk, r, tf[4]) - t0 - (uint32_t)pre);
+        break;
+      }
+  }
+
+  // Locked heads in order
+  long trk_row = 0, heads = 0, reports = 0;
+  for (long e = first_locked; e < frames.records; e++) {
+    if (!hfs_vec_at(&frames, e, ff[3])) break;
+    t0 = (uint32_t)hfs_vec_at(&frames, e, ff[0]);
+    track = find_track(&req, qf, t0 + (uint32_t)pre, track < 0 ? 0 : track);
+    if (track < 0) {
+      if (e + 1 < frames.records) hfs_error(&report, "head at %u has no TRACK request", t0);
+      break;
+    }
+    w.lag_first = (int)hfs_vec_at(&req, track, qf[3]);
+    w.lags = (int)hfs_vec_at(&req, track, qf[4]);
+    report.compared += 2;
+    if (w.lag_first != -cfg.bsw)
+      hfs_mismatch(&report, track, "TRACK lag_first", -cfg.bsw, w.lag_first);
+    if (w.lags != cfg.bsw + cfg.fsw + 1)
+      hfs_mismatch(&report, track, "TRACK lags", cfg.bsw + cfg.fsw + 1, w.lags);
+    if (w.lags > WINDOW_MAX || load_window(&rsp, rf, antennas, hfs_vec_at(&req, track, qf[0]), &w))
+      break;
+    heads++;
+
+    // Strongest lag and earliest path, a path being a significant local peak
+    int ls = w.lag_first, le = NO_PATH;
+    int64_t best = -1;
+    for (int i = 0; i < w.lags; i++) {
+      int lag = w.lag_first + i;
+      int64_t left = i > 0 ? w.power[i - 1] : 0, right = i + 1 < w.lags ? w.power[i + 1] : 0;
+      int path = significant(&cfg, degree, pm, w.power[i], w.energy[i]) && w.power[i] >= left &&
+                 w.power[i] >= right;
+      if (path && le == NO_PATH) le = lag;
+      if (w.power[i] > best) {
+        best = w.power[i];
+        ls = lag;
+      }
+    }
+    int64_t p_ls = at_lag(&w, w.power, ls), p_lr = at_lag(&w, w.power, lr);
+    int hit = significant(&cfg, degree, pm, p_ls, at_lag(&w, w.energy, ls));
+    pm += (p_ls - pm) >> cfg.thr_avg_shift;
+
+    // Reference switch and boundary move
+    int lr_next = lr;
+    switch_run = hit && p_ls * 256 > p_lr * (256 + cfg.switch_margin) ? switch_run + 1 : 0;
+    if (switch_run >= switch_needed) {
+      lr_next = ls;
+      switch_run = 0;
+    }
+    early_run = hit && le != NO_PATH && le < 0 ? early_run + 1 : 0;
+    late_run = hit && le != NO_PATH && le > 0 ? late_run + 1 : 0;
+    int move = 0;
+    if (early_run >= switch_needed)
+      move = -1;
+    else if (late_run >= switch_needed && anchor > -(margin >> 1))
+      move = 1;
+    if (hit && le != NO_PATH) anchor = (le < anchor ? le : anchor) - move;
+
+    // Peak report of a hit
+    if (hit) {
+      uint32_t end = t0 + (uint32_t)(pre + cfg.fsw + len - 1);
+      while (trk_row < trk.records && !(hfs_vec_at(&trk, trk_row, tf[1]) == 2 &&
+                                        (uint32_t)hfs_vec_at(&trk, trk_row, tf[2]) == end))
+        trk_row++;
+      if (trk_row >= trk.records) {
+        hfs_error(&report, "head at %u: no peak report ending at %u", t0, end);
+        trk_row = 0;
+      } else {
+        int64_t want[22] = {previous_hit,
+                            (uint32_t)(t0 + (uint32_t)(pre + lr)),
+                            (uint32_t)(t0 + (uint32_t)(pre + lr_next)),
+                            at_lag(&w, w.power, lr - 1),
+                            at_lag(&w, w.power, lr),
+                            at_lag(&w, w.power, lr + 1)};
+        for (int a = 0; a < 2; a++) {
+          int lag[4] = {lr, lr_next, lr - 1, lr + 1};
+          for (int n = 0; n < 4; n++) {
+            int i = lag[n] - w.lag_first;
+            int ok = a < antennas && i >= 0 && i < w.lags;
+            want[6 + 4 * n + 2 * a] = ok ? w.re[i][a] : 0;
+            want[7 + 4 * n + 2 * a] = ok ? w.im[i][a] : 0;
+          }
+        }
+        static const int field[22] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15,
+                                      16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26};
+        static const char *name[22] = {"pair", "pos",  "pos_next", "early", "on_time", "late",
+                                       "re0",  "im0",  "re1",      "im1",   "nre0",    "nim0",
+                                       "nre1", "nim1", "ere0",     "eim0",  "ere1",    "eim1",
+                                       "lre0", "lim0", "lre1",     "lim1"};
+        for (int k = 0; k < 22; k++) {
+          if (k == 0 && heads == 1) continue;
+          int64_t seen = hfs_vec_at(&trk, trk_row, tf[field[k]]);
+          if (k == 1 || k == 2) seen = (uint32_t)seen;
+          report.compared++;
+          if (seen != want[k]) {
+            char what[48];
+            snprintf(what, sizeof what, "peak report %s", name[k]);
+            hfs_mismatch(&report, trk_row, what, want[k], seen);
+          }
+        }
+        reports++;
+        trk_row++;
+      }
+    }
+    previous_hit = hit;
+    misses = hit ? 0 : misses + 1;
+    lr = lr_next - move;
+
+    // Next event spacing
+    if (misses >= loss_needed) break;
+    if (e + 1 < frames.records && hfs_vec_at(&frames, e + 1, ff[3])) {
+      uint32_t t0_next = (uint32_t)hfs_vec_at(&frames, e + 1, ff[0]);
+      report.compared += 2;
+      if ((int32_t)(t0_next - t0 - (uint32_t)frame_len) != move)
+        hfs_mismatch(&report, e + 1, "t0 - previous t0 - F", move,
+                     (int32_t)(t0_next - t0 - (uint32_t)frame_len));
+      if (hfs_vec_at(&frames, e + 1, ff[4]) != move)
+        hfs_mismatch(&report, e + 1, "move", move, hfs_vec_at(&frames, e + 1, ff[4]));
+    }
+  }
+  printf("acq: %ld coarse measurements, %ld search peaks, %ld locked heads, %ld locked reports\n",
+         coarse_checked, search_checked, heads, reports);
+  if (heads == 0) hfs_error(&report, "no locked head could be checked");
+  return hfs_report_finish(&report);
+}

@@ -1,0 +1,267 @@
+// Correlator checker
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_check.h"
+
+#define ACC_MAX ((1 << 23) - 1)
+#define ACC_MIN (-(1 << 23))
+#define ENERGY_MAX ((1ll << 40) - 1)
+
+enum { PASS_COARSE, PASS_SEARCH, PASS_TRACK, PASS_CIR };
+
+typedef struct {
+  uint32_t first;
+  uint32_t size;
+  int antennas;
+  uint8_t *present;
+  int32_t *re[2];
+  int32_t *im[2];
+} symbols_t;
+
+static int symbol_at(const symbols_t *sym, uint32_t index, int antenna, int32_t *re, int32_t *im) {
+  uint32_t offset = index - sym->first;
+  if (offset >= sym->size || !sym->present[offset]) return -1;
+  *re = sym->re[antenna][offset];
+  *im = sym->im[antenna][offset];
+  return 0;
+}
+
+static int load_symbols(hfs_report_t *report, const char *dir, int antennas, symbols_t *sym) {
+  hfs_vec_t vec;
+  int field[6];
+  const char *names = antennas == 2 ? "idx brk re0 im0 re1 im1" : "idx brk re0 im0";
+  if (hfs_load(report, &vec, dir, "sym.txt", names, field) != 0) return -1;
+  if (vec.records == 0) {
+    hfs_error(report, "sym.txt holds no symbol");
+    hfs_vec_free(&vec);
+    return -1;
+  }
+
+  memset(sym, 0, sizeof *sym);
+  sym->antennas = antennas;
+  sym->first = (uint32_t)hfs_vec_at(&vec, 0, field[0]);
+  uint32_t last = 0;
+  for (long r = 0; r < vec.records; r++) {
+    uint32_t offset = (uint32_t)hfs_vec_at(&vec, r, field[0]) - sym->first;
+    if (offset > last) last = offset;
+  }
+  if (last >= (1u << 24)) {
+    hfs_error(report, "sym.txt indices span more than 2^24 symbols");
+    hfs_vec_free(&vec);
+    return -1;
+  }
+
+  sym->size = last + 1;
+  sym->present = calloc(sym->size, 1);
+  for (int a = 0; a < antennas; a++) {
+    sym->re[a] = calloc(sym->size, sizeof(int32_t));
+    sym->im[a] = calloc(sym->size, sizeof(int32_t));
+  }
+  for (long r = 0; r < vec.records; r++) {
+    uint32_t offset = (uint32_t)hfs_vec_at(&vec, r, field[0]) - sym->first;
+    if (sym->present[offset]) hfs_error(report, "sym.txt record %ld repeats index %u", r, offset);
+    sym->present[offset] = 1;
+    for (int a = 0; a < antennas; a++) {
+      int64_t re = hfs_vec_at(&vec, r, field[2 + 2 * a]);
+      int64_t im = hfs_vec_at(&vec, r, field[3 + 2 * a]);
+      if (re < -32768 || re > 32767 || im < -32768 || im > 32767) {
+        hfs_error(report, "sym.txt record %ld: symbol (%lld, %lld) is not 16-bit signed", r,
+                  (long long)re, (long long)im);
+        hfs_vec_free(&vec);
+        return -1;
+      }
+      sym->re[a][offset] = (int32_t)re;
+      sym->im[a][offset] = (int32_t)im;
+    }
+  }
+  hfs_vec_free(&vec);
+  return 0;
+}
+
+static int32_t sat16(int64_t v) { return v > 32767 ? 32767 : v < -32768 ? -32768 : (int32_t)v; }
+
+static int64_t sat24(int64_t v) { return v > ACC_MAX ? ACC_MAX : v < ACC_MIN ? ACC_MIN : v; }
+
+// Coarse delayed product
+static int delayed_product(const symbols_t *sym, uint32_t n, int delay, int antenna, int32_t *zr,
+                           int32_t *zi) {
+  int32_t ar, ai, br, bi;
+  if (symbol_at(sym, n, antenna, &ar, &ai) ||
+      symbol_at(sym, n + (uint32_t)delay, antenna, &br, &bi))
+    return -1;
+  int64_t re = (int64_t)ar * br + (int64_t)ai * bi;
+  int64_t im = (int64_t)ar * bi - (int64_t)ai * br;
+  *zr = sat16((re + (1 << 13)) >> 14);
+  *zi = sat16((im + (1 << 13)) >> 14);
+  return 0;
+}
+
+typedef struct {
+  int64_t re[2];
+  int64_t im[2];
+  int64_t energy;
+} beat_t;
+
+// Expected beat of one lag
+static int expected_beat(const symbols_t *sym, const hfs_pn_t *pn, int pass, uint32_t first,
+                         int lag, int delay, int shift, int margin, beat_t *beat) {
+  int len = hfs_pn_len(pn);
+  int q = pn->pre_len + pn->post_len - margin;
+  memset(beat, 0, sizeof *beat);
+  for (int a = 0; a < sym->antennas; a++) {
+    int64_t sr = 0, si = 0;
+    for (int j = 0; j < len; j++) {
+      int32_t xr, xi;
+      int chip;
+      uint32_t n = first + (uint32_t)lag + (uint32_t)j;
+      if (pass == PASS_COARSE) {
+        chip = hfs_chip_value(pn->mseq[j]) * hfs_chip_value(pn->mseq[(j + delay) % len]);
+        if (delayed_product(sym, n, delay, a, &xr, &xi)) return -1;
+      } else if (pass == PASS_SEARCH) {
+        chip = hfs_chip_value(pn->mseq[j]);
+        if (symbol_at(sym, n, a, &xr, &xi)) return -1;
+      } else if (pass == PASS_TRACK) {
+        chip = hfs_chip_value(pn->mseq[(pn->pre_len + j + shift) % len]);
+        if (symbol_at(sym, n, a, &xr, &xi)) return -1;
+      } else {
+        int k = ((j + lag) % len + len) % len;
+        chip = hfs_chip_value(pn->mseq[(q + j + shift) % len]);
+        if (symbol_at(sym, first + (uint32_t)k, a, &xr, &xi)) return -1;
+      }
+      sr += chip * xr;
+      si += chip * xi;
+      if (pass == PASS_SEARCH || pass == PASS_TRACK)
+        beat->energy += (int64_t)xr * xr + (int64_t)xi * xi;
+    }
+    beat->re[a] = sat24(sr);
+    beat->im[a] = sat24(si);
+  }
+  if (beat->energy > ENERGY_MAX) beat->energy = ENERGY_MAX;
+  return 0;
+}
+
+int hfs_check_corr(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "corr");
+  hfs_vec_t cfg, req, rsp;
+  int cf[7], qf[9], rf[10];
+  symbols_t sym = {0};
+
+  if (hfs_load(&report, &cfg, dir, "cfg.txt",
+               "degree pre_len post_len pn_taps pn_base margin antennas",
+               cf) != 0)
+    return hfs_report_finish(&report);
+  if (cfg.records != 1) {
+    hfs_error(&report, "cfg.txt must hold one record, holds %ld", cfg.records);
+    return hfs_report_finish(&report);
+  }
+
+  hfs_pn_t pn = {0};
+  pn.degree = hfs_vec_at(&cfg, 0, cf[0]) == 8 ? 8 : 9;
+  pn.pre_len = (int)hfs_vec_at(&cfg, 0, cf[1]);
+  pn.post_len = (int)hfs_vec_at(&cfg, 0, cf[2]);
+  pn.taps = (uint32_t)hfs_vec_at(&cfg, 0, cf[3]);
+  pn.base = (uint32_t)hfs_vec_at(&cfg, 0, cf[4]);
+  int margin = (int)hfs_vec_at(&cfg, 0, cf[5]);
+  int antennas = (int)hfs_vec_at(&cfg, 0, cf[6]);
+  pn.phase_count = 0;
+  if (antennas < 1 || antennas > 2 || hfs_pn_init(&pn) != 0) {
+    hfs_error(&report, "cfg.txt: bad antenna count or no m-sequence from taps %u base %u", pn.taps,
+              pn.base);
+    return hfs_report_finish(&report);
+  }
+
+  const char *rsp_names = antennas == 2 ? "seq pass lag frame last energy re0 im0 re1 im1"
+                                        : "seq pass lag frame last energy re0 im0";
+  if (load_symbols(&report, dir, antennas, &sym) != 0 ||
+      hfs_load(&report, &req, dir, "corr_req.txt",
+               "seq pass first lag_first lags delay state frame flushed",
+               qf) != 0 ||
+      hfs_load(&report, &rsp, dir, "corr_rsp.txt", rsp_names, rf) != 0)
+    return hfs_report_finish(&report);
+
+  // Beats in request order
+  long beat_index = 0;
+  for (long r = 0; r < req.records; r++) {
+    int64_t seq = hfs_vec_at(&req, r, qf[0]);
+    int pass = (int)hfs_vec_at(&req, r, qf[1]);
+    uint32_t first = (uint32_t)hfs_vec_at(&req, r, qf[2]);
+    int lag_first = (int)hfs_vec_at(&req, r, qf[3]);
+    int lags = (int)hfs_vec_at(&req, r, qf[4]);
+    int delay = (int)hfs_vec_at(&req, r, qf[5]);
+    uint32_t state = (uint32_t)hfs_vec_at(&req, r, qf[6]);
+    int64_t frame = hfs_vec_at(&req, r, qf[7]);
+    int flushed = hfs_vec_at(&req, r, qf[8]) != 0;
+
+    if (seq != r) hfs_error(&report, "corr_req.txt record %ld has seq %lld", r, (long long)seq);
+    int shift = 0;
+    if (pass == PASS_TRACK || pass == PASS_CIR) {
+      shift = hfs_pn_shift_of(&pn, state);
+      if (shift < 0) {
+        hfs_error(&report, "request %ld: state %u is not on the sequence", r, state);
+        continue;
+      }
+    }
+    if (lag_first < -1024 || lag_first > 1023 || lags < 0 || lags > 2047 || pass < 0 || pass > 3) {
+      hfs_error(&report, "request %ld: pass %d lag_first %d lags %d outside their fields", r, pass,
+                lag_first, lags);
+      goto done;
+    }
+    if (pass == PASS_COARSE && (delay < 1 || delay > 63)) {
+      hfs_error(&report, "request %ld: coarse delay %d out of 1..63", r, delay);
+      continue;
+    }
+
+    // A flushed request owns the beats that still carry its seq
+    int missing = 0;
+    for (int i = 0; i < lags; i++, beat_index++) {
+      if (flushed && (beat_index >= rsp.records || hfs_vec_at(&rsp, beat_index, rf[0]) != r)) break;
+      // One request runs and one waits, so the last two may be cut by the end of the run
+      if (beat_index >= rsp.records) {
+        if (r + 2 < req.records)
+          hfs_error(&report, "request %ld: response ends after %d of %d beats", r, i, lags);
+        else
+          printf("  request %ld: %d of %d beats before the end of the run\n", r, i, lags);
+        goto done;
+      }
+      int lag = lag_first + i;
+      beat_t want;
+      if (expected_beat(&sym, &pn, pass, first, lag, delay, shift, margin, &want) != 0) {
+        if (!missing++)
+          hfs_error(&report, "request %ld lag %d: sym.txt lacks a symbol it needs", r, lag);
+        continue;
+      }
+
+      long b = beat_index;
+      int64_t head[5] = {r, pass, lag, frame & 0xffff, i == lags - 1};
+      static const char *head_name[5] = {"seq", "pass", "lag", "frame", "last"};
+      for (int f = 0; f < 5; f++) {
+        report.compared++;
+        if (hfs_vec_at(&rsp, b, rf[f]) != head[f])
+          hfs_mismatch(&report, b, head_name[f], head[f], hfs_vec_at(&rsp, b, rf[f]));
+      }
+      report.compared++;
+      if (hfs_vec_at(&rsp, b, rf[5]) != want.energy)
+        hfs_mismatch(&report, b, "energy", want.energy, hfs_vec_at(&rsp, b, rf[5]));
+      for (int a = 0; a < antennas; a++) {
+        char what[32];
+        report.compared += 2;
+        snprintf(what, sizeof what, "re%d", a);
+        if (hfs_vec_at(&rsp, b, rf[6 + 2 * a]) != want.re[a])
+          hfs_mismatch(&report, b, what, want.re[a], hfs_vec_at(&rsp, b, rf[6 + 2 * a]));
+        snprintf(what, sizeof what, "im%d", a);
+        if (hfs_vec_at(&rsp, b, rf[7 + 2 * a]) != want.im[a])
+          hfs_mismatch(&report, b, what, want.im[a], hfs_vec_at(&rsp, b, rf[7 + 2 * a]));
+      }
+    }
+  }
+  if (beat_index != rsp.records)
+    hfs_error(&report, "corr_rsp.txt holds %ld beats, the requests ask for %ld", rsp.records,
+              beat_index);
+  if (req.records == 0) hfs_error(&report, "corr_req.txt holds no request");
+
+done:
+  printf("corr: %ld requests, %ld beats\n", req.records, rsp.records);
+  return hfs_report_finish(&report);
+}

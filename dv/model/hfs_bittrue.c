@@ -1,0 +1,671 @@
+// Bit-true functions of the units
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_bittrue.h"
+#include "hfs_model.h"
+
+// CORDIC
+static const int64_t atan_table32[24] = {
+    536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245,
+    2670163,   1335087,   667544,    333772,   166886,   83443,    41722,    20861,
+    10430,     5215,      2608,      1304,     652,      326,      163,      81};
+
+static int64_t wrap_signed(int64_t v, int bits) {
+  uint64_t mask = (1ull << bits) - 1;
+  uint64_t u = (uint64_t)v & mask;
+  return (u >> (bits - 1)) ? (int64_t)u - (int64_t)(1ull << bits) : (int64_t)u;
+}
+
+static int64_t sat_signed(int64_t v, int bits) {
+  int64_t top = (1ll << (bits - 1)) - 1;
+  return v > top ? top : v < -top - 1 ? -top - 1 : v;
+}
+
+int hfs_bt_cordic_kinv(int width) {
+  double gain = 1;
+  for (int i = 0; i < width; i++) gain *= sqrt(1.0 + ldexp(1.0, -2 * i));
+  return (int)lround(65536.0 / gain);
+}
+
+int hfs_bt_cordic(const hfs_cordic_t *cfg, int vector, int32_t in_x, int32_t in_y, int32_t in_angle,
+                  int32_t *out_x, int32_t *out_y, int32_t *out_angle) {
+  const int gx = 4, gz = 4;
+  int w = cfg->width, a = cfg->angle_w;
+  int xy_bits = w + 2 + gx, z_bits = a + gz;
+  if (w < 4 || w > 24 || a < 4 || a + gz > 31) return -1;
+
+  int64_t x = (int64_t)in_x * (1 << gx);
+  int64_t y = (int64_t)in_y * (1 << gx);
+  int64_t z;
+  if (!vector) {
+    int64_t angle = wrap_signed(in_angle, a);
+    z = wrap_signed(angle * (1 << gz), z_bits);
+    int top = (int)(((uint64_t)angle >> (a - 2)) & 3);
+    if (top == 1 || top == 2) {
+      x = -x;
+      y = -y;
+      z = wrap_signed(z + (1ll << (z_bits - 1)), z_bits);
+    }
+  } else if (in_x < 0) {
+    x = -x;
+    y = -y;
+    z = -(1ll << (z_bits - 1));
+  } else {
+    z = 0;
+  }
+
+  for (int i = 0; i < w; i++) {
+    int64_t t = (atan_table32[i] + (1ll << (31 - z_bits))) >> (32 - z_bits);
+    int d = vector ? (y < 0 ? 1 : -1) : (z >= 0 ? 1 : -1);
+    int64_t nx = x - d * (y >> i);
+    int64_t ny = y + d * (x >> i);
+    x = wrap_signed(nx, xy_bits);
+    y = wrap_signed(ny, xy_bits);
+    z = wrap_signed(z - d * t, z_bits);
+  }
+
+  int64_t kinv = hfs_bt_cordic_kinv(w);
+  *out_x = (int32_t)sat_signed((x * kinv + (1ll << (15 + gx))) >> (16 + gx), w);
+  *out_y = (int32_t)sat_signed((y * kinv + (1ll << (15 + gx))) >> (16 + gx), w);
+  *out_angle = (int32_t)wrap_signed((z + (1ll << (gz - 1))) >> gz, a);
+  return 0;
+}
+
+int hfs_bt_cordic_rotate(int32_t x, int32_t y, int angle, int32_t *out_x, int32_t *out_y) {
+  static const hfs_cordic_t cfg = {16, 16};
+  int32_t residual;
+  return hfs_bt_cordic(&cfg, 0, x, y, angle, out_x, out_y, &residual);
+}
+
+// FFT passes
+#define FFT_N 3780
+#define FFT_QUARTER 945
+
+typedef struct {
+  int64_t r, i;
+} bt_cplx_t;
+
+static int64_t round_shift(int64_t v, int n) {
+  if (n <= 0) return v * (1ll << -n);
+  return (v + (1ll << (n - 1))) >> n;
+}
+
+static bt_cplx_t add(bt_cplx_t a, bt_cplx_t b) { return (bt_cplx_t){a.r + b.r, a.i + b.i}; }
+static bt_cplx_t sub(bt_cplx_t a, bt_cplx_t b) { return (bt_cplx_t){a.r - b.r, a.i - b.i}; }
+static bt_cplx_t times4(bt_cplx_t a) { return (bt_cplx_t){4 * a.r, 4 * a.i}; }
+static bt_cplx_t times_j(bt_cplx_t a) { return (bt_cplx_t){-a.i, a.r}; }
+
+static bt_cplx_t mul_m(int64_t c, bt_cplx_t v) {
+  return (bt_cplx_t){round_shift(c * v.r, 14), round_shift(c * v.i, 14)};
+}
+
+static bt_cplx_t mul_j(int64_t c, bt_cplx_t v) {
+  return (bt_cplx_t){round_shift(c * v.i, 14), round_shift(-c * v.r, 14)};
+}
+
+static int64_t twiddle_cos[FFT_QUARTER], twiddle_sin[FFT_QUARTER];
+
+static void twiddle_init(void) {
+  static int ready;
+  if (ready) return;
+  for (int i = 0; i < FFT_QUARTER; i++) {
+    twiddle_cos[i] = lround(65536.0 * cos(2.0 * HFS_PI * i / FFT_N));
+    twiddle_sin[i] = lround(65536.0 * sin(2.0 * HFS_PI * i / FFT_N));
+  }
+  ready = 1;
+}
+
+static bt_cplx_t twiddle(int e) {
+  int d = e / FFT_QUARTER, r = e - FFT_QUARTER * d;
+  int64_t c = twiddle_cos[r], s = twiddle_sin[r];
+  switch (d) {
+    case 0: return (bt_cplx_t){c, -s};
+    case 1: return (bt_cplx_t){-s, -c};
+    case 2: return (bt_cplx_t){-c, s};
+    default: return (bt_cplx_t){s, c};
+  }
+}
+
+static void kernel(int p, const bt_cplx_t *u, bt_cplx_t *y) {
+  if (p == 4) {
+    bt_cplx_t t0 = add(u[0], u[2]), t1 = sub(u[0], u[2]);
+    bt_cplx_t t2 = add(u[1], u[3]), t3 = sub(u[1], u[3]);
+    y[0] = times4(add(t0, t2));
+    y[1] = times4(sub(t1, times_j(t3)));
+    y[2] = times4(sub(t0, t2));
+    y[3] = times4(add(t1, times_j(t3)));
+  } else if (p == 3) {
+    bt_cplx_t t1 = add(u[1], u[2]), t2 = sub(u[1], u[2]);
+    y[0] = times4(add(u[0], t1));
+    bt_cplx_t s1 = add(times4(u[0]), mul_m(-32768, t1));
+    bt_cplx_t m2 = mul_j(56756, t2);
+    y[1] = add(s1, m2);
+    y[2] = sub(s1, m2);
+  } else if (p == 5) {
+    bt_cplx_t s1 = add(u[1], u[4]), s2 = sub(u[1], u[4]);
+    bt_cplx_t s3 = add(u[2], u[3]), s4 = sub(u[2], u[3]);
+    bt_cplx_t s5 = add(s1, s3), s6 = sub(s1, s3), s7 = add(s2, s4);
+    y[0] = times4(add(u[0], s5));
+    bt_cplx_t m1 = mul_m(-16384, s5), m2 = mul_m(36636, s6), m3 = mul_j(38521, s7);
+    bt_cplx_t m4 = mul_j(-100850, s4), m5 = mul_j(23807, s2);
+    bt_cplx_t s8 = add(times4(u[0]), m1), s9 = add(s8, m2), s10 = sub(s8, m2);
+    bt_cplx_t s11 = add(m3, m4), s12 = add(m3, m5);
+    y[1] = add(s9, s12);
+    y[2] = add(s10, s11);
+    y[3] = sub(s10, s11);
+    y[4] = sub(s9, s12);
+  } else {
+    bt_cplx_t s1 = add(u[1], u[6]), s2 = sub(u[1], u[6]);
+    bt_cplx_t s3 = add(u[4], u[3]), s4 = sub(u[4], u[3]);
+    bt_cplx_t s5 = add(u[2], u[5]), s6 = sub(u[2], u[5]);
+    bt_cplx_t s7 = add(s1, s3), s8 = add(s7, s5), s10 = sub(s1, s3);
+    bt_cplx_t s11 = sub(s3, s5), s12 = sub(s5, s1);
+    bt_cplx_t s13 = add(s2, s4), s14 = add(s13, s6), s15 = sub(s2, s4);
+    bt_cplx_t s16 = sub(s4, s6), s17 = sub(s6, s2);
+    y[0] = times4(add(u[0], s8));
+    bt_cplx_t m1 = mul_m(-10923, s8), m2 = mul_m(51784, s10), m3 = mul_m(3660, s11);
+    bt_cplx_t m4 = mul_m(48123, s12);
+    bt_cplx_t m5 = mul_j(28899, s14), m6 = mul_j(22339, s15), m7 = mul_j(-34994, s16);
+    bt_cplx_t m8 = mul_j(57334, s17);
+    bt_cplx_t s18 = add(times4(u[0]), m1);
+    bt_cplx_t s19 = add(add(s18, m2), m3), s20 = sub(sub(s18, m2), m4);
+    bt_cplx_t s21 = add(sub(s18, m3), m4);
+    bt_cplx_t s22 = add(add(m5, m6), m7), s23 = sub(sub(m5, m6), m8);
+    bt_cplx_t s24 = add(sub(m5, m7), m8);
+    y[1] = add(s19, s22);
+    y[6] = sub(s19, s22);
+    y[2] = add(s20, s23);
+    y[5] = sub(s20, s23);
+    y[3] = sub(s21, s24);
+    y[4] = add(s21, s24);
+  }
+}
+
+static int bit_length(uint64_t v) {
+  int n = 0;
+  while (v) {
+    n++;
+    v >>= 1;
+  }
+  return n;
+}
+
+static int64_t abs64(int64_t v) { return v < 0 ? -v : v; }
+
+static int headroom_of(const bt_cplx_t *z) {
+  uint64_t o = 0;
+  for (int k = 0; k < FFT_N; k++) {
+    int64_t a = abs64(z[k].r), b = abs64(z[k].i);
+    int64_t v = (a > b ? a : b) + (a > b ? b : a) / 2;
+    o |= (uint64_t)v;
+  }
+  return 15 - bit_length(o);
+}
+
+int hfs_bt_fft_overflows;
+
+int hfs_bt_fft(int32_t *re, int32_t *im, int headroom, int *exponent, int *pass_shift) {
+  static const int radix[6] = {4, 3, 3, 3, 5, 7};
+  static const int growth[6] = {3, 2, 2, 2, 3, 3};
+  static bt_cplx_t buffer[2][FFT_N];
+  twiddle_init();
+  hfs_bt_fft_overflows = 0;
+  if (headroom < 0 || headroom > 15) return -1;
+
+  for (int n = 0; n < FFT_N; n++) buffer[0][n] = (bt_cplx_t){re[n], im[n]};
+  int h = headroom - 1;
+  int e = 0;
+  int stride = FFT_N;
+  for (int t = 0; t < 6; t++) {
+    int p = radix[t];
+    stride /= p;
+    int s = stride, count = FFT_N / p;
+    int shift = growth[t] + 4 - h;
+    const bt_cplx_t *src = buffer[t & 1];
+    bt_cplx_t *dst = buffer[(t + 1) & 1];
+    for (int b = 0; b < count; b++) {
+      int j = b % s, q = b / s;
+      bt_cplx_t u[7], y[7];
+      for (int l = 0; l < p; l++) {
+        bt_cplx_t a = src[j + s * (p * q + l)];
+        bt_cplx_t w = twiddle(l * q * s);
+        u[l] = (bt_cplx_t){round_shift(a.r * w.r - a.i * w.i, 14),
+                           round_shift(a.r * w.i + a.i * w.r, 14)};
+      }
+      kernel(p, u, y);
+      for (int k = 0; k < p; k++) {
+        bt_cplx_t z = {round_shift(y[k].r, shift), round_shift(y[k].i, shift)};
+        if (z.r < -32768 || z.r > 32767 || z.i < -32768 || z.i > 32767) hfs_bt_fft_overflows++;
+        dst[b + k * count] = z;
+      }
+    }
+    if (pass_shift) pass_shift[t] = shift;
+    e += growth[t] - h;
+    h = headroom_of(dst);
+  }
+
+  for (int n = 0; n < FFT_N; n++) {
+    re[n] = (int32_t)buffer[0][n].r;
+    im[n] = (int32_t)buffer[0][n].i;
+  }
+  *exponent = e;
+  return 0;
+}
+
+// Equalizer
+static int lzc(uint64_t v, int width) {
+  int n = 0;
+  for (int b = width - 1; b >= 0 && !((v >> b) & 1); b--) n++;
+  return n;
+}
+
+static int bitlen_signed(int64_t v) {
+  if (v < 0) v = -1 - v;
+  int n = 0;
+  while (v) {
+    n++;
+    v >>= 1;
+  }
+  return n;
+}
+
+static int top_bit(uint64_t v) {
+  int p = -1;
+  while (v) {
+    p++;
+    v >>= 1;
+  }
+  return p;
+}
+
+static int64_t rnd_half_up(int64_t v, int s) {
+  if (s <= 0) return v;
+  if (s >= 62) return 0;
+  return (v + (1ll << (s - 1))) >> s;
+}
+
+int hfs_bt_recip_seed(int index) {
+  int64_t den = 129 + 2 * index;
+  int64_t v = ((1ll << 24) + den) / (2 * den);
+  return v > 65535 ? 65535 : (int)v;
+}
+
+int hfs_bt_recip(int qv) {
+  int64_t r = hfs_bt_recip_seed((qv >> 9) & 63);
+  for (int n = 0; n < 2; n++) {
+    int64_t p = ((int64_t)qv * r) >> 16;
+    int64_t t = 65536 - p;
+    r = (r * t) >> 15;
+    if (r > 65535) r = 65535;
+  }
+  return (int)r;
+}
+
+void hfs_bt_eq_setup(hfs_bt_eq_t *eq) {
+  int gn[2] = {0}, gd[2] = {0};
+  for (int a = 0; a < eq->antennas; a++) {
+    int64_t nv = eq->noise_var[a] < 1 ? 1 : eq->noise_var[a];
+    int lz = lzc((uint64_t)nv, 24);
+    int qv = (int)((nv << lz) >> 8);
+    eq->r[a] = hfs_bt_recip(qv);
+    int c = eq->eh[a] + lz - 28;
+    gn[a] = c + eq->ey[a];
+    gd[a] = c + eq->eh[a];
+  }
+  int en = gn[0], ed0 = gd[0];
+  for (int a = 1; a < eq->antennas; a++) {
+    if (gn[a] > en) en = gn[a];
+    if (gd[a] > ed0) ed0 = gd[a];
+  }
+  int dsh = 0;
+  eq->ed = ed0;
+  if (ed0 < -32) {
+    eq->ed = -32;
+    dsh = -32 - ed0;
+  }
+  eq->en = en;
+  for (int a = 0; a < eq->antennas; a++) {
+    eq->sn[a] = en - gn[a] > 63 ? 63 : en - gn[a];
+    eq->sd[a] = ed0 - gd[a] + dsh > 63 ? 63 : ed0 - gd[a] + dsh;
+  }
+  eq->one = eq->ed <= 0 ? (1ll << -eq->ed) : 0;
+}
+
+static int64_t sat_bits(int64_t v, int bits) {
+  int64_t top = (1ll << (bits - 1)) - 1;
+  return v > top ? top : v < -top - 1 ? -top - 1 : v;
+}
+
+static int64_t shift_right(int64_t v, int s) { return s >= 63 ? (v < 0 ? -1 : 0) : v >> s; }
+
+void hfs_bt_eq_carrier(const hfs_bt_eq_t *eq, const int32_t *yr, const int32_t *yi,
+                       const int32_t *hr, const int32_t *hi, int32_t *out_i, int32_t *out_q,
+                       int *csi) {
+  int64_t nr = 0, ni = 0, dv = 0;
+  for (int a = 0; a < eq->antennas; a++) {
+    int64_t wr = rnd_half_up((int64_t)hr[a] * eq->r[a], 15);
+    int64_t wi = rnd_half_up((int64_t)hi[a] * eq->r[a], 15);
+    int64_t n_r = wr * yr[a] + wi * yi[a];
+    int64_t n_i = wr * yi[a] - wi * yr[a];
+    int64_t d = wr * hr[a] + wi * hi[a];
+    nr += shift_right(n_r, eq->sn[a]);
+    ni += shift_right(n_i, eq->sn[a]);
+    dv += shift_right(d, eq->sd[a]);
+  }
+  int64_t dp = dv + eq->one;
+
+  *out_i = *out_q = 0;
+  if (dp != 0) {
+    int lzd = lzc((uint64_t)dp, 36);
+    int qd = (int)(((uint64_t)dp << lzd) >> 20);
+    int64_t rd = hfs_bt_recip(qd);
+    int bl = bitlen_signed(nr) > bitlen_signed(ni) ? bitlen_signed(nr) : bitlen_signed(ni);
+    int lzn = 34 - bl;
+    int64_t nnr = (nr * (1ll << lzn)) >> 17;
+    int64_t nni = (ni * (1ll << lzn)) >> 17;
+    int64_t pr = nnr * rd, pi = nni * rd;
+    int sh = lzd - lzn + eq->en - eq->ed - 27;
+    if (sh >= 0) {
+      *out_i = (int32_t)(pr == 0 ? 0 : sh > 30 ? (pr > 0 ? 32767 : -32768) : sat_bits(pr << sh,
+                                                                                      16));
+      *out_q = (int32_t)(pi == 0 ? 0 : sh > 30 ? (pi > 0 ? 32767 : -32768) : sat_bits(pi << sh,
+                                                                                      16));
+    } else if (-sh < 36) {
+      *out_i = (int32_t)sat_bits(rnd_half_up(pr, -sh), 16);
+      *out_q = (int32_t)sat_bits(rnd_half_up(pi, -sh), 16);
+    }
+  }
+
+  *csi = 0;
+  if (dv > 0) {
+    int pd = top_bit((uint64_t)dv);
+    int f = (int)((((uint64_t)dv << 3) >> pd) & 7);
+    int64_t l2 = 8 * (int64_t)(pd + eq->ed) + f;
+    int64_t v = (l2 * eq->csi_scale) >> 5;
+    *csi = (int)(v < 0 ? 0 : v > 255 ? 255 : v);
+  }
+}
+
+static int decide_level(int64_t v, int64_t d, int levels) {
+  int64_t m = v < 0 ? -v : v;
+  int index = 0;
+  for (int j = 1; j < levels; j++) index += m >= 2 * j * d;
+  int l = 2 * index + 1;
+  return v < 0 ? -l : l;
+}
+
+void hfs_bt_mer_add(hfs_bt_mer_t *mer, int32_t i, int32_t q) {
+  static const int levels[4] = {1, 2, 4, 3};
+  int n = levels[mer->constellation & 3];
+  int64_t d = mer->grid_step;
+  int li = decide_level(i, d, n), lq = decide_level(q, d, n);
+  if ((mer->constellation & 3) == 3 && abs(li) == 5 && abs(lq) == 5) {
+    if (llabs(i) >= llabs(q))
+      lq = lq < 0 ? -3 : 3;
+    else
+      li = li < 0 ? -3 : 3;
+  }
+  int64_t ei = sat_bits(i - li * d, 17), eq = sat_bits(q - lq * d, 17);
+  mer->err += ei * ei + eq * eq;
+  mer->lev += li * li + lq * lq;
+}
+
+static int64_t log_octave(uint64_t v) {
+  int p = top_bit(v);
+  return 256 * (int64_t)p + (int64_t)(((v << 8) >> p) & 255);
+}
+
+int hfs_bt_mer_value(const hfs_bt_mer_t *mer) {
+  uint64_t err = (uint64_t)mer->err & ((1ull << 48) - 1);
+  uint64_t lev = (uint64_t)mer->lev & ((1ull << 20) - 1);
+  uint64_t sig = (uint64_t)mer->grid_step * (uint64_t)mer->grid_step * lev;
+  if (sig == 0) return 0;
+  if (err == 0) return 65535;
+  int64_t v = log_octave(sig) - log_octave(err);
+  return (int)(v < 0 ? 0 : v > 65535 ? 65535 : v);
+}
+
+// Closed forms of the leaves
+static void selftest_leaves(hfs_expect_fn expect) {
+  uint32_t s = hfs_lfsr_step(8, 0x1d, 0x01, NULL);
+  expect(s == 0x80 && hfs_lfsr_step(8, 0x1d, s, NULL) == 0x40, "LFSR example 0x01, 0x80, 0x40");
+  expect(hfs_bt_cordic_kinv(16) == 39797, "CORDIC KINV is 39797 at 16 iterations");
+
+  // CORDIC accuracy bounds
+  static const hfs_cordic_t cfg = {16, 16};
+  uint64_t seed = 12345;
+  int bad_rotate = 0, bad_vector = 0, bad_magnitude = 0;
+  for (int n = 0; n < 20000; n++) {
+    seed = seed * 6364136223846793005ull + 1442695040888963407ull;
+    int32_t x = (int32_t)((seed >> 16) & 0xffff) - 32768;
+    int32_t y = (int32_t)((seed >> 32) & 0xffff) - 32768;
+    int32_t angle = (int32_t)((seed >> 48) & 0xffff) - 32768;
+    int shrink = (int)((seed >> 8) & 7);
+    x >>= shrink;
+    y >>= shrink;
+    int32_t ox, oy, oa;
+    hfs_bt_cordic(&cfg, 0, x, y, angle, &ox, &oy, &oa);
+    double r = 2.0 * HFS_PI * angle / 65536.0;
+    double ex = x * cos(r) - y * sin(r), ey = x * sin(r) + y * cos(r);
+    if (fabs(ex) < 32760 && fabs(ey) < 32760 && (fabs(ox - ex) > 3 || fabs(oy - ey) > 3))
+      bad_rotate++;
+
+    hfs_bt_cordic(&cfg, 1, x, y, 0, &ox, &oy, &oa);
+    double m = sqrt((double)x * x + (double)y * y);
+    if (m < 100 || m > 32760) continue;
+    if (fabs(ox - m) > 3) bad_magnitude++;
+    double e = oa - atan2(y, x) * 65536.0 / (2.0 * HFS_PI);
+    e = fmod(e + 98304.0, 65536.0) - 32768.0;
+    if (fabs(e) > 1.5 + 6400.0 / m) bad_vector++;
+  }
+  char what[128];
+  snprintf(what, sizeof what, "CORDIC rotation within 3 LSB, %d outside", bad_rotate);
+  expect(bad_rotate == 0, what);
+  snprintf(what, sizeof what, "CORDIC magnitude within 3 LSB, %d outside", bad_magnitude);
+  expect(bad_magnitude == 0, what);
+  snprintf(what, sizeof what, "CORDIC angle within 1.5 + 6400/m LSB, %d outside", bad_vector);
+  expect(bad_vector == 0, what);
+}
+
+// FFT SQNR
+static double fft_sqnr(const int32_t *re, const int32_t *im, int headroom, int *overflows) {
+  static int32_t zr[FFT_N], zi[FFT_N];
+  static cplx x[FFT_N], y[FFT_N];
+  for (int n = 0; n < FFT_N; n++) {
+    zr[n] = re[n];
+    zi[n] = im[n];
+    x[n] = re[n] + I * im[n];
+  }
+  int e;
+  hfs_bt_fft(zr, zi, headroom, &e, NULL);
+  *overflows = hfs_bt_fft_overflows;
+  hfs_fft(x, y, FFT_N, -1);
+  double signal = 0, noise = 0;
+  for (int k = 0; k < FFT_N; k++) {
+    cplx d = ldexp(1.0, e) * (zr[k] + I * zi[k]) - y[k];
+    signal += creal(y[k] * conj(y[k]));
+    noise += creal(d * conj(d));
+  }
+  return noise > 0 ? 10.0 * log10(signal / noise) : 400.0;
+}
+
+static void selftest_fft(hfs_expect_fn expect) {
+  static int32_t re[FFT_N], im[FFT_N];
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 99);
+  char what[160];
+  int overflows;
+
+  for (int trial = 0; trial < 4; trial++) {
+    for (int n = 0; n < FFT_N; n++) {
+      re[n] = ((int32_t)(hfs_rng_next(&rng) % 4096) - 2048) * 16;
+      im[n] = ((int32_t)(hfs_rng_next(&rng) % 4096) - 2048) * 16;
+    }
+    double sqnr = fft_sqnr(re, im, 0, &overflows);
+    snprintf(what, sizeof what,
+             "bit-true FFT SQNR %.2f dB on full-scale 12-bit noise, %d overflows",
+             sqnr, overflows);
+    expect(sqnr >= 62.0 && overflows == 0, what);
+  }
+
+  // Tone and impulse
+  for (int n = 0; n < FFT_N; n++) {
+    double a = 2.0 * HFS_PI * 1234.0 * n / FFT_N;
+    re[n] = (int32_t)lround(2047.0 * cos(a)) * 16;
+    im[n] = (int32_t)lround(2047.0 * sin(a)) * 16;
+  }
+  double sqnr = fft_sqnr(re, im, 0, &overflows);
+  snprintf(what, sizeof what, "bit-true FFT SQNR %.2f dB on a tone, %d overflows", sqnr, overflows);
+  expect(sqnr >= 62.0 && overflows == 0, what);
+
+  memset(re, 0, sizeof re);
+  memset(im, 0, sizeof im);
+  re[0] = 32752;
+  im[0] = -32768;
+  sqnr = fft_sqnr(re, im, 0, &overflows);
+  snprintf(what, sizeof what, "bit-true FFT SQNR %.2f dB on an impulse, %d overflows", sqnr,
+           overflows);
+  expect(sqnr >= 62.0 && overflows == 0, what);
+
+  // Headroom equivalence
+  for (int n = 0; n < FFT_N; n++) {
+    re[n] = (int32_t)(hfs_rng_next(&rng) % 4096) - 2048;
+    im[n] = (int32_t)(hfs_rng_next(&rng) % 4096) - 2048;
+  }
+  static int32_t ar[FFT_N], ai[FFT_N], br[FFT_N], bi[FFT_N];
+  for (int n = 0; n < FFT_N; n++) {
+    ar[n] = re[n] * 16;
+    ai[n] = im[n] * 16;
+    br[n] = re[n] * 8;
+    bi[n] = im[n] * 8;
+  }
+  int ea, eb;
+  hfs_bt_fft(ar, ai, 0, &ea, NULL);
+  hfs_bt_fft(br, bi, 1, &eb, NULL);
+  int same = ea == eb + 1;
+  for (int n = 0; n < FFT_N && same; n++) same = ar[n] == br[n] && ai[n] == bi[n];
+  expect(same, "FFT input shifted by 3 with headroom 1 gives the same words, exponent one less");
+}
+
+// Reciprocal bound
+static void selftest_eq(hfs_expect_fn expect) {
+  int bad = 0;
+  for (int qv = 1 << 15; qv < 1 << 16; qv++)
+    if (fabs(hfs_bt_recip(qv) - ldexp(1.0, 31) / qv) > 2.0) bad++;
+  char what[128];
+  snprintf(what, sizeof what, "reciprocal within 2 LSB of 2^31/qv, %d outside", bad);
+  expect(bad == 0, what);
+  expect(hfs_bt_recip_seed(0) == 65028 && hfs_bt_recip_seed(63) == 32897,
+         "reciprocal seeds 65028 and 32897 at the ends");
+}
+
+// Block floating point
+static int to_block(const cplx *v, int n, int32_t *re, int32_t *im) {
+  double peak = 0;
+  for (int k = 0; k < n; k++) {
+    if (fabs(creal(v[k])) > peak) peak = fabs(creal(v[k]));
+    if (fabs(cimag(v[k])) > peak) peak = fabs(cimag(v[k]));
+  }
+  int e = (int)ceil(log2(peak / 32000.0));
+  for (int k = 0; k < n; k++) {
+    re[k] = (int32_t)lround(ldexp(creal(v[k]), -e));
+    im[k] = (int32_t)lround(ldexp(cimag(v[k]), -e));
+  }
+  return e;
+}
+
+// Equalizer against double
+static void selftest_eq_accuracy(hfs_expect_fn expect, int antennas) {
+  static cplx ref[FFT_N], y[2][FFT_N], h[2][FFT_N], x[FFT_N], bt[FFT_N];
+  static int32_t yr[2][FFT_N], yi[2][FFT_N], hr[2][FFT_N], hi[2][FFT_N];
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 500 + antennas);
+  const double amp = 4096.0, snr_db[2] = {25.0, 21.0};
+  hfs_eq_in_t in = {.antennas = antennas};
+  hfs_bt_eq_t eq = {.antennas = antennas, .csi_scale = 32};
+  for (int k = 0; k < FFT_N; k++) {
+    int bits = (int)(hfs_rng_next(&rng) & 63);
+    ref[k] = (hfs_qam64_level(bits >> 3) + I * hfs_qam64_level(bits)) * hfs_qam64_norm();
+  }
+  for (int a = 0; a < antennas; a++) {
+    double sigma2 = amp * amp * pow(10.0, -snr_db[a] / 10.0);
+    for (int k = 0; k < FFT_N; k++) {
+      double phase = 2.0 * HFS_PI * hfs_rng_uniform(&rng);
+      cplx g = (1.0 + 0.4 * (cos(phase) + I * sin(phase))) / sqrt(1.16);
+      cplx noise = sqrt(FFT_N * sigma2 / 2.0) * (hfs_rng_gauss(&rng) + I * hfs_rng_gauss(&rng));
+      h[a][k] = amp * g;
+      y[a][k] = amp * sqrt((double)FFT_N) * g * ref[k] + noise;
+    }
+    eq.ey[a] = to_block(y[a], FFT_N, yr[a], yi[a]);
+    eq.eh[a] = to_block(h[a], FFT_N, hr[a], hi[a]);
+    eq.noise_var[a] = lround(sigma2 / 16.0);
+    for (int k = 0; k < FFT_N; k++) {
+      y[a][k] = ldexp(1.0, eq.ey[a]) * (yr[a][k] + I * yi[a][k]);
+      h[a][k] = ldexp(1.0, eq.eh[a]) * (hr[a][k] + I * hi[a][k]);
+    }
+    in.y[a] = y[a];
+    in.h[a] = h[a];
+    in.noise_var[a] = 16.0 * (double)eq.noise_var[a];
+  }
+  hfs_eq_mmse(&in, FFT_N, x, NULL);
+  hfs_bt_eq_setup(&eq);
+
+  hfs_bt_mer_t mer = {2, 1214, 0, 0};
+  double scale = sqrt((double)FFT_N);
+  for (int k = 0; k < FFT_N; k++) {
+    int32_t ay[2], by[2], ah[2], bh[2], oi, oq;
+    int csi;
+    for (int a = 0; a < antennas; a++) {
+      ay[a] = yr[a][k];
+      by[a] = yi[a][k];
+      ah[a] = hr[a][k];
+      bh[a] = hi[a][k];
+    }
+    hfs_bt_eq_carrier(&eq, ay, by, ah, bh, &oi, &oq, &csi);
+    hfs_bt_mer_add(&mer, oi, oq);
+    bt[k] = (oi + I * oq) / 128.0 / scale;
+    x[k] /= scale;
+  }
+  double fixed = hfs_mer_db(bt, x, FFT_N);
+  double mer_double = hfs_mer_db(x, ref, FFT_N), mer_bt = hfs_mer_db(bt, ref, FFT_N);
+  char what[200];
+  snprintf(what, sizeof what,
+           "equalizer, %d antenna(s): fixed-point noise %.1f dB below the double output (at least "
+           "45), MER %.3f dB against %.3f dB double",
+           antennas, fixed, mer_bt, mer_double);
+  expect(fixed >= 45.0 && fabs(mer_bt - mer_double) < 0.05, what);
+
+  // The unit's own MER estimate is decision-directed, so it reads above the true MER
+  double estimate = hfs_bt_mer_value(&mer) * 0.011759;
+  snprintf(what, sizeof what, "equalizer MER estimate %.2f dB near the true %.2f dB", estimate,
+           mer_bt);
+  expect(fabs(estimate - mer_bt) < 0.5, what);
+}
+
+// CSI monotonic and scaled
+static void selftest_csi(hfs_expect_fn expect) {
+  hfs_bt_eq_t eq = {.antennas = 1, .ey = {0}, .eh = {0}, .noise_var = {4096}, .csi_scale = 32};
+  hfs_bt_eq_setup(&eq);
+  int32_t zero = 0, h = (int32_t)lround(sqrt(316.2 * 16.0 * 4096.0)), i, q;
+  int csi, previous = -1, monotonic = 1, at25 = -1;
+  for (int32_t hv = 1; hv < 32767; hv += 7) {
+    hfs_bt_eq_carrier(&eq, &zero, &zero, &hv, &zero, &i, &q, &csi);
+    monotonic &= csi >= previous;
+    previous = csi;
+  }
+  hfs_bt_eq_carrier(&eq, &zero, &zero, &h, &zero, &i, &q, &at25);
+  char what[128];
+  snprintf(what, sizeof what, "CSI never decreases with D, reads %d at 25 dB", at25);
+  expect(monotonic && at25 >= 64 && at25 <= 68, what);
+}
+
+void hfs_bittrue_selftest(hfs_expect_fn expect) {
+  selftest_leaves(expect);
+  selftest_eq(expect);
+  selftest_eq_accuracy(expect, 1);
+  selftest_eq_accuracy(expect, 2);
+  selftest_csi(expect);
+  selftest_fft(expect);
+}

@@ -1,0 +1,126 @@
+// Reference model types
+#ifndef HFS_MODEL_H
+#define HFS_MODEL_H
+
+#include <complex.h>
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+
+#define HFS_PI 3.14159265358979323846
+#define HFS_BODY_LEN 3780
+#define HFS_SYMBOL_RATE 7.56e6
+#define HFS_ADC_RATE 30.4e6
+#define HFS_PN_MAX_LEN 511
+#define HFS_HEAD_MAX_LEN 945
+#define HFS_PHASE_MAX 256
+
+typedef double complex cplx;
+
+// PN generator
+typedef struct {
+  int degree;
+  uint32_t taps;
+  uint32_t base;
+  int pre_len;
+  int post_len;
+  int phase_count;
+  uint32_t phase_state[HFS_PHASE_MAX];
+  int phase_shift[HFS_PHASE_MAX];
+  uint8_t mseq[HFS_PN_MAX_LEN];
+} hfs_pn_t;
+
+int hfs_pn_len(const hfs_pn_t *pn);
+int hfs_head_len(const hfs_pn_t *pn);
+uint32_t hfs_lfsr_step(int degree, uint32_t taps, uint32_t state, int *bit);
+int hfs_lfsr_period(int degree, uint32_t taps, uint32_t state);
+int hfs_pn_init(hfs_pn_t *pn);
+uint32_t hfs_pn_state_at(const hfs_pn_t *pn, int shift);
+int hfs_pn_shift_of(const hfs_pn_t *pn, uint32_t state);
+void hfs_head_chips(const hfs_pn_t *pn, int phase, int *chips);
+int hfs_chip_value(int bit);
+
+// Transforms in double precision
+void hfs_dft(const cplx *in, cplx *out, int n, int sign);
+void hfs_fft(const cplx *in, cplx *out, int n, int sign);
+
+// Equalizer and MER in double precision
+typedef struct {
+  int antennas;
+  const cplx *y[2];
+  const cplx *h[2];
+  double noise_var[2];
+} hfs_eq_in_t;
+
+void hfs_eq_mmse(const hfs_eq_in_t *in, int carriers, cplx *x, double *snr);
+double hfs_mer_db(const cplx *x, const cplx *ref, int n);
+
+// Pulses
+double hfs_srrc_at(double t, double beta);
+double hfs_rc_at(double t, double beta);
+
+// Pulse table
+typedef struct {
+  int span;
+  double *value;
+} hfs_pulse_t;
+
+void hfs_pulse_build(hfs_pulse_t *pulse, int span, double beta, int matched);
+double hfs_pulse_at(const hfs_pulse_t *pulse, double t);
+
+// 64QAM levels
+int hfs_qam64_level(int bits3);
+double hfs_qam64_norm(void);
+
+typedef struct {
+  uint64_t s[4];
+} hfs_rng_t;
+
+void hfs_rng_seed(hfs_rng_t *rng, uint64_t seed);
+uint64_t hfs_rng_next(hfs_rng_t *rng);
+double hfs_rng_uniform(hfs_rng_t *rng);
+double hfs_rng_gauss(hfs_rng_t *rng);
+
+// Rayleigh fading, sum of sinusoids with random arrival angles
+#define HFS_FADING_SINES 16
+
+typedef struct {
+  double amplitude;
+  double freq[HFS_FADING_SINES];
+  double phase[HFS_FADING_SINES];
+} hfs_fading_t;
+
+void hfs_fading_init(hfs_fading_t *fade, double doppler, hfs_rng_t *rng);
+cplx hfs_fading_at(const hfs_fading_t *fade, double seconds);
+
+// Vector files
+typedef struct {
+  char path[512];
+  int fields;
+  char *name[64];
+  long records;
+  long capacity;
+  int64_t *value;
+} hfs_vec_t;
+
+int hfs_vec_read(hfs_vec_t *vec, const char *path);
+void hfs_vec_free(hfs_vec_t *vec);
+int hfs_vec_field(const hfs_vec_t *vec, const char *name);
+int hfs_vec_find(const hfs_vec_t *vec, const char *name);
+int64_t hfs_vec_at(const hfs_vec_t *vec, long record, int field);
+
+// Generator run settings
+typedef struct {
+  char rate[8];
+  int antennas, frames, lead, span, head_len;
+  double rms, timing, sco_ppm, cfo_hz, carrier_phase, rolloff, head_gain_db;
+  double path_delay[8];
+  cplx path_gain[8];
+  cplx gain[2][8];
+  int paths;
+} hfs_params_t;
+
+int hfs_params_read(const char *dir, hfs_params_t *p);
+int hfs_pn_read(const char *dir, hfs_pn_t *pn, int *phase_first);
+
+#endif

@@ -1,0 +1,437 @@
+// Double-precision receiver chain
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_model.h"
+
+#define MAX_ANTENNAS 2
+#define TAPS_MAX 64
+
+typedef struct {
+  const char *dir;
+  int margin;
+  int taps;
+  double threshold;
+  int avg_shift;
+  int first_frame;
+  double head_amp;
+  int debias;
+  double mer_min, mer_max;
+  int antenna;
+  const char *mer_out, *mer_min_file;
+  const char *rtl;
+  double loss_max;
+  int frames_min;
+  int mf_span;
+  double sample_offset;
+} options_t;
+
+typedef struct {
+  int count;
+  int pos[TAPS_MAX];
+  cplx value[TAPS_MAX];
+  double noise_var;
+} cir_t;
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: hfs_ref DIR [--margin M] [--taps N] [--threshold T] [--avg-shift S] "
+          "[--first-frame K] [--debias 0|1] [--antenna A]\n"
+          "  [--mer-min DB] [--mer-max DB] [--mer-min-file FILE] [--mer-out FILE]\n"
+          "  [--mf-span SYMBOLS] [--sample-offset SYMBOLS]\n"
+          "  [--rtl AXIS_FILE [--loss-max DB] [--frames-min N]]\n");
+  exit(2);
+}
+
+// Matched filter at symbol instants
+static cplx *symbols(const hfs_params_t *p, const hfs_vec_t *samples, int antenna, long count,
+                     int span, double offset) {
+  int sym = strcmp(p->rate, "sym") == 0;
+  double per_symbol = sym ? 1.0 : HFS_ADC_RATE / HFS_SYMBOL_RATE;
+  double step = 1.0 / (per_symbol * (1.0 + p->sco_ppm * 1e-6));
+  long total = samples->records;
+  int re_field = 2 * antenna, im_field = 2 * antenna + 1;
+
+  cplx *x = malloc(sizeof(cplx) * (size_t)total);
+  for (long m = 0; m < total; m++) {
+    double t = p->timing + m * step;
+    double a = -(2.0 * HFS_PI * p->cfo_hz * t / HFS_SYMBOL_RATE + p->carrier_phase);
+    cplx v = (hfs_vec_at(samples, m, re_field) + I * hfs_vec_at(samples, m, im_field)) / p->rms;
+    x[m] = v * (cos(a) + I * sin(a));
+  }
+
+  hfs_pulse_t pulse;
+  hfs_pulse_build(&pulse, span, p->rolloff, 0);
+  cplx *r = calloc((size_t)count, sizeof(cplx));
+  long reach = (long)(span * per_symbol) + 2;
+  for (long n = 0; n < count; n++) {
+    if (sym) {
+      long m = lround((n - p->timing) / step);
+      r[n] = (m >= 0 && m < total) ? x[m] : 0;
+      continue;
+    }
+    double at = n + offset;
+    long centre = (long)floor((at - p->timing) / step);
+    cplx acc = 0;
+    for (long m = centre - reach; m <= centre + reach; m++)
+      if (m >= 0 && m < total) acc += x[m] * hfs_pulse_at(&pulse, at - (p->timing + m * step));
+    r[n] = acc * step;
+  }
+  free(pulse.value);
+  free(x);
+  return r;
+}
+
+// Channel estimate
+static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r, long t0,
+                         const int *chips, cplx *average, int restart, cir_t *cir) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn), m = opt->margin;
+  int q = pn->pre_len + pn->post_len - m;
+  cplx x[HFS_PN_MAX_LEN];
+  for (int i = 0; i < len; i++) {
+    int lag = i - m;
+    cplx c = 0;
+    for (int j = 0; j < len; j++) c += chips[q + j] * r[t0 + q + ((j + lag) % len + len) % len];
+    x[i] = c / ((len + 1) * opt->head_amp);
+  }
+
+  double weight = ldexp(1.0, -opt->avg_shift);
+  for (int i = 0; i < len; i++)
+    average[i] = restart ? x[i] : average[i] + (x[i] - average[i]) * weight;
+
+  // Off-window noise floor
+  int off_first = head - len + 1, off_lags = 2 * len - head - 1;
+  int off_count = off_lags >= 64 ? 64 : off_lags >= 32 ? 32 : off_lags >= 16 ? 16 : 8;
+  if (off_lags < 8) off_count = 0;
+  double raw = 0, avg = 0;
+  cplx raw_mean = 0, avg_mean = 0;
+  for (int i = 0; i < off_count; i++) {
+    raw_mean += x[off_first + i] / off_count;
+    avg_mean += average[off_first + i] / off_count;
+  }
+  for (int i = 0; i < off_count; i++) {
+    cplx a = x[off_first + i] - raw_mean, b = average[off_first + i] - avg_mean;
+    raw += creal(a * conj(a)) / off_count;
+    avg += creal(b * conj(b)) / off_count;
+  }
+  cir->noise_var = raw * (len + 1) * (len + 1) / len;
+
+  int order[HFS_PN_MAX_LEN], n = 0;
+  for (int i = 0; i < len; i++)
+    if (creal((average[i] - (opt->debias ? avg_mean : 0)) *
+              conj(average[i] - (opt->debias ? avg_mean : 0))) > opt->threshold * avg)
+      order[n++] = i;
+  for (int a = 1; a < n; a++)
+    for (int b = a; b > 0; b--) {
+      double pb = creal(average[order[b]] * conj(average[order[b]]));
+      double pa = creal(average[order[b - 1]] * conj(average[order[b - 1]]));
+      if (pb <= pa) break;
+      int t = order[b];
+      order[b] = order[b - 1];
+      order[b - 1] = t;
+    }
+  if (n > opt->taps) n = opt->taps;
+
+  cplx sum = 0;
+  for (int k = 0; k < n; k++) sum += average[order[k]];
+  cplx bias = sum / (len + 1 - n);
+  cir->count = n;
+  for (int k = 0; k < n; k++) {
+    cir->pos[k] = order[k] - m;
+    cir->value[k] = average[order[k]] + bias;
+  }
+}
+
+// PN removal and fold
+static void cyclic_body(const hfs_pn_t *pn, int margin, double amp, const cplx *r, long t0,
+                        const int *chips_this, const int *chips_next, const cir_t *this_cir,
+                        const cir_t *next_cir, cplx *body) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn);
+  int rows = HFS_BODY_LEN + len, end = HFS_BODY_LEN + margin;
+  cplx *y = malloc(sizeof(cplx) * (size_t)rows);
+  for (int row = 0; row < rows; row++) y[row] = r[t0 + head - margin + row];
+
+  for (int row = HFS_BODY_LEN - 1; row < rows; row++)
+    for (int t = 0; t < next_cir->count; t++) {
+      int j = row - end - next_cir->pos[t];
+      if (j >= 0 && j < head) y[row] -= amp * chips_next[j] * next_cir->value[t];
+    }
+  for (int row = 0; row < len; row++) {
+    cplx acc = 0;
+    for (int t = 0; t < this_cir->count; t++) {
+      int j = row + head - margin - this_cir->pos[t];
+      if (j >= 0 && j < head) acc += amp * chips_this[j] * this_cir->value[t];
+    }
+    cplx u = y[row] + y[row + HFS_BODY_LEN] - acc;
+    y[row >= margin ? row : row + HFS_BODY_LEN] = u;
+  }
+  memcpy(body, y + margin, sizeof(cplx) * HFS_BODY_LEN);
+  free(y);
+}
+
+// Output carriers of an RTL run, each frame matched to the transmitted frame it is closest to
+static int compare_rtl(const options_t *opt, const hfs_params_t *p, const hfs_vec_t *carriers,
+                       const double *frame_signal, const double *frame_error) {
+  hfs_vec_t axis;
+  if (hfs_vec_read(&axis, opt->rtl) != 0) {
+    printf("RESULT: FAIL\n");
+    return 1;
+  }
+  int ff = hfs_vec_field(&axis, "frame"), ef = hfs_vec_field(&axis, "exponent");
+  int qf = hfs_vec_field(&axis, "q"), inf = hfs_vec_field(&axis, "i");
+  if (ff < 0 || ef < 0 || qf < 0 || inf < 0) {
+    printf("RESULT: FAIL\n");
+    return 1;
+  }
+
+  static cplx x[HFS_BODY_LEN];
+  double scale = sqrt((double)HFS_BODY_LEN), rtl_signal = 0, rtl_error = 0;
+  double ref_signal = 0, ref_error = 0;
+  int matched = 0;
+  printf("# rtl_frame frame rtl_mer_mdb double_mer_mdb\n");
+  for (long base = 0; base + HFS_BODY_LEN <= axis.records;) {
+    int64_t frame = hfs_vec_at(&axis, base, ff);
+    int whole = 1;
+    for (int k = 0; k < HFS_BODY_LEN && whole; k++)
+      whole = hfs_vec_at(&axis, base + k, ff) == frame;
+    if (!whole) {
+      base++;
+      continue;
+    }
+    for (int k = 0; k < HFS_BODY_LEN; k++) {
+      long r = base + k;
+      x[k] = ldexp(1.0, (int)hfs_vec_at(&axis, r, ef)) *
+             (hfs_vec_at(&axis, r, inf) + I * hfs_vec_at(&axis, r, qf)) / scale;
+    }
+    base += HFS_BODY_LEN;
+
+    int best = -1;
+    double best_error = 0, best_signal = 0;
+    for (int f = opt->first_frame; f + 1 < p->frames; f++) {
+      double s = 0, e = 0;
+      for (int k = 0; k < HFS_BODY_LEN; k++) {
+        long row = (long)f * HFS_BODY_LEN + k;
+        cplx ref = (hfs_vec_at(carriers, row, 2) + I * hfs_vec_at(carriers, row, 3)) *
+                   hfs_qam64_norm();
+        s += creal(ref * conj(ref));
+        e += creal((x[k] - ref) * conj(x[k] - ref));
+      }
+      if (best < 0 || e < best_error) {
+        best = f;
+        best_error = e;
+        best_signal = s;
+      }
+    }
+    if (best < 0 || best_error * 10.0 > best_signal) {
+      printf("%lld unmatched\n", (long long)frame);
+      continue;
+    }
+    rtl_signal += best_signal;
+    rtl_error += best_error;
+    ref_signal += frame_signal[best];
+    ref_error += frame_error[best];
+    matched++;
+    printf("%lld %d %ld %ld\n", (long long)frame, best,
+           lround(1e4 * log10(best_signal / best_error)),
+           lround(1e4 * log10(frame_signal[best] / frame_error[best])));
+  }
+  hfs_vec_free(&axis);
+
+  double rtl_mer = matched ? 10.0 * log10(rtl_signal / rtl_error) : 0;
+  double ref_mer = matched ? 10.0 * log10(ref_signal / ref_error) : 0;
+  int pass = matched >= opt->frames_min && ref_mer - rtl_mer <= opt->loss_max;
+  printf("# %d frames: RTL MER %.3f dB, double MER %.3f dB, loss %.3f dB (at most %.2f)\n",
+         matched, rtl_mer, ref_mer, ref_mer - rtl_mer, opt->loss_max);
+  if (matched < opt->frames_min) printf("# fewer than %d frames matched\n", opt->frames_min);
+  printf("RESULT: %s\n", pass ? "PASS" : "FAIL");
+  return pass ? 0 : 1;
+}
+
+int main(int argc, char **argv) {
+  options_t opt = {.margin = 20,
+                   .taps = TAPS_MAX,
+                   .threshold = 8.0,
+                   .avg_shift = 0,
+                   .first_frame = 1,
+                   .debias = 1,
+                   .antenna = -1,
+                   .loss_max = 1000,
+                   .frames_min = 8,
+                   .mer_min = -1000,
+                   .mer_max = 1000};
+  for (int i = 1; i < argc; i++) {
+    if (argv[i][0] != '-') {
+      opt.dir = argv[i];
+      continue;
+    }
+    if (i + 1 >= argc) usage();
+    const char *key = argv[i], *value = argv[++i];
+    if (strcmp(key, "--margin") == 0)
+      opt.margin = atoi(value);
+    else if (strcmp(key, "--taps") == 0)
+      opt.taps = atoi(value);
+    else if (strcmp(key, "--threshold") == 0)
+      opt.threshold = atof(value);
+    else if (strcmp(key, "--avg-shift") == 0)
+      opt.avg_shift = atoi(value);
+    else if (strcmp(key, "--mer-min") == 0)
+      opt.mer_min = atof(value);
+    else if (strcmp(key, "--mer-max") == 0)
+      opt.mer_max = atof(value);
+    else if (strcmp(key, "--sample-offset") == 0)
+      opt.sample_offset = atof(value);
+    else if (strcmp(key, "--mf-span") == 0)
+      opt.mf_span = atoi(value);
+    else if (strcmp(key, "--rtl") == 0)
+      opt.rtl = value;
+    else if (strcmp(key, "--loss-max") == 0)
+      opt.loss_max = atof(value);
+    else if (strcmp(key, "--frames-min") == 0)
+      opt.frames_min = atoi(value);
+    else if (strcmp(key, "--antenna") == 0)
+      opt.antenna = atoi(value);
+    else if (strcmp(key, "--mer-out") == 0)
+      opt.mer_out = value;
+    else if (strcmp(key, "--mer-min-file") == 0)
+      opt.mer_min_file = value;
+    else if (strcmp(key, "--debias") == 0)
+      opt.debias = atoi(value);
+    else if (strcmp(key, "--first-frame") == 0)
+      opt.first_frame = atoi(value);
+    else
+      usage();
+  }
+  if (!opt.dir || opt.taps < 1 || opt.taps > TAPS_MAX || opt.avg_shift < 0 || opt.first_frame < 0)
+    usage();
+
+  hfs_params_t p;
+  hfs_pn_t pn;
+  int phase_first;
+  char path[1024];
+  hfs_vec_t samples, carriers, frames;
+  if (hfs_params_read(opt.dir, &p) != 0 || hfs_pn_read(opt.dir, &pn, &phase_first) != 0) {
+    fprintf(stderr, "hfs_ref: %s holds no generator run\n", opt.dir);
+    return 1;
+  }
+  snprintf(path, sizeof path, "%s/%s", opt.dir, strcmp(p.rate, "sym") == 0 ? "sym.txt" : "adc.txt");
+  if (hfs_vec_read(&samples, path) != 0) return 1;
+  snprintf(path, sizeof path, "%s/carriers.txt", opt.dir);
+  if (hfs_vec_read(&carriers, path) != 0) return 1;
+  snprintf(path, sizeof path, "%s/frames.txt", opt.dir);
+  if (hfs_vec_read(&frames, path) != 0) return 1;
+  int head = hfs_head_len(&pn);
+  if (opt.margin < 0 || opt.margin > pn.pre_len + pn.post_len || p.frames < opt.first_frame + 2) {
+    fprintf(stderr, "hfs_ref: margin out of range or too few frames\n");
+    return 2;
+  }
+
+  if (opt.antenna >= p.antennas) usage();
+  if (opt.antenna > 0) {
+    p.gain[0][0] = p.gain[opt.antenna][0];
+    for (long m = 0; m < samples.records; m++) {
+      int64_t *row = samples.value + m * samples.fields;
+      row[0] = row[2 * opt.antenna];
+      row[1] = row[2 * opt.antenna + 1];
+    }
+  }
+  if (opt.antenna >= 0) p.antennas = 1;
+  if (opt.mer_min_file) {
+    FILE *f = fopen(opt.mer_min_file, "r");
+    if (!f || fscanf(f, "%lf", &opt.mer_min) != 1) {
+      fprintf(stderr, "hfs_ref: cannot read %s\n", opt.mer_min_file);
+      return 2;
+    }
+    fclose(f);
+  }
+
+  long count = p.lead + (long)p.frames * (head + HFS_BODY_LEN);
+  opt.head_amp = pow(10.0, p.head_gain_db / 20.0);
+  cplx *r[MAX_ANTENNAS];
+  int span = opt.mf_span > 0 ? opt.mf_span : p.span;
+  for (int a = 0; a < p.antennas; a++)
+    r[a] = symbols(&p, &samples, a, count, span, opt.sample_offset);
+
+  // Channel estimates
+  int t0_field = hfs_vec_field(&frames, "t0"), phase_field = hfs_vec_field(&frames, "phase");
+  static int chips[HFS_PHASE_MAX][HFS_HEAD_MAX_LEN];
+  static cplx average[MAX_ANTENNAS][HFS_PN_MAX_LEN];
+  cir_t *cir = calloc((size_t)p.frames * MAX_ANTENNAS, sizeof(cir_t));
+  for (int f = 0; f < p.frames; f++) {
+    int phase = (int)hfs_vec_at(&frames, f, phase_field);
+    hfs_head_chips(&pn, phase, chips[f % HFS_PHASE_MAX]);
+    for (int a = 0; a < p.antennas; a++)
+      estimate_cir(&opt, &pn, r[a], hfs_vec_at(&frames, f, t0_field), chips[f % HFS_PHASE_MAX],
+                   average[a], f == 0, &cir[f * MAX_ANTENNAS + a]);
+  }
+
+  // Equalized frames and MER
+  static cplx body[HFS_BODY_LEN], y[MAX_ANTENNAS][HFS_BODY_LEN], h[MAX_ANTENNAS][HFS_BODY_LEN];
+  static cplx taps[HFS_BODY_LEN], x[HFS_BODY_LEN], ref[HFS_BODY_LEN];
+  double scale = sqrt((double)HFS_BODY_LEN), signal = 0, error = 0;
+  double *frame_signal = calloc((size_t)p.frames, sizeof(double));
+  double *frame_error = calloc((size_t)p.frames, sizeof(double));
+  printf("# frame mer_mdb taps noise_db\n");
+  for (int f = opt.first_frame; f + 1 < p.frames; f++) {
+    hfs_eq_in_t in = {.antennas = p.antennas};
+    long t0 = hfs_vec_at(&frames, f, t0_field);
+    for (int a = 0; a < p.antennas; a++) {
+      const cir_t *this_cir = &cir[f * MAX_ANTENNAS + a];
+      const cir_t *next_cir = &cir[(f + 1) * MAX_ANTENNAS + a];
+      cyclic_body(&pn, opt.margin, opt.head_amp, r[a], t0, chips[f % HFS_PHASE_MAX],
+                  chips[(f + 1) % HFS_PHASE_MAX], this_cir, next_cir, body);
+      hfs_fft(body, y[a], HFS_BODY_LEN, -1);
+
+      memset(taps, 0, sizeof taps);
+      for (int k = 0; k < this_cir->count; k++)
+        taps[(this_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += this_cir->value[k] / 2;
+      for (int k = 0; k < next_cir->count; k++)
+        taps[(next_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += next_cir->value[k] / 2;
+      hfs_fft(taps, h[a], HFS_BODY_LEN, -1);
+      for (int k = 0; k < HFS_BODY_LEN; k++) y[a][k] /= scale;
+      in.y[a] = y[a];
+      in.h[a] = h[a];
+      in.noise_var[a] = next_cir->noise_var > 1e-12 ? next_cir->noise_var : 1e-12;
+    }
+    hfs_eq_mmse(&in, HFS_BODY_LEN, x, NULL);
+
+    for (int k = 0; k < HFS_BODY_LEN; k++) {
+      long row = (long)f * HFS_BODY_LEN + k;
+      ref[k] = (hfs_vec_at(&carriers, row, 2) + I * hfs_vec_at(&carriers, row,
+                                                               3)) * hfs_qam64_norm();
+      cplx e = x[k] - ref[k];
+      frame_signal[f] += creal(ref[k] * conj(ref[k]));
+      frame_error[f] += creal(e * conj(e));
+    }
+    signal += frame_signal[f];
+    error += frame_error[f];
+    double mer = hfs_mer_db(x, ref, HFS_BODY_LEN);
+    if (getenv("HFS_REF_DEBUG"))
+      for (int k = 0; k < cir[f * MAX_ANTENNAS].count; k++)
+        fprintf(stderr, "frame %d tap %d pos %d value %.4f %.4f noise %.3e\n", f, k,
+                cir[f * MAX_ANTENNAS].pos[k], creal(cir[f * MAX_ANTENNAS].value[k]),
+                cimag(cir[f * MAX_ANTENNAS].value[k]), cir[f * MAX_ANTENNAS].noise_var);
+    printf("%d %ld %d %ld\n", f, lround(1000.0 * mer), cir[f * MAX_ANTENNAS].count,
+           lround(10.0 * log10(cir[(f + 1) * MAX_ANTENNAS].noise_var)));
+  }
+  double mer = 10.0 * log10(signal / error);
+  printf("# MER over frames %d to %d: %.3f dB\n", opt.first_frame, p.frames - 2, mer);
+  if (opt.mer_out) {
+    FILE *f = fopen(opt.mer_out, "w");
+    if (!f) return 2;
+    fprintf(f, "%.6f\n", mer);
+    fclose(f);
+  }
+  if (opt.rtl) {
+    int status = compare_rtl(&opt, &p, &carriers, frame_signal, frame_error);
+    free(frame_signal);
+    free(frame_error);
+    return status;
+  }
+  if (opt.mer_min > -1000 || opt.mer_max < 1000) {
+    int pass = mer >= opt.mer_min && mer <= opt.mer_max;
+    printf("# MER within %.2f to %.2f dB\nRESULT: %s\n", opt.mer_min, opt.mer_max,
+           pass ? "PASS" : "FAIL");
+    return pass ? 0 : 1;
+  }
+  return 0;
+}

@@ -1,0 +1,657 @@
+// Model self-test
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_bittrue.h"
+#include "hfs_model.h"
+
+static int checks;
+static int failures;
+
+static void expect(int ok, const char *what) {
+  checks++;
+  if (!ok) {
+    failures++;
+    if (failures <= 20) printf("  FAIL %s\n", what);
+  } else {
+    printf("  ok %s\n", what);
+  }
+}
+
+static int finish(const char *name) {
+  printf("%s: %d checks, %d failed\n", name, checks, failures);
+  printf("RESULT: %s\n", failures == 0 && checks > 0 ? "PASS" : "FAIL");
+  return failures == 0 && checks > 0 ? 0 : 1;
+}
+
+// m-sequence properties
+static void test_mseq(int degree, uint32_t taps) {
+  hfs_pn_t pn = {.degree = degree, .taps = taps, .base = 1, .phase_count = 1};
+  pn.phase_state[0] = 1;
+  char what[128];
+  snprintf(what, sizeof what, "degree %d taps 0x%x is primitive", degree, taps);
+  expect(hfs_pn_init(&pn) == 0, what);
+  int len = hfs_pn_len(&pn);
+
+  int ones = 0;
+  for (int i = 0; i < len; i++) ones += pn.mseq[i];
+  snprintf(what, sizeof what, "degree %d balance %d ones", degree, ones);
+  expect(ones == (len + 1) / 2, what);
+
+  int bad = 0;
+  for (int shift = 0; shift < len; shift++) {
+    int acc = 0;
+    for (int i = 0; i < len; i++)
+      acc += hfs_chip_value(pn.mseq[i]) * hfs_chip_value(pn.mseq[(i + shift) % len]);
+    if (acc != (shift == 0 ? len : -1)) bad++;
+  }
+  snprintf(what, sizeof what, "degree %d autocorrelation, %d bad lags", degree, bad);
+  expect(bad == 0, what);
+
+  static const int delay[] = {10, 50};
+  for (int d = 0; d < 2; d++) {
+    int found = -1;
+    for (int s = 0; s < len && found < 0; s++) {
+      int same = 1;
+      for (int i = 0; i < len && same; i++)
+        same = (pn.mseq[i] ^ pn.mseq[(i + delay[d]) % len]) == pn.mseq[(i + s) % len];
+      if (same) found = s;
+    }
+    snprintf(what, sizeof what, "degree %d shift-and-add at D=%d", degree, delay[d]);
+    expect(found > 0, what);
+  }
+
+  // State and shift round trip
+  int walk = 0;
+  for (int s = 0; s < len; s += 17) walk += hfs_pn_shift_of(&pn, hfs_pn_state_at(&pn, s)) != s;
+  snprintf(what, sizeof what, "degree %d state and shift round trip", degree);
+  expect(walk == 0, what);
+}
+
+// Head amble layout
+static void test_head(int degree, uint32_t taps, int pre, int post, int head_len) {
+  hfs_pn_t pn = {.degree = degree, .taps = taps, .base = 1, .pre_len = pre, .post_len = post};
+  pn.phase_count = 2;
+  pn.phase_state[0] = 1;
+  pn.phase_state[1] = 1;
+  hfs_pn_init(&pn);
+  pn.phase_state[1] = hfs_pn_state_at(&pn, 77);
+  expect(hfs_pn_init(&pn) == 0, "head table");
+  int len = hfs_pn_len(&pn);
+  char what[128];
+  snprintf(what, sizeof what, "head length %d", head_len);
+  expect(hfs_head_len(&pn) == head_len, what);
+
+  int chips[HFS_HEAD_MAX_LEN], base_chips[HFS_HEAD_MAX_LEN];
+  hfs_head_chips(&pn, 0, base_chips);
+  hfs_head_chips(&pn, 1, chips);
+  int bad = 0;
+  for (int i = 0; i < pre; i++) bad += chips[i] != chips[i + len];
+  for (int i = 0; i < post; i++) bad += chips[pre + len + i] != chips[pre + i];
+  for (int i = 0; i + 77 < head_len; i++) bad += chips[i] != base_chips[i + 77];
+  snprintf(what, sizeof what, "head %d amble layout, %d bad chips", head_len, bad);
+  expect(bad == 0, what);
+}
+
+static double rel_error(const cplx *a, const cplx *b, int n) {
+  double e = 0, s = 0;
+  for (int i = 0; i < n; i++) {
+    e += cabs(a[i] - b[i]) * cabs(a[i] - b[i]);
+    s += cabs(b[i]) * cabs(b[i]);
+  }
+  return sqrt(e / s);
+}
+
+static void test_fft(int n, hfs_rng_t *rng) {
+  cplx *x = malloc(sizeof(cplx) * (size_t)n * 4);
+  cplx *fast = x + n, *direct = x + 2 * n, *back = x + 3 * n;
+  for (int i = 0; i < n; i++) x[i] = hfs_rng_gauss(rng) + I * hfs_rng_gauss(rng);
+  hfs_fft(x, fast, n, -1);
+  hfs_dft(x, direct, n, -1);
+  hfs_fft(fast, back, n, +1);
+  for (int i = 0; i < n; i++) back[i] /= n;
+  char what[128];
+  double e = rel_error(fast, direct, n);
+  snprintf(what, sizeof what, "FFT %d against direct DFT, relative error %.2e", n, e);
+  expect(e < 1e-11, what);
+  e = rel_error(back, x, n);
+  snprintf(what, sizeof what, "FFT %d round trip, relative error %.2e", n, e);
+  expect(e < 1e-12, what);
+  free(x);
+}
+
+static void test_eq(void) {
+  cplx h[4] = {1, I, 0.5, 2 - I}, y[4], x[4], ref[4] = {1, -1, I, 1 + I};
+  double snr[4];
+  for (int k = 0; k < 4; k++) y[k] = h[k] * ref[k];
+  hfs_eq_in_t in = {.antennas = 1, .y = {y}, .h = {h}, .noise_var = {0.01}};
+  hfs_eq_mmse(&in, 4, x, snr);
+  int bad = 0;
+  for (int k = 0; k < 4; k++) {
+    double g = cabs(h[k]) * cabs(h[k]) / 0.01;
+    bad += cabs(x[k] - ref[k] * g / (g + 1)) > 1e-12 || fabs(snr[k] - g) > 1e-9;
+  }
+  expect(bad == 0, "MMSE closed form, one antenna");
+
+  // Two equal antennas
+  hfs_eq_in_t two = {.antennas = 2, .y = {y, y}, .h = {h, h}, .noise_var = {0.02, 0.02}};
+  cplx x2[4];
+  hfs_eq_mmse(&two, 4, x2, NULL);
+  bad = 0;
+  for (int k = 0; k < 4; k++) bad += cabs(x2[k] - x[k]) > 1e-12;
+  expect(bad == 0, "MRC of two equal antennas");
+
+  cplx err[4];
+  for (int k = 0; k < 4; k++) err[k] = ref[k] * (1 + 0.1);
+  double mer = hfs_mer_db(err, ref, 4);
+  expect(fabs(mer - 20.0) < 1e-9, "MER of a 10% amplitude error is 20 dB");
+}
+
+static void test_vec(const char *dir) {
+  char path[1024];
+  snprintf(path, sizeof path, "%s/selftest_vec.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) {
+    expect(0, "vector file written");
+    return;
+  }
+  fprintf(f, "# index value\n0 -5\n1 7\n\n2 123456789012\n");
+  fclose(f);
+  hfs_vec_t vec;
+  int ok = hfs_vec_read(&vec, path) == 0 && vec.records == 3 && vec.fields == 2 &&
+           hfs_vec_at(&vec, 2, hfs_vec_field(&vec, "value")) == 123456789012LL;
+  expect(ok, "vector file read");
+  hfs_vec_free(&vec);
+
+  f = fopen(path, "w");
+  fprintf(f, "# index value\n0 -5\n1 x\n");
+  fclose(f);
+  expect(hfs_vec_read(&vec, path) != 0, "unparsable vector file rejected");
+  hfs_vec_free(&vec);
+
+  f = fopen(path, "w");
+  fprintf(f, "# index value\n0 -5 3\n");
+  fclose(f);
+  expect(hfs_vec_read(&vec, path) != 0, "record of the wrong width rejected");
+  hfs_vec_free(&vec);
+}
+
+static double bessel_j0(double x) {
+  double term = 1, sum = 1;
+  for (int k = 1; k < 40; k++) {
+    term *= -(x * x / 4.0) / ((double)k * k);
+    sum += term;
+  }
+  return sum;
+}
+
+// Fading power and autocorrelation J0(2 pi fd tau) at 100 Hz
+static void test_fading(void) {
+  const double doppler = 100.0, taus[2] = {1e-3, 2.4048 / (2.0 * HFS_PI * 100.0)};
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 11);
+  double power = 0;
+  cplx corr[2] = {0, 0};
+  int count = 0;
+  for (int r = 0; r < 400; r++) {
+    hfs_fading_t fade;
+    hfs_fading_init(&fade, doppler, &rng);
+    for (int n = 0; n < 50; n++, count++) {
+      double t = n * 0.01;
+      cplx g = hfs_fading_at(&fade, t);
+      power += creal(g * conj(g));
+      for (int k = 0; k < 2; k++) corr[k] += g * conj(hfs_fading_at(&fade, t + taus[k]));
+    }
+  }
+  power /= count;
+  char what[160];
+  snprintf(what, sizeof what, "fading power %.3f within 5%% of 1", power);
+  expect(fabs(power - 1.0) < 0.05, what);
+  for (int k = 0; k < 2; k++) {
+    double rho = creal(corr[k]) / count, want = bessel_j0(2.0 * HFS_PI * doppler * taus[k]);
+    snprintf(what, sizeof what, "fading autocorrelation %.3f at %.2f ms, J0 gives %.3f", rho,
+             taus[k] * 1e3, want);
+    expect(fabs(rho - want) < 0.05, what);
+  }
+}
+
+static int run_closed_forms(const char *dir) {
+  test_mseq(8, 0x63);
+  test_mseq(9, 0x59);
+  test_mseq(8, 0x1d);
+  test_mseq(9, 0x11);
+  test_head(8, 0x63, 82, 83, 420);
+  test_head(9, 0x59, 217, 217, 945);
+
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 7);
+  static const int sizes[] = {4, 12, 60, 105, 420, 3780};
+  for (unsigned i = 0; i < sizeof sizes / sizeof sizes[0]; i++) test_fft(sizes[i], &rng);
+  test_eq();
+  test_fading();
+  test_vec(dir);
+  hfs_bittrue_selftest(expect);
+  return finish("model closed forms");
+}
+
+// Genie receiver
+static int run_gen_check(const char *dir, double mer_min, double mer_max) {
+  hfs_params_t p;
+  char path[1024];
+  if (hfs_params_read(dir, &p) != 0) {
+    expect(0, "params.txt read");
+    return finish("generator round trip");
+  }
+  int sym = strcmp(p.rate, "sym") == 0;
+  snprintf(path, sizeof path, "%s/%s", dir, sym ? "sym.txt" : "adc.txt");
+  hfs_vec_t samples, carriers, frames;
+  int ok = hfs_vec_read(&samples, path) == 0;
+  snprintf(path, sizeof path, "%s/carriers.txt", dir);
+  ok = ok && hfs_vec_read(&carriers, path) == 0;
+  snprintf(path, sizeof path, "%s/frames.txt", dir);
+  ok = ok && hfs_vec_read(&frames, path) == 0;
+  expect(ok, "generator files read");
+  if (!ok) return finish("generator round trip");
+  expect(carriers.records == (long)p.frames * HFS_BODY_LEN, "carrier count");
+  expect(frames.records == p.frames, "frame count");
+
+  double per_symbol = sym ? 1.0 : HFS_ADC_RATE / HFS_SYMBOL_RATE;
+  double step = 1.0 / (per_symbol * (1.0 + p.sco_ppm * 1e-6));
+  long count = samples.records;
+  cplx *x = malloc(sizeof(cplx) * (size_t)count);
+  int head = p.head_len;
+  int t0_field = hfs_vec_field(&frames, "t0");
+  char what[128];
+  for (int antenna = 0; antenna < p.antennas; antenna++) {
+    cplx gain = p.gain[antenna][0];
+    for (long m = 0; m < count; m++) {
+      double t = p.timing + m * step;
+      double a = -(2.0 * HFS_PI * p.cfo_hz * t / HFS_SYMBOL_RATE + p.carrier_phase);
+      int64_t re = hfs_vec_at(&samples, m, 2 * antenna);
+      int64_t im = hfs_vec_at(&samples, m, 2 * antenna + 1);
+      cplx v = (re + I * im) / p.rms;
+      x[m] = v * (cos(a) + I * sin(a));
+    }
+
+    double worst = 1e9, best = -1e9;
+    cplx body[HFS_BODY_LEN], spectrum[HFS_BODY_LEN], ref[HFS_BODY_LEN];
+    for (int f = 0; f < p.frames; f++) {
+      long t0 = hfs_vec_at(&frames, f, t0_field);
+      for (int n = 0; n < HFS_BODY_LEN; n++) {
+        double tau = (double)(t0 + head + n) + p.path_delay[0];
+        if (sym) {
+          double pos = (tau - p.timing) / step;
+          long m = lround(pos);
+          body[n] = (m >= 0 && m < count) ? x[m] : 0;
+        } else {
+          long centre = (long)floor((tau - p.timing) / step);
+          long reach = (long)(p.span * per_symbol) + 2;
+          cplx acc = 0;
+          for (long m = centre - reach; m <= centre + reach; m++) {
+            if (m < 0 || m >= count) continue;
+            acc += x[m] * hfs_srrc_at(tau - (p.timing + m * step), p.rolloff);
+          }
+          body[n] = acc * step;
+        }
+        body[n] /= gain;
+      }
+      hfs_fft(body, spectrum, HFS_BODY_LEN, -1);
+      for (int k = 0; k < HFS_BODY_LEN; k++) {
+        long r = (long)f * HFS_BODY_LEN + k;
+        spectrum[k] /= sqrt((double)HFS_BODY_LEN);
+        ref[k] = (hfs_vec_at(&carriers, r, 2) + I * hfs_vec_at(&carriers, r, 3)) * hfs_qam64_norm();
+      }
+      double mer = hfs_mer_db(spectrum, ref, HFS_BODY_LEN);
+      printf("antenna %d frame %d MER %.2f dB\n", antenna, f, mer);
+      if (mer < worst) worst = mer;
+      if (mer > best) best = mer;
+    }
+    snprintf(what, sizeof what, "antenna %d body MER %.2f to %.2f dB within %.1f to %.1f dB",
+             antenna, worst, best,
+             mer_min, mer_max);
+    expect(worst >= mer_min && best <= mer_max, what);
+
+    // Head chip signs
+    if (sym && p.paths == 1) {
+      int bad = 0;
+      for (int f = 0; f < p.frames; f++) {
+        long t0 = hfs_vec_at(&frames, f, t0_field);
+        for (int i = 0; i < head; i++) {
+          long m = lround(((double)(t0 + i) - p.timing) / step);
+          if (m < 0 || m >= count) continue;
+          bad += fabs(creal(x[m] / gain) - 1.0) > 0.05 &&
+                 fabs(creal(x[m] / gain) + 1.0) > 0.05;
+        }
+      }
+      snprintf(what, sizeof what, "head chips are +-1, %d bad", bad);
+      expect(bad == 0, what);
+    }
+  }
+
+  // Matched filter energy at 2 sps
+  hfs_vec_t fir;
+  snprintf(path, sizeof path, "%s/fir.txt", dir);
+  if (hfs_vec_read(&fir, path) == 0 && fir.records == 65) {
+    double energy = 0;
+    for (int d = 0; d < 65; d++) {
+      double c = (double)hfs_vec_at(&fir, d, 1) / 32768.0;
+      energy += (d ? 2.0 : 1.0) * c * c;
+    }
+    snprintf(what, sizeof what, "fir.txt energy %.5f, 0.5 for a unit pulse peak", energy);
+    expect(fabs(energy - 0.5) < 1e-3, what);
+    hfs_vec_free(&fir);
+  } else {
+    expect(0, "fir.txt holds 65 coefficients");
+  }
+
+  free(x);
+  hfs_vec_free(&samples);
+  hfs_vec_free(&carriers);
+  hfs_vec_free(&frames);
+  return finish("generator round trip");
+}
+
+// Head correlation loss under a carrier offset against sin(pi f T L) / (L sin(pi f T))
+static int run_metric_check(const char *dir) {
+  hfs_params_t p;
+  hfs_pn_t pn;
+  int phase_first;
+  char path[1024];
+  hfs_vec_t samples, frames;
+  snprintf(path, sizeof path, "%s/sym.txt", dir);
+  if (hfs_params_read(dir, &p) != 0 || hfs_pn_read(dir, &pn, &phase_first) != 0 ||
+      hfs_vec_read(&samples, path) != 0) {
+    expect(0, "symbol-rate generator run read");
+    return finish("correlation loss");
+  }
+  snprintf(path, sizeof path, "%s/frames.txt", dir);
+  if (hfs_vec_read(&frames, path) != 0) return finish("correlation loss");
+
+  int len = hfs_pn_len(&pn), chips[HFS_HEAD_MAX_LEN];
+  double sum = 0;
+  int used = 0;
+  for (int f = 0; f < p.frames; f++) {
+    long start = hfs_vec_at(&frames, f, hfs_vec_field(&frames, "t0")) + pn.pre_len;
+    if (start + len > samples.records) continue;
+    hfs_head_chips(&pn, (int)hfs_vec_at(&frames, f, hfs_vec_field(&frames, "phase")), chips);
+    cplx acc = 0;
+    for (int j = 0; j < len; j++)
+      acc += chips[pn.pre_len + j] *
+             (hfs_vec_at(&samples, start + j, 0) + I * hfs_vec_at(&samples, start + j, 1));
+    sum += cabs(acc) / (len * p.rms);
+    used++;
+  }
+  double x = HFS_PI * p.cfo_hz / HFS_SYMBOL_RATE;
+  double want = 20.0 * log10(fabs(sin(x * len) / (len * sin(x))));
+  double seen = 20.0 * log10(sum / used);
+  char what[160];
+  snprintf(what, sizeof what, "correlation loss %.3f dB at %.0f Hz, formula %.3f dB (%d heads)",
+           seen, p.cfo_hz, want, used);
+  expect(used > 0 && fabs(seen - want) < 0.1, what);
+  hfs_vec_free(&samples);
+  hfs_vec_free(&frames);
+  return finish("correlation loss");
+}
+
+// Model transform of a file
+static int run_fft(const char *mode, const char *in_path, const char *out_path) {
+  hfs_vec_t in;
+  if (hfs_vec_read(&in, in_path) != 0 || in.records != HFS_BODY_LEN) {
+    fprintf(stderr, "hfs_selftest: %s must hold %d records\n", in_path, HFS_BODY_LEN);
+    return 1;
+  }
+  FILE *out = fopen(out_path, "w");
+  if (!out) return 1;
+  if (strcmp(mode, "double") == 0) {
+    cplx x[HFS_BODY_LEN], y[HFS_BODY_LEN];
+    for (int i = 0; i < HFS_BODY_LEN; i++) x[i] = hfs_vec_at(&in, i, 0) + I * hfs_vec_at(&in, i, 1);
+    hfs_fft(x, y, HFS_BODY_LEN, -1);
+    fprintf(out, "# re im exponent\n");
+    for (int i = 0; i < HFS_BODY_LEN; i++)
+      fprintf(out, "%.17g %.17g 0\n", creal(y[i]), cimag(y[i]));
+  } else if (strcmp(mode, "bittrue") == 0) {
+    int32_t re[HFS_BODY_LEN], im[HFS_BODY_LEN];
+    // 12-bit input placement
+    for (int i = 0; i < HFS_BODY_LEN; i++) {
+      re[i] = (int32_t)hfs_vec_at(&in, i, 0) * 16;
+      im[i] = (int32_t)hfs_vec_at(&in, i, 1) * 16;
+    }
+    int exponent;
+    if (hfs_bt_fft(re, im, 0, &exponent, NULL) != 0) {
+      fclose(out);
+      return 1;
+    }
+    exponent -= 4;
+    fprintf(out, "# re im exponent\n");
+    for (int i = 0; i < HFS_BODY_LEN; i++) fprintf(out, "%d %d %d\n", re[i], im[i], exponent);
+  } else {
+    fclose(out);
+    return 2;
+  }
+  fclose(out);
+  hfs_vec_free(&in);
+  return 0;
+}
+
+// Correlator fixture
+static int write_corr_fixture(const char *dir, int corrupt) {
+  hfs_pn_t pn = {.degree = 8, .taps = 0x63, .base = 1, .pre_len = 82, .post_len = 83};
+  pn.phase_count = 1;
+  pn.phase_state[0] = 1;
+  if (hfs_pn_init(&pn) != 0) return 1;
+  const int len = 255, head = 420, shift = 200, margin = 20, amp = 4096, count = 2000;
+  const uint32_t first_idx = 4294967000u, t0 = first_idx + 300u;
+  uint32_t sigma = hfs_pn_state_at(&pn, shift);
+
+  char path[1024];
+  snprintf(path, sizeof path, "%s/cfg.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# degree pre_len post_len pn_taps pn_base margin antennas\n8 82 83 %u 1 %d 2\n",
+          pn.taps, margin);
+  fclose(f);
+
+  // Clean head per antenna
+  snprintf(path, sizeof path, "%s/sym.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# idx brk re0 im0 re1 im1\n");
+  for (int n = 0; n < count; n++) {
+    uint32_t idx = first_idx + (uint32_t)n;
+    int32_t i = (int32_t)(idx - t0);
+    int v = (i >= 0 && i < head) ? amp * hfs_chip_value(pn.mseq[(i + shift) % len]) : 0;
+    fprintf(f, "%u 0 %d 0 0 %d\n", idx, v, -v);
+  }
+  fclose(f);
+
+  typedef struct {
+    int pass, lag_first, lags, delay, flushed, peak, beats;
+    uint32_t first;
+  } request_t;
+  const int search_first = 40, peak = len - shift - search_first;
+  request_t req[5] = {
+      {1, 0, 40, 0, 0, peak, 40, t0 + (uint32_t)search_first},
+      {2, -10, 30, 0, 0, 0, 30, t0 + 82u},
+      {3, -margin, len, 0, 0, 0, len, t0 + (uint32_t)(82 + 83 - margin)},
+      {0, 0, 40, 10, 0, peak, 40, t0 + (uint32_t)search_first},
+      {1, 0, 40, 0, 1, peak, 5, t0 + (uint32_t)search_first},
+  };
+
+  snprintf(path, sizeof path, "%s/corr_req.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# seq pass first lag_first lags delay state frame flushed\n");
+  for (int r = 0; r < 5; r++)
+    fprintf(f, "%d %d %u %d %d %d %u %d %d\n", r, req[r].pass, req[r].first, req[r].lag_first,
+            req[r].lags, req[r].delay, sigma, 100 + r, req[r].flushed);
+  fclose(f);
+
+  // Closed-form beats
+  snprintf(path, sizeof path, "%s/corr_rsp.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# seq pass lag frame last energy re0 im0 re1 im1\n");
+  long long energy = 2LL * len * amp * amp;
+  for (int r = 0; r < 5; r++)
+    for (int i = 0; i < req[r].beats; i++) {
+      int lag = req[r].lag_first + i;
+      int scale = req[r].pass == 0 ? 1024 : amp;
+      int value = (lag == req[r].peak ? len : -1) * scale;
+      long long e = req[r].pass == 1 || req[r].pass == 2 ? energy : 0;
+      int im1 = req[r].pass == 0 ? 0 : -value;
+      int re1 = req[r].pass == 0 ? value : 0;
+      if (corrupt && r == 2 && lag == 0) im1 += 1;
+      fprintf(f, "%d %d %d %d %d %lld %d 0 %d %d\n", r, req[r].pass, lag, 100 + r,
+              i == req[r].lags - 1, e, value, re1, im1);
+    }
+  fclose(f);
+  return 0;
+}
+
+// Channel-estimate fixture
+static int write_chest_fixture(const char *dir, int corrupt) {
+  const int len = 255, margin = 20, h0 = 4096, h1 = 2048;
+  char path[1024];
+  snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
+             "antennas cir_taps\n0 7 8 82 83 %d 2 64 2 0 0 0 2 64\n", margin);
+  fclose(f);
+
+  // Correlator beats
+  snprintf(path, sizeof path, "%s/chest_beats.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# seq lag re0 im0 re1 im1\n");
+  int total = h0 + h1;
+  for (int i = 0; i < len; i++) {
+    int lag = i - margin;
+    int h = lag == 0 ? h0 : lag == 10 ? h1 : 0;
+    int c = (len + 1) * h - total;
+    fprintf(f, "0 %d %d 0 0 %d\n", lag, c, -c);
+  }
+  fclose(f);
+
+  snprintf(path, sizeof path, "%s/chest_out.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
+  for (int a = 0; a < 2; a++) {
+    int sign = a == 0 ? 1 : -1;
+    fprintf(f, "0 0 %d 0 0 %d %d 0 0 0 0\n", a, a == 0 ? 4 * h0 : 0, a == 0 ? 0 : -4 * h0);
+    fprintf(f, "0 0 %d 1 10 %d %d 0 0 0 0\n", a, a == 0 ? 4 * h1 : 0,
+            a == 0 ? 0 : sign * 4 * h1 + (corrupt ? 1 : 0));
+    fprintf(f, "0 1 %d 0 0 0 0 1 2 0 0\n", a);
+  }
+  fclose(f);
+  return 0;
+}
+
+// PN-removal fixture
+static int write_pnr_fixture(const char *dir, int corrupt) {
+  hfs_pn_t pn = {.degree = 8, .taps = 0x63, .base = 1, .pre_len = 82, .post_len = 83};
+  pn.phase_count = 1;
+  pn.phase_state[0] = 1;
+  if (hfs_pn_init(&pn) != 0) return 1;
+  const int len = 255, head = 420, margin = 20, amp = 1000, rows = HFS_BODY_LEN + len;
+  const int end = HFS_BODY_LEN + margin;
+  uint32_t state_this = hfs_pn_state_at(&pn, 31), state_next = hfs_pn_state_at(&pn, 150);
+  int chip_this[HFS_HEAD_MAX_LEN], chip_next[HFS_HEAD_MAX_LEN];
+  pn.phase_count = 2;
+  pn.phase_state[0] = state_this;
+  pn.phase_state[1] = state_next;
+  hfs_pn_init(&pn);
+  hfs_head_chips(&pn, 0, chip_this);
+  hfs_head_chips(&pn, 1, chip_next);
+
+  char path[1024];
+  snprintf(path, sizeof path, "%s/pnr_job.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq frame antenna degree pre post margin pn_taps state_this state_next cir_taps\n");
+  fprintf(f, "0 9 0 8 82 83 %d %u %u %u 4\n", margin, pn.taps, state_this, state_next);
+  fclose(f);
+
+  snprintf(path, sizeof path, "%s/pnr_taps.txt", dir);
+  f = fopen(path, "w");
+  fprintf(f, "# seq next index pos re im\n");
+  for (int next = 0; next < 2; next++)
+    for (int i = 0; i < 4; i++) fprintf(f, "0 %d %d 0 %d %d\n", next, i, i ? 0 : 4 * amp, 0);
+  fclose(f);
+
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 33);
+  FILE *in_file, *out_file;
+  snprintf(path, sizeof path, "%s/pnr_store_in.txt", dir);
+  in_file = fopen(path, "w");
+  snprintf(path, sizeof path, "%s/pnr_store_out.txt", dir);
+  out_file = fopen(path, "w");
+  fprintf(in_file, "# seq row re im\n");
+  fprintf(out_file, "# seq row re im\n");
+  for (int r = 0; r < rows; r++) {
+    int re, im = 0, out_re, out_im;
+    if (r < margin) {
+      re = amp * chip_this[r + head - margin];
+      out_re = re;
+    } else if (r >= end) {
+      re = amp * chip_next[r - end];
+      out_re = 0;
+    } else {
+      re = (int)(hfs_rng_next(&rng) % 16001) - 8000;
+      im = (int)(hfs_rng_next(&rng) % 16001) - 8000;
+      out_re = re;
+    }
+    out_im = im;
+    if (corrupt && r == end + 5) out_re = 1;
+    fprintf(in_file, "0 %d %d %d\n", r, re, im);
+    fprintf(out_file, "0 %d %d %d\n", r, out_re, out_im);
+  }
+  fclose(in_file);
+  fclose(out_file);
+  return 0;
+}
+
+// Output-stream fixture: transmitted carriers of frames 1 to 8 plus noise at a given MER
+static int write_axis_fixture(const char *gen_dir, const char *path, double mer_db) {
+  char name[1024];
+  hfs_vec_t carriers;
+  snprintf(name, sizeof name, "%s/carriers.txt", gen_dir);
+  if (hfs_vec_read(&carriers, name) != 0) return 1;
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 77);
+  double sd = sqrt(pow(10.0, -mer_db / 10.0) / 2.0), scale = sqrt((double)HFS_BODY_LEN) * 128.0;
+  fprintf(f, "# cycle frame phase start last exponent csi q i\n");
+  for (int frame = 1; frame <= 8; frame++)
+    for (int k = 0; k < HFS_BODY_LEN; k++) {
+      long row = (long)frame * HFS_BODY_LEN + k;
+      if (row >= carriers.records) break;
+      cplx ref = (hfs_vec_at(&carriers, row, 2) + I * hfs_vec_at(&carriers, row, 3)) *
+                 hfs_qam64_norm();
+      cplx v = (ref + sd * (hfs_rng_gauss(&rng) + I * hfs_rng_gauss(&rng))) * scale;
+      fprintf(f, "%d %d 0 %d %d -7 0 %ld %ld\n", k, 200 + frame, k == 0, k == HFS_BODY_LEN - 1,
+              lround(cimag(v)), lround(creal(v)));
+    }
+  fclose(f);
+  hfs_vec_free(&carriers);
+  return 0;
+}
+
+int main(int argc, char **argv) {
+  if (argc == 2) return run_closed_forms(argv[1]);
+  if (argc == 4 && strcmp(argv[1], "gen") == 0) return run_gen_check(argv[2], atof(argv[3]), 400);
+  if (argc == 5 && strcmp(argv[1], "gen") == 0)
+    return run_gen_check(argv[2], atof(argv[3]), atof(argv[4]));
+  if (argc == 3 && strcmp(argv[1], "metric") == 0) return run_metric_check(argv[2]);
+  if (argc == 5 && strcmp(argv[1], "axis-fixture") == 0)
+    return write_axis_fixture(argv[2], argv[3], atof(argv[4]));
+  if (argc == 4 && strcmp(argv[1], "corr-fixture") == 0)
+    return write_corr_fixture(argv[2], atoi(argv[3]));
+  if (argc == 4 && strcmp(argv[1], "chest-fixture") == 0)
+    return write_chest_fixture(argv[2], atoi(argv[3]));
+  if (argc == 4 && strcmp(argv[1], "pnr-fixture") == 0)
+    return write_pnr_fixture(argv[2], atoi(argv[3]));
+  if (argc == 5 && strcmp(argv[1], "fft") == 0) return run_fft(argv[2], argv[3], argv[4]);
+  fprintf(stderr,
+          "usage: hfs_selftest SCRATCH_DIR | gen DIR MIN_DB [MAX_DB] |\n"
+          "  metric DIR | axis-fixture GEN_DIR OUT MER_DB | fft double|bittrue IN OUT |\n"
+          "  corr-fixture|chest-fixture|pnr-fixture DIR CORRUPT\n");
+  return 2;
+}
