@@ -30,3 +30,5 @@ the C reference model can be written from it alone.
    spec/regs
    spec/budgets
    spec/model
+   spec/verification
+   spec/formal

@@ -1,0 +1,251 @@
+Formal proofs
+=============
+
+We check four groups of properties with SymbiYosys: the asynchronous FIFO
+keeps its words in order without loss or duplication, its flush handshake
+never lets an old word through, every buffer of ``hfs_sched`` has one owner
+whose port alone reaches the RAM, and an FFT request of the scheduler waits a
+bounded number of cycles. Three are full proofs and the flush check is
+bounded. Each proof has its own wrapper in ``dv/formal``, which instantiates
+the RTL unchanged, models the neighbours as free inputs under stated
+assumptions, and checks immediate assertions. The RTL is read
+with ``SYNTHESIS`` defined, so its own concurrent assertions are left to
+simulation.
+
+``make formal`` runs every proof into ``build/formal/<proof>`` and fails when a
+proof fails, stays undecided or does not build. The three full proofs take
+seconds and also run in ``make test`` as ``formal_fifo_order``,
+``formal_sched_own`` and ``formal_sched_wait``. The flush check takes about
+13 minutes and runs only in ``make formal``.
+
+========== ================== ============================== ======== =========
+proof      unit               mode                           depth    time
+========== ================== ============================== ======== =========
+fifo_order ``hfs_async_fifo`` k-induction (``smtbmc yices``) 16 steps 2 s
+fifo_flush ``hfs_async_fifo`` bounded (``smtbmc yices``)     58 steps 13 min
+sched_own  ``hfs_sched``      k-induction (``smtbmc yices``) 4 steps  7 s
+sched_wait ``hfs_sched``      k-induction (``smtbmc yices``) 4 steps  3 s
+========== ================== ============================== ======== =========
+
+Times are wall-clock on the project machine. A k-induction depth
+is the length of the base case and of the induction step, and the proof holds
+for every length of run. In the FIFO proofs one step is one instant at which
+either clock, or both, may change, so 58 steps hold at most 29 rising edges
+of each clock.
+
+Asynchronous FIFO
+-----------------
+
+Both FIFO proofs use ``DEPTH`` = 4, ``STAGES`` = 2 and run with
+``multiclock on``. The write and read clocks are free inputs, so every ratio
+and every phase between them is covered, and the resets are asynchronous. The
+synchronizer flops are plain flops, so metastability is not modelled (the
+``HFS_SYNC_JITTER`` simulations cover a late bit).
+
+Order, loss and duplication
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both sides start in reset and, once released, stay out of it, so the run holds
+exactly one flush. A word counts as written when ``wvalid`` is high while
+``wfull`` and ``wflush`` are low. The wrapper counts written and popped words
+and remembers the word written at one index that the solver picks at the
+start. The properties are:
+
+* a word is popped only while at least one written word is unread;
+* the popped word at the chosen index is the word written at that index, so
+  for every index words leave in order and none is lost or duplicated;
+* ``rbrk`` is high on the first popped word and low on every later one;
+* once the read clock has seen the latest write count, a written word is
+  offered (``rvalid``) after at most ``STAGES + 2`` = 4 further read clock
+  edges while the read side runs.
+
+The induction is closed by lemmas that tie the counts to the binary pointers,
+order the pointer copies in the synchronizers, and follow the one flush
+handshake step by step. They are proved along with the properties.
+
+Flush handshake
+~~~~~~~~~~~~~~~
+
+Here either side may be reset at any time after the start. The wrapper tags
+every word with the number of times the write side has entered W_FLUSH before
+writing it. In every read clock cycle in which the read side sees the flush
+request, it takes the present count as its floor. The properties are:
+
+* no word is written while ``wflush`` is high;
+* ``rvalid`` is low while the read side is in reset, has the flush request
+  in view, or has not yet returned to running;
+* a popped word never carries a tag below the floor, so no word from before a
+  flush is read after the read side has seen that flush;
+* ``rbrk`` is high exactly on the first word popped after the read side was
+  last in reset or in a flush.
+
+The check is bounded at 58 steps from reset. Cover statements show that a
+word written after a second write-side flush, and a word popped after the
+read side has seen a second flush request, are both reached at step 41. The
+shortest failure of the old-word property that we found (a write side that
+keeps its pointer through a flush) appears at step 56, which sets the depth.
+PDR (``abc pdr``) did not close it in 15 minutes, and any count kept modulo a
+power of two can be outrun, because a write reset can repeat any number of
+times while the read clock stands still.
+
+A write reset that lands while the read side still holds the acknowledge of
+an earlier flush completes on that acknowledge, so the read side never sees
+its request and one break mark covers both flushes. We found no stale word
+from it, and the floor above allows the later count for this reason. The
+specification's flush steps do not describe this case.
+
+That the handshake completes is not proved, because it needs both clocks to
+keep running, and the proof has no fairness assumption on them.
+
+Scheduler
+---------
+
+The scheduler proofs use the large build (two antennas, 64 taps). Its RAMs
+(stores, channel buffers, scratch, output buffer and tap store) are cut out,
+so their read data is a free value in every cycle, while their request
+registers in ``hfs_sched_bufs`` stay in the model. The proofs are about
+control, and they hold for any content. The symbol stream, frame events, taps,
+configuration and ``TREADY`` are free inputs.
+
+Each job unit (PN removal, FFT, equalizer) is modelled as follows:
+
+* it takes one job at a time, so ``req_ready`` is low from acceptance until
+  its response, and otherwise free;
+* its response comes one or more cycles after acceptance, after any time, and
+  names the frame and antenna of its request;
+* its buffer ports (and the tap read of PN removal, and the output writes of
+  the equalizer) carry any request, but only from the cycle of acceptance up
+  to and including the cycle of the response.
+
+Ownership
+~~~~~~~~~
+
+A claim on a buffer is taken from the job windows above and from the
+scheduler's own agents, not from its owner signals:
+
+=============== ================================================================
+buffer          claimants
+=============== ================================================================
+store (a, s)    writer while slot s is being written, PN removal of antenna a
+                and of a frame k with k mod 2 = s, body FFT of the same, the
+                equalizer of such a frame
+channel (a)     channel load of antenna a, channel FFT of antenna a, equalizer
+FFT scratch     FFT
+output buffer   equalizer, output stage while it fetches a frame
+=============== ================================================================
+
+The properties are:
+
+* every buffer has at most one claimant in every cycle;
+* in the cycle after a claim, the RAM request register holds the claimant's
+  request (for the body FFT and the equalizer with the frame's margin added to
+  the address), and with no claimant the RAM is not enabled;
+* the read data of PN removal, the FFT operand and each equalizer port equals
+  the read data of the buffer that the job read ``JOB_RD_LAT`` = 2 cycles
+  earlier, also for a read issued in the cycle of the response.
+
+FFT wait
+~~~~~~~~
+
+The FFT model here raises ``req_ready`` within ``FFT_READY_MAX`` = 2 cycles
+whenever it is idle and a request waits, which ``hfs_fft`` does from the cycle
+after its reset. Its transform time is unbounded. The properties are:
+
+* an FFT request is accepted within one cycle of being raised
+  (``FFT_READY_MAX`` - 1);
+* the scheduler never raises an FFT request while an FFT job of its own is
+  outstanding, and holds the request stable until it is accepted;
+* after the step before an FFT job ends (the channel load, or the previous
+  transform's response), that FFT request is accepted within
+  ``FFT_READY_MAX`` cycles, unless the sequencer has moved on to a step that
+  is not a transform.
+
+The wait of an FFT job is therefore independent of the transform time and of
+the other job units. The time from a frame being taken to its first transform
+follows from the PN removal time and the channel load (3,784 cycles plus 5 per
+tap) and is not part of the proof.
+
+Both scheduler proofs carry lemmas that match the job models to the sequencer
+state, keep one frame in processing in the slot of its own parity, and match
+the channel load and the output fetch to their sequencer steps. They are
+proved along with the properties.
+
+Simulation twins
+----------------
+
+Each proved property is also written as concurrent SVA and runs in Verilator.
+The twins are bound into the unit testbenches, so they see the same random
+traffic, resets and backpressure as the unit tests.
+
+======================== ======================================= ===========================
+property                 twin (``dv/formal``)                    test
+======================== ======================================= ===========================
+FIFO order, loss, dup    ``a_fifo_order``                        ``formal_sva_fifo``
+FIFO break mark          ``a_fifo_break_mark``                   ``formal_sva_fifo``
+FIFO visibility          ``a_fifo_visible``                      ``formal_sva_fifo``
+FIFO old words           ``a_fifo_flushed_words``                ``formal_sva_fifo``
+FIFO writes in flush     ``a_fifo_no_write_in_flush``            ``formal_sva_fifo``
+FIFO valid in flush      ``a_fifo_no_read_in_flush``             ``formal_sva_fifo``
+one claimant per buffer  ``a_store_one_owner``, ``a_chan_one_``  ``formal_sva_sched``,
+                         ``owner``, ``a_out_one_owner``          ``formal_sva_sched_stall``
+claimant's port at RAM   ``a_store_owner_port``,                 same
+                         ``a_chan_owner_port``,
+                         ``a_scratch_owner_port``,
+                         ``a_out_owner_port``
+read data routing        ``a_pnr_rdata``, ``a_fft_rdata``,       same
+                         ``a_eq_y_rdata``, ``a_eq_h_rdata``
+FFT wait                 ``a_fft_req_idle``, ``a_fft_req_held``  same
+======================== ======================================= ===========================
+
+The FFT wait twin checks the scheduler's share of the bound (no request while
+an FFT job is outstanding, request held), because the testbench's FFT model
+keeps ``req_ready`` low for up to 20 cycles. In the FIFO twins the visibility
+check is taken one read edge later than in the proof, so that a write clock
+edge at the same simulation time cannot race it.
+
+Planted faults
+--------------
+
+Each property was seen to fail on a copy of the RTL with one planted fault,
+run in ``build/``. The FIFO runs are bounded checks from reset with the
+induction lemmas left out (``FV_PROPERTIES_ONLY``), so each trace starts at
+reset and fails on the property itself. For the old-word fault the break-mark
+assertion was left out as well, because it fires first on the same trace. A scheduler job is reached only after
+a whole frame has been written, far beyond any bounded depth, so the scheduler
+runs are the k-induction proofs, which then fail, together with a run of the
+twins in the unit testbench.
+
+=========================== ============================================= ====================================
+property                    planted fault                                 result
+=========================== ============================================= ====================================
+FIFO pop of a written word  ``rvalid`` ignores the pointers               fails at step 27
+FIFO order, loss, dup       stored data XOR the write pointer bit 0       fails at step 43
+FIFO break mark             break mark never cleared                      fails at step 43, twin fires
+FIFO visibility             write gray pointer one word behind            fails at step 43, twin fires
+FIFO writes in flush        ``push`` ignores the flush                    fails at step 1
+FIFO valid in flush         ``rrun`` ignores the flush request            fails at step 36
+FIFO break after flush      break mark never stored                       fails at step 36
+FIFO old words              write pointer kept through a flush            fails at step 56 (break check off)
+one claimant per buffer     writer may take a store a job holds           proof fails (slot lemma), twin fires
+one claimant per buffer     equalizer started while the output is fetched proof fails (fetch lemma), twin fires
+claimant's port at RAM      antenna 1 store takes antenna 0's port        proof fails on the property
+read data routing           channel read data routed one cycle early      proof fails on the property
+FFT wait                    request raised before the response            proof fails on the property, twins
+                                                                          fire
+=========================== ============================================= ====================================
+
+The two routing faults pass the unit testbench, because its equalizer reads
+both antennas at the same address and issues no read in its response cycle.
+
+What is not proved
+------------------
+
+* The FIFO at its built depth of 16 and with metastable synchronizer flops.
+* That a flush handshake completes, and the order of words across two flushes
+  beyond the rule that no old word returns.
+* The scheduler's data path, the tap store contents, the drop and discard
+  policy, the frame indices on the output stream and its backpressure rules.
+* The time from a frame becoming ready to its transforms, and the time a job
+  waits for the output buffer, which depends on ``TREADY``.
+* The small build (one antenna), though nothing in the proofs depends on the
+  antenna count beyond the indexing.

@@ -1,0 +1,40 @@
+# Formal proofs with SymbiYosys, and the Verilator runs of their SVA twins
+SBY ?= sby
+
+# Proof name and sby task; each runs into $(BUILD)/formal/<name>
+FORMAL_PROOFS := fifo_order:prove fifo_flush:bmc sched_own:prove sched_wait:prove
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+
+# sby exits 0 only on PASS, so a failed, undecided or broken proof fails the target
+define hfs_formal_proof
+.PHONY: formal-$(1)
+formal-$(1):
+	@mkdir -p $(BUILD)/formal
+	@TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal/$(1) dv/formal/$(1).sby $(2) \
+	  >$(BUILD)/formal/$(1).log 2>&1; status=$$$$?; \
+	  grep -h 'DONE' $(BUILD)/formal/$(1).log | sed 's/^/$(1): /'; exit $$$$status
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call hfs_formal_proof,$(firstword $(subst :, ,$(proof))),$(lastword $(subst :, ,$(proof))))))
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+
+# The proofs that finish well under two minutes also run inside make test
+FORMAL_QUICK := fifo_order:prove sched_own:prove sched_wait:prove
+
+$(foreach proof,$(FORMAL_QUICK),$(eval $(call hfs_cmd_test,formal_$(firstword $(subst :, ,$(proof))),,\
+  TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal_$(firstword $(subst :, ,$(proof)))/sby \
+  dv/formal/$(firstword $(subst :, ,$(proof))).sby $(lastword $(subst :, ,$(proof))) && echo 'RESULT: PASS')))
+
+# SVA twins of the proved properties, bound into the unit testbenches
+FORMAL_SCHED_RTL := rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv rtl/hfs_sched_bufs.sv \
+  rtl/hfs_sched_taps.sv rtl/hfs_sched_load.sv rtl/hfs_sched_out.sv rtl/hfs_sched.sv
+FORMAL_FIFO_RTL := rtl/hfs_sync.sv rtl/hfs_rst_sync.sv rtl/hfs_async_fifo.sv
+
+$(eval $(call hfs_sim_test,formal_sva_sched,sched_tb,$(FORMAL_SCHED_RTL) dv/sched/sched_tb.sv \
+  dv/formal/hfs_sched_sva.sv,,+test=own +frames=8 +seed=11,,,))
+$(eval $(call hfs_sim_test,formal_sva_sched_stall,sched_tb,$(FORMAL_SCHED_RTL) dv/sched/sched_tb.sv \
+  dv/formal/hfs_sched_sva.sv,,+test=stall +stall=160 +frames=10 +seed=14,,,))
+$(eval $(call hfs_sim_test,formal_sva_fifo,tb_hfs_async_fifo,$(FORMAL_FIFO_RTL) \
+  dv/leaves/tb_hfs_async_fifo.sv dv/formal/hfs_async_fifo_sva.sv,,,,,))
