@@ -48,7 +48,7 @@ endef
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab FORCE lint-format format clean
+.PHONY: all lint test elab mutants FORCE lint-format format clean
 
 # lint-<build> and elab-<build> are pattern rules, so they stay off the .PHONY list
 all: lint test elab
@@ -61,7 +61,10 @@ lint-%: FORCE
 	$(SLANG) --quiet --top hfs_top -f rtl/hfs_$*.f
 
 lint-format:
-	$(VERIBLE_FORMAT) --flagfile=.verible-format --verify $(SV_SOURCES)
+	@status=0; for file in $(SV_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format --verify $$file >/dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 format:
 	$(VERIBLE_FORMAT) --flagfile=.verible-format --inplace $(SV_SOURCES)
@@ -78,6 +81,11 @@ test:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(BUILD)/results/,$(TESTS:=.res)) || true
 	@dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS)
+
+# Planted faults: each row of dv/mutants/mutants.tsv is applied to a copy and run
+# against its test; every fault must be killed or waived with a reason
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD)) --jobs $(NPROC)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,1 +1,55 @@
 rtl/hfs_pkg.sv
+rtl/hfs_fft_pkg.sv
+rtl/hfs_acq.sv
+rtl/hfs_acq_metric.sv
+rtl/hfs_acq_peak.sv
+rtl/hfs_async_fifo.sv
+rtl/hfs_chest.sv
+rtl/hfs_chest_floor.sv
+rtl/hfs_chest_lane.sv
+rtl/hfs_chest_phasor.sv
+rtl/hfs_chest_topn.sv
+rtl/hfs_chipgen.sv
+rtl/hfs_clkgate.sv
+rtl/hfs_cordic.sv
+rtl/hfs_corr.sv
+rtl/hfs_corr_lanes.sv
+rtl/hfs_eq.sv
+rtl/hfs_eq_mer.sv
+rtl/hfs_eq_recip.sv
+rtl/hfs_eq_seed_rom.sv
+rtl/hfs_fe.sv
+rtl/hfs_fe_agc.sv
+rtl/hfs_fe_dc.sv
+rtl/hfs_fe_iq.sv
+rtl/hfs_fft.sv
+rtl/hfs_fft_bound.sv
+rtl/hfs_fft_cmul.sv
+rtl/hfs_fft_kernel3.sv
+rtl/hfs_fft_kernel4.sv
+rtl/hfs_fft_kernel5.sv
+rtl/hfs_fft_kernel7.sv
+rtl/hfs_fft_scale.sv
+rtl/hfs_fft_twiddle.sv
+rtl/hfs_fft_twiddle_rom.sv
+rtl/hfs_hs_sync.sv
+rtl/hfs_lfsr.sv
+rtl/hfs_pnr.sv
+rtl/hfs_ram_1r1w.sv
+rtl/hfs_ram_sp.sv
+rtl/hfs_regs.sv
+rtl/hfs_regs_commit.sv
+rtl/hfs_regs_snap.sv
+rtl/hfs_rsmp.sv
+rtl/hfs_rsmp_farrow.sv
+rtl/hfs_rsmp_mf.sv
+rtl/hfs_rsmp_nco.sv
+rtl/hfs_rst_sync.sv
+rtl/hfs_sched.sv
+rtl/hfs_sched_bufs.sv
+rtl/hfs_sched_load.sv
+rtl/hfs_sched_out.sv
+rtl/hfs_sched_taps.sv
+rtl/hfs_sync.sv
+rtl/hfs_trk.sv
+rtl/hfs_top.sv
