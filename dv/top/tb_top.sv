@@ -1,0 +1,870 @@
+// Top-level testbench of hornfels-demod
+
+module tb_top;
+  import hfs_pkg::*;
+  import top_tb_pkg::*;
+
+  localparam hfs_cfg_t CFG = HFS_CFG_BUILD;
+  localparam int A = CFG.antennas;
+
+  // One tick is 625 ns / 9120, so 240 core periods are exactly 19 ADC periods.
+  localparam int CORE_HALF = 19;
+  localparam int ADC_HALF = 240;
+  localparam int FRAME_CYCLES = 213_333;
+  localparam int CARRIERS = 3780;
+  localparam int STIM_FRAC = 11;
+
+  logic                          clk_core;
+  logic                          rst_core_n = 1'b1;
+  logic                          clk_adc;
+  logic                          rst_adc_n = 1'b1;
+  logic [      A-1:0][ADC_W-1:0] adc_i;
+  logic [      A-1:0][ADC_W-1:0] adc_q;
+  logic [      A-1:0][AGC_W-1:0] agc_gain;
+  logic [ APB_AW-1:0]            paddr;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic [       31:0]            pwdata;
+  logic [        3:0]            pstrb;
+  logic [        2:0]            pprot;
+  logic [       31:0]            prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
+  logic                          m_axis_tvalid;
+  logic                          m_axis_tready;
+  logic [AXIS_DW-1:0]            m_axis_tdata;
+  logic [AXIS_UW-1:0]            m_axis_tuser;
+  logic                          m_axis_tlast;
+
+  hfs_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .clk_adc      (clk_adc),
+      .rst_adc_n    (rst_adc_n),
+      .adc_i        (adc_i),
+      .adc_q        (adc_q),
+      .agc_gain     (agc_gain),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+  // Test settings
+  string           test_name;
+  string           gen_dir;
+  int              seed;
+  int              frames_wanted;
+  int              max_frames;
+  int              ready_pct;
+  real             level_db;
+  real             dc_offset;
+  real             iq_gain_db;
+  real             iq_phase_deg;
+  int              iq_enable;
+  int              dc_shift;
+  int              dpll_shift;
+  int              kp_shift;
+  int              ki_shift;
+
+  // Check bookkeeping
+  int              checks;
+  int              failures;
+  longint unsigned cycle;
+  longint unsigned core_reset_cycle;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      if (failures <= 20) $display("TOP-CHECK FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Clocks with an asynchronous phase between them
+  initial begin
+    clk_core = 1'b0;
+    forever #(CORE_HALF) clk_core = ~clk_core;
+  end
+
+  initial begin
+    int phase;
+    clk_adc = 1'b0;
+    if (!$value$plusargs("seed=%d", phase)) phase = 1;
+    #((phase * 7919) % (2 * ADC_HALF) + 3);
+    forever #(ADC_HALF) clk_adc = ~clk_adc;
+  end
+
+  always @(posedge clk_core) cycle <= cycle + 1;
+
+  // Tuner and ADC
+  int     stim_file = 0;
+  longint stim_samples;
+  longint clipped;
+  logic   stim_done;
+
+  function automatic logic [ADC_W-1:0] adc_quantize(input real value);
+    longint level;
+    level = value >= 0.0 ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+    if (level > 2047 || level < -2048) clipped++;
+    if (level > 2047) level = 2047;
+    if (level < -2048) level = -2048;
+    return ADC_W'(level);
+  endfunction
+
+  always @(negedge clk_adc) begin
+    int  re        [A];
+    int  im        [A];
+    int  got;
+    real gain;
+    real vi;
+    real vq;
+    real imbalance;
+    real skew;
+    if (stim_file != 0 && !stim_done) begin
+      got = 0;
+      for (int a = 0; a < A; a++) got += $fscanf(stim_file, " %d %d", re[a], im[a]);
+      if (got != 2 * A) begin
+        stim_done = 1'b1;
+        for (int a = 0; a < A; a++) begin
+          re[a] = 0;
+          im[a] = 0;
+        end
+      end else begin
+        stim_samples++;
+      end
+      imbalance = $pow(10.0, iq_gain_db / 20.0);
+      skew      = iq_phase_deg * 3.14159265358979 / 180.0;
+      for (int a = 0; a < A; a++) begin
+        gain = $pow(10.0, (level_db + (real'(agc_gain[a]) - 2048.0) / 64.0) / 20.0) /
+            real'(1 << STIM_FRAC);
+        vi = real'(re[a]) * gain;
+        vq = real'(im[a]) * gain;
+        adc_i[a] <= adc_quantize(vi + dc_offset);
+        adc_q[a] <= adc_quantize(imbalance * (vq * $cos(skew) + vi * $sin(skew)) - dc_offset / 2);
+      end
+    end else begin
+      adc_i <= '0;
+      adc_q <= '0;
+    end
+  end
+
+  // APB master
+  task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    int waits;
+    @(posedge clk_core);
+    paddr   <= addr;
+    pwrite  <= write;
+    pwdata  <= wdata;
+    pstrb   <= 4'hF;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk_core);
+    penable <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk_core);
+      waits++;
+    end while (!pready && waits < 64);
+    check(pready, $sformatf("APB transfer at 0x%04h never completed", addr));
+    rdata = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Read whose setup phase is the cycle that follows the current falling edge
+  task automatic apb_read_now(input logic [15:0] addr, output logic [31:0] rdata,
+                              output logic error);
+    int waits;
+    paddr   = addr;
+    pwrite  = 1'b0;
+    pstrb   = 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(posedge clk_core);
+    penable <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk_core);
+      waits++;
+    end while (!pready && waits < 64);
+    check(pready, "first APB read after a reset never completed");
+    rdata = prdata;
+    error = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Configuration writes are kept for the readback after the commit
+  logic [31:0] written[int];
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    logic        error;
+    int          where;
+    where = int'(addr);
+    apb_access(1'b1, addr, value, unused, error);
+    check(!error, $sformatf("write of 0x%08h to 0x%04h answered PSLVERR", value, where));
+    if (where != int'(HFS_COMMIT_OFFSET)) written[where] = value;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] value);
+    logic error;
+    int   where;
+    where = int'(addr);
+    apb_access(1'b0, addr, '0, value, error);
+    check(!error, $sformatf("read of 0x%04h answered PSLVERR", where));
+  endtask
+
+  // Matched filter: SRRC, roll-off 0.05, two samples per symbol, 129 taps, unit DC gain in Q1.15
+  function automatic real srrc(input real t);
+    real beta;
+    real pi;
+    real den;
+    beta = 0.05;
+    pi   = 3.14159265358979;
+    if (t < 1e-9 && t > -1e-9) return 1.0 - beta + 4.0 * beta / pi;
+    if (16.0 * beta * beta * t * t > 1.0 - 1e-9 && 16.0 * beta * beta * t * t < 1.0 + 1e-9)
+      return beta / $sqrt(
+          2.0
+      ) * ((1.0 + 2.0 / pi) * $sin(
+          pi / (4.0 * beta)
+      ) + (1.0 - 2.0 / pi) * $cos(
+          pi / (4.0 * beta)
+      ));
+    den = pi * t * (1.0 - 16.0 * beta * beta * t * t);
+    return ($sin(pi * t * (1.0 - beta)) + 4.0 * beta * t * $cos(pi * t * (1.0 + beta))) / den;
+  endfunction
+
+  task automatic program_filter();
+    real coef[  FIR_HALF_TAPS];
+    real sum;
+    int  word[FIR_HALF_TAPS+1];
+    sum = 0.0;
+    for (int d = 0; d < FIR_HALF_TAPS; d++) begin
+      coef[d] = srrc(real'(d) / 2.0);
+      sum += d == 0 ? coef[d] : 2.0 * coef[d];
+    end
+    for (int d = 0; d < FIR_HALF_TAPS; d++) word[d] = int'($floor(coef[d] / sum * 32768.0 + 0.5));
+    word[FIR_HALF_TAPS] = 0;
+    reg_write(HFS_RSMP_TNCO_OFFSET, 32'd2158845995);
+    reg_write(HFS_RSMP_FIR_OFFSET, FIR_MAX_TAPS);
+    for (int pair = 0; pair < (FIR_HALF_TAPS + 1) / 2; pair++)
+      reg_write(HFS_RSMP_FIR_COEF_OFFSET + 16'(4 * pair), {word[2*pair+1][15:0], word[2*pair][15:0]
+                });
+  endtask
+
+  // Generator settings of the run
+  int degree;
+  int pn_taps;
+  int pn_base;
+  int pre_len;
+  int post_len;
+  int phase_count;
+  int phase_state [256];
+
+  task automatic read_generator();
+    int    file;
+    int    got;
+    int    index;
+    int    shift;
+    string line;
+    file = $fopen({gen_dir, "/config.txt"}, "r");
+    check(file != 0, {"no generator configuration in ", gen_dir});
+    if (file == 0) return;
+    got = $fgets(line, file);
+    got = $fscanf(
+        file,
+        " %d %d %d %d %d %d %d",
+        degree,
+        pn_taps,
+        pn_base,
+        pre_len,
+        post_len,
+        phase_count,
+        index
+    );
+    $fclose(file);
+    file = $fopen({gen_dir, "/phases.txt"}, "r");
+    got  = $fgets(line, file);
+    for (int k = 0; k < phase_count; k++)
+      got = $fscanf(file, " %d %d %d", index, phase_state[k], shift);
+    $fclose(file);
+  endtask
+
+  task automatic program_config();
+    logic [31:0] status;
+    int          polls;
+    reg_write(HFS_FE_CTRL_OFFSET,
+              32'(dc_shift) | 32'(1 << 8) | 32'(iq_enable << 9) | 32'(1 << 16) | 32'(4 << 20) | 32'(6 << 24));
+    reg_write(HFS_FE_AGC_OFFSET, 32'(4096) | 32'(2048 << 16));
+    program_filter();
+    reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
+    reg_write(HFS_ACQ_PN_OFFSET, 32'(pn_taps) | 32'(pn_base << 16));
+    reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(20 << 16));
+    for (int k = 0; k < phase_count; k++)
+      reg_write(HFS_PHASE_STAGE_OFFSET + 16'(4 * k), phase_state[k]);
+    reg_write(HFS_ACQ_SETTLE_OFFSET, 2000);
+    reg_write(HFS_ACQ_COARSE_OFFSET, 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+    reg_write(HFS_ACQ_WRAP_DIST_OFFSET, 2048);
+    reg_write(HFS_ACQ_SEARCH_OFFSET, 32'(64) | 32'(3 << 8) | 32'(4 << 16) | 32'(1 << 24));
+    reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(20) | 32'(60 << 16));
+    reg_write(HFS_ACQ_SWITCH_OFFSET, 32'(64) | 32'(3 << 8));
+    reg_write(HFS_ACQ_THRESHOLD_OFFSET, 32'(32) | 32'(16 << 8) | 32'(2 << 16));
+    reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8));
+    reg_write(HFS_TRK_CTRL_OFFSET,
+              32'(3) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+    reg_write(HFS_TRK_APPLY_OFFSET, 32);
+    reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(128 << 8) | 32'(CFG.cir_taps << 16));
+    reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
+    reg_write(HFS_EQ_POWER_OFFSET, 42);
+    reg_write(HFS_EQ_GRID_OFFSET, 1214);
+    reg_write(HFS_OUT_CTRL_OFFSET, 1);
+    reg_write(HFS_IRQ_ENABLE_OFFSET, 32'h3FFF);
+    reg_write(HFS_COMMIT_OFFSET, 1);
+    polls = 0;
+    do begin
+      reg_read(HFS_COMMIT_STATUS_OFFSET, status);
+      polls++;
+    end while (status[0] && polls < 2000);
+    check(!status[0], "commit still busy after 2000 polls");
+    check(!status[8], $sformatf("commit rejected, status 0x%08h", status));
+    check(status[2], $sformatf("derived tables not valid after the commit, status 0x%08h", status));
+
+    // Shadow set and refilled staging bank read back what was written
+    foreach (written[where]) begin
+      reg_read(16'(where), status);
+      check(status == written[where], $sformatf(
+            "register 0x%04h reads 0x%08h, written 0x%08h", where, status, written[where]));
+    end
+  endtask
+
+  // Stream sink with random backpressure and stalls
+  int                                  frames_file;
+  int                                  carriers_file;
+  int                                  ready_draw;
+  longint                              stall_cycles;
+  logic                                stall_armed;
+  longint unsigned                     stall_first_valid;
+  logic                                in_frame;
+  int                                  carrier;
+  hfs_axis_user_t                      frame_user;
+  hfs_axis_data_t                      beat;
+  hfs_axis_user_t                      user;
+  int                                  frames_delivered;
+  logic                                stream_broken;
+  int                                  frames_cut;
+  int                                  frame_gaps;
+  logic                                have_frame;
+  logic            [  FRAME_IDX_W-1:0] last_frame;
+  longint unsigned                     frame_first_cycle;
+  longint unsigned                     first_frame_cycle;
+  logic                                held_valid;
+  logic signed     [         IQ_W-1:0] beat_i;
+  logic signed     [         IQ_W-1:0] beat_q;
+  logic            [        CSI_W-1:0] beat_csi;
+  logic signed     [        EXP_W-1:0] beat_exponent;
+  logic            [AXIS_DW+AXIS_UW:0] held_beat;
+
+  always @(posedge clk_core) begin
+    ready_draw = $urandom_range(99);
+    if (stall_armed && m_axis_tvalid && stall_first_valid == 0) stall_first_valid = cycle;
+    if (stall_armed && stall_first_valid != 0 && cycle - stall_first_valid >= stall_cycles - 1)
+      stall_armed = 1'b0;
+    m_axis_tready <= !stall_armed && ready_draw < ready_pct;
+  end
+
+  always @(posedge clk_core) begin
+    beat          = m_axis_tdata;
+    user          = m_axis_tuser;
+    beat_i        = beat.i;
+    beat_q        = beat.q;
+    beat_csi      = beat.csi;
+    beat_exponent = beat.exponent;
+    if (!rst_core_n) begin
+      if (m_axis_tvalid) check(1'b0, "TVALID high in core reset");
+      if (in_frame) begin
+        frames_cut++;
+        $display("TOP: frame %0d cut by the core reset after %0d carriers", frame_user.frame,
+                 carrier);
+      end
+      in_frame   = 1'b0;
+      held_valid = 1'b0;
+      have_frame = 1'b0;
+    end else begin
+      // A beat offered and not taken stays unchanged
+      if (held_valid)
+        check(m_axis_tvalid && {m_axis_tlast, m_axis_tuser, m_axis_tdata} == held_beat,
+              "stream beat changed or withdrawn before it was taken");
+      held_valid = m_axis_tvalid && !m_axis_tready;
+      held_beat  = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
+
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (!in_frame) begin
+          check(user.start, "first beat of a frame without start");
+          in_frame          = 1'b1;
+          carrier           = 0;
+          frame_user        = user;
+          frame_first_cycle = cycle;
+          if (first_frame_cycle == 0) first_frame_cycle = cycle;
+        end else begin
+          carrier++;
+          check(!user.start, $sformatf(
+                "start inside frame %0d at carrier %0d", frame_user.frame, carrier));
+          check(user.frame == frame_user.frame && user.phase == frame_user.phase,
+                "frame index or phase changed inside a frame");
+        end
+        check(m_axis_tlast == (carrier == CARRIERS - 1), $sformatf(
+              "TLAST %0d at carrier %0d", m_axis_tlast, carrier));
+        $fwrite(carriers_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, carrier, beat_i,
+                beat_q, beat_csi, beat_exponent);
+        if (m_axis_tlast || carrier == CARRIERS - 1) begin
+          if (have_frame) frame_gaps += 32'(16'(frame_user.frame - last_frame - 16'd1));
+          $fwrite(frames_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, frame_user.phase,
+                  beat_exponent, frame_first_cycle, cycle,
+                  have_frame ? 32'(16'(frame_user.frame - last_frame - 16'd1)) : 0);
+          have_frame = 1'b1;
+          last_frame = frame_user.frame;
+          frames_delivered++;
+          in_frame = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Register polling, the move log and the CFO of every locked head
+  int          polls_file;
+  int          moves_file;
+  int          cfo_file;
+  int          moves_logged;
+  int          locked_seen;
+  logic [31:0] acq_state;
+  logic        was_locked;
+  int          lock_count;
+
+  task automatic poll_status();
+    logic [31:0] value;
+    logic [31:0] cfo;
+    logic [31:0] drops;
+    logic [31:0] level;
+    reg_read(HFS_ACQ_STATE_OFFSET, acq_state);
+    reg_read(HFS_TRK_CFO_OFFSET, cfo);
+    reg_read(HFS_DROP_COUNT_OFFSET, drops);
+    reg_read(HFS_MOVE_LEVEL_OFFSET, level);
+    $fwrite(polls_file, "%0d %0d %0d %0d %0d\n", cycle, acq_state[2:0], $signed(cfo), drops,
+            level[3:0]);
+    if (acq_state[2:0] == ACQ_LOCKED && !was_locked) begin
+      lock_count++;
+      $display("TOP: locked at cycle %0d (frame %.2f)", cycle,
+               real'(cycle - core_reset_cycle) / FRAME_CYCLES);
+    end
+    was_locked = acq_state[2:0] == ACQ_LOCKED;
+    for (int n = 0; n < int'(level[3:0]); n++) begin
+      reg_read(HFS_MOVE_LOG_OFFSET, value);
+      check(value[31], "move log entry without VALID while MOVE_LEVEL counted it");
+      check(value[17:16] == 2'd1 || value[17:16] == 2'd2, $sformatf(
+            "move log direction %0d", value[17:16]));
+      $fwrite(moves_file, "%0d %0d %0d\n", cycle, value[15:0], value[17:16]);
+      moves_logged++;
+    end
+  endtask
+
+  task automatic serve(input longint unsigned cycles);
+    longint unsigned        stop_cycle;
+    logic            [31:0] cfo;
+    logic            [31:0] sco;
+    stop_cycle = cycle + cycles;
+    while (cycle < stop_cycle) begin
+      if (locked_events != locked_seen) begin
+        locked_seen = locked_events;
+        reg_read(HFS_TRK_CFO_OFFSET, cfo);
+        reg_read(HFS_TRK_SCO_OFFSET, sco);
+        $fwrite(cfo_file, "%0d %0d %0d %0d\n", locked_seen, cycle, $signed(cfo), $signed(sco));
+      end
+      if (cycle % 4096 < 64) poll_status();
+      repeat (64) @(posedge clk_core);
+      if (cycle - core_reset_cycle > longint'(max_frames) * FRAME_CYCLES) begin
+        $display("TOP: watchdog after %0d frames", max_frames);
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_frames(input int count);
+    int target;
+    target = frames_delivered + count;
+    while (frames_delivered < target &&
+           cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
+      serve(4096);
+  endtask
+
+  // Reset and bring-up: the ADC side leaves reset after the first commit
+  // Both resets fall at tick 1, before any clock edge, so the asynchronous clear sees an edge
+  task automatic bring_up();
+    logic [31:0] value;
+    #1;
+    rst_core_n = 1'b0;
+    rst_adc_n  = 1'b0;
+    repeat (20) @(posedge clk_core);
+    @(negedge clk_core);
+    rst_core_n       = 1'b1;
+    core_reset_cycle = cycle;
+    repeat (4) @(posedge clk_core);
+    reg_read(HFS_ID_OFFSET, value);
+    check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
+    program_config();
+    @(negedge clk_adc);
+    rst_adc_n = 1'b1;
+  endtask
+
+  // Final reads and verdict
+  task automatic finish_test(input string figure);
+    logic [31:0] value;
+    poll_status();
+    reg_read(HFS_DROP_COUNT_OFFSET, value);
+    $fwrite(polls_file, "# drops %0d\n", value);
+    // A stream break discards frames without counting them as drops
+    if (stream_broken)
+      check(frame_gaps >= int'(value), $sformatf(
+            "frame index gaps %0d below %0d counted drops", frame_gaps, value));
+    else
+      check(frame_gaps == int'(value), $sformatf(
+            "frame index gaps %0d against %0d counted drops", frame_gaps, value));
+    check(spacing_errors == 0, $sformatf("%0d locked heads spaced unlike their move", spacing_errors
+          ));
+    check(moves_logged == int'(moves_seen), $sformatf(
+          "%0d boundary moves logged, %0d frame events moved", moves_logged, moves_seen));
+    reg_read(HFS_IRQ_STATUS_OFFSET, value);
+    check(!value[13], "boundary-move log lost an entry");
+    check(irq == |value[13:0], $sformatf(
+          "irq %0d with IRQ_STATUS 0x%04h, every flag enabled", irq, value[13:0]));
+    $display("TOP: %s frames delivered %0d, cut %0d, gaps %0d, moves %0d, locks %0d, clipped %0d",
+             test_name, frames_delivered, frames_cut, frame_gaps, moves_logged, lock_count,
+             clipped);
+    $display("TOP: %s simulated %0d core cycles (%.2f frames)", test_name,
+             cycle - core_reset_cycle, real'(cycle - core_reset_cycle) / FRAME_CYCLES);
+    if (figure != "") $display("%s", figure);
+    $fclose(frames_file);
+    $fclose(carriers_file);
+    $fclose(polls_file);
+    $fclose(moves_file);
+    $fclose(cfo_file);
+    if (failures == 0 && checks > 0) $display("RESULT: PASS %s (%0d checks)", test_name, checks);
+    else $display("RESULT: FAIL %s: %0d of %0d checks failed", test_name, failures, checks);
+    $finish;
+  endtask
+
+  // Reset of one domain alone in mid-frame output
+  longint unsigned reset_cycle;
+
+  task automatic reset_mid_traffic(input bit core);
+    logic [31:0] value;
+    logic        error;
+    int          flushes;
+    int          delivered;
+    while (!in_frame) @(posedge clk_core);
+    repeat (1000) @(posedge clk_core);
+    delivered = frames_delivered;
+    if (core) begin
+      $display("TOP: core reset at cycle %0d, carrier %0d of frame %0d", cycle, carrier,
+               frame_user.frame);
+      @(negedge clk_core);
+      rst_core_n  = 1'b0;
+      reset_cycle = cycle;
+
+      // A transfer in reset never completes
+      @(posedge clk_core);
+      paddr   <= HFS_ID_OFFSET;
+      pwrite  <= 1'b0;
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      @(posedge clk_core);
+      penable <= 1'b1;
+      repeat (30) begin
+        @(posedge clk_core);
+        check(!pready, "PREADY high in core reset");
+        check(!m_axis_tvalid, "TVALID high in core reset");
+      end
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      @(negedge clk_core);
+
+      // First access right after the reset ends
+      rst_core_n       = 1'b1;
+      core_reset_cycle = cycle;
+      apb_read_now(HFS_ID_OFFSET, value, error);
+      check(value == ID_VALUE && !error, $sformatf(
+            "first read after core reset gave 0x%08h, error %0d", value, error));
+      reg_read(HFS_COMMIT_STATUS_OFFSET, value);
+      check(value == 0, $sformatf("COMMIT_STATUS 0x%08h after core reset", value));
+      reg_read(HFS_FRAME_COUNT_OFFSET, value);
+      check(value == 0, $sformatf("FRAME_COUNT %0d after core reset", value));
+      was_locked = 1'b0;
+      program_config();
+    end else begin
+      reg_read(HFS_FLUSH_COUNT_OFFSET, value);
+      flushes = int'(value);
+      $display("TOP: ADC reset at cycle %0d, carrier %0d of frame %0d", cycle, carrier,
+               frame_user.frame);
+      @(negedge clk_adc);
+      rst_adc_n     = 1'b0;
+      stream_broken = 1'b1;
+      reset_cycle   = cycle;
+      repeat (3) @(posedge clk_adc);
+      for (int a = 0; a < A; a++)
+      check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]));
+      repeat (60) @(posedge clk_adc);
+      @(negedge clk_adc);
+      rst_adc_n = 1'b1;
+
+      // First access right after the reset ends
+      @(negedge clk_core);
+      apb_read_now(HFS_ID_OFFSET, value, error);
+      check(value == ID_VALUE && !error, $sformatf(
+            "first read after ADC reset gave 0x%08h, error %0d", value, error));
+      serve(FRAME_CYCLES / 4);
+      reg_read(HFS_FLUSH_COUNT_OFFSET, value);
+      check(int'(value) == flushes + 1, $sformatf(
+            "flush count %0d after one ADC reset from %0d", value, flushes));
+      reg_read(HFS_ACQ_STATE_OFFSET, value);
+      check(value[2:0] != ACQ_LOCKED, "still locked a quarter frame after the ADC reset");
+      check(frames_delivered <= delivered + 1, "more than the frame in output followed the break");
+    end
+  endtask
+
+  initial begin
+    string        figure;
+    logic  [31:0] value;
+    real          stall_frames;
+    int           drops_before;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", frames_wanted)) frames_wanted = 3;
+    if (!$value$plusargs("max_frames=%d", max_frames)) max_frames = 16;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("level_db=%f", level_db)) level_db = -6.0;
+    if (!$value$plusargs("dc=%f", dc_offset)) dc_offset = 12.0;
+    if (!$value$plusargs("iq_gain_db=%f", iq_gain_db)) iq_gain_db = 0.0;
+    if (!$value$plusargs("iq_phase_deg=%f", iq_phase_deg)) iq_phase_deg = 0.0;
+    if (!$value$plusargs("iq_enable=%d", iq_enable)) iq_enable = 0;
+    if (!$value$plusargs("dc_shift=%d", dc_shift)) dc_shift = 15;
+    if (!$value$plusargs("dpll_shift=%d", dpll_shift)) dpll_shift = 1;
+    if (!$value$plusargs("kp_shift=%d", kp_shift)) kp_shift = 1;
+    if (!$value$plusargs("ki_shift=%d", ki_shift)) ki_shift = 12;
+    void'($urandom(seed));
+
+    checks            = 0;
+    failures          = 0;
+    cycle             = 0;
+    stim_samples      = 0;
+    clipped           = 0;
+    frames_delivered  = 0;
+    frames_cut        = 0;
+    frame_gaps        = 0;
+    carrier           = 0;
+    in_frame          = 1'b0;
+    held_valid        = 1'b0;
+    have_frame        = 1'b0;
+    moves_logged      = 0;
+    locked_seen       = 0;
+    lock_count        = 0;
+    was_locked        = 1'b0;
+    core_reset_cycle  = 0;
+    stim_done         = 1'b0;
+    stream_broken     = 1'b0;
+    stall_armed       = 1'b0;
+    stall_first_valid = 0;
+    first_frame_cycle = 0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
+    m_axis_tready     = 1'b0;
+    adc_i             = '0;
+    adc_q             = '0;
+    frames_file       = $fopen("top_frames.txt", "w");
+    carriers_file     = $fopen("top_carriers.txt", "w");
+    polls_file        = $fopen("top_polls.txt", "w");
+    moves_file        = $fopen("top_moves.txt", "w");
+    cfo_file          = $fopen("top_cfo.txt", "w");
+    $fwrite(frames_file, "# frame phase exponent first_cycle last_cycle gap\n");
+    $fwrite(carriers_file, "# frame k i q csi exponent\n");
+    $fwrite(polls_file, "# cycle state cfo drops move_level\n");
+    $fwrite(moves_file, "# cycle frame direction\n");
+    $fwrite(cfo_file, "# locked cycle cfo sco\n");
+
+    read_generator();
+    stim_file = $fopen({gen_dir, "/adc.txt"}, "r");
+    check(stim_file != 0, {"no ADC stimulus in ", gen_dir});
+    if (stim_file != 0) void'($fgets(figure, stim_file));
+    figure = "";
+    bring_up();
+
+    case (test_name)
+      "smoke", "bittrue", "mer", "cfo": begin
+        wait_frames(frames_wanted);
+        check(lock_count > 0, "lock never reached");
+        check(frames_delivered >= frames_wanted, $sformatf(
+              "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+        if (test_name == "bittrue")
+          figure = $sformatf(
+              "top_bittrue: %0d frames delivered with the probes on", frames_delivered
+          );
+        if (test_name == "smoke")
+          figure = $sformatf(
+              "top_smoke: %0d whole frames of %0d carriers after lock", frames_delivered, CARRIERS
+          );
+      end
+      "acq": begin
+        while (frames_delivered == 0 && cycle - core_reset_cycle <= 12 * FRAME_CYCLES) serve(4096);
+        figure = first_frame_cycle == 0 ? "top_acq: no valid frame within 12 frames" : $sformatf(
+            "top_acq: seed %0d first valid frame after %.3f frames",
+            seed,
+            real'(first_frame_cycle - core_reset_cycle) / FRAME_CYCLES
+        );
+        $display("TOP-ACQ %0d %0d", seed,
+                 first_frame_cycle == 0 ? -1 : longint'(first_frame_cycle - core_reset_cycle));
+        wait_frames(1);
+      end
+      "stall": begin
+        // The small build holds about 1.66 frames, so a third stall goes past that
+        for (int round = 0; round < 3; round++) begin
+          stall_frames = round == 0 ? 0.9 : round == 1 ? 1.6 : 2.2;
+          wait_frames(2);
+          reg_read(HFS_DROP_COUNT_OFFSET, value);
+          drops_before = int'(value);
+          while (in_frame) @(posedge clk_core);
+          stall_cycles      = longint'(stall_frames * FRAME_CYCLES);
+          stall_first_valid = 0;
+          stall_armed       = 1'b1;
+          while (stall_armed) serve(4096);
+          wait_frames(3);
+          reg_read(HFS_DROP_COUNT_OFFSET, value);
+          $display("top_stall: stall of %.1f frames dropped %0d frames", stall_frames,
+                   int'(value) - drops_before);
+          if (round == 0) check(int'(value) == drops_before, "a stall of 0.9 frame dropped frames");
+          if (round == 2)
+            check(int'(value) > drops_before, "a stall of 2.2 frames dropped nothing");
+        end
+
+        // A drop shows in the index only once the frame after it is delivered
+        wait_frames(2);
+        reg_read(HFS_DROP_COUNT_OFFSET, value);
+        figure = $sformatf("top_stall: %0d frames missing from the index, %0d counted drops",
+                           frame_gaps, value);
+      end
+      "reset_adc", "reset_core": begin
+        wait_frames(2);
+        reset_mid_traffic(test_name == "reset_core");
+        wait_frames(2);
+        check(frames_delivered >= 4, "no frames delivered again after the reset");
+        figure = $sformatf(
+            "top_%s: two whole frames again %.2f frames after the reset",
+            test_name,
+            real'(cycle - reset_cycle) / FRAME_CYCLES
+        );
+      end
+      default: check(1'b0, {"unknown test ", test_name});
+    endcase
+    finish_test(figure);
+  end
+
+  // Cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("max_frames=%d", limit)) limit = 16;
+    #1;
+    forever begin
+      @(posedge clk_core);
+      if (cycle > longint'(limit + 2) * FRAME_CYCLES + 1_000_000) begin
+        $display("RESULT: FAIL watchdog after %0d core cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+  // Probes at the unit boundaries, bound by module name
+  bind hfs_acq top_acq_probe acq_probe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_valid(frame_valid),
+      .frame_event(frame_event)
+  );
+
+  bind hfs_eq top_eq_probe #(
+      .CFG(CFG)
+  ) eq_probe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req      (req),
+      .ant      (ant),
+      .y_mem    (y_mem),
+      .y_rdata  (y_rdata),
+      .h_mem    (h_mem),
+      .h_rdata  (h_rdata),
+      .out_valid(out_valid),
+      .out_addr (out_addr),
+      .out_word (out_word),
+      .rsp_valid(rsp_valid),
+      .rsp      (rsp)
+  );
+
+  bind hfs_fft top_fft_probe fft_probe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .rsp_valid    (rsp_valid),
+      .rsp          (rsp),
+      .operand_req  (operand_req),
+      .operand_rdata(operand_rdata)
+  );
+
+  bind hfs_rsmp top_rsmp_probe #(
+      .CFG(CFG)
+  ) rsmp_probe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .fifo_rvalid   (fifo_rvalid),
+      .fifo_rready   (fifo_rready),
+      .fifo_rdata    (fifo_rdata),
+      .tnco_upd_valid(tnco_upd_valid),
+      .tnco_upd      (tnco_upd),
+      .cnco_upd_valid(cnco_upd_valid),
+      .cnco_upd      (cnco_upd),
+      .half_valid    (half_valid),
+      .half_on_time  (half_on_time),
+      .half_iq       (half_iq),
+      .sym_valid     (sym_valid),
+      .sym_meta      (sym_meta),
+      .sym_iq        (sym_iq)
+  );
+
+endmodule

@@ -1,0 +1,55 @@
+// Shared state of the top-level testbench
+package top_tb_pkg;
+
+  // Frame events seen by the acquisition probe
+  int unsigned events_seen = 0;
+  int unsigned locked_events = 0;
+  int unsigned moves_seen = 0;
+  int unsigned spacing_errors = 0;
+
+  // Equalizer jobs seen by the equalizer probe
+  int unsigned eq_jobs = 0;
+
+  // Register offsets, named as in the register header
+  localparam logic [15:0] HFS_ID_OFFSET = 16'h0000;
+  localparam logic [15:0] HFS_COMMIT_OFFSET = 16'h0008;
+  localparam logic [15:0] HFS_COMMIT_STATUS_OFFSET = 16'h000C;
+  localparam logic [15:0] HFS_IRQ_ENABLE_OFFSET = 16'h0014;
+  localparam logic [15:0] HFS_IRQ_STATUS_OFFSET = 16'h0018;
+  localparam logic [15:0] HFS_MOVE_LOG_OFFSET = 16'h0028;
+  localparam logic [15:0] HFS_MOVE_LEVEL_OFFSET = 16'h002C;
+  localparam logic [15:0] HFS_FE_CTRL_OFFSET = 16'h0100;
+  localparam logic [15:0] HFS_FE_AGC_OFFSET = 16'h0104;
+  localparam logic [15:0] HFS_RSMP_TNCO_OFFSET = 16'h0140;
+  localparam logic [15:0] HFS_RSMP_FIR_OFFSET = 16'h0144;
+  localparam logic [15:0] HFS_RSMP_FIR_COEF_OFFSET = 16'h0180;
+  localparam logic [15:0] HFS_ACQ_MODE_OFFSET = 16'h0240;
+  localparam logic [15:0] HFS_ACQ_PN_OFFSET = 16'h0244;
+  localparam logic [15:0] HFS_ACQ_PHASE_OFFSET = 16'h0248;
+  localparam logic [15:0] HFS_ACQ_SETTLE_OFFSET = 16'h024C;
+  localparam logic [15:0] HFS_ACQ_COARSE_OFFSET = 16'h0250;
+  localparam logic [15:0] HFS_ACQ_WRAP_DIST_OFFSET = 16'h0254;
+  localparam logic [15:0] HFS_ACQ_SEARCH_OFFSET = 16'h0258;
+  localparam logic [15:0] HFS_ACQ_WINDOW_OFFSET = 16'h025C;
+  localparam logic [15:0] HFS_ACQ_SWITCH_OFFSET = 16'h0260;
+  localparam logic [15:0] HFS_ACQ_THRESHOLD_OFFSET = 16'h0264;
+  localparam logic [15:0] HFS_ACQ_LOSS_OFFSET = 16'h0268;
+  localparam logic [15:0] HFS_TRK_CTRL_OFFSET = 16'h02C0;
+  localparam logic [15:0] HFS_TRK_APPLY_OFFSET = 16'h02C8;
+  localparam logic [15:0] HFS_CHEST_CTRL_OFFSET = 16'h0300;
+  localparam logic [15:0] HFS_EQ_CTRL_OFFSET = 16'h0340;
+  localparam logic [15:0] HFS_EQ_POWER_OFFSET = 16'h0344;
+  localparam logic [15:0] HFS_EQ_GRID_OFFSET = 16'h0348;
+  localparam logic [15:0] HFS_OUT_CTRL_OFFSET = 16'h0380;
+  localparam logic [15:0] HFS_ACQ_STATE_OFFSET = 16'h0840;
+  localparam logic [15:0] HFS_TRK_CFO_OFFSET = 16'h0860;
+  localparam logic [15:0] HFS_TRK_SCO_OFFSET = 16'h0864;
+  localparam logic [15:0] HFS_FRAME_COUNT_OFFSET = 16'h0880;
+  localparam logic [15:0] HFS_DROP_COUNT_OFFSET = 16'h0884;
+  localparam logic [15:0] HFS_FLUSH_COUNT_OFFSET = 16'h0888;
+  localparam logic [15:0] HFS_PHASE_STAGE_OFFSET = 16'h1000;
+
+  localparam int unsigned ID_VALUE = 32'h4846_5344;
+  localparam int unsigned ACQ_LOCKED = 6;
+
+endpackage
