@@ -1,0 +1,199 @@
+Correlator (hfs_corr)
+=====================
+
+``hfs_corr`` is the one correlator bank of the block. It keeps the latest
+symbols of every antenna in a sample ring and correlates them against a
+reference chip sequence in blocks of 24 lags, one ring read per cycle, each
+sample added with the sign of its chip into 24 complex accumulators per
+antenna. Four kinds of pass share the bank: the coarse pass on the delayed
+product, the sliding code search, the tracking window and the circular CIR.
+``hfs_acq`` issues every request. The responses go to ``hfs_acq``, and the
+CIR responses also go to ``hfs_chest``.
+
+Ports
+-----
+
+========================= ===== ===================================================
+port                      dir   meaning
+========================= ===== ===================================================
+``clk``, ``rst_n``        in    core clock, asynchronous active-low reset
+``cfg``                   in    ``hfs_acq_cfg_t``: ``mode``, ``pn_taps``, ``pn_base``
+``sym_valid``             in    symbol beat, as in the symbol stream convention
+``sym_meta``              in    ``hfs_sym_meta_t`` of the beat
+``sym``                   in    ``hfs_cplx_t [CFG.antennas-1:0]``
+``flush``                 in    drop the pass in progress and the queued request
+``req_valid``             in    request valid
+``req_ready``             out   request accepted when both are high
+``req``                   in    ``REQ_T`` (``hfs_corr_req_t``)
+``rsp_valid``             out   one beat per lag
+``rsp``                   out   ``RSP_T`` (``hfs_corr_rsp_t``)
+``rsp_value``             out   ``hfs_acc_t [CFG.antennas-1:0]``, value per antenna
+``busy``                  out   the sequencer works on a request (occupancy)
+``overrun``               out   sticky: a block started on overwritten samples
+========================= ===== ===================================================
+
+Notation
+--------
+
+``L = 2^degree - 1`` is the sequence length and ``G = pre_len + L +
+post_len`` the head length. ``x_a(n)`` is the symbol with index ``n`` of
+antenna ``a``, as 16-bit signed ``re`` and ``im``. ``m(i)`` is the chip bit
+sequence that the head-chip generator produces from ``pn_base`` with
+``pn_taps`` (see the leaves section), taken modulo ``L``, so that head chip i
+of a head whose phase-table state has shift ``s`` is ``m(i + s)``. The chip
+value is ``c(i) = 1 - 2 m(i)``, so bit 0 is sent as +1. For a phase state
+``sigma`` with shift ``s``, ``c_sigma(i) = c(i + s)``.
+
+Passes
+------
+
+A request asks for ``lags`` consecutive lags starting at the signed lag
+``lag_first``. For every lag ``l`` the correlator returns, per antenna, the
+exact integer sum below and, for the code search and the tracking window, the
+window energy ``E(l)``. All index arithmetic on symbols is modulo 2^32, and
+``j`` runs from 0 to ``L - 1``.
+
+========== ===================================================================
+pass       value for lag ``l``
+========== ===================================================================
+COARSE     ``S_a(l) = sum_j p(j) zq_a(first + l + j)``, with
+           ``p(j) = c(j) c(j + delay)`` on the base sequence
+SEARCH     ``S_a(l) = sum_j c(j) x_a(first + l + j)``
+TRACK      ``S_a(l) = sum_j c_sigma(pre_len + j) x_a(first + l + j)``
+CIR        ``S_a(l) = sum_j c_sigma(q + j) x_a(first + ((j + l) mod L))``,
+           with ``q = pre_len + post_len - margin`` and ``(j + l) mod L``
+           taken in 0 to ``L - 1``
+========== ===================================================================
+
+``sigma`` is ``req.state``, the phase-table state of the head. COARSE and
+SEARCH always use the base sequence and ignore ``req.state``.
+
+The coarse pass correlates the delayed product, formed per antenna and symbol
+as
+
+::
+
+  zr = xr(n) xr(n+D) + xi(n) xi(n+D)        (33-bit signed, exact)
+  zi = xr(n) xi(n+D) - xi(n) xr(n+D)
+  zq = sat16((z + 2^13) >> 14)              (per component)
+
+where ``D`` is ``req.delay`` (1 to 63), ``>>`` is an arithmetic shift and
+``sat16`` clips to -32768 and 32767. With the input near 4,096 rms the
+product keeps about ten bits, which is plenty for a phase.
+
+Every response value is the sum saturated to 24 bits:
+``re = min(max(sum_re, -2^23), 2^23 - 1)``, likewise ``im``. The sum itself is
+formed exactly in 26 bits, so saturation is the only loss.
+
+The window energy, for SEARCH and TRACK, is
+
+::
+
+  E(l) = min(2^40 - 1, sum_a sum_j (xr_a(k)^2 + xi_a(k)^2)),  k = first + l + j
+
+and 0 for COARSE and CIR.
+
+Reference chips
+---------------
+
+The chips are read in order, one per sample read, so the correlator needs no
+chip buffer: it keeps the generator state at the start of the reference and
+runs two ``hfs_lfsr`` instances from it for every block. Before a request
+starts, one generator is stepped from ``req.state`` (or ``pn_base``) over
+the offset of the pass, which gives the start state of the reference. The
+coarse pass runs both generators, the second one ``D`` chips ahead, and
+multiplies their chips. This costs at most ``pre_len + post_len`` cycles once
+per request, far less than a block.
+
+How the passes are used
+-----------------------
+
+For code search ``first`` is the start of a 24-symbol block and the peak
+appears at ``first + l = t0 - s`` modulo ``L``. For the tracking window
+``first = t0 + pre_len`` and a path of delay ``p`` peaks at ``l = p``. For
+the CIR ``first = t0 + q``, the window holds the ``L`` samples that end
+``margin`` symbols before the body, and a path of delay ``p`` shows at lag
+``p`` for ``-margin <= p <= G - L - margin`` (the clean estimation span,
+``165 - margin`` at FH420). Because the value is ``h (L + 1) - H`` for a path
+of gain ``h`` with ``H`` the sum of all paths, ``hfs_chest`` removes the
+m-sequence bias itself.
+
+CIR responses for ``hfs_chest``
+-------------------------------
+
+``hfs_acq`` requests the CIR of head ``k`` with ``lag_first = -margin``,
+``lags = L``, ``first = t0 + q`` and the head's phase state, once per head
+after that head's tracking window. The response is ``L`` beats in ascending
+lag from ``-margin`` to ``L - margin - 1``, each carrying ``pass = CIR``, the
+lag, ``energy = 0``, the request's ``frame`` and one 24-bit complex value per
+antenna, with ``last`` on the final beat. The values are unscaled sums, so a
+single path of chip amplitude ``A`` (per component) reads ``L A`` at its lag.
+
+Ordering, timing and throughput
+-------------------------------
+
+One request is queued while another runs. Responses leave in request order
+and, within a request, in ascending lag. A request is split into blocks of
+24 lags (the last one may be shorter). A block starts when its newest sample
+has been written into the ring, reads its samples in index order (one per
+cycle, the writer taking one cycle per symbol) and then emits its beats on
+consecutive cycles while the next block runs. A SEARCH, TRACK or CIR block
+takes ``L + count - 1`` read cycles, a COARSE block ``D`` more, and every
+block adds five cycles to set up and test its newest sample. Before the first
+block of a TRACK, CIR or COARSE request the reference generator is advanced
+by ``pre_len``, ``q`` or ``D`` chips, one chip per cycle.
+
+There is no backpressure on responses. The requester keeps its requests
+ahead of the ring, which holds ``RING_DEPTH = 2048`` symbols per antenna: when
+a block starts, its oldest sample must be no more than 2,016 symbols older
+than the newest one written, otherwise ``overrun`` is set and the block runs
+on whatever the ring holds.
+
+At L = 511 the sliding search needs 539 cycles per 24 outputs, about 22.5
+cycles per symbol or 44% of the 50.79 cycles a symbol lasts (23% at L = 255).
+``busy`` is high while the sequencer works on a request, except while a block
+waits for its newest sample, and the testbench measures the occupancy from
+it.
+
+``flush`` (a stream break or a restart in ``hfs_acq``) drops the queued
+request and the block in progress. No beat of a dropped request leaves after
+the cycle in which ``flush`` is high. The ring keeps being written.
+
+Reset
+-----
+
+Reset empties the request queue and stops every block. The ring content is
+not reset and is never used before it has been written, because a block waits
+for its newest sample and the requester starts from symbols seen after reset.
+
+Test vectors
+------------
+
+The testbench in ``dv/sync`` writes these files into its run directory. Every
+file has one record per line of whitespace-separated decimal integers, after
+a first line starting with ``#`` that names the fields.
+
+``cfg.txt`` holds one record with the configuration in force:
+``degree pre_len post_len pn_taps pn_base margin antennas``.
+
+``sym.txt`` holds one record per symbol delivered to the unit:
+``idx brk re0 im0`` and, with two antennas, ``re1 im1``. ``idx`` is the
+unsigned 32-bit symbol index.
+
+``corr_req.txt`` holds one record per accepted request:
+``seq pass first lag_first lags delay state frame flushed``, where ``seq``
+counts requests from 0, ``pass`` is 0 (COARSE), 1 (SEARCH), 2 (TRACK) or 3
+(CIR), ``first`` is unsigned, ``lag_first`` signed and ``state`` the 9-bit
+LFSR state the request carried (``req.state``, which ``hfs_acq`` reads from
+the phase table). ``flushed`` is 1 when a flush dropped the request before
+its last beat, and such a request has only a prefix of its beats in
+``corr_rsp.txt``, possibly ending inside a block.
+
+``corr_rsp.txt`` holds one record per response beat:
+``seq pass lag frame last energy re0 im0`` and, with two antennas,
+``re1 im1``. ``seq`` is the number of the request the beat belongs to, and
+the values are the signed 24-bit components.
+
+A checker recomputes every beat from ``cfg.txt``, ``sym.txt`` and
+``corr_req.txt`` and compares it with ``corr_rsp.txt``. It is run as
+``hfs_check corr <dir>``.

@@ -1,0 +1,197 @@
+Tracking loops (hfs_trk)
+========================
+
+``hfs_trk`` owns the carrier-NCO frequency word and the timing-NCO rate. It
+turns the measurements of ``hfs_acq`` into NCO updates: the coarse
+corrections, a first-order DPLL on the phase between adjacent head peaks, and
+a proportional-integral timing loop on the fractional position of the peak.
+Every update names the symbol at which it applies, and an update that cannot
+be presented in time is dropped with a sticky deadline error. One sequential
+engine with a CORDIC in vectoring mode and a divider serves all three,
+because each runs at most a few times per frame.
+
+Ports
+-----
+
+============================== ===== ================================================
+port                           dir   meaning
+============================== ===== ================================================
+``clk``, ``rst_n``             in    core clock, asynchronous active-low reset
+``cfg``                        in    ``hfs_trk_cfg_t``
+``tnco_nominal``               in    nominal timing rate (``rsmp.tnco_nominal``)
+``sym_valid``, ``sym_meta``    in    symbol beats, for the latest index ``n``
+``coarse_valid``, ``coarse``   in    coarse measurement (``hfs_coarse_meas_t``)
+``coarse_done``                out   one-cycle answer to a coarse measurement
+``coarse_result``              out   ``hfs_coarse_result_t``: angle, apply index, skipped
+``peak_valid``, ``peak``       in    peak report (``hfs_peak_t``)
+``busy``                       out   a measurement is being processed
+``cnco_valid``, ``cnco_upd``   out   carrier-NCO update (``hfs_cnco_upd_t``)
+``tnco_valid``, ``tnco_upd``   out   timing-NCO update (``hfs_tnco_upd_t``)
+``status``                     out   ``hfs_trk_status_t``: ``cfo`` = W, ``sco`` = I
+``deadline_miss``              out   one-cycle pulse on every skipped update
+``deadline_error``             out   sticky, cleared by reset
+============================== ===== ================================================
+
+A measurement arriving while ``busy`` is high is not taken. ``hfs_acq``
+sends at most one per window, and the engine needs under 200 cycles.
+
+Word formats
+------------
+
+The formats are those of the NCOs in ``hfs_rsmp``. The carrier word ``W``
+(32 bits, two's complement) is the phase increment per 2-sps sample that the
+carrier NCO removes, one turn being 2^32, so 1 Hz is 284.05 LSB. The timing
+rate ``R`` (2 integer and 30 fractional bits) is the advance in input
+samples per 2-sps sample, and ``I`` is the integral of the timing loop in the
+same units, with ``R = tnco_nominal + I`` modulo 2^32. A phase step (31 bits,
+two's complement, 30 fractional bits of a 2-sps sample) moves the sampling
+instants later when positive. Angles are 16-bit two's complement in units of
+2^-16 cycle.
+
+After reset ``W = 0``, ``I = 0`` and no update is issued. While
+``nco_hold`` is set, every measurement is ignored (a coarse measurement is
+answered as skipped) and ``W`` equals ``nco_hold_freq``. The hold value goes
+out as one update with ``apply_at = n + 1 + UPD_LEAD_SYMS`` on the first
+symbol beat that sees the hold set, after reset or after a release.
+
+Arithmetic
+----------
+
+``angle(x, y)`` is the vectoring result of ``hfs_cordic`` (``WIDTH = 24``,
+``ANGLE_W = 16``) for the vector ``(x, y)``, see the leaves section. Before
+the CORDIC both components are shifted right arithmetically by the smallest
+``k >= 0`` for which both lie in [-2^20, 2^20 - 1]. ``div(a, b)`` is the
+quotient truncated toward zero, for ``b > 0``, and ``>>>`` is an arithmetic
+shift.
+
+Coarse correction. For a measurement ``C = (Cr, Ci)`` with delay ``D``:
+
+::
+
+  theta = angle(Cr, Ci)
+  dW    = div(theta * 2^15, D)
+
+because the D-product phase builds up over D symbols, which are 2D samples
+of the NCO. For a wrap step ``dW = -div(2^31, D)`` when ``down`` is set and
+``div(2^31, D)`` otherwise. The word becomes ``W + dW`` modulo 2^32, and the
+result returns ``theta`` (0 for a wrap step).
+
+Fine offset. A report with ``pair`` set is measured against the values kept
+from the previous report (its ``value_next``):
+
+::
+
+  p_a = prev_a >>> 8,   c_a = value_a >>> 8           (16 bits per component)
+  Xr  = sum_a (pr_a cr_a + pi_a ci_a)
+  Xi  = sum_a (pr_a ci_a - pi_a cr_a)
+  phi = angle(Xr, Xi)
+  N   = pos - prev_pos                                 (32-bit difference)
+  e   = div(phi * 2^15, N)
+  dW  = e >>> dpll_shift
+
+which is ``arg(sum_a R_k* R_(k+1))`` turned into a frequency over the
+measured peak distance. The measurement is taken only when ``fine_enable`` is
+set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
+are kept for the next report in every case, so that after a change of the
+reference path both heads of the next pair are measured on the new path.
+
+Frame-rate alias. Alias reports (``alias_pair`` set) do not touch the fine
+loop or the kept peak. Each adds ``sum_a conj(value_next_a) value_a``,
+formed as the fine product above, to the alias sum ``X`` (38 bits per
+component), which the report with ``pair`` set starts from 0. The report
+with ``alias_last`` set then gives
+
+::
+
+  theta = angle(Xr, Xi)
+  k     = (div(2 |theta| F, G) + 2^15) >> 16          (5 bits)
+  Q     = div(2^31, F)
+  dW    = k * Q, negated when theta < 0
+
+with ``F = frame_len`` and ``G = head_len`` from the report, and clears
+``X``. The update is issued like any other (at ``last_idx + apply_offset``,
+deadline checked) and only when ``k`` is not 0.
+
+Timing error. The error comes from the complex values at the reference lag
+and its two neighbours (``value``, ``value_early`` and ``value_late`` of the
+report). With ``r = value >>> 8``, ``e = value_early >>> 8`` and
+``l = value_late >>> 8`` per antenna and component (16 bits each):
+
+::
+
+  num   = sum_a (r_re (l_re - e_re) + r_im (l_im - e_im))     (36-bit signed)
+  sh    = max(0, bitlength(on_time) - 16)
+  numq  = num >>> sh,   den = on_time >> sh                   (den below 2^16)
+  delta = clip(div(|numq| * 2^15, den), 0, 32767), negated when numq < 0
+
+and ``delta = 0`` when ``den = 0``. For a path whose peak lies ``tau``
+symbols after the reference lag, the neighbours of a Nyquist pulse read
+about ``+tau`` and ``-tau`` times the peak value, so ``num`` is about
+``2 tau |R|^2`` and ``delta`` is ``tau`` in units of 2^-16 symbol. Note that
+the powers at the neighbours cannot serve here, because both grow as
+``tau^2`` and the sign is lost. A report of the confirmation, which carries
+no neighbours, gives ``delta = 0``.
+
+The loop, when ``timing_enable``
+is set, is
+
+::
+
+  I    = I + ((delta * 2^14) >>> ki_shift)
+  R    = tnco_nominal + I
+  step = clip((delta * 2^15) >>> kp_shift, -2^30, 2^30 - 1)
+
+A delta of one symbol is two 2-sps samples, so ``kp_shift = 0`` would remove
+the whole measured offset in one step.
+
+Update timing
+-------------
+
+Every update of a measurement applies at
+``apply_at = last_idx + apply_offset``, where ``last_idx`` is the last symbol
+index the measurement used. The engine finishes the measurement and then checks the deadline against the latest
+symbol index ``n``: the update is issued when
+``apply_at - n - 1 >= UPD_LEAD_SYMS`` (signed 32-bit difference) and skipped
+otherwise, in which case ``deadline_miss`` pulses, ``deadline_error`` is set,
+and the word (``W``, or ``I`` and the step) keeps its old value. A coarse
+result reports the skip to ``hfs_acq``. A report yields the carrier update
+first and then the timing update, each checked on its own. Because both
+loops change only the frequency word, the rate and small phase steps, the
+NCO phases are never reloaded and the loops are phase-continuous.
+
+Both loops start with the first paired code-search peaks, so they have
+converged by the time the confirmation ends. The boundary never moves
+because of SCO while the timing loop tracks, because the loop keeps the
+peak on the on-time sample.
+
+Reset
+-----
+
+Reset clears ``W``, ``I``, the kept peak and the deadline error and stops
+the engine. No update is issued until the first measurement after reset, or
+the hold value when ``nco_hold`` is set. The NCOs in ``hfs_rsmp`` share the
+core reset, so both sides start from a zero word and the nominal rate.
+
+Test vectors
+------------
+
+The testbench writes ``trk_cfg.txt`` with one record of the loop
+configuration: ``fine_enable timing_enable dpll_shift kp_shift ki_shift
+nco_hold nco_hold_freq apply_offset tnco_nominal`` (the hold frequency
+signed, the nominal rate unsigned). The configuration does not change during
+a run. ``trk_in.txt`` holds one record per measurement taken:
+``seq kind last_idx pair pos pos_next early on_time late delay down re0 im0
+re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1``, where ``seq`` counts measurements from 0,
+``kind`` is 0 for a coarse measurement (``re0 im0`` holding ``C``), 1 for a
+wrap step, 2 for a peak report and 3 for an alias report (``nre`` and
+``nim`` holding ``value_next``, ``ere``, ``eim``, ``lre`` and ``lim`` holding
+``value_early`` and ``value_late``), and unused fields are 0. An alias report
+carries ``alias_last`` in ``down``, and ``frame_len`` and ``head_len`` in
+``early`` and ``late``. ``cnco.txt`` holds
+``apply_at freq`` per carrier update (``freq`` signed), ``tnco.txt`` holds
+``apply_at rate phase_step`` per timing update, and ``trk_miss.txt`` holds
+``seq kind n`` per skipped update, ``kind`` being 0 for a carrier update and
+1 for a timing update and ``n`` the latest symbol index when it was skipped.
+``sym.txt`` gives the symbol indices seen. A checker replays
+the measurements and compares every update and skip. It is run as
+``hfs_check trk <dir>``.

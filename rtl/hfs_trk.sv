@@ -1,0 +1,585 @@
+// Carrier and timing loops, sole owner of the NCO control words.
+//
+// One sequential engine takes a coarse measurement or a peak report from
+// hfs_acq, vectors it with the shared CORDIC, divides by the delay or peak
+// distance, and issues the NCO update for the symbol index at which it
+// applies. An update that would reach the NCO too late is dropped and the
+// sticky deadline error is raised, so the words never depend on cycle timing.
+module hfs_trk
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  hfs_trk_cfg_t                    cfg,
+    input  logic               [TNCO_W-1:0] tnco_nominal,
+    input  logic                            sym_valid,
+    input  hfs_sym_meta_t                   sym_meta,
+    input  logic                            coarse_valid,
+    input  hfs_coarse_meas_t                coarse,
+    output logic                            coarse_done,
+    output hfs_coarse_result_t              coarse_result,
+    input  logic                            peak_valid,
+    input  hfs_peak_t                       peak,
+    output logic                            busy,
+    output logic                            cnco_valid,
+    output hfs_cnco_upd_t                   cnco_upd,
+    output logic                            tnco_valid,
+    output hfs_tnco_upd_t                   tnco_upd,
+    output hfs_trk_status_t                 status,
+    output logic                            deadline_miss,
+    output logic                            deadline_error
+);
+
+  localparam int unsigned ANT = CFG.antennas;
+  localparam int unsigned VEC_W = 24;
+  localparam int unsigned VEC_LIMIT_W = 21;
+  localparam int unsigned CROSS_W = 2 * IQ_W + 6;
+  localparam int unsigned DIVIDEND_W = 34;
+  localparam int unsigned DIVISOR_W = 19;
+  localparam int unsigned COUNT_W = $clog2(DIVIDEND_W + 1);
+  localparam int unsigned SHORT_W = 16;
+  localparam int unsigned MAX_DISTANCE = 8191;
+  localparam int unsigned CORDIC_LATENCY = VEC_W + 3;
+
+  typedef enum logic [3:0] {
+    ENG_IDLE,
+    ENG_PRODUCT,
+    ENG_ACCUMULATE,
+    ENG_NORMALIZE,
+    ENG_VECTOR,
+    ENG_DIVIDE,
+    ENG_CARRIER,
+    ENG_TIMING,
+    ENG_TIMING_APPLY,
+    ENG_FINISH,
+    ENG_ALIAS_K,
+    ENG_ALIAS_APPLY,
+    ENG_TIMING_PRODUCT,
+    ENG_TIMING_SUM,
+    ENG_TIMING_SETUP
+  } engine_e;
+
+  typedef enum logic [1:0] {
+    WORK_COARSE,
+    WORK_WRAP,
+    WORK_PEAK,
+    WORK_ALIAS
+  } work_e;
+
+  // Latest symbol index
+  logic [SYM_IDX_W-1:0] latest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latest <= '0;
+    end else if (sym_valid) begin
+      latest <= sym_meta.idx;
+    end
+  end
+
+  // Loop state
+  logic signed      [                CNCO_W-1:0] carrier_word;
+  logic signed      [                TNCO_W-1:0] timing_integral;
+  logic                                          have_prev;
+  hfs_acc_t         [          MAX_ANTENNAS-1:0] prev_value;
+  logic             [             SYM_IDX_W-1:0] prev_pos;
+  logic                                          hold_sent;
+
+  // Engine registers
+  engine_e                                       engine;
+  work_e                                         work;
+  hfs_coarse_meas_t                              coarse_q;
+  hfs_peak_t                                     peak_q;
+  logic             [             SYM_IDX_W-1:0] apply_at;
+  logic             [$clog2(MAX_ANTENNAS+1)-1:0] antenna;
+  logic signed      [                2*IQ_W-1:0] product_rr;
+  logic signed      [                2*IQ_W-1:0] product_ii;
+  logic signed      [                2*IQ_W-1:0] product_ri;
+  logic signed      [                2*IQ_W-1:0] product_ir;
+  logic signed      [               CROSS_W-1:0] vec_x;
+  logic signed      [               CROSS_W-1:0] vec_y;
+  logic signed      [               ANGLE_W-1:0] angle;
+  logic             [            DIVIDEND_W-1:0] dividend;
+  logic             [             DIVISOR_W-1:0] divisor;
+  logic             [             DIVISOR_W-1:0] remainder;
+  logic             [            DIVIDEND_W-1:0] quotient;
+  logic             [               COUNT_W-1:0] div_count;
+  logic                                          negative;
+  logic             [             SYM_IDX_W-1:0] distance;
+  logic                                          fine_ok;
+  logic                                          in_time;
+  logic                                          engine_timing;
+
+  // Frame-rate alias: sum over heads, multiple of the frame rate and its carrier step
+  localparam int unsigned ALIAS_K_W = 5;
+  logic signed [     CROSS_W-1:0] alias_x;
+  logic signed [     CROSS_W-1:0] alias_y;
+  logic                           alias_stage;
+  logic        [   ALIAS_K_W-1:0] alias_multiple;
+  logic signed [      CNCO_W-1:0] alias_step;
+  hfs_acc_t    [MAX_ANTENNAS-1:0] earlier;
+  logic signed [     CROSS_W-1:0] cross_x;
+  logic signed [     CROSS_W-1:0] cross_y;
+  logic                           negative_alias;
+
+  assign earlier = (work == WORK_ALIAS) ? peak_q.value_next : prev_value;
+  assign cross_x = vec_x + CROSS_W'(product_rr) + CROSS_W'(product_ii);
+  assign cross_y = vec_y + CROSS_W'(product_ri) - CROSS_W'(product_ir);
+  assign alias_step = negative_alias ? -CNCO_W'(alias_multiple * quotient[CNCO_W-1:0])
+      : CNCO_W'(alias_multiple * quotient[CNCO_W-1:0]);
+
+  // Registered, because the deadline test that follows is a 32-bit compare of its own
+  always_ff @(posedge clk) begin
+    apply_at <= ((work == WORK_COARSE || work == WORK_WRAP) ? coarse_q.last_idx : peak_q.last_idx)
+        + SYM_IDX_W'(cfg.apply_offset);
+  end
+  assign in_time = ($signed(apply_at - latest - 1'b1) >= $signed(SYM_IDX_W'(UPD_LEAD_SYMS)));
+  assign distance = peak_q.pos - prev_pos;
+  assign fine_ok = cfg.fine_enable && peak_q.pair && have_prev && (distance != '0)
+      && (distance <= SYM_IDX_W'(MAX_DISTANCE));
+  assign busy = (engine != ENG_IDLE);
+
+  // Vector fits the CORDIC input range
+  logic vec_fits;
+
+  assign vec_fits = fits(vec_x) && fits(vec_y);
+
+  function automatic logic fits(logic signed [CROSS_W-1:0] value);
+    return (value >= -CROSS_W'(2 ** (VEC_LIMIT_W - 1)))
+        && (value <= CROSS_W'(2 ** (VEC_LIMIT_W - 1) - 1));
+  endfunction
+
+  // Shared CORDIC, vectoring only
+  logic                                       cordic_in_valid;
+  logic                                       cordic_out_valid;
+  logic signed [                   VEC_W-1:0] cordic_x;
+  logic signed [                   VEC_W-1:0] cordic_y;
+  logic signed [                 ANGLE_W-1:0] cordic_angle;
+  logic                                       cordic_tag;
+  logic        [$clog2(CORDIC_LATENCY+2)-1:0] cordic_wait;
+
+  assign cordic_in_valid = (engine == ENG_NORMALIZE) && vec_fits;
+
+  hfs_cordic #(
+      .WIDTH  (VEC_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_in_valid),
+      .in_vector(1'b1),
+      .in_x     (VEC_W'(vec_x)),
+      .in_y     (VEC_W'(vec_y)),
+      .in_angle ('0),
+      .in_tag   (1'b0),
+      .out_valid(cordic_out_valid),
+      .out_x    (cordic_x),
+      .out_y    (cordic_y),
+      .out_angle(cordic_angle),
+      .out_tag  (cordic_tag)
+  );
+
+  // Timing error operands: Re(conj(R0) (Rlate - Rearly)) over the antennas, and the on-time
+  // power, both shifted so that the power fits 16 bits
+  localparam int unsigned TIMING_NUM_W = 2 * IQ_W + 4;
+  logic signed [TIMING_NUM_W-1:0] timing_num;
+  logic signed [        2*IQ_W:0] timing_part_re;
+  logic signed [        2*IQ_W:0] timing_part_im;
+  logic signed [TIMING_NUM_W-1:0] timing_num_short;
+  logic        [     SHORT_W-1:0] power_on;
+  logic        [             5:0] power_shift;
+
+  always_comb begin
+    power_shift = '0;
+    for (int b = SHORT_W; b < PEAK_POWER_W; b++) begin
+      if (peak_q.on_time[b]) begin
+        power_shift = 6'(b - SHORT_W + 1);
+      end
+    end
+    power_on         = SHORT_W'(peak_q.on_time >> power_shift);
+    timing_num_short = timing_num >>> power_shift;
+  end
+
+  // Signed quotient and the loop terms
+  logic signed [ DIVIDEND_W:0] signed_quotient;
+  logic signed [   CNCO_W-1:0] carrier_step;
+  logic signed [    ANGLE_W:0] timing_error;
+  logic signed [   TNCO_W-1:0] integral_next;
+  logic signed [TNCO_FRAC_W:0] phase_step;
+  logic signed [   TNCO_W+1:0] proportional;
+
+  assign carrier_step = (work == WORK_PEAK) ? CNCO_W'(signed_quotient >>> cfg.dpll_shift)
+      : CNCO_W'(signed_quotient);
+
+  always_comb begin
+    if (signed_quotient > (DIVIDEND_W + 1)'(32767)) begin
+      timing_error = (ANGLE_W + 1)'(32767);
+    end else if (signed_quotient < -(DIVIDEND_W + 1)'(32768)) begin
+      timing_error = -(ANGLE_W + 1)'(32768);
+    end else begin
+      timing_error = (ANGLE_W + 1)'(signed_quotient);
+    end
+    integral_next = timing_integral +
+        TNCO_W'(($signed(TNCO_W'(timing_error)) <<< 14) >>> cfg.ki_shift);
+    proportional = ($signed((TNCO_W + 2)'(timing_error)) <<< 15) >>> cfg.kp_shift;
+    if (proportional > (TNCO_W + 2)'(2 ** TNCO_FRAC_W - 1)) begin
+      phase_step = (TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W - 1);
+    end else if (proportional < -(TNCO_W + 2)'(2 ** TNCO_FRAC_W)) begin
+      phase_step = -(TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W);
+    end else begin
+      phase_step = (TNCO_FRAC_W + 1)'(proportional);
+    end
+  end
+
+  // Restoring divider step
+  logic [DIVISOR_W+1:0] trial;
+
+  assign trial = {1'b0, remainder, dividend[DIVIDEND_W-1]} - {2'b0, divisor};
+
+  // Engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine          <= ENG_IDLE;
+      alias_multiple  <= '0;
+      alias_stage     <= '0;
+      angle           <= '0;
+      cnco_upd        <= '0;
+      coarse_q        <= '0;
+      coarse_result   <= '0;
+      div_count       <= '0;
+      dividend        <= '0;
+      divisor         <= '0;
+      negative        <= '0;
+      negative_alias  <= '0;
+      peak_q          <= '0;
+      prev_pos        <= '0;
+      prev_value      <= '0;
+      product_ii      <= '0;
+      product_ir      <= '0;
+      product_ri      <= '0;
+      product_rr      <= '0;
+      quotient        <= '0;
+      remainder       <= '0;
+      signed_quotient <= '0;
+      timing_num      <= '0;
+      timing_part_im  <= '0;
+      timing_part_re  <= '0;
+      tnco_upd        <= '0;
+      vec_x           <= '0;
+      vec_y           <= '0;
+      work            <= WORK_COARSE;
+      carrier_word    <= '0;
+      timing_integral <= '0;
+      have_prev       <= 1'b0;
+      hold_sent       <= 1'b0;
+      coarse_done     <= 1'b0;
+      cnco_valid      <= 1'b0;
+      tnco_valid      <= 1'b0;
+      deadline_miss   <= 1'b0;
+      deadline_error  <= 1'b0;
+      cordic_wait     <= '0;
+      antenna         <= '0;
+      alias_x         <= '0;
+      alias_y         <= '0;
+    end else begin
+      coarse_done   <= 1'b0;
+      cnco_valid    <= 1'b0;
+      tnco_valid    <= 1'b0;
+      deadline_miss <= 1'b0;
+
+      // Held carrier word
+      if (!cfg.nco_hold) begin
+        hold_sent <= 1'b0;
+      end else if (sym_valid && !hold_sent && (engine == ENG_IDLE)) begin
+        hold_sent         <= 1'b1;
+        carrier_word      <= cfg.nco_hold_freq;
+        cnco_valid        <= 1'b1;
+        cnco_upd.freq     <= cfg.nco_hold_freq;
+        cnco_upd.apply_at <= sym_meta.idx + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
+      end
+
+      case (engine)
+        ENG_IDLE: begin
+          if (coarse_valid) begin
+            coarse_q <= coarse;
+            if (cfg.nco_hold) begin
+              coarse_done   <= 1'b1;
+              coarse_result <= '{angle: '0, apply_at: '0, skipped: 1'b1};
+            end else if (coarse.wrap) begin
+              angle     <= '0;
+              negative  <= coarse.down;
+              dividend  <= DIVIDEND_W'(2 ** 31);
+              divisor   <= DIVISOR_W'(coarse.delay);
+              remainder <= '0;
+              div_count <= '0;
+              work      <= WORK_WRAP;
+              engine    <= ENG_DIVIDE;
+            end else begin
+              work   <= WORK_COARSE;
+              vec_x  <= CROSS_W'(coarse.re);
+              vec_y  <= CROSS_W'(coarse.im);
+              engine <= ENG_NORMALIZE;
+            end
+          end else if (peak_valid && !cfg.nco_hold) begin
+            work    <= peak.alias_pair ? WORK_ALIAS : WORK_PEAK;
+            peak_q  <= peak;
+            vec_x   <= (peak.alias_pair && !peak.pair) ? alias_x : '0;
+            vec_y   <= (peak.alias_pair && !peak.pair) ? alias_y : '0;
+            antenna <= '0;
+            engine  <= ENG_PRODUCT;
+          end
+        end
+
+        ENG_PRODUCT: begin
+          if ((work == WORK_PEAK) && !fine_ok) begin
+            engine <= ENG_TIMING;
+          end else begin
+            product_rr <= short16(earlier[antenna].re) * short16(peak_q.value[antenna].re);
+            product_ii <= short16(earlier[antenna].im) * short16(peak_q.value[antenna].im);
+            product_ri <= short16(earlier[antenna].re) * short16(peak_q.value[antenna].im);
+            product_ir <= short16(earlier[antenna].im) * short16(peak_q.value[antenna].re);
+            engine     <= ENG_ACCUMULATE;
+          end
+        end
+
+        ENG_ACCUMULATE: begin
+          vec_x <= cross_x;
+          vec_y <= cross_y;
+          if ((32'(antenna) + 1 >= ANT) && (work == WORK_ALIAS)) begin
+            alias_x <= cross_x;
+            alias_y <= cross_y;
+            engine  <= peak_q.alias_last ? ENG_NORMALIZE : ENG_IDLE;
+          end else if (32'(antenna) + 1 >= ANT) begin
+            engine <= ENG_NORMALIZE;
+          end else begin
+            antenna <= antenna + 1'b1;
+            engine  <= ENG_PRODUCT;
+          end
+        end
+
+        ENG_NORMALIZE: begin
+          if (vec_fits) begin
+            cordic_wait <= '0;
+            engine      <= ENG_VECTOR;
+          end else begin
+            vec_x <= vec_x >>> 1;
+            vec_y <= vec_y >>> 1;
+          end
+        end
+
+        ENG_VECTOR: begin
+          if (cordic_out_valid) begin
+            angle          <= cordic_angle;
+            negative       <= cordic_angle[ANGLE_W-1];
+            negative_alias <= cordic_angle[ANGLE_W-1];
+            if (work == WORK_ALIAS) begin
+              dividend <= DIVIDEND_W'(absolute(
+                  cordic_angle
+              )) * DIVIDEND_W'({peak_q.frame_len, 1'b0});
+              divisor <= DIVISOR_W'(peak_q.head_len);
+              alias_stage <= 1'b0;
+            end else begin
+              dividend <= DIVIDEND_W'(absolute(cordic_angle)) << 15;
+              divisor  <= (work == WORK_PEAK) ? DIVISOR_W'(distance) : DIVISOR_W'(coarse_q.delay);
+            end
+            remainder <= '0;
+            div_count <= '0;
+            engine    <= ENG_DIVIDE;
+          end
+        end
+
+        ENG_DIVIDE: begin
+          if (div_count == COUNT_W'(DIVIDEND_W)) begin
+            signed_quotient <= negative ? -$signed({1'b0, quotient}) : $signed({1'b0, quotient});
+            if (work == WORK_ALIAS) begin
+              engine <= alias_stage ? ENG_ALIAS_APPLY : ENG_ALIAS_K;
+            end else begin
+              engine <= (work == WORK_PEAK && engine_timing) ? ENG_TIMING_APPLY : ENG_CARRIER;
+            end
+          end else begin
+            div_count <= div_count + 1'b1;
+            dividend  <= dividend << 1;
+            if (!trial[DIVISOR_W+1]) begin
+              remainder <= trial[DIVISOR_W-1:0];
+              quotient  <= {quotient[DIVIDEND_W-2:0], 1'b1};
+            end else begin
+              remainder <= {remainder[DIVISOR_W-2:0], dividend[DIVIDEND_W-1]};
+              quotient  <= {quotient[DIVIDEND_W-2:0], 1'b0};
+            end
+          end
+        end
+
+        ENG_CARRIER: begin
+          if (in_time) begin
+            carrier_word      <= carrier_word + carrier_step;
+            cnco_valid        <= 1'b1;
+            cnco_upd.freq     <= carrier_word + carrier_step;
+            cnco_upd.apply_at <= apply_at;
+          end else begin
+            deadline_miss  <= 1'b1;
+            deadline_error <= 1'b1;
+          end
+          if (work == WORK_PEAK) begin
+            engine <= ENG_TIMING;
+          end else begin
+            coarse_done            <= 1'b1;
+            coarse_result.angle    <= angle;
+            coarse_result.apply_at <= apply_at;
+            coarse_result.skipped  <= !in_time;
+            engine                 <= ENG_IDLE;
+          end
+        end
+
+        ENG_TIMING: begin
+          timing_num <= '0;
+          antenna    <= '0;
+          engine     <= cfg.timing_enable ? ENG_TIMING_PRODUCT : ENG_FINISH;
+        end
+
+        ENG_TIMING_PRODUCT: begin
+          timing_part_re <= (2 * IQ_W + 1)'(short16(
+              peak_q.value[antenna].re
+          )) * (2 * IQ_W + 1)'(spread(
+              peak_q.value_late[antenna].re, peak_q.value_early[antenna].re
+          ));
+          timing_part_im <= (2 * IQ_W + 1)'(short16(
+              peak_q.value[antenna].im
+          )) * (2 * IQ_W + 1)'(spread(
+              peak_q.value_late[antenna].im, peak_q.value_early[antenna].im
+          ));
+          engine <= ENG_TIMING_SUM;
+        end
+
+        ENG_TIMING_SUM: begin
+          timing_num <= timing_num + TIMING_NUM_W'(timing_part_re) + TIMING_NUM_W'(timing_part_im);
+          if (32'(antenna) + 1 >= ANT) begin
+            engine <= ENG_TIMING_SETUP;
+          end else begin
+            antenna <= antenna + 1'b1;
+            engine  <= ENG_TIMING_PRODUCT;
+          end
+        end
+
+        ENG_TIMING_SETUP: begin
+          if (power_on == '0) begin
+            signed_quotient <= '0;
+            engine          <= ENG_TIMING_APPLY;
+          end else begin
+            negative  <= timing_num_short[TIMING_NUM_W-1];
+            dividend  <= DIVIDEND_W'(absolute_num(timing_num_short)) << 15;
+            divisor   <= DIVISOR_W'(power_on);
+            remainder <= '0;
+            div_count <= '0;
+            engine    <= ENG_DIVIDE;
+          end
+        end
+
+        ENG_TIMING_APPLY: begin
+          if (in_time) begin
+            timing_integral     <= integral_next;
+            tnco_valid          <= 1'b1;
+            tnco_upd.rate       <= tnco_nominal + TNCO_W'(integral_next);
+            tnco_upd.phase_step <= phase_step;
+            tnco_upd.apply_at   <= apply_at;
+          end else begin
+            deadline_miss  <= 1'b1;
+            deadline_error <= 1'b1;
+          end
+          engine <= ENG_FINISH;
+        end
+
+        ENG_ALIAS_K: begin
+          alias_multiple <= ALIAS_K_W'((quotient + DIVIDEND_W'(2 ** 15)) >> 16);
+          dividend       <= DIVIDEND_W'(2 ** 31);
+          divisor        <= DIVISOR_W'(peak_q.frame_len);
+          remainder      <= '0;
+          div_count      <= '0;
+          alias_stage    <= 1'b1;
+          engine         <= ENG_DIVIDE;
+        end
+
+        ENG_ALIAS_APPLY: begin
+          alias_x <= '0;
+          alias_y <= '0;
+          if ((alias_multiple != '0) && in_time) begin
+            carrier_word      <= carrier_word + alias_step;
+            cnco_valid        <= 1'b1;
+            cnco_upd.freq     <= carrier_word + alias_step;
+            cnco_upd.apply_at <= apply_at;
+          end else if (alias_multiple != '0) begin
+            deadline_miss  <= 1'b1;
+            deadline_error <= 1'b1;
+          end
+          engine <= ENG_IDLE;
+        end
+
+        ENG_FINISH: begin
+          have_prev  <= 1'b1;
+          prev_value <= peak_q.value_next;
+          prev_pos   <= peak_q.pos_next;
+          engine     <= ENG_IDLE;
+        end
+
+        default: begin
+          engine <= ENG_IDLE;
+        end
+      endcase
+
+      if (engine == ENG_VECTOR) begin
+        cordic_wait <= cordic_wait + 1'b1;
+      end
+    end
+  end
+
+  // The divider serves the timing error once the carrier part is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_timing <= 1'b0;
+    end else if (engine == ENG_TIMING) begin
+      engine_timing <= 1'b1;
+    end else if (engine == ENG_IDLE) begin
+      engine_timing <= 1'b0;
+    end
+  end
+
+  function automatic logic signed [IQ_W-1:0] short16(logic signed [CORR_ACC_W-1:0] value);
+    return IQ_W'(value >>> (CORR_ACC_W - IQ_W));
+  endfunction
+
+  function automatic logic [ANGLE_W:0] absolute(logic signed [ANGLE_W-1:0] value);
+    return (value < 0) ?
+        (ANGLE_W + 1)'(-$signed({value[ANGLE_W-1], value})) : (ANGLE_W + 1)'(value);
+  endfunction
+
+  function automatic logic signed [IQ_W:0] spread(logic signed [CORR_ACC_W-1:0] late_value,
+                                                  logic signed [CORR_ACC_W-1:0] early_value);
+    return (IQ_W + 1)'(short16(late_value)) - (IQ_W + 1)'(short16(early_value));
+  endfunction
+
+  function automatic logic [TIMING_NUM_W-1:0] absolute_num(logic signed [TIMING_NUM_W-1:0] value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  assign status.cfo = carrier_word;
+  assign status.sco = timing_integral;
+
+`ifndef SYNTHESIS
+  a_cordic_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine == ENG_VECTOR |-> cordic_wait <= ($bits(
+      cordic_wait
+  ))'(CORDIC_LATENCY + 1))
+  else $error("hfs_trk CORDIC result did not arrive");
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) !((coarse_valid || peak_valid) && busy))
+  else $error("hfs_trk measurement arrived while busy");
+
+  a_divisor_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) engine == ENG_DIVIDE |-> divisor != '0)
+  else $error("hfs_trk divide by zero");
+`endif
+
+endmodule
