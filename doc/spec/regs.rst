@@ -1,0 +1,203 @@
+Register block (hfs_regs)
+=========================
+
+``hfs_regs`` holds two copies of the configuration. Software writes the shadow
+set through APB, and the active set drives ``cfg`` (``hfs_regset_t``) to the
+rest of the core. A commit copies the shadow set into the active set, at a
+frame boundary while the receiver is locked and at once while it is not. When a
+commit changes the head mode, the block first walks the PN generator through
+its period to check the polynomial, and after the copy rebuilds the tables that
+``hfs_acq`` and ``hfs_pnr`` read. This section gives that sequence to the bit
+and to the cycle. The register map and the APB behaviour are in the interface
+document.
+
+Commit sequence
+---------------
+
+A commit is requested by writing 1 to ``COMMIT.REQUEST``. From the cycle after
+that write until the sequence ends, ``COMMIT_STATUS.BUSY`` is set and the shadow
+set and the staging bank are frozen (writes to them answer PSLVERR and change
+nothing). The sequencer runs through the states below. We call the commit a
+*mode commit* when any of ``acq.mode.degree``, ``acq.mode.pre_len``,
+``acq.mode.post_len``, ``acq.pn_taps``, ``acq.pn_base`` or ``acq.phase_count``
+differs between the shadow and the active set, when the staging bank was
+written since the last accepted commit (``STAGING_DIRTY``), or when the derived
+tables are not valid (``TABLES_VALID`` is 0, as after reset).
+
+========== ===================== ================================================
+state      cycles                action
+========== ===================== ================================================
+CHECK      1                     static checks of the frozen shadow set
+WALK       L + 1 (mode commit)   generator walk and primitivity verdict
+PENDING    1 or more             wait for the boundary while locked
+ENTRIES    257 (mode commit)     shift lookup, staging refill, slip insertion
+WRAP       1 (mode commit)       insertion of the wrap difference
+RUNS       N (mode commit)       longest run of ambiguous differences
+DONE       1 (mode commit)       tables valid, run length latched
+========== ===================== ================================================
+
+Here L = 2^degree - 1 and N = ``phase_count`` of the shadow set, which is the
+active set's value once the commit is applied. A commit that fails the static
+checks leaves CHECK for idle. A walk that fails the verdict leaves WALK for
+idle after its L + 1 cycles. In both cases nothing is applied, ``REJECTED`` and the
+cause bits are set, ``STAGING_DIRTY`` keeps its value and ``CONFIG_ERROR`` is
+raised in the interrupt status.
+
+PENDING applies the commit in its first cycle in which the receiver is not
+locked (``acq_status.state`` is not ``HFS_ACQ_LOCKED``) or ``frame_valid`` is
+high. A boundary that falls in the request cycle, in CHECK or in WALK is not
+used. The copy happens on the clock edge that ends that PENDING cycle, so
+``cfg`` holds the new set from the next cycle on, and ``cfg_commit`` is high
+for exactly that one cycle. ``mode_commit`` is high in the same cycle for a
+mode commit. A unit that samples ``cfg`` together with ``frame_valid`` (the
+per-frame snapshot in ``hfs_sched``) therefore still sees the old set for the
+head that triggered the commit, and the next head is the first one with the
+new set.
+
+A commit that is not a mode commit ends with PENDING. Its BUSY time is 2
+cycles while unlocked. A mode commit while unlocked is busy for
+L + N + 262 cycles in total (CHECK 1, WALK L + 1, PENDING 1, ENTRIES 257,
+WRAP 1, RUNS N, DONE 1). For example, FH420 with a 225-entry table keeps BUSY
+high for 255 + 225 + 262 = 742 cycles. While locked, PENDING adds the wait for
+the boundary. ``COMMIT_DONE`` (accepted) or ``CONFIG_ERROR`` (rejected) reads
+as set in the interrupt status from the first cycle after the last busy
+cycle.
+
+Static checks
+-------------
+
+The checks read the frozen shadow set and the candidate bank, which is the
+staging bank when ``STAGING_DIRTY`` is set and the active bank otherwise. They
+run on every commit. A commit is rejected with the cause bit shown when:
+
+============ ====================================================================
+cause        rule
+============ ====================================================================
+ERR_LENGTH   degree is not 8 or 9, or pre_len > L, or post_len > L, or
+             pre_len + L + post_len > 945, or margin > pre_len + post_len
+ERR_COUNT    phase_count is 0 or greater than 256
+ERR_ENTRY    pn_base or a candidate entry k < phase_count is 0, or is 256 or more
+             at degree 8
+============ ====================================================================
+
+The margin rule keeps the circular-correlation window of L symbols, which ends
+``margin`` symbols before the body, inside the head. ERR_COUNT and ERR_ENTRY
+are evaluated only when ERR_LENGTH is clear (ERR_ENTRY needs the degree).
+
+Generator walk
+--------------
+
+The walk uses the generator step of ``hfs_lfsr`` (section on shared leaves)
+with the shadow ``degree`` and ``pn_taps``, so the shifts agree with the chips
+that the head-chip generator produces. Let x_0 = ``pn_base`` and
+x_(j+1) = step(x_j). In walk cycle j (j = 0 to L - 1) the reverse map is
+written with rev[x_j] = j, walk cycle L compares x_L, and the verdict needs
+all of:
+
+* x_j is not 0 for every j in 0 to L - 1,
+* x_j differs from x_0 for every j in 1 to L - 1,
+* x_L equals x_0.
+
+With a nonzero ``pn_base`` of ``degree`` bits (guaranteed by the static
+checks) a polynomial passes exactly when it is primitive, because the sequence
+then returns to its start after L steps and not before. A failed verdict sets
+ERR_POLY.
+
+Derived tables
+--------------
+
+After the copy the tables are rebuilt from the active bank, which after a swap
+is the bank that was staged. The banks swap only when ``STAGING_DIRTY`` was
+set, so a later commit of unrelated registers never brings an old table back.
+The new staging bank is then refilled from the active one, and software always
+edits a copy of the table in force.
+
+Let e_k be active entry k and s_k its shift. In ENTRIES cycle c (c = 0 to 256)
+the reverse map is read at address e_c (c up to 255), staging entry c is
+written with active entry c (c up to 255), and the read data of cycle c - 1
+arrives. The table is filled as:
+
+* s_k = rev[e_k] for k < N,
+* s_k = 0 for N <= k < 256.
+
+The slip map has one entry per difference d in 0 to L - 1, each with a ``hit``
+bit, an ``ambiguous`` bit and an 8-bit ``index``, all cleared on the copy. The
+successive differences are d_i = (s_(i+1) - s_i) mod L for i = 0 to N - 2, and
+the wrap difference d_(N-1) = (s_0 - s_(N-1)) mod L. Every d_i is inserted in
+order of i (d_0 to d_(N-2) during ENTRIES, d_(N-1) in WRAP). Inserting d with
+index (i + 1) mod N does:
+
+* when slip[d].hit is 0: hit = 1, ambiguous = 0, index = (i + 1) mod N,
+* when slip[d].hit is 1: ambiguous = 1, index unchanged.
+
+An ambiguous entry therefore keeps the index of the first i that produced it.
+For a table of one entry, d_0 = 0 with index 0.
+
+RUNS visits i = 0 to N - 1 and reads a_i = slip[d_i].ambiguous. The longest
+run ``AMB_RUN`` is the longest cyclic run of consecutive i with a_i = 1, in 0
+to N. A run that reaches i = N - 1 continues at i = 0. When every a_i is 1 the
+run is N and ``NO_UNIQUE`` is set. The run bounds how many frame pairs head
+identification may wait. ``NO_UNIQUE`` flags the table but does not reject the
+commit.
+
+Example: N = 4 with shifts 0, 10, 20, 30 at L = 255 gives the differences 10,
+10, 10 and 225. The slip map holds entry 10 with hit, ambiguous and index 1,
+and entry 225 with hit and index 0. The ambiguous flags are 1, 1, 1, 0, so
+``AMB_RUN`` is 3 and ``NO_UNIQUE`` is clear.
+
+Read ports
+----------
+
+Three read ports answer combinationally from flops. ``tbl_acq`` and ``tbl_pnr``
+(``hfs_tbl_rd_t`` to ``hfs_tbl_rsp_t``) return active entry ``index`` as
+``state`` and s_index as ``shift``. ``slip`` (``hfs_slip_rd_t`` to
+``hfs_slip_rsp_t``) returns slip[``diff``]. All its fields read as 0 while
+``TABLES_VALID`` is 0 and for ``diff`` of L or more, and ``index`` reads as 0
+whenever ``hit`` is 0. ``TABLES_VALID`` is cleared
+on the copy of a mode commit and set in DONE.
+
+Storage
+-------
+
+The two phase-table banks (2 x 256 x 9 bits), the shift table (256 x 9) and the
+slip map (511 x 10) are flops, because the read ports answer in the same
+cycle. The reverse map (512 x 9 bits) is used only inside the sequence and sits
+in one single-port RAM behind ``hfs_ram_sp``. Its contents are not reset and
+are never read before the walk has written them.
+
+Test vectors
+------------
+
+The ``regs_tables`` test programs a series of commit cases while unlocked and
+writes three files in its run directory. Every case programs degree, taps,
+base, ambles, margin, phase count and the staging entries, then commits.
+
+``commits.txt`` has one record per case:
+
+=========== =============================================================
+field       meaning
+=========== =============================================================
+case        case number, from 0
+degree      ``acq.mode.degree``
+taps        ``acq.pn_taps``
+base        ``acq.pn_base``
+count       ``acq.phase_count``
+pre         ``acq.mode.pre_len``
+post        ``acq.mode.post_len``
+margin      ``acq.margin``
+rejected    ``COMMIT_STATUS.REJECTED`` after the commit
+err_length  ``COMMIT_STATUS.ERR_LENGTH``
+err_poly    ``COMMIT_STATUS.ERR_POLY``
+err_entry   ``COMMIT_STATUS.ERR_ENTRY``
+err_count   ``COMMIT_STATUS.ERR_COUNT``
+no_unique   ``TABLE_STATUS.NO_UNIQUE`` (-1 when rejected)
+amb_run     ``TABLE_STATUS.AMB_RUN`` (-1 when rejected)
+=========== =============================================================
+
+``entries.txt`` has one record per programmed entry of every case, k from 0
+to min(count, 256) - 1 (``case index state shift``), where ``state`` is the staged entry and
+``shift`` is the value read on ``tbl_acq`` after the commit, or -1 when the
+case was rejected. ``slip.txt`` has one record per difference d in 0 to L - 1
+of every accepted case (``case diff hit ambiguous index``), read on the
+``slip`` port. A rejected case leaves the tables of the last accepted case in
+force, and the next case starts from them.
