@@ -72,3 +72,7 @@ $(eval $(call hfs_cmd_test,top_reset_adc,$(TOP_BUILD),\
 $(eval $(call hfs_cmd_test,top_reset_core,$(TOP_BUILD),\
   $(call top_run,top_reset_core,$(BUILD)/top_reset_core,$(TOP_AWGN) --frames 30 --seed 27 \
     --snr 25,+test=reset_core +seed=27 +max_frames=30)))
+
+# The parent make builds the model tools first, so the serialized build above finds them current
+TOP_TESTS := top_smoke top_bittrue top_mer top_cfo top_acq top_stall top_reset_adc top_reset_core
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Draw and run the planted-fault (mutant) table of the RTL."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in order from a position given by the row number
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" >>> ", " >> "),
+    (r"\bif \((.*)\)( begin)?$", r"if (!(\1))\2"),
+]
+
+# The test that each unit's faults run against
+UNIT_TESTS = {
+    "fifo": "leaves_fifo",
+    "lfsr": "leaves_lfsr",
+    "cordic": "leaves_cordic",
+    "fe": "fe_bittrue",
+    "regs": "regs_commit",
+    "rsmp": "rsmp_random",
+    "corr": "corr_vectors",
+    "acq": "acq_cfo0",
+    "trk": "trk_dpll",
+    "chest": "chest_small",
+    "pnr": "pnr_fh420",
+    "fft": "fft_bittrue",
+    "eq": "eq_small",
+    "sched": "sched_own",
+}
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|done|start|last|enable|en|we|flush|"
+                     r"count|counter|owner|grant|req|rsp|commit|lock)\w*", re.I)
+
+
+def unit_of(path):
+    name = os.path.basename(path)[len("hfs_"):-len(".sv")]
+    for unit in UNIT_TESTS:
+        if name == unit or name.startswith(unit + "_") or name.startswith("async_" + unit):
+            return unit
+    if name == "chipgen":
+        return "lfsr"
+    return None
+
+
+def candidates():
+    rows = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if not name.endswith(".sv") or unit_of(name) is None:
+            continue
+        path = os.path.join("rtl", name)
+        in_checks = False
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.read().split("\n")
+        counts = {}
+        for text in lines:
+            counts[text.strip()] = counts.get(text.strip(), 0) + 1
+        if True:
+            for number, text in enumerate(lines, 1):
+                line = text.rstrip("\n")
+                stripped = line.strip()
+                if stripped.startswith("`ifndef SYNTHESIS"):
+                    in_checks = True
+                if stripped.startswith("`endif"):
+                    in_checks = False
+                if in_checks or stripped.startswith("//") or not stripped:
+                    continue
+                # A fault must name one line, and a reset branch is not a fault of the logic
+                if counts[stripped] > 1 or "rst_n" in stripped:
+                    continue
+                if re.match(r"(logic|localparam|parameter|input|output|typedef|import|module)\b",
+                            stripped):
+                    continue
+                if any(re.search(pattern, line) for pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL.search(line) else "data"
+                    rows.append((path, number, line, kind))
+    return rows
+
+
+def mutate(line, start):
+    for step in range(len(OPERATORS)):
+        pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        if re.search(pattern, line):
+            return re.sub(pattern, replacement, line, count=1)
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], c[2]) not in taken]
+    lines = "\n".join(f"{index}" for index in range(len(pool))) + "\n"
+    with tempfile.NamedTemporaryFile() as source:
+        source.write((seed * 4096).encode())
+        source.flush()
+        order = subprocess.run(["shuf", f"--random-source={source.name}"], input=lines,
+                               capture_output=True, text=True, check=True).stdout.split()
+    picked = {"control": [], "data": []}
+    for index in order:
+        path, number, line, kind = pool[int(index)]
+        if len(picked[kind]) < count // 2:
+            picked[kind].append((path, number, line, kind))
+    next_id = len(rows) + 1
+    for path, number, line, kind in picked["control"] + picked["data"]:
+        new = mutate(line, next_id)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "kind": kind, "file": path,
+                     "line": str(number), "old": line.strip(), "new": new.strip(),
+                     "test": UNIT_TESTS[unit_of(path)]})
+        next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the tree and run "
+                     "against its test by scripts/mutants.py run\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, build):
+    copy = os.path.join(build, "mutants", row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ["Makefile", "rtl", "dv", "scripts", "sw", "syn", ".verible-format"]:
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, item))
+        elif os.path.exists(source):
+            shutil.copy(source, copy)
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        text = handle.read().split("\n")
+    hits = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+    if len(hits) != 1:
+        return "gone"
+    index = hits[0]
+    text[index] = text[index].replace(row["old"], row["new"])
+    with open(target, "w") as handle:
+        handle.write("\n".join(text))
+    result = subprocess.run(["make", "--no-print-directory", "-C", copy, f"test-{row['test']}",
+                             "BUILD=build"], capture_output=True, text=True)
+    verdict_file = os.path.join(copy, "build", "results", row["test"] + ".res")
+    verdict = open(verdict_file).read() if os.path.exists(verdict_file) else ""
+    log = os.path.join(copy, "build", row["test"], "test.log")
+    log_text = open(log).read() if os.path.exists(log) else ""
+    if "build exited" in verdict:
+        return "no-build"
+    if "timed out" in verdict:
+        return "timeout"
+    if verdict.startswith("FAIL") or result.returncode != 0:
+        return "killed"
+    if verdict.startswith("PASS"):
+        return "survived"
+    return "error" if log_text == "" else "killed"
+
+
+def run(build, ids, jobs):
+    from concurrent.futures import ThreadPoolExecutor
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    with ThreadPoolExecutor(jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, build), rows))
+    killed = 0
+    for row, verdict in zip(rows, verdicts):
+        print(f"{row['id']} {row['unit']:6} {row['test']:14} {verdict}")
+        killed += verdict == "killed"
+    counted = [v for v in verdicts if v not in ("gone", "no-build")]
+    print(f"{killed} of {len(counted)} mutants killed")
+    waived = {line.split()[0] for line in open(os.path.join(ROOT, "dv", "mutants", "waived.txt"))
+              if line.strip() and not line.startswith("#")}
+    bad = [row["id"] for row, v in zip(rows, verdicts)
+           if v in ("survived", "timeout", "error") and row["id"] not in waived]
+    if bad:
+        print("RESULT: FAIL not killed: " + " ".join(bad))
+        return 1
+    print("RESULT: PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--seed", default="hornfels-demod")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--build", default=os.path.join(ROOT, "build"))
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.build, args.ids, args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
