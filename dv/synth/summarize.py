@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Collect the synthesis and timing reports of each unit into summary.txt."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def flow_dir(root, unit, kind):
+    return root / unit / kind / "asap7" / unit / "base"
+
+
+def read_stat(path):
+    text = path.read_text()
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
+    area = re.search(r"Chip area for (?:top )?module '\\?[\w$]+': ([\d.]+)", text)
+    if not cells or not area:
+        raise ValueError(f"{path}: no cell count or area")
+    return int(cells.group(1)), float(area.group(1))
+
+
+def read_memories(path):
+    """Arrays that yosys kept as memories, split into RAMs (left in flops) and ROMs (logic)."""
+    design = json.loads(path.read_text())
+    found = {"ram": [0, 0], "rom": [0, 0]}
+    for module in design["modules"].values():
+        for cell in module["cells"].values():
+            if cell["type"].startswith("$mem"):
+                parameters = cell["parameters"]
+                kind = "ram" if int(parameters["WR_PORTS"], 2) > 0 else "rom"
+                found[kind][0] += 1
+                found[kind][1] += int(parameters["SIZE"], 2) * int(parameters["WIDTH"], 2)
+    return {
+        kind: f"{count} ({bits} b)" if count else "none" for kind, (count, bits) in found.items()
+    }
+
+
+def read_timing(path):
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        fields[key] = value.strip()
+    if fields.get("complete") != "yes":
+        raise ValueError(f"{path}: incomplete")
+    for key in ("setup_slack", "hold_slack", "macros"):
+        if key not in fields:
+            raise ValueError(f"{path}: no {key}")
+    return fields
+
+
+def read_runtime(path):
+    found = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", path.read_text())
+    if not found:
+        raise ValueError(f"{path}: no elapsed time")
+    hours, minutes, seconds = found.groups()
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+
+
+def read_unconstrained(path):
+    text = path.read_text()
+    found = re.search(r"There (?:are|is) (\d+) unconstrained endpoints?", text)
+    return int(found.group(1)) if found else 0
+
+
+def unit_result(root, unit):
+    stat = flow_dir(root, unit, "reports") / "synth_stat.txt"
+    memories = flow_dir(root, unit, "results") / "mem.json"
+    timing = root / unit / "timing.txt"
+    check = root / unit / "check_setup.rpt"
+    log = flow_dir(root, unit, "logs") / "1_2_yosys.log"
+    for path in (stat, memories, timing, check, log):
+        if not path.is_file():
+            raise ValueError(f"{path} is missing")
+    cells, area = read_stat(stat)
+    arrays = read_memories(memories)
+    fields = read_timing(timing)
+    fields["cells"] = cells
+    fields["area"] = area
+    fields["rams"] = arrays["ram"]
+    fields["roms"] = arrays["rom"]
+    fields["unconstrained"] = read_unconstrained(check)
+    fields["minutes"] = read_runtime(log) / 60
+    return fields
+
+
+def slack_value(text):
+    return None if text == "none" else float(text)
+
+
+def main():
+    root = Path(sys.argv[1])
+    units = sys.argv[2:]
+    rows = []
+    paths = []
+    failures = []
+
+    for unit in units:
+        try:
+            fields = unit_result(root, unit)
+        except (OSError, ValueError, KeyError, json.JSONDecodeError) as error:
+            rows.append(f"{unit:<10} {'failed: ' + str(error)}")
+            failures.append(f"{unit}: {error}")
+            continue
+
+        setup = slack_value(fields["setup_slack"])
+        hold = slack_value(fields["hold_slack"])
+        if setup is None:
+            failures.append(f"{unit}: no constrained setup path")
+        elif setup < 0:
+            failures.append(
+                f"{unit}: setup slack {setup:.1f} ps at "
+                f"{fields.get('setup_violations', '?')} endpoints"
+            )
+        if hold is not None and hold < 0:
+            failures.append(
+                f"{unit}: hold slack {hold:.1f} ps at "
+                f"{fields.get('hold_violations', '?')} endpoints"
+            )
+        if fields["unconstrained"] > 0:
+            failures.append(f"{unit}: {fields['unconstrained']} unconstrained endpoints")
+
+        rows.append(
+            f"{unit:<10} {fields['cells']:>8} {fields['area']:>10.1f} "
+            f"{fields['setup_slack']:>9} {fields.get('setup_violations', '-'):>6} "
+            f"{fields['hold_slack']:>8} {fields['minutes']:>5.1f} {fields['rams']:>15} "
+            f"{fields['roms']:>15}  {fields['macros']}"
+        )
+        if setup is not None:
+            paths.append(f"{unit}: {fields['setup_start']} -> {fields['setup_end']}")
+
+    header = (
+        f"{'unit':<10} {'cells':>8} {'area_um2':>10} {'setup_ps':>9} {'fail':>6} "
+        f"{'hold_ps':>8} {'min':>5} {'flop_rams':>15} {'roms':>15}  macros"
+    )
+    lines = [
+        "Synthesis on ASAP7, setup at the slow corner (WC), hold at the fast corner (BC),",
+        "before placement with ideal clocks and no wire load. Slack in ps, fail counts the",
+        "endpoints with negative setup slack, min is the synthesis time in minutes and",
+        "flop_rams and roms count the arrays built from flops and from logic (with bits).",
+        "",
+        header,
+        "-" * len(header),
+        *rows,
+        "",
+        "Worst setup path per unit:",
+        *paths,
+        "",
+    ]
+    if failures:
+        lines += ["Failures:", *failures, ""]
+    else:
+        lines += ["All units synthesized and met timing.", ""]
+
+    summary = "\n".join(lines)
+    (root / "summary.txt").write_text(summary)
+    print(summary)
+    if failures:
+        print(f"make synth: {len(failures)} failures", file=sys.stderr)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,46 @@
+# OpenROAD flow configuration for one unit of the large build on ASAP7 (UNIT=hfs_top by default)
+
+HFS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_large.f
+
+UNIT ?= hfs_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Sources and defines
+HFS_FILELIST_WORDS := $(file < $(HFS_FILELIST))
+
+export VERILOG_FILES = $(addprefix $(HFS_ROOT)/,$(filter %.sv,$(HFS_FILELIST_WORDS))) \
+  $(HFS_ROOT)/syn/asap7_fakeram_models.sv
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(HFS_FILELIST_WORDS))) \
+  -D HFS_ASAP7_MACROS
+export SDC_FILE = $(HFS_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 2604
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Every macro the RAM wrappers can choose. The fakeram models carry one
+# corner only, so they are read for both.
+HFS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(HFS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HFS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
