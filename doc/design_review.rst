@@ -136,3 +136,168 @@ Review of the plan
      - A two-entry skid at the filter input, with bunched samples waiting in
        the resampler's sample ring.
      - rsmp_random, rsmp_reset
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-17
+     - FH420, m = 40, paths at 0 and +100. The first path fades, the later one
+       becomes the main path, and a boundary that slews toward the strongest
+       path leaves the first path at lag -41, where it aliases to +214 and its
+       first body samples are no longer stored.
+     - serious
+     - The boundary follows the earliest significant path, never the
+       strongest. A late slew stops at half the margin beyond the earliest path
+       seen since lock, and confirmation places the boundary on the earliest
+       path. The strongest path serves only as phase and timing reference.
+     - acq_prepath (static paths). The fading version needs a per-path fade
+       schedule in the generator and is in the test plan only.
+   * - DR-18
+     - A D=50 residual with 70 of 255 products taken from body data reads a
+       1,000 Hz residual as -800 Hz, outside the +/-900 Hz fine range, and the
+       carrier loop settles 1,800 Hz off with lock held.
+     - serious
+     - Two single-lag search correlations per head, at t0 and t0 + L, give a
+       phase over the repeated chips. It is summed over a programmed number of
+       heads, and only whole multiples of the frame rate are corrected. The
+       return to the coarse stages on a low MER is not built.
+     - acq_alias_0db
+   * - DR-19
+     - FH420, m = 20, a -6 dB echo at 300 symbols lies inside the guard but
+       beyond L - m. The circular correlation puts it at lag 45, PN removal
+       subtracts it at the wrong place and the store misses its tail.
+     - serious
+     - The rule is specified: each tap takes its true delay from the linear
+       correlation of the long-echo scan, and PN removal, overlap-add and the
+       store extend to G (the store is sized for it). Not built, because the
+       long-echo scan is not built. Such a channel raises the span warning.
+     - chest_small (span warning). Listed as a known issue.
+   * - DR-20
+     - Software stages configuration A and requests a commit, then stages B
+       while the commit waits for the boundary. Whether A is activated intact
+       or with half of B, and whether a table write during the bank refill is
+       lost, was left open.
+     - serious
+     - From the commit request until the bank swap and refill finish, the
+       shadow set, the staging bank and the commit register are frozen. Writes
+       in that time are answered with PSLVERR, and a commit-busy status bit
+       shows the freeze. A commit pending when lock is lost applies at once.
+     - regs_commit, regs_map
+
+Found while building the units
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-21
+     - A symmetric 129-tap filter needs 65 pre-added products per component and
+       sample, and one multiplier over the 25-cycle fold gives only 25.
+     - serious
+     - Three pre-add and multiply lanes per component, a 22-cycle fold started
+       every 25 cycles.
+     - rsmp_random
+   * - DR-22
+     - A phase step counted in input samples spans one sample, but half a
+       symbol is 2.01 input samples, so the half-symbol step could not be
+       expressed.
+     - minor
+     - The step is counted in 2-sps samples.
+     - rsmp_tone, rsmp_random
+   * - DR-23
+     - The first FFT pass cannot see the input range, so every unused bit of
+       input range costs about 6 dB of SQNR (53 to 59 dB on a small input).
+     - serious
+     - A headroom field in the FFT request declares the unused bits.
+     - fft_sqnr, fft_bittrue
+   * - DR-24
+     - The twiddle table became one 36,864-bit ROM, over the flow's 4,096-bit
+       limit, with the address register folded into it.
+     - serious
+     - Thirty blocks of 1,152 bits behind one more register stage.
+     - make synth (hfs_fft)
+   * - DR-25
+     - After a few heads of averaging the noise floor fell below the
+       m-sequence bias, so 10 to 20 noise taps per head passed the threshold
+       (about 0.4 dB MER at 25 dB).
+     - serious
+     - The candidate test uses the tap power with the off-window mean removed.
+     - chest_small, chest_large, chest_fh945, model_chain
+   * - DR-26
+     - A CIR pass cut short by a correlator flush used up the boundary moves
+       and the discard, so the next average was indexed wrongly.
+     - minor
+     - Moves, discard and mode are taken only when a pass completes.
+     - chest_small
+   * - DR-27
+     - Stage shifts of the CORDIC and the DC loop sat in packed arrays, so the
+       arithmetic shift was logical and negative values went wrong.
+     - serious
+     - Unpacked stage arrays.
+     - leaves_cordic, fe_dc, fe_bittrue
+   * - DR-28
+     - A reset of one FIFO side moves its gray pointer in many bits at once,
+       and the other side can capture a mix of old and new bits.
+     - serious
+     - A four-phase flush handshake. Control crosses in two flops and pointers
+       in four, so each side stops using the other's pointer first.
+     - leaves_fifo_jitter, fe_reset, formal fifo_flush (bounded, 58 steps)
+   * - DR-29
+     - Correlator blocks started before their newest sample was in the ring,
+       after a change of delay or pass, and read stale entries.
+     - serious
+     - The block extent is computed first and readiness tested two cycles
+       later.
+     - corr_vectors, corr_vectors_two
+   * - DR-30
+     - The timing error was formed from the powers one lag either side of the
+       peak, which for a Nyquist pulse have no first-order term, so the
+       sampling phase wandered.
+     - serious
+     - The error is Re(conj(R0) (R+1 - R-1)).
+     - trk_dpll, acq_cfo0, top_mer, top_cfo (both still miss their figures)
+   * - DR-31
+     - With register reset values the coarse stage ran with a delay of 0, and
+       the correlator's range assertion fired after a core reset.
+     - serious
+     - The acquisition unit holds in its settle state until the configuration
+       can run.
+     - acq_unconfigured, top_reset_core
+   * - DR-32
+     - After a relock, a head with index k+1 but frames later was paired with
+       frame k, which was then delivered corrupt. A head without CIRs held a
+       store forever.
+     - serious
+     - Head k+1 is accepted only at a distance of d in {-1, 0, +1}, otherwise
+       frame k is abandoned. A frame without CIRs is abandoned two heads later
+       with a deadline-miss pulse.
+     - sched_relock, sched_gap, sched_cir_missing
+   * - DR-33
+     - A head-mode commit is not taken by the acquisition unit, so no frame
+       event carries the discard mark and frames in flight would run PN removal
+       with the new table.
+     - serious
+     - Open: hfs_acq needs a commit input.
+     - None. Listed as a known issue.
+   * - DR-34
+     - The acquisition unit's CIR request offset ran from the configuration
+       inputs through a 32-bit add to its request port in one cycle, 264 ps
+       short at the slow corner.
+     - serious
+     - The request offsets are registered.
+     - make synth (hfs_acq)

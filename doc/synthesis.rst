@@ -102,7 +102,7 @@ unit      cells   area (um2) setup (ps) failing hold (ps) arrays in flops or log
 hfs_fe    17,163  2,223      1412.3     0       30.8      1 RAM (400 bits)         none
 hfs_rsmp  149,676 19,883     721.7      0       30.8      23 RAM (6128 bits)       none
 hfs_corr  122,516 22,000     881.4      0       2.1       11 RAM (9218 bits)       2 x fakeram7_2048x39
-hfs_acq   33,431  4,572      -264.3     23      35.7      5 RAM (858 bits)         none
+hfs_acq   33,859  4,625      203.3      0       35.7      5 RAM (858 bits)         none
 hfs_trk   32,826  4,433      130.8      0       30.8      3 RAM (2560 bits)        none
 hfs_chest 135,004 23,725     775.3      0       13.0      none                     2 x fakeram7_2048x39
 hfs_pnr   21,412  2,590      756.9      0       30.8      none                     none
@@ -122,7 +122,7 @@ unit      startpoint                            endpoint
 hfs_fe    u_fifo.rbin[1]                        fifo_rdata[24]
 hfs_rsmp  u_mf.acc_q[229]                       u_mf.acc_q[263]
 hfs_corr  lane_energy[2]                        u_lanes.lane_energy[10][39]
-hfs_acq   cfg[193]                              corr_req[86]
+hfs_acq   cfg[141]                              corr_flush         
 hfs_trk   cfg[44]                               tnco_upd[94]
 hfs_chest g_lane[0].u_lane.u_floor.avg_floor[6] g_lane[0].u_lane.u_floor.threshold[24]
 hfs_pnr   block_row[4]                          mem[10]
@@ -132,10 +132,10 @@ hfs_sched m_axis_tready                         evt[7]
 hfs_regs  slip_rd[0]                            slip_rsp[2]
 ========= ===================================== ======================================
 
-``hfs_acq`` misses setup by 264 ps on a path from its configuration port to
-``corr_req.first``, which runs through the sum ``pre_len + post_len - margin``
-and a 32-bit add with no register on the way. It must be fixed in the RTL
-before layout. The 131 ps left in ``hfs_trk`` are also thin for a layout,
+``hfs_acq`` first missed setup by 264 ps on a path from its configuration port
+to ``corr_req.first``, which ran through the sum ``pre_len + post_len - margin``
+and a 32-bit add with no register on the way. The request offsets are now
+registered, and the row above is the run after that change. The 131 ps left in ``hfs_trk`` are also thin for a layout,
 because its worst stage holds a barrel shift and two 32-bit adds. The hold slack of 2.1 ps in ``hfs_corr``
 and ``hfs_sched`` is an input port that drives a macro pin directly (write
 data in ``hfs_corr``, write address in ``hfs_sched``), against the macro's

@@ -66,8 +66,21 @@ module hfs_acq
       + (HEAD_LEN_W + 1)'(cfg.mode.post_len);
   assign frame_len = FRAME_W'(head_len) + FRAME_W'(BODY_LEN);
   assign base_offset = (tbl_rsp.shift == '0) ? '0 : seq_len - (PN_LEN_W + 1)'(tbl_rsp.shift);
-  assign cir_offset = (AMBLE_W + 1)'(cfg.mode.pre_len) + (AMBLE_W + 1)'(cfg.mode.post_len)
-      - (AMBLE_W + 1)'(cfg.margin);
+  logic [AMBLE_W-1:0] track_offset;
+
+  // The request offsets are registered, so no path runs from the configuration
+  // inputs through the 32-bit add to the request port in one cycle. They follow
+  // a commit one cycle late, long before the next head needs them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cir_offset   <= '0;
+      track_offset <= '0;
+    end else begin
+      cir_offset <= (AMBLE_W + 1)'(cfg.mode.pre_len) + (AMBLE_W + 1)'(cfg.mode.post_len)
+          - (AMBLE_W + 1)'(cfg.margin);
+      track_offset <= cfg.mode.pre_len;
+    end
+  end
   assign track_lags = LAG_W'(cfg.bsw) + LAG_W'(cfg.fsw) + 1'b1;
 
   // Symbol position
@@ -147,7 +160,7 @@ module hfs_acq
       ISSUE_TRACK, ISSUE_HEAD: begin
         if (issue_track) begin
           corr_req.pass      = HFS_PASS_TRACK;
-          corr_req.first     = head_t0 + SYM_IDX_W'(cfg.mode.pre_len);
+          corr_req.first     = head_t0 + SYM_IDX_W'(track_offset);
           corr_req.lag_first = -LAG_W'(cfg.bsw);
           corr_req.lags      = track_lags;
         end else if (issue_cir) begin

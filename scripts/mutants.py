@@ -181,6 +181,16 @@ def run_one(row, build):
     return "error" if log_text == "" else "killed"
 
 
+def listed(name):
+    entries = {}
+    with open(os.path.join(ROOT, "dv", "mutants", name)) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                words = line.split()
+                entries[words[0]] = words[1:]
+    return entries
+
+
 def run(build, ids, jobs):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if not ids or row["id"] in ids]
@@ -192,10 +202,18 @@ def run(build, ids, jobs):
         killed += verdict == "killed"
     counted = [v for v in verdicts if v not in ("gone", "no-build")]
     print(f"{killed} of {len(counted)} mutants killed")
-    waived = {line.split()[0] for line in open(os.path.join(ROOT, "dv", "mutants", "waived.txt"))
-              if line.strip() and not line.startswith("#")}
+    waived = listed("waived.txt")
+    equivalent = listed("equivalent.txt")
+    if len(waived) > 2:
+        print("RESULT: FAIL more than two mutants waived")
+        return 1
+    for ident, fields in equivalent.items():
+        if not fields or not os.path.exists(os.path.join(ROOT, fields[0])):
+            print(f"RESULT: FAIL {ident}: no equivalence proof file")
+            return 1
     bad = [row["id"] for row, v in zip(rows, verdicts)
-           if v in ("survived", "timeout", "error") and row["id"] not in waived]
+           if v in ("survived", "timeout", "error") and row["id"] not in waived
+           and row["id"] not in equivalent]
     if bad:
         print("RESULT: FAIL not killed: " + " ".join(bad))
         return 1

@@ -25,4 +25,5 @@ rtl/hfs_sched_bufs.sv
 rtl/hfs_sched_out.sv
 rtl/hfs_sched.sv
 dv/formal/fv_job.sv
+dv/formal/fv_sched_core.svh
 dv/formal/fv_sched_own.sv
