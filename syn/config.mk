@@ -1,7 +1,8 @@
-# OpenROAD flow configuration for one unit of the large build on ASAP7 (UNIT=hfs_top by default)
+# OpenROAD flow configuration for one unit on ASAP7 (UNIT=hfs_top, HFS_BUILD=large by default)
 
 HFS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_large.f
+HFS_BUILD ?= large
+HFS_FILELIST := $(HFS_ROOT)/rtl/hfs_$(HFS_BUILD).f
 
 UNIT ?= hfs_top
 

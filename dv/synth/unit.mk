@@ -4,9 +4,10 @@ FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= $(NPROC)
 SYNTH_UNITS ?= hfs_fe hfs_rsmp hfs_corr hfs_acq hfs_trk hfs_chest hfs_pnr hfs_fft hfs_eq \
   hfs_sched hfs_regs hfs_top
-SYNTH_DIR := $(BUILD)/synth
+HFS_BUILD ?= large
+SYNTH_DIR := $(BUILD)/synth$(if $(filter small,$(HFS_BUILD)),-small)
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  NUM_CORES=$(NUM_CORES)
+  HFS_BUILD=$(HFS_BUILD) NUM_CORES=$(NUM_CORES)
 
 .PHONY: synth synth-summary $(addprefix synth-,$(SYNTH_UNITS))
 
