@@ -3,10 +3,11 @@ TOP_OUT := $(BUILD)/top_model
 TOP_SIM := $(TOP_OUT)/obj/sim
 TOP_EVAL := $(TOP_OUT)/top_eval
 TOP_TB := dv/top/top_tb_pkg.sv dv/top/top_probes.sv dv/top/tb_top.sv
+TOP_TB_INC := $(wildcard dv/top/*.svh)
 TOP_RTL := $(shell cat rtl/hfs_small.f 2>/dev/null)
 
-$(TOP_SIM): $(TOP_TB) $(TOP_RTL) rtl/hfs_small.f
-	$(VERILATOR) $(VL_SIM_FLAGS) -f rtl/hfs_small.f $(TOP_TB) --top-module tb_top --timescale 1ps/1ps \
+$(TOP_SIM): $(TOP_TB) $(TOP_TB_INC) $(TOP_RTL) rtl/hfs_small.f
+	$(VERILATOR) $(VL_SIM_FLAGS) -Idv/top -f rtl/hfs_small.f $(TOP_TB) --top-module tb_top --timescale 1ps/1ps \
 	  -Mdir $(TOP_OUT)/obj -o sim
 
 $(TOP_EVAL): dv/top/top_eval.c $(MODEL_LIB) $(MODEL_HDR)
@@ -76,3 +77,6 @@ $(eval $(call hfs_cmd_test,top_reset_core,$(TOP_BUILD),\
 # The parent make builds the model tools first, so the serialized build above finds them current
 TOP_TESTS := top_smoke top_bittrue top_mer top_cfo top_acq top_stall top_reset_adc top_reset_core
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)
+
+# Further top-level test groups, each in its own file beside this one
+include $(sort $(filter-out dv/top/unit.mk,$(wildcard dv/top/*.mk)))
