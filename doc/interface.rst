@@ -69,7 +69,7 @@ port              ADC-domain reset alone                       core reset alone
                                                                completes after the core leaves reset
 ``agc_gain``      2048 at once, then the loop restarts from    follows the configuration, which returns to
                   the configuration in force                   its reset values (AGC loop off,
-                                                               ``agc_init`` 0) within about 12 ADC cycles
+                                                               ``agc_init`` 2048) within about 12 ADC cycles
 APB4              unaffected                                   ``pready`` low, no transfer completes,
                                                                registers return to their reset values
 ``irq``           the FIFO flush and the loss of lock are      low, status cleared
@@ -88,7 +88,11 @@ appear, and the delivered frame indices skip them.
 
 A core reset cuts a frame that is being sent. The sink must drop a frame that
 has no ``TLAST`` when ``m_axis_tvalid`` stays low because of a core reset.
-The frame index restarts after a core reset.
+The frame index restarts after a core reset. Every register then reads its
+reset value from the register map. In particular the resampler runs at the
+nominal rate, because ``RSMP_TNCO`` resets to 30.4/15.12 in the timing NCO's
+format (0x80AD602B), and ``MER`` reads 0 until the first frame after the reset
+has been equalized.
 
 In the first cycle after either reset ends, an APB access and a stream beat
 behave as in any other cycle: the APB slave answers from the reset values, and
@@ -231,5 +235,16 @@ Where requests meet
   frames are not counted in ``DROP_COUNT``.
 * Two drops in one cycle are counted twice, one pulse per cycle into the drop
   counter.
+* A false lock and the frames of that lock. The MER of a frame is known only
+  after its equalization, so the frames of a lock that is off by the frame
+  rate are delivered until the ``ACQ_MER.FRAMES``-th low report in a row ends
+  the lock. Frames that have reached the equalizer by then are still
+  delivered, and ``FALSE_LOCK_COUNT`` and ``IRQ_STATUS.FALSE_LOCK`` mark the
+  drop.
+* A head-mode commit while locked. The lock ends at once and every frame that
+  has not reached the equalizer is discarded. Acquisition restarts with code
+  search, so the next locked head comes about three frames after the commit
+  (3.4 frames in ``make test-acq_mode_commit``), and its frame follows the
+  usual processing time.
 
 .. include:: interface/registers.rst

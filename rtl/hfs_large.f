@@ -2,6 +2,11 @@
 rtl/hfs_pkg.sv
 rtl/hfs_fft_pkg.sv
 rtl/hfs_acq.sv
+rtl/hfs_acq_issue.sv
+rtl/hfs_acq_lock.sv
+rtl/hfs_acq_search.sv
+rtl/hfs_acq_echo.sv
+rtl/hfs_acq_ident.sv
 rtl/hfs_acq_metric.sv
 rtl/hfs_acq_peak.sv
 rtl/hfs_async_fifo.sv
@@ -42,6 +47,7 @@ rtl/hfs_regs.sv
 rtl/hfs_regs_commit.sv
 rtl/hfs_regs_snap.sv
 rtl/hfs_rsmp.sv
+rtl/hfs_rsmp_aa.sv
 rtl/hfs_rsmp_farrow.sv
 rtl/hfs_rsmp_mf.sv
 rtl/hfs_rsmp_nco.sv

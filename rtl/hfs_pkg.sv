@@ -247,6 +247,14 @@ package hfs_pkg;
     logic long_echo;
   } hfs_cir_done_t;
 
+  // True delays of the paths that the long-echo scan found past L - m
+  localparam int unsigned ECHO_FAR_SLOTS = 4;
+
+  typedef struct packed {
+    logic [ECHO_FAR_SLOTS-1:0] valid;
+    logic [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] delay;
+  } hfs_echo_far_t;
+
   // Buffer port seen by the frame jobs; read data follows after JOB_RD_LAT cycles
   typedef struct packed {
     logic en;
@@ -343,7 +351,9 @@ package hfs_pkg;
     logic signed [IQ_W-1:0] i;
   } hfs_axis_data_t;
 
-  // Phase table and derived table reads, answered combinationally
+  // Phase table and derived table reads, answered TBL_RD_LAT cycles after the request
+  localparam int unsigned TBL_RD_LAT = 1;
+
   typedef struct packed {logic [PHASE_IDX_W-1:0] index;} hfs_tbl_rd_t;
 
   typedef struct packed {
@@ -418,6 +428,9 @@ package hfs_pkg;
     logic [3:0] reacq_limit;
     logic scan_enable;
     logic [2:0] alias_heads;
+    logic [MER_W-1:0] mer_floor;
+    logic [7:0] mer_frames;
+    logic [3:0] ident_retries;
   } hfs_acq_cfg_t;
 
   typedef struct packed {
@@ -505,6 +518,10 @@ package hfs_pkg;
     logic span_warn;
     logic long_echo;
     logic boundary_move;
+    logic false_lock;
+    logic ident_retry;
+    logic ident_fail;
+    logic mode_discard;
   } hfs_event_t;
 
 endpackage

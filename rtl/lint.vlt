@@ -70,10 +70,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'cnco_freq'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*_overrun'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'trk_deadline_error'*"
-// hfs_top: hfs_acq takes no commit pulse and has no slip-map port yet
+// hfs_top: only a mode commit reaches hfs_acq, other commits need no action there
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'cfg_commit'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'mode_commit'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'slip_rsp'*"
+// hfs_top: hfs_chest does not take the far delays of the long-echo scan yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'acq_echo_far'*"
 // hfs_top: the scheduler reads the output enable live, and drives only its own event bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'frame_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_top.sv" -match "*'sched_events'*"
@@ -89,7 +89,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'sym_meta'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'act'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_issue.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_lock.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_search.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_peak.sv" -match "*'beat'*"
+// hfs_acq_echo: the scan needs the path test and the lag of a beat, not the other metric outputs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_echo.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_echo.sv" -match "*'power_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'sym_meta'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'coarse_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'peak_q'*"

@@ -36,7 +36,8 @@ port                            dir     meaning
 ``slip_rd``, ``slip_rsp``       in, out slip-map read port of ``hfs_acq``
 =============================== ======= ==============================================================
 
-The three table ports answer in the same cycle. Their contents are described
+The three table ports answer ``TBL_RD_LAT`` (1) cycle after the request,
+every cycle and without a handshake. Their contents and timing are described
 in the register block section of the specification.
 
 Bus transfers
@@ -66,7 +67,8 @@ zero read data:
 Bits of a register that belong to no field read as zero and ignore writes.
 While ``rst_n`` is low PREADY stays low, so no transfer completes in reset. A
 transfer whose access phase is open when reset ends is treated as new and
-completes one wait state later.
+completes one wait state later, or two for a staging or active entry,
+because that word is fetched from RAM first.
 
 Configuration and commit
 ------------------------
@@ -139,7 +141,8 @@ consistent pair. ``FE_GAIN`` and ``FE_LEVEL`` of an antenna that the build does
 not have read as zero.
 
 ``FRAME_COUNT`` counts delivered frames in 32 bits and wraps. The drop, flush,
-loss, deadline and overflow counters are 16 bits wide and saturate at 65535.
+loss, deadline, overflow, false-lock, identification and mode-discard counters
+are 16 bits wide and saturate at 65535.
 Writing 1 to a bit of ``COUNTER_CLEAR`` clears its counter.
 
 The boundary-move log holds the last eight frame events whose ``move`` field
