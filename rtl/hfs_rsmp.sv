@@ -53,8 +53,9 @@ module hfs_rsmp
     logic [ANGLE_W-1:0] angle;
   } farrow_tag_t;
 
-  // Lockstep pop into the sample ring
+  // Lockstep pop into the sample ring through the anti-alias filter
   logic                    running_q;
+  logic     [   PTR_W-1:0] popped_q;
   logic     [   PTR_W-1:0] write_q;
   logic     [   PTR_W-1:0] base_prev_q;
   logic     [   PTR_W-1:0] newest_q;
@@ -72,7 +73,8 @@ module hfs_rsmp
     end
   end
 
-  assign fill = write_q - base_prev_q;
+  // Words still in the filter count as taken, so the ring never overflows
+  assign fill = popped_q - base_prev_q;
   assign pop  = running_q && &fifo_rvalid && fill < PTR_W'(RING - 1);
 
   always_comb begin
@@ -83,21 +85,51 @@ module hfs_rsmp
     end
   end
 
+  hfs_adc_t [ANTENNAS-1:0] word_iq;
+  logic                    filtered_valid;
+  logic                    filtered_brk;
+  hfs_adc_t [ANTENNAS-1:0] filtered_iq;
+
+  always_comb begin
+    for (int a = 0; a < ANTENNAS; a++) begin
+      word_iq[a] = fifo_rdata[a].iq;
+    end
+  end
+
+  hfs_rsmp_aa #(
+      .ANTENNAS(ANTENNAS)
+  ) u_aa (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pop),
+      .in_brk   (word_brk),
+      .in_iq    (word_iq),
+      .out_valid(filtered_valid),
+      .out_brk  (filtered_brk),
+      .out_iq   (filtered_iq)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= '0;
+    end else if (pop) begin
+      popped_q <= popped_q + PTR_W'(1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q    <= '0;
       ring_brk_q <= '0;
-    end else if (pop) begin
+    end else if (filtered_valid) begin
       write_q                         <= write_q + PTR_W'(1);
-      ring_brk_q[write_q[RING_W-1:0]] <= word_brk;
+      ring_brk_q[write_q[RING_W-1:0]] <= filtered_brk;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      for (int a = 0; a < ANTENNAS; a++) begin
-        ring_q[write_q[RING_W-1:0]][a] <= fifo_rdata[a].iq;
-      end
+    if (filtered_valid) begin
+      ring_q[write_q[RING_W-1:0]] <= filtered_iq;
     end
   end
 

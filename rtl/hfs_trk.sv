@@ -3,8 +3,13 @@
 // One sequential engine takes a coarse measurement or a peak report from
 // hfs_acq, vectors it with the shared CORDIC, divides by the delay or peak
 // distance, and issues the NCO update for the symbol index at which it
-// applies. An update that would reach the NCO too late is dropped and the
-// sticky deadline error is raised, so the words never depend on cycle timing.
+// applies. After reset or a coarse correction the first few peak reports run
+// both loops at full gain, so they settle before lock, and the configured
+// gains take over after that. A peak measured before the previous update of a
+// loop had reached the symbols is not used by that loop, so no correction is
+// counted twice. An update that would reach the NCO too late is
+// dropped and the sticky deadline error is raised, so the words never depend
+// on cycle timing.
 module hfs_trk
   import hfs_pkg::*;
 #(
@@ -42,8 +47,14 @@ module hfs_trk
   localparam int unsigned SHORT_W = 16;
   localparam int unsigned MAX_DISTANCE = 8191;
   localparam int unsigned CORDIC_LATENCY = VEC_W + 3;
+  localparam int unsigned WIDE_W = 2;
+  localparam int unsigned WIDE_FINE_REPORTS = 2;
+  localparam int unsigned WIDE_TIMING_REPORTS = 3;
+  localparam int unsigned WIDE_KI_SHIFT = 12;
+  localparam int unsigned SETTLE_SYMS = 64;
+  localparam int unsigned WIDE_ANGLE = 2 ** (ANGLE_W - 2);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ENG_IDLE,
     ENG_PRODUCT,
     ENG_ACCUMULATE,
@@ -58,7 +69,12 @@ module hfs_trk
     ENG_ALIAS_APPLY,
     ENG_TIMING_PRODUCT,
     ENG_TIMING_SUM,
-    ENG_TIMING_SETUP
+    ENG_TIMING_SETUP,
+    ENG_TIMING_CLIP,
+    ENG_TIMING_GAIN,
+    ENG_FRESH_LEAD,
+    ENG_FRESH_NEED,
+    ENG_FRESH_TEST
   } engine_e;
 
   typedef enum logic [1:0] {
@@ -86,6 +102,20 @@ module hfs_trk
   hfs_acc_t         [          MAX_ANTENNAS-1:0] prev_value;
   logic             [             SYM_IDX_W-1:0] prev_pos;
   logic                                          hold_sent;
+  logic             [                WIDE_W-1:0] fine_wide_left;
+  logic             [                WIDE_W-1:0] timing_wide_left;
+
+  // Where the latest update of each loop applies, and whether a report is measured after it
+  logic                                          carrier_applied;
+  logic             [             SYM_IDX_W-1:0] carrier_applied_at;
+  logic                                          timing_applied;
+  logic             [             SYM_IDX_W-1:0] timing_applied_at;
+  logic             [             SYM_IDX_W-1:0] carrier_lead;
+  logic             [             SYM_IDX_W-1:0] timing_lead;
+  logic             [             SYM_IDX_W-1:0] half_distance;
+  logic                                          fine_fresh;
+  logic                                          carrier_wide;
+  logic                                          timing_fresh;
 
   // Engine registers
   engine_e                                       engine;
@@ -138,7 +168,7 @@ module hfs_trk
   assign in_time = ($signed(apply_at - latest - 1'b1) >= $signed(SYM_IDX_W'(UPD_LEAD_SYMS)));
   assign distance = peak_q.pos - prev_pos;
   assign fine_ok = cfg.fine_enable && peak_q.pair && have_prev && (distance != '0)
-      && (distance <= SYM_IDX_W'(MAX_DISTANCE));
+      && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh;
   assign busy = (engine != ENG_IDLE);
 
   // Vector fits the CORDIC input range
@@ -205,33 +235,42 @@ module hfs_trk
   // Signed quotient and the loop terms
   logic signed [ DIVIDEND_W:0] signed_quotient;
   logic signed [   CNCO_W-1:0] carrier_step;
+  logic        [          4:0] dpll_shift;
+  logic        [          4:0] kp_shift;
+  logic        [          4:0] ki_shift;
   logic signed [    ANGLE_W:0] timing_error;
   logic signed [   TNCO_W-1:0] integral_next;
   logic signed [TNCO_FRAC_W:0] phase_step;
   logic signed [   TNCO_W+1:0] proportional;
 
-  assign carrier_step = (work == WORK_PEAK) ? CNCO_W'(signed_quotient >>> cfg.dpll_shift)
-      : CNCO_W'(signed_quotient);
-
-  always_comb begin
-    if (signed_quotient > (DIVIDEND_W + 1)'(32767)) begin
-      timing_error = (ANGLE_W + 1)'(32767);
-    end else if (signed_quotient < -(DIVIDEND_W + 1)'(32768)) begin
-      timing_error = -(ANGLE_W + 1)'(32768);
+  // Full gain while settling. The shifts are registered to keep the configuration port off
+  // the barrel shifters, and the counters change many cycles before the next report uses them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpll_shift <= '0;
+      kp_shift   <= '0;
+      ki_shift   <= 5'(WIDE_KI_SHIFT);
     end else begin
-      timing_error = (ANGLE_W + 1)'(signed_quotient);
-    end
-    integral_next = timing_integral +
-        TNCO_W'(($signed(TNCO_W'(timing_error)) <<< 14) >>> cfg.ki_shift);
-    proportional = ($signed((TNCO_W + 2)'(timing_error)) <<< 15) >>> cfg.kp_shift;
-    if (proportional > (TNCO_W + 2)'(2 ** TNCO_FRAC_W - 1)) begin
-      phase_step = (TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W - 1);
-    end else if (proportional < -(TNCO_W + 2)'(2 ** TNCO_FRAC_W)) begin
-      phase_step = -(TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W);
-    end else begin
-      phase_step = (TNCO_FRAC_W + 1)'(proportional);
+      dpll_shift <= carrier_wide ? '0 : 5'(cfg.dpll_shift);
+      kp_shift   <= (timing_wide_left != '0) ? '0 : 5'(cfg.kp_shift);
+      ki_shift   <= (timing_wide_left != '0) ? 5'(WIDE_KI_SHIFT) : 5'(cfg.ki_shift);
     end
   end
+
+  assign carrier_step = (work == WORK_PEAK) ? CNCO_W'(signed_quotient >>> dpll_shift)
+      : CNCO_W'(signed_quotient);
+
+  // Timing terms from the registered error, one stage ahead of the rate add
+  always_comb begin
+    integral_next = timing_integral + TNCO_W'(($signed(TNCO_W'(timing_error)) <<< 14) >>> ki_shift);
+    proportional = ($signed((TNCO_W + 2)'(timing_error)) <<< 15) >>> kp_shift;
+  end
+
+  logic signed [TNCO_W-1:0] integral_q;
+  logic                     wide_report;
+
+  // A confirmation report carries no neighbours and does not use up a settling step
+  assign wide_report = (peak_q.early != '0) || (peak_q.late != '0);
 
   // Restoring divider step
   logic [DIVISOR_W+1:0] trial;
@@ -241,48 +280,63 @@ module hfs_trk
   // Engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine          <= ENG_IDLE;
-      alias_multiple  <= '0;
-      alias_stage     <= '0;
-      angle           <= '0;
-      cnco_upd        <= '0;
-      coarse_q        <= '0;
-      coarse_result   <= '0;
-      div_count       <= '0;
-      dividend        <= '0;
-      divisor         <= '0;
-      negative        <= '0;
-      negative_alias  <= '0;
-      peak_q          <= '0;
-      prev_pos        <= '0;
-      prev_value      <= '0;
-      product_ii      <= '0;
-      product_ir      <= '0;
-      product_ri      <= '0;
-      product_rr      <= '0;
-      quotient        <= '0;
-      remainder       <= '0;
-      signed_quotient <= '0;
-      timing_num      <= '0;
-      timing_part_im  <= '0;
-      timing_part_re  <= '0;
-      tnco_upd        <= '0;
-      vec_x           <= '0;
-      vec_y           <= '0;
-      work            <= WORK_COARSE;
-      carrier_word    <= '0;
-      timing_integral <= '0;
-      have_prev       <= 1'b0;
-      hold_sent       <= 1'b0;
-      coarse_done     <= 1'b0;
-      cnco_valid      <= 1'b0;
-      tnco_valid      <= 1'b0;
-      deadline_miss   <= 1'b0;
-      deadline_error  <= 1'b0;
-      cordic_wait     <= '0;
-      antenna         <= '0;
-      alias_x         <= '0;
-      alias_y         <= '0;
+      engine             <= ENG_IDLE;
+      alias_multiple     <= '0;
+      alias_stage        <= '0;
+      angle              <= '0;
+      cnco_upd           <= '0;
+      coarse_q           <= '0;
+      coarse_result      <= '0;
+      div_count          <= '0;
+      dividend           <= '0;
+      divisor            <= '0;
+      negative           <= '0;
+      negative_alias     <= '0;
+      peak_q             <= '0;
+      prev_pos           <= '0;
+      prev_value         <= '0;
+      product_ii         <= '0;
+      product_ir         <= '0;
+      product_ri         <= '0;
+      product_rr         <= '0;
+      quotient           <= '0;
+      remainder          <= '0;
+      signed_quotient    <= '0;
+      timing_num         <= '0;
+      timing_part_im     <= '0;
+      timing_part_re     <= '0;
+      tnco_upd           <= '0;
+      vec_x              <= '0;
+      vec_y              <= '0;
+      work               <= WORK_COARSE;
+      carrier_word       <= '0;
+      timing_integral    <= '0;
+      have_prev          <= 1'b0;
+      hold_sent          <= 1'b0;
+      carrier_applied    <= 1'b0;
+      carrier_applied_at <= '0;
+      timing_applied     <= 1'b0;
+      timing_applied_at  <= '0;
+      carrier_lead       <= '0;
+      timing_lead        <= '0;
+      half_distance      <= '0;
+      fine_fresh         <= 1'b0;
+      carrier_wide       <= 1'b0;
+      timing_fresh       <= 1'b0;
+      fine_wide_left     <= WIDE_W'(WIDE_FINE_REPORTS);
+      timing_wide_left   <= WIDE_W'(WIDE_TIMING_REPORTS);
+      timing_error       <= '0;
+      integral_q         <= '0;
+      phase_step         <= '0;
+      coarse_done        <= 1'b0;
+      cnco_valid         <= 1'b0;
+      tnco_valid         <= 1'b0;
+      deadline_miss      <= 1'b0;
+      deadline_error     <= 1'b0;
+      cordic_wait        <= '0;
+      antenna            <= '0;
+      alias_x            <= '0;
+      alias_y            <= '0;
     end else begin
       coarse_done   <= 1'b0;
       cnco_valid    <= 1'b0;
@@ -293,17 +347,23 @@ module hfs_trk
       if (!cfg.nco_hold) begin
         hold_sent <= 1'b0;
       end else if (sym_valid && !hold_sent && (engine == ENG_IDLE)) begin
-        hold_sent         <= 1'b1;
-        carrier_word      <= cfg.nco_hold_freq;
-        cnco_valid        <= 1'b1;
-        cnco_upd.freq     <= cfg.nco_hold_freq;
-        cnco_upd.apply_at <= sym_meta.idx + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
+        hold_sent          <= 1'b1;
+        carrier_word       <= cfg.nco_hold_freq;
+        cnco_valid         <= 1'b1;
+        cnco_upd.freq      <= cfg.nco_hold_freq;
+        cnco_upd.apply_at  <= sym_meta.idx + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
+        carrier_applied    <= 1'b1;
+        carrier_applied_at <= sym_meta.idx + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
       end
 
       case (engine)
         ENG_IDLE: begin
           if (coarse_valid) begin
             coarse_q <= coarse;
+            if (!cfg.nco_hold) begin
+              fine_wide_left   <= WIDE_W'(WIDE_FINE_REPORTS);
+              timing_wide_left <= WIDE_W'(WIDE_TIMING_REPORTS);
+            end
             if (cfg.nco_hold) begin
               coarse_done   <= 1'b1;
               coarse_result <= '{angle: '0, apply_at: '0, skipped: 1'b1};
@@ -328,8 +388,31 @@ module hfs_trk
             vec_x   <= (peak.alias_pair && !peak.pair) ? alias_x : '0;
             vec_y   <= (peak.alias_pair && !peak.pair) ? alias_y : '0;
             antenna <= '0;
-            engine  <= ENG_PRODUCT;
+            engine  <= ENG_FRESH_LEAD;
           end
+        end
+
+        // Freshness of the report for each loop, one add per cycle
+        ENG_FRESH_LEAD: begin
+          carrier_lead  <= peak_q.pos - carrier_applied_at;
+          timing_lead   <= peak_q.pos - timing_applied_at;
+          half_distance <= distance >> 1;
+          engine        <= ENG_FRESH_NEED;
+        end
+
+        ENG_FRESH_NEED: begin
+          half_distance <= half_distance + SYM_IDX_W'(SETTLE_SYMS);
+          engine        <= ENG_FRESH_TEST;
+        end
+
+        ENG_FRESH_TEST: begin
+          fine_fresh <= !carrier_applied || ($signed(carrier_lead) >= $signed(half_distance));
+          timing_fresh <= !timing_applied || ($signed(
+              timing_lead
+          ) >= $signed(
+              SYM_IDX_W'(SETTLE_SYMS)
+          ));
+          engine <= ENG_PRODUCT;
         end
 
         ENG_PRODUCT: begin
@@ -371,9 +454,12 @@ module hfs_trk
 
         ENG_VECTOR: begin
           if (cordic_out_valid) begin
-            angle          <= cordic_angle;
-            negative       <= cordic_angle[ANGLE_W-1];
+            angle <= cordic_angle;
+            negative <= cordic_angle[ANGLE_W-1];
             negative_alias <= cordic_angle[ANGLE_W-1];
+            carrier_wide <= (fine_wide_left != '0) && (absolute(
+                cordic_angle
+            ) < (ANGLE_W + 1)'(WIDE_ANGLE));
             if (work == WORK_ALIAS) begin
               dividend <= DIVIDEND_W'(absolute(
                   cordic_angle
@@ -396,7 +482,7 @@ module hfs_trk
             if (work == WORK_ALIAS) begin
               engine <= alias_stage ? ENG_ALIAS_APPLY : ENG_ALIAS_K;
             end else begin
-              engine <= (work == WORK_PEAK && engine_timing) ? ENG_TIMING_APPLY : ENG_CARRIER;
+              engine <= (work == WORK_PEAK && engine_timing) ? ENG_TIMING_CLIP : ENG_CARRIER;
             end
           end else begin
             div_count <= div_count + 1'b1;
@@ -413,10 +499,15 @@ module hfs_trk
 
         ENG_CARRIER: begin
           if (in_time) begin
-            carrier_word      <= carrier_word + carrier_step;
-            cnco_valid        <= 1'b1;
-            cnco_upd.freq     <= carrier_word + carrier_step;
-            cnco_upd.apply_at <= apply_at;
+            carrier_word       <= carrier_word + carrier_step;
+            cnco_valid         <= 1'b1;
+            cnco_upd.freq      <= carrier_word + carrier_step;
+            cnco_upd.apply_at  <= apply_at;
+            carrier_applied    <= 1'b1;
+            carrier_applied_at <= apply_at;
+            if ((work == WORK_PEAK) && carrier_wide) begin
+              fine_wide_left <= fine_wide_left - 1'b1;
+            end
           end else begin
             deadline_miss  <= 1'b1;
             deadline_error <= 1'b1;
@@ -435,7 +526,7 @@ module hfs_trk
         ENG_TIMING: begin
           timing_num <= '0;
           antenna    <= '0;
-          engine     <= cfg.timing_enable ? ENG_TIMING_PRODUCT : ENG_FINISH;
+          engine     <= (cfg.timing_enable && timing_fresh) ? ENG_TIMING_PRODUCT : ENG_FINISH;
         end
 
         ENG_TIMING_PRODUCT: begin
@@ -465,7 +556,7 @@ module hfs_trk
         ENG_TIMING_SETUP: begin
           if (power_on == '0) begin
             signed_quotient <= '0;
-            engine          <= ENG_TIMING_APPLY;
+            engine          <= ENG_TIMING_CLIP;
           end else begin
             negative  <= timing_num_short[TIMING_NUM_W-1];
             dividend  <= DIVIDEND_W'(absolute_num(timing_num_short)) << 15;
@@ -476,13 +567,43 @@ module hfs_trk
           end
         end
 
+        ENG_TIMING_CLIP: begin
+          if (signed_quotient > (DIVIDEND_W + 1)'(32767)) begin
+            timing_error <= (ANGLE_W + 1)'(32767);
+          end else if (signed_quotient < -(DIVIDEND_W + 1)'(32768)) begin
+            timing_error <= -(ANGLE_W + 1)'(32768);
+          end else begin
+            timing_error <= (ANGLE_W + 1)'(signed_quotient);
+          end
+          engine <= ENG_TIMING_GAIN;
+        end
+
+        ENG_TIMING_GAIN: begin
+          // The first measurement after reset or a coarse correction aligns the phase only
+          integral_q <= (timing_wide_left == WIDE_W'(WIDE_TIMING_REPORTS)) ? timing_integral
+              : integral_next;
+          if (proportional > (TNCO_W + 2)'(2 ** TNCO_FRAC_W - 1)) begin
+            phase_step <= (TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W - 1);
+          end else if (proportional < -(TNCO_W + 2)'(2 ** TNCO_FRAC_W)) begin
+            phase_step <= -(TNCO_FRAC_W + 1)'(2 ** TNCO_FRAC_W);
+          end else begin
+            phase_step <= (TNCO_FRAC_W + 1)'(proportional);
+          end
+          engine <= ENG_TIMING_APPLY;
+        end
+
         ENG_TIMING_APPLY: begin
           if (in_time) begin
-            timing_integral     <= integral_next;
+            timing_integral     <= integral_q;
             tnco_valid          <= 1'b1;
-            tnco_upd.rate       <= tnco_nominal + TNCO_W'(integral_next);
+            tnco_upd.rate       <= tnco_nominal + TNCO_W'(integral_q);
             tnco_upd.phase_step <= phase_step;
             tnco_upd.apply_at   <= apply_at;
+            timing_applied      <= 1'b1;
+            timing_applied_at   <= apply_at;
+            if (wide_report && (timing_wide_left != '0)) begin
+              timing_wide_left <= timing_wide_left - 1'b1;
+            end
           end else begin
             deadline_miss  <= 1'b1;
             deadline_error <= 1'b1;
@@ -504,10 +625,12 @@ module hfs_trk
           alias_x <= '0;
           alias_y <= '0;
           if ((alias_multiple != '0) && in_time) begin
-            carrier_word      <= carrier_word + alias_step;
-            cnco_valid        <= 1'b1;
-            cnco_upd.freq     <= carrier_word + alias_step;
-            cnco_upd.apply_at <= apply_at;
+            carrier_word       <= carrier_word + alias_step;
+            cnco_valid         <= 1'b1;
+            cnco_upd.freq      <= carrier_word + alias_step;
+            cnco_upd.apply_at  <= apply_at;
+            carrier_applied    <= 1'b1;
+            carrier_applied_at <= apply_at;
           end else if (alias_multiple != '0) begin
             deadline_miss  <= 1'b1;
             deadline_error <= 1'b1;

@@ -16,11 +16,17 @@ shares in the table sum to about 38.6 dB below the signal, which leaves about
 unit                        noise below sig  main contributors
 =========================== ================ ======================================
 front end (DC, AGC, IQ)     at least 50 dB   12-bit ADC word, DC and IQ rounding
-resampler and matched filter at least 45 dB   Farrow coefficients, filter rounding
+resampler and matched filter at least 45 dB   folded noise, Farrow, filter rounding
 channel estimate (CIR)      at least 42 dB   correlation noise, tap quantization
 FFT (two transforms)        at least 62 dB   block floating point, 18-bit twiddles
 equalizer                   at least 45 dB   reciprocal, exponent alignment
 =========================== ================ ======================================
+
+Noise that reaches the ADC white over its whole band must not fold into the
+signal band when the resampler goes down to 15.12 MS/s. The cubic Farrow on
+its own would fold it in 1.65 dB stronger than the in-band noise, a loss that
+the double-precision model does not have, so the resampler filters it out
+first (see its anti-alias filter), and the fold is then under 0.01 dB.
 
 The channel estimate share is dominated by the estimation noise that the
 double-precision model also has. The fixed-point part of it (rounding of the

@@ -4,6 +4,7 @@ Resampler (hfs_rsmp)
 ``hfs_rsmp`` turns the 30.4 MS/s samples of every antenna into the
 15.12 MS/s stream (two samples per symbol) and the 7.56 MS/s symbol stream
 that the rest of the core works on. It pops all antenna FIFOs in lockstep,
+passes every antenna through a half-band anti-alias filter at the input rate,
 interpolates with a cubic Farrow filter under one shared timing NCO, derotates
 each antenna with the shared CORDIC under one shared carrier NCO, and runs a
 symmetric SRRC matched filter of up to 129 taps. Both NCOs belong to
@@ -72,6 +73,41 @@ Input samples are numbered ``i = 0, 1, 2, ...`` in pop order from reset. One
 pop takes one word from every antenna. Sample ``i`` is a break sample if the
 ``brk`` bit of any antenna's word is set. The 12-bit ``re`` and ``im`` are
 used as signed integers ``x[i]``.
+
+Anti-alias filter
+-----------------
+
+The cubic Farrow alone folds everything between 11.15 and 15.2 MHz onto the
+signal band when it goes down to 15.12 MS/s. Noise that is white over the ADC
+band then reaches the symbols 1.65 dB stronger than it is in band, which cost
+about 1.5 dB of MER at 25 dB SNR. We therefore filter each antenna and
+component with an 11-tap half-band filter before the interpolator. Its pass
+band (to 3.97 MHz, 0.131 of the input rate) and stop band (from 11.15 MHz,
+0.367) are symmetric about a quarter of the input rate, so every second
+coefficient is 0.
+
+The coefficients ``h(k)`` in units of ``2^-12`` are
+
+=========================== ==========================
+``k``                       ``h(k)``
+=========================== ==========================
+0, 10                       53
+2, 8                        -262
+4, 6                        1236
+5                           2048
+1, 3, 7, 9                  0
+=========================== ==========================
+
+which gives 0.05 dB of pass-band ripple and at least 45 dB of stop-band
+attenuation. With ``x[i]`` the popped samples, every later step uses
+
+``y[i] = sat12((sum over k = 0..10 of h(k) x[i-k] + 2^11) >> 12)``
+
+where ``sat12`` clips to [-2048, 2047] and ``x[i-k]`` is read as 0 when a
+break sample lies after it and at or before ``i``. The filter delays the
+signal by 5 input samples, which the timing loop absorbs like any other
+delay. The hardware takes one word per cycle per antenna through five
+pipeline stages, and the ring counts the words in the filter as taken.
 
 Timing NCO
 ----------
@@ -157,12 +193,12 @@ Farrow interpolator
 We use the cubic Lagrange interpolator on the four samples around the base,
 evaluated by Horner's rule with all coefficients scaled by 6 so that they are
 exact integers. For half sample ``h`` take ``n = n_h`` and ``m = m_h`` and the
-taps
+taps of the filtered samples
 
-``a = x[n-1]``, ``b = x[n]``, ``c = x[n+1]``, ``d = x[n+2]``.
+``a = y[n-1]``, ``b = y[n]``, ``c = y[n+1]``, ``d = y[n+2]``.
 
 A tap is read as 0 when a break sample lies after it and at or before
-``n + 2`` (for example, if ``x[n+1]`` is a break sample then ``a`` and ``b``
+``n + 2`` (for example, if ``y[n+1]`` is a break sample then ``a`` and ``b``
 are 0). Then, with ``>>`` an arithmetic shift (floor):
 
 ================================= ===================================
@@ -231,7 +267,7 @@ Flow and latency
 Samples are popped into a 16-entry ring per antenna whenever every FIFO has
 one and the ring has room. The ring keeps the oldest tap of the sample being
 placed, so it holds at most 15 samples ahead of the last issued base. A placed
-half sample is issued to the interpolator once its newest tap ``x[n+2]`` is in
+half sample is issued to the interpolator once its newest tap ``y[n+2]`` is in
 the ring and one of two slots is free. A slot is held from the issue until
 the filter starts the sample, so at most one sample is in flight through the
 interpolator and the CORDIC and one waits at the filter input. With a latency
@@ -247,6 +283,7 @@ the FIFOs do not overflow.
 =========================== =================================================
 stage                       cycles
 =========================== =================================================
+pop to ring (filter)        6
 placement after an issue    2
 tap read and Farrow         10
 CORDIC                      ``WIDTH + 3`` (19)

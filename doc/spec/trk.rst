@@ -87,10 +87,14 @@ from the previous report (its ``value_next``):
   phi = angle(Xr, Xi)
   N   = pos - prev_pos                                 (32-bit difference)
   e   = div(phi * 2^15, N)
-  dW  = e >>> dpll_shift
+  dW  = e >>> ds
 
 which is ``arg(sum_a R_k* R_(k+1))`` turned into a frequency over the
-measured peak distance. The measurement is taken only when ``fine_enable`` is
+measured peak distance. The shift ``ds`` is 0 for the first two carrier
+updates of fine measurements after reset or after a coarse measurement whose
+angle lies within a quarter turn (``|phi| < 2^14``), and ``dpll_shift`` for
+every other one (see settling below). A reading near the ends of the fine
+range is likely an alias, so it never gets full gain. The measurement is taken only when ``fine_enable`` is
 set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
 are kept for the next report in every case, so that after a change of the
 reference path both heads of the next pair are measured on the new path.
@@ -137,12 +141,119 @@ is set, is
 
 ::
 
-  I    = I + ((delta * 2^14) >>> ki_shift)
+  I    = I + ((delta * 2^14) >>> ki)
   R    = tnco_nominal + I
-  step = clip((delta * 2^15) >>> kp_shift, -2^30, 2^30 - 1)
+  step = clip((delta * 2^15) >>> kp, -2^30, 2^30 - 1)
 
-A delta of one symbol is two 2-sps samples, so ``kp_shift = 0`` would remove
-the whole measured offset in one step.
+with ``kp = kp_shift`` and ``ki = ki_shift`` once the loop has settled, and
+``kp = 0`` and ``ki = 12`` before that. The very first of these leaves ``I``
+as it is.
+
+A delta of one symbol is two 2-sps samples, so ``kp = 0`` removes the whole
+measured offset in one step, and the clip keeps a step within half a symbol.
+With ``ki = 12`` one symbol of error changes the drift by 8,400 / 2^12 input
+samples per frame at FH420, which is about one symbol per frame.
+
+Fresh measurements
+~~~~~~~~~~~~~~~~~~
+
+A loop uses a peak only when its own previous update had reached the symbols
+the peak was measured on. Otherwise the same error would be corrected twice,
+which with full gain makes the loop ring. This matters in code search, where
+a window reports its peak only when the window closes, so the next peak may
+lie before the update of the previous one. With ``A_c`` and ``A_t`` the
+``apply_at`` of the latest carrier and timing update issued (any kind,
+including the hold value):
+
+- the fine measurement is made only if ``pos - A_c >= (N >> 1) + 64``, that
+  is the carrier update applied in the first half of the pair distance;
+- the timing measurement is made only if ``pos - A_t >= 64``, the span of the
+  matched filter in symbols.
+
+Differences are signed 32-bit, and a loop without an update since reset
+takes every peak. A report that fails a test leaves that loop untouched, and
+its ``value_next`` and ``pos_next`` are kept as for any report. In lock the
+next head comes a frame after the update, so both tests always pass.
+
+Settling
+~~~~~~~~
+
+The loops start on the first code-search peaks and must have settled by the
+time the confirmation ends, because the MER and carrier-offset figures count
+from the first locked frame. We therefore run both at full gain for the first
+few measurements and switch to the configured gains after that:
+
+================ ============================== ==============================
+loop             full-gain measurements         gain during them
+================ ============================== ==============================
+carrier (DPLL)   first 2 with ``|phi| < 2^14``  ``ds = 0``
+timing (PI)      first 3 timing updates         ``kp = 0``, ``ki = 12``
+================ ============================== ==============================
+
+Both counts restart on reset and on every coarse measurement (also a wrap
+step) taken while ``nco_hold`` is clear. A timing update counts only when its
+report carries neighbour powers (``early`` or ``late`` not 0), so the
+confirmation report, whose error is 0, does not use one up. An update that
+is skipped for its deadline does not count either.
+
+The first timing measurement only aligns the phase. It removes the measured
+offset, and when the peak lies between two samples the clipped error is half
+a symbol, so this step is the one-time half-symbol step of the architecture.
+It leaves ``I`` alone, because an initial offset is not a drift. What the
+second measurement sees is then the drift alone, for example 0.42 symbol per
+frame at 100 ppm, and with ``kp = 0`` and ``ki`` near one symbol per frame
+the loop removes it and the remaining offset in one step. The error
+of one head at 20 dB is about 0.003 symbol rms, so full gain costs little
+noise. The carrier loop at ``ds = 0`` removes the whole measured offset,
+about 100 Hz after the D = 50 stage, and leaves the measurement noise of
+about 2 Hz rms at 20 dB, which ``dpll_shift`` then averages down.
+
+Two effects still slow the settling at large offsets. The confirmation head
+carries no neighbours, so the drift of that frame goes uncorrected (0.42
+symbol at 100 ppm), and a phase step moves the sampling instants without
+moving the carrier NCO phase, so the signal turns by the removed frequency
+times the step (0.07 rad for half a symbol at 200 kHz), which the next fine
+measurement reads as about 20 Hz. ``top_mer_sco100_t50`` shows both.
+
+Detector response
+~~~~~~~~~~~~~~~~~
+
+For a raised-cosine pulse ``p`` (roll-off 0.05) and paths with gains ``g_q``
+at delays ``d_q``, with the reference lag ``tau`` symbols before the first
+path, the three values are ``R_k = sum_q g_q p(k - tau - d_q)`` for
+``k = -1, 0, +1``, and the detector reads
+
+::
+
+  S(tau) = clip(Re(conj(R_0) (R_1 - R_-1)) / (2 |R_0|^2), -0.5, 0.5)
+
+For one path ``S`` rises monotonically from -0.5 to +0.5 over
+``tau = -0.5 .. +0.5`` with slope 1 at zero (``S(0.25) = 0.266``,
+``S(0.4) = 0.475``, and the clip is reached at 0.415). Noise adds
+``1 / (2 sqrt(L SNR))`` symbol rms per head, for example 0.0031 at 20 dB and
+0.0099 at 10 dB with ``L = 255``. A second path biases the detector, because
+its pulse skirt reaches both neighbours: a path 6 dB down at 1.5 symbols
+moves the zero by 0.14 symbol.
+
+``make test-trk_ted`` (testbench ``dv/sync/tb_ted.sv``) feeds ``hfs_trk``
+with the correlations of generated symbol-rate heads, computed by
+``hfs_check ted_vectors``, and compares the detector output with ``S``:
+
+======================================== ======================== ==============
+case                                     limit                    measured
+======================================== ======================== ==============
+S-curve, 13 offsets, 40 dB               ``0.01 + 3 %`` of ``S``  within 0.003
+slope at zero                            1 +/- 0.05               1.004
+one path, 64QAM body, 40 dB              0.005 symbol             -0.0001
+second path at 1.5 symbols, -6 dB        0.02 symbol              0.144 (fails)
+noise at 20 dB                           formula +/- 30 %         0.0031
+noise at 10 dB                           formula +/- 30 %         0.0097
+======================================== ======================== ==============
+
+The multipath bias is a known failure. Taking the early and late values half
+a symbol either side of the reference lag from the 2-sps stream would place
+the skirt of a path at 1.5 symbols on the zeros of the pulse, and would
+remove this bias.
 
 Update timing
 -------------

@@ -9,6 +9,10 @@
 #define FIR_CENTRE 64
 #define FIR_LEN 129
 
+#define AA_TAPS 11
+
+static void prefilter(int32_t *x, const uint8_t *brk, long samples);
+
 typedef struct {
   int kind;
   uint32_t apply_at;
@@ -124,6 +128,10 @@ static int load_inputs(hfs_report_t *report, const char *dir, rsmp_in_t *in) {
     if (hfs_vec_at(&samples, r, sf[4])) in->brk[i] = 1;
   }
   free(seen);
+  for (int a = 0; a < in->antennas; a++) {
+    prefilter(in->re[a], in->brk, in->samples);
+    prefilter(in->im[a], in->brk, in->samples);
+  }
 
   in->timing = calloc((size_t)upd.records + 1, sizeof(update_t));
   in->carrier = calloc((size_t)upd.records + 1, sizeof(update_t));
@@ -144,6 +152,23 @@ static int load_inputs(hfs_report_t *report, const char *dir, rsmp_in_t *in) {
   hfs_vec_free(&samples);
   hfs_vec_free(&upd);
   return 0;
+}
+
+// Half-band anti-alias filter at the input rate, in place. Samples before a break are read as 0.
+static const int32_t aa_coef[AA_TAPS] = {53, 0, -262, 0, 1236, 2048, 1236, 0, -262, 0, 53};
+
+static void prefilter(int32_t *x, const uint8_t *brk, long samples) {
+  int32_t history[AA_TAPS] = {0};
+  for (long i = 0; i < samples; i++) {
+    if (brk[i])
+      for (int k = 0; k < AA_TAPS; k++) history[k] = 0;
+    for (int k = AA_TAPS - 1; k > 0; k--) history[k] = history[k - 1];
+    history[0] = x[i];
+    int64_t acc = 0;
+    for (int k = 0; k < AA_TAPS; k++) acc += (int64_t)aa_coef[k] * history[k];
+    int64_t y = (acc + (1 << 11)) >> 12;
+    x[i] = (int32_t)(y > 2047 ? 2047 : y < -2048 ? -2048 : y);
+  }
 }
 
 static int32_t farrow(int32_t a, int32_t b, int32_t c, int32_t d, int64_t m) {

@@ -5,6 +5,10 @@
 #include "hfs_check.h"
 
 #define LEAD_SYMS 4
+#define WIDE_FINE_REPORTS 2
+#define WIDE_TIMING_REPORTS 3
+#define WIDE_KI_SHIFT 12
+#define SETTLE_SYMS 64
 
 enum { MEAS_COARSE, MEAS_WRAP, MEAS_PEAK, MEAS_ALIAS };
 
@@ -121,13 +125,17 @@ int hfs_check_trk(const char *dir) {
                    (uint32_t)hfs_vec_at(&cfgv, 0, gf[8])};
   streams_t s = {&report, &cnco, &tnco, &miss, cf, tf, mf, 0, 0, 0};
 
+  // Latest apply index of each loop, or -1 before its first update
+  int64_t carrier_at = -1, timing_at = -1;
+
   // Held NCO
   if (cfg.nco_hold) {
     if (sym.records == 0) {
       hfs_error(&report, "sym.txt holds no symbol");
     } else {
       uint32_t first = (uint32_t)hfs_vec_at(&sym, 0, sf[0]);
-      take_update(&s, -1, 0, first + 1 + LEAD_SYMS, (int32_t)cfg.hold_freq, 0);
+      if (take_update(&s, -1, 0, first + 1 + LEAD_SYMS, (int32_t)cfg.hold_freq, 0) == 1)
+        carrier_at = (uint32_t)(first + 1 + LEAD_SYMS);
     }
   }
 
@@ -135,6 +143,7 @@ int hfs_check_trk(const char *dir) {
   int64_t integral = 0;
   int have_prev = 0;
   int64_t alias_r = 0, alias_i = 0;
+  int fine_wide = WIDE_FINE_REPORTS, timing_wide = WIDE_TIMING_REPORTS;
   int64_t prev_re[2] = {0}, prev_im[2] = {0};
   uint32_t prev_pos = 0;
   for (long r = 0; r < in.records && !cfg.nco_hold; r++) {
@@ -147,6 +156,8 @@ int hfs_check_trk(const char *dir) {
 
     if (kind == MEAS_COARSE || kind == MEAS_WRAP) {
       int64_t d = v[9];
+      fine_wide = WIDE_FINE_REPORTS;
+      timing_wide = WIDE_TIMING_REPORTS;
       if (d < 1) {
         hfs_error(&report, "trk_in.txt record %ld: delay %lld", r, (long long)d);
         continue;
@@ -156,7 +167,10 @@ int hfs_check_trk(const char *dir) {
         dw = ((int64_t)vector_angle(value[0], value[1]) * 32768) / d;
       else
         dw = v[10] ? -((1ll << 31) / d) : (1ll << 31) / d;
-      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) w += (uint32_t)dw;
+      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
+        w += (uint32_t)dw;
+        carrier_at = apply_at;
+      }
       continue;
     }
     // Frame-rate alias: products summed over the alias heads, whole frame-rate steps at the last
@@ -179,8 +193,10 @@ int hfs_check_trk(const char *dir) {
         int64_t k = (((2 * llabs(theta) * frame_len) / head_len + (1 << 15)) >> 16) & 31;
         int64_t dw = k * ((1ll << 31) / frame_len);
         if (theta < 0) dw = -dw;
-        if (k != 0 && take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1)
+        if (k != 0 && take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
           w += (uint32_t)dw;
+          carrier_at = apply_at;
+        }
       }
       continue;
     }
@@ -189,9 +205,16 @@ int hfs_check_trk(const char *dir) {
       continue;
     }
 
+    // A loop uses a peak only once its previous update has reached the symbols: the timing
+    // loop SETTLE_SYMS before the peak, the carrier loop half the pair distance before it
+    uint32_t distance_u = (uint32_t)v[4] - prev_pos;
+    int32_t distance = (int32_t)distance_u;
+    uint32_t need = (distance_u >> 1) + SETTLE_SYMS;
+    int fine_fresh = carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)carrier_at) >= (int32_t)need;
+    int timing_fresh = timing_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)timing_at) >= SETTLE_SYMS;
+
     // Fine offset
-    int32_t distance = (int32_t)((uint32_t)v[4] - prev_pos);
-    if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191) {
+    if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh) {
       int64_t xr = 0, xi = 0;
       for (int a = 0; a < 2; a++) {
         int64_t pr = prev_re[a] >> 8, pi = prev_im[a] >> 8;
@@ -199,9 +222,16 @@ int hfs_check_trk(const char *dir) {
         xr += pr * cr + pi * ci;
         xi += pr * ci - pi * cr;
       }
-      int64_t e = ((int64_t)vector_angle(xr, xi) * 32768) / distance;
-      int64_t dw = e >> cfg.dpll_shift;
-      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) w += (uint32_t)dw;
+      // Full gain only away from the ends of the fine range, where an aliased reading is likely
+      int32_t phi = vector_angle(xr, xi);
+      int wide = fine_wide && llabs(phi) < (1 << 14);
+      int64_t e = ((int64_t)phi * 32768) / distance;
+      int64_t dw = e >> (wide ? 0 : cfg.dpll_shift);
+      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
+        w += (uint32_t)dw;
+        carrier_at = apply_at;
+        if (wide) fine_wide--;
+      }
     }
     for (int a = 0; a < 2; a++) {
       prev_re[a] = value_next[2 * a];
@@ -211,7 +241,7 @@ int hfs_check_trk(const char *dir) {
     have_prev = 1;
 
     // Timing loop on the complex neighbours of the reference lag
-    if (cfg.timing_enable) {
+    if (cfg.timing_enable && timing_fresh) {
       int64_t num = 0;
       for (int k = 0; k < 4; k++) num += (value[k] >> 8) * ((late[k] >> 8) - (early[k] >> 8));
       int sh = bit_length((uint64_t)v[7]) - 16;
@@ -221,10 +251,19 @@ int hfs_check_trk(const char *dir) {
         int64_t q = clip((llabs(numq) * 32768) / den, 0, 32767);
         delta = numq < 0 ? -q : q;
       }
-      int64_t next_integral = integral + ((delta * 16384) >> cfg.ki_shift);
+      // Full gain for the first reports with neighbours after reset or a coarse correction
+      int ki_shift = timing_wide ? WIDE_KI_SHIFT : cfg.ki_shift;
+      int kp_shift = timing_wide ? 0 : cfg.kp_shift;
+      int64_t next_integral = (int32_t)(integral + ((delta * 16384) >> ki_shift));
+      // The first measurement after reset or a coarse correction aligns the phase only
+      if (timing_wide == WIDE_TIMING_REPORTS) next_integral = integral;
       uint32_t rate = cfg.nominal + (uint32_t)next_integral;
-      int64_t step = clip((delta * 32768) >> cfg.kp_shift, -(1ll << 30), (1ll << 30) - 1);
-      if (take_update(&s, seq, 1, apply_at, rate, step) == 1) integral = next_integral;
+      int64_t step = clip((delta * 32768) >> kp_shift, -(1ll << 30), (1ll << 30) - 1);
+      if (take_update(&s, seq, 1, apply_at, rate, step) == 1) {
+        integral = next_integral;
+        timing_at = apply_at;
+        if (timing_wide && (v[6] != 0 || v[8] != 0)) timing_wide--;
+      }
     }
   }
 
@@ -233,5 +272,167 @@ int hfs_check_trk(const char *dir) {
               s.cnco_row, cnco.records, s.tnco_row, tnco.records, s.miss_row, miss.records);
   printf("trk: %ld measurements, %ld carrier and %ld timing updates, %ld skips\n", in.records,
          cnco.records, tnco.records, miss.records);
+  return hfs_report_finish(&report);
+}
+
+// Timing error detector on generated heads: the three correlations around the reference lag
+// of every head, for the detector testbench. Case N reads its generator run in cN/gen.
+static int64_t sat24(int64_t v) { return v < -(1 << 23) ? -(1 << 23) : v > (1 << 23) - 1 ? (1 << 23) - 1 : v; }
+
+static int64_t power_of(int64_t re, int64_t im) { return (re >> 8) * (re >> 8) + (im >> 8) * (im >> 8); }
+
+int hfs_ted_vectors(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "ted_vectors");
+  hfs_vec_t cases;
+  int kf[4];
+  if (hfs_load(&report, &cases, dir, "ted_cases.txt", "case lag kind snr_db", kf))
+    return hfs_report_finish(&report);
+  char path[1024];
+  snprintf(path, sizeof path, "%s/ted_in.txt", dir);
+  FILE *out = fopen(path, "w");
+  if (!out) {
+    hfs_error(&report, "cannot write %s", path);
+    return hfs_report_finish(&report);
+  }
+  fprintf(out, "# case head re im ere eim lre lim early on_time late\n");
+  for (long c = 0; c < cases.records; c++) {
+    int id = (int)hfs_vec_at(&cases, c, kf[0]), lag = (int)hfs_vec_at(&cases, c, kf[1]);
+    char gen[900];
+    snprintf(gen, sizeof gen, "%s/c%d/gen", dir, id);
+    hfs_pn_t pn;
+    int phase_first;
+    hfs_vec_t sym, frames;
+    snprintf(path, sizeof path, "%s/sym.txt", gen);
+    int sym_ok = hfs_vec_read(&sym, path) == 0;
+    snprintf(path, sizeof path, "%s/frames.txt", gen);
+    int frames_ok = hfs_vec_read(&frames, path) == 0;
+    if (hfs_pn_read(gen, &pn, &phase_first) != 0 || !sym_ok || !frames_ok) {
+      hfs_error(&report, "case %d: no generator run in %s", id, gen);
+      continue;
+    }
+    int chips[HFS_HEAD_MAX_LEN], len = hfs_pn_len(&pn);
+    int ft0 = hfs_vec_field(&frames, "t0"), fphase = hfs_vec_field(&frames, "phase");
+    long heads = 0;
+    // The first head has no settled channel history in the stream, so it is left out
+    for (long f = 1; f < frames.records; f++) {
+      long first = hfs_vec_at(&frames, f, ft0) + pn.pre_len;
+      hfs_head_chips(&pn, (int)hfs_vec_at(&frames, f, fphase), chips);
+      if (first + lag - 1 < 0 || first + lag + 1 + len > sym.records) continue;
+      int64_t re[3], im[3];
+      for (int k = 0; k < 3; k++) {
+        int64_t sr = 0, si = 0;
+        for (int j = 0; j < len; j++) {
+          long n = first + lag + (k - 1) + j;
+          sr += chips[pn.pre_len + j] * hfs_vec_at(&sym, n, 0);
+          si += chips[pn.pre_len + j] * hfs_vec_at(&sym, n, 1);
+        }
+        re[k] = sat24(sr);
+        im[k] = sat24(si);
+      }
+      fprintf(out, "%d %ld %lld %lld %lld %lld %lld %lld %lld %lld %lld\n", id, f, (long long)re[1],
+              (long long)im[1], (long long)re[0], (long long)im[0], (long long)re[2], (long long)im[2],
+              (long long)power_of(re[0], im[0]), (long long)power_of(re[1], im[1]),
+              (long long)power_of(re[2], im[2]));
+      heads++;
+    }
+    report.compared += heads;
+    hfs_vec_free(&sym);
+    hfs_vec_free(&frames);
+  }
+  fclose(out);
+  printf("ted_vectors: %ld heads over %ld cases\n", report.compared, cases.records);
+  return hfs_report_finish(&report);
+}
+
+// Detector response of a set of paths, in symbols, from the raised-cosine pulse: the
+// reference lag sits tau before the first path
+static double ted_formula(const hfs_params_t *p, double tau) {
+  cplx r[3] = {0, 0, 0};
+  for (int k = 0; k < 3; k++)
+    for (int q = 0; q < p->paths; q++)
+      r[k] += p->path_gain[q] * hfs_rc_at((k - 1) - tau - p->path_delay[q], p->rolloff);
+  double s = creal(conj(r[1]) * (r[2] - r[0])) / (2.0 * creal(conj(r[1]) * r[1]));
+  return s > 0.5 ? 0.5 : s < -0.5 ? -0.5 : s;
+}
+
+// Detector figures against the formula: S-curve, bias and noise
+int hfs_check_ted(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "ted");
+  hfs_vec_t cases, got;
+  int kf[4], gf[3];
+  if (hfs_load(&report, &cases, dir, "ted_cases.txt", "case lag kind snr_db", kf) ||
+      hfs_load(&report, &got, dir, "ted_out.txt", "case head delta", gf))
+    return hfs_report_finish(&report);
+  double last_mean = -1.0, mean_at[2] = {0, 0};
+  int have_slope = 0;
+  for (long c = 0; c < cases.records; c++) {
+    int id = (int)hfs_vec_at(&cases, c, kf[0]), lag = (int)hfs_vec_at(&cases, c, kf[1]);
+    int kind = (int)hfs_vec_at(&cases, c, kf[2]);
+    char gen[1024];
+    snprintf(gen, sizeof gen, "%s/c%d/gen", dir, id);
+    hfs_params_t p;
+    hfs_pn_t pn;
+    int phase_first;
+    if (hfs_params_read(gen, &p) != 0 || hfs_pn_read(gen, &pn, &phase_first) != 0) {
+      hfs_error(&report, "case %d: no generator parameters", id);
+      continue;
+    }
+    double sum = 0, square = 0;
+    long n = 0;
+    for (long r = 0; r < got.records; r++)
+      if (hfs_vec_at(&got, r, gf[0]) == id) {
+        double d = hfs_vec_at(&got, r, gf[2]) / 65536.0;
+        sum += d;
+        square += d * d;
+        n++;
+      }
+    if (n < 8) {
+      hfs_error(&report, "case %d: %ld detector outputs, at least 8 needed", id, n);
+      continue;
+    }
+    report.compared++;
+    double mean = sum / n, sd = sqrt(fmax(square / n - mean * mean, 0));
+    double tau = -p.timing - lag;
+    double expected = ted_formula(&p, tau);
+    printf("case %d: tau %+.3f, detector mean %+.5f rms %.5f over %ld heads, formula %+.5f\n", id,
+           tau, mean, sd, n, expected);
+    if (kind == 0) {
+      // S-curve: follows the formula, rises with tau, reads zero at zero
+      if (fabs(mean - expected) > 0.01 + 0.03 * fabs(expected))
+        hfs_error(&report, "case %d: S-curve %.5f at tau %.3f, formula %.5f", id, mean, tau, expected);
+      if (mean < last_mean)
+        hfs_error(&report, "case %d: S-curve falls from %.5f to %.5f", id, last_mean, mean);
+      last_mean = mean;
+      if (fabs(tau) < 1e-9 && fabs(mean) > 0.005)
+        hfs_error(&report, "case %d: detector reads %.5f symbol at zero offset", id, mean);
+      if (fabs(fabs(tau) - 0.05) < 1e-9) {
+        mean_at[tau > 0] = mean;
+        have_slope++;
+      }
+    } else if (kind == 1) {
+      // Bias of a multipath channel against the formula and against the few-hundredths limit
+      if (fabs(mean - expected) > 0.01)
+        hfs_error(&report, "case %d: bias %.5f, formula %.5f", id, mean, expected);
+      if (fabs(mean) > 0.02)
+        hfs_error(&report, "case %d: bias %.5f symbol, limit 0.02", id, mean);
+    } else {
+      // Noise: 1 / (2 sqrt(L SNR)) for one path, L chips per correlation
+      double snr_db = (double)hfs_vec_at(&cases, c, kf[3]);
+      double limit = 1.0 / (2.0 * sqrt(hfs_pn_len(&pn) * pow(10.0, snr_db / 10.0)));
+      printf("case %d: noise %.5f symbol rms, formula %.5f\n", id, sd, limit);
+      if (sd > 1.3 * limit || sd < 0.7 * limit)
+        hfs_error(&report, "case %d: noise %.5f symbol rms, formula %.5f", id, sd, limit);
+      if (fabs(mean) > 0.005) hfs_error(&report, "case %d: mean %.5f at zero offset", id, mean);
+    }
+  }
+  if (have_slope != 2) {
+    hfs_error(&report, "the S-curve lacks the points at -0.05 and +0.05");
+  } else {
+    double slope = (mean_at[1] - mean_at[0]) / 0.1;
+    printf("ted: slope %.4f at zero offset (1 expected)\n", slope);
+    if (fabs(slope - 1.0) > 0.05) hfs_error(&report, "slope %.4f at zero offset, 1 expected", slope);
+  }
   return hfs_report_finish(&report);
 }

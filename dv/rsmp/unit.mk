@@ -1,6 +1,6 @@
 # Resampler tests: Farrow, NCOs, derotation and matched filter
 RSMP_SOURCES := rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_rsmp_nco.sv rtl/hfs_rsmp_farrow.sv \
-  rtl/hfs_rsmp_mf.sv rtl/hfs_rsmp.sv dv/rsmp/hfs_rsmp_tb.sv
+  rtl/hfs_rsmp_mf.sv rtl/hfs_rsmp_aa.sv rtl/hfs_rsmp.sv dv/rsmp/hfs_rsmp_tb.sv
 RSMP_CHECK = $(BUILD)/model/hfs_check rsmp $(BUILD)/$(1)
 
 # Two antennas, random input, bunched FIFO timing, SCO and carrier updates, a break, a late update

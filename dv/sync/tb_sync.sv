@@ -277,6 +277,12 @@ module tb_sync;
       .corr_value    (corr_value),
       .tbl_rd        (tbl_rd),
       .tbl_rsp       (tbl_rsp),
+      .slip_rd       (),
+      .slip_rsp      ('0),
+      .mode_commit   (1'b0),
+      .mer_valid     (1'b0),
+      .mer_frame     ('0),
+      .mer           ('0),
       .coarse_valid  (coarse_valid),
       .coarse        (coarse),
       .coarse_done   (coarse_done),
@@ -288,7 +294,13 @@ module tb_sync;
       .status        (acq_status),
       .lock_gained   (lock_gained),
       .lock_lost     (lock_lost),
-      .boundary_move (boundary_move)
+      .boundary_move (boundary_move),
+      .false_lock    (),
+      .ident_retry   (),
+      .ident_fail    (),
+      .long_echo     (),
+      .span_echo     (),
+      .echo_far      ()
   );
 
   hfs_trk #(

@@ -2,7 +2,9 @@
 comma := ,
 SYNC_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
-  rtl/hfs_acq_peak.sv rtl/hfs_acq.sv rtl/hfs_trk.sv dv/sync/tb_sync.sv
+  rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo.sv rtl/hfs_acq.sv \
+  rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv rtl/hfs_acq_search.sv \
+  rtl/hfs_trk.sv dv/sync/tb_sync.sv
 SYNC_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234
 SYNC_GEN_BASE := $(SYNC_GEN_COMMON) --taps 29
 SYNC_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
@@ -95,3 +97,9 @@ $(eval $(call hfs_sim_test,trk_deadline,tb_sync,$(SYNC_SOURCES),,+mode=deadline 
 $(eval $(call hfs_sim_test,trk_dpll,tb_sync,$(SYNC_SOURCES),,+mode=dpll +frames=30,\
   $(call sync_gen,trk_dpll,--frames 31 --seed 29 --snr 20 --cfo 150),\
   $(call sync_checks,trk_dpll),$(SYNC_TOOLS)))
+
+
+# Timing error detector on generated heads: S-curve, bias and noise against the formula
+$(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_trk.sv dv/sync/tb_ted.sv,,\
+  +dir=.,dv/sync/ted_prepare.sh $(BUILD)/model $(BUILD)/trk_ted,$(BUILD)/model/hfs_check ted $(BUILD)/trk_ted,\
+  $(SYNC_TOOLS)))
