@@ -80,6 +80,24 @@ module hfs_acq_metric
     return IQ_W'(value >>> (CORR_ACC_W - IQ_W));
   endfunction
 
+  // The ratios come straight from the configuration and are registered before their
+  // multiplies, which keeps the input ports off the product paths.
+  logic [7:0] eta_q;
+  logic [7:0] floor_ratio_q;
+  logic [7:0] path_ratio_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eta_q         <= '0;
+      floor_ratio_q <= '0;
+      path_ratio_q  <= '0;
+    end else begin
+      eta_q         <= eta;
+      floor_ratio_q <= floor_ratio;
+      path_ratio_q  <= path_ratio;
+    end
+  end
+
   // Stage 2: antenna powers and threshold products
   logic [  PART_W:0] antenna_power[ANT];
   logic [TEST_W-1:0] eta_level;
@@ -90,9 +108,9 @@ module hfs_acq_metric
     for (int a = 0; a < ANT; a++) begin
       antenna_power[a] <= (PART_W + 1)'(square_re[a]) + (PART_W + 1)'(square_im[a]);
     end
-    eta_level   <= TEST_W'(eta) * TEST_W'(len_energy);
-    floor_level <= TEST_W'(floor_ratio) * TEST_W'(len_energy);
-    path_test   <= PATH_W'(path_ratio) * PATH_W'(path_level);
+    eta_level   <= TEST_W'(eta_q) * TEST_W'(len_energy);
+    floor_level <= TEST_W'(floor_ratio_q) * TEST_W'(len_energy);
+    path_test   <= PATH_W'(path_ratio_q) * PATH_W'(path_level);
   end
 
   // Stage 3: beat power

@@ -5,8 +5,9 @@ Acquisition (hfs_acq)
 It drives every correlator request, decides on the responses, owns the frame
 timer and issues the frame events. Frequency and timing measurements go to
 ``hfs_trk``, which alone writes the NCOs. The state machine runs from AGC
-settle through the two coarse stages and code search to confirmation and
-lock, and back to code search or the coarse stages when the heads are lost.
+settle through the two coarse stages, code search and, for rotating heads,
+head-phase identification to confirmation and lock, and back to code search
+or the coarse stages when the heads are lost or the lock turns out false.
 
 Ports
 -----
@@ -23,7 +24,13 @@ port                               dir meaning
 ``corr_rsp_valid``, ``corr_rsp``   in  correlator beats (``RSP_T``)
 ``corr_value``                     in  ``hfs_acc_t [CFG.antennas-1:0]``
 ``tbl_rd``                         out phase-table read port of ``hfs_regs``
-``tbl_rsp``                        in  its combinational answer
+``tbl_rsp``                        in  its answer, ``READ_LATENCY`` cycles later
+``slip_rd``                        out slip-map read port of ``hfs_regs`` (``SLIP_RD_T``)
+``slip_rsp``                       in  its answer (``SLIP_RSP_T``), ``READ_LATENCY``
+                                       cycles later
+``mode_commit``                    in  one-cycle pulse of a head-mode commit
+``mer_valid``, ``mer_frame``,      in  MER estimate of an equalized frame and its
+``mer``                                frame index (from ``hfs_eq``)
 ``coarse_valid``, ``coarse``       out coarse measurement (``hfs_coarse_meas_t``)
 ``coarse_done``, ``coarse_result`` in  answer of ``hfs_trk`` (``hfs_coarse_result_t``)
 ``peak_valid``, ``peak``           out per-frame peak report (``hfs_peak_t``)
@@ -31,7 +38,51 @@ port                               dir meaning
 ``status``                         out ``hfs_acq_status_t``
 ``lock_gained``, ``lock_lost``     out one-cycle pulses
 ``boundary_move``                  out one-cycle pulse on every boundary move
+``false_lock``                     out one-cycle pulse when the MER rule drops the lock
+``ident_retry``, ``ident_fail``    out one-cycle pulses of a retried and of an abandoned
+                                       identification
+``long_echo``, ``span_echo``,      out results of the long-echo scan (``hfs_acq_echo``)
+``echo_far``
 ================================== === ===============================================
+
+``READ_LATENCY`` (default ``TBL_RD_LAT``, 1) is the read latency of both table
+ports. The unit holds an address until its answer is in: a request that
+carries a phase-table state waits until the table address has been steady for
+``READ_LATENCY`` cycles, and a slip lookup waits as long.
+
+The unit registers the geometry (``L``, ``G``, ``F``), the limits and the
+ratios it takes from ``cfg``, the ``mode_commit`` and MER inputs and the answer
+of ``hfs_trk``, so that only the stream break runs from an input port to the
+request and flush outputs. A new configuration therefore takes effect one
+cycle after ``cfg`` changes.
+
+Structure
+---------
+
+``hfs_acq`` itself holds the configuration registers, the geometry, the state
+machine and the window start. The rest is split into submodules, each placed
+once inside it:
+
+====================== ==========================================================
+module                 content
+====================== ==========================================================
+``hfs_acq_search``     sums of the coarse stages and the coarse measurement, the
+                       pending wrap step, the pairing of search windows, the
+                       search timeout and the identification retries
+``hfs_acq_issue``      phase-table reads, alias window offsets, and the
+                       correlator requests with their hold until taken
+``hfs_acq_lock``       confirmation and locked head tracking, the MER false-lock
+                       count, the frame timer and frame events, the peak reports
+                       and ``status``
+``hfs_acq_metric``     beat power and threshold tests, four register stages deep
+``hfs_acq_peak``       window and tracking-window peaks and the window close
+``hfs_acq_ident``      head-phase identification for rotating heads
+``hfs_acq_echo``       long-echo scan of the locked state
+====================== ==========================================================
+
+The first three take the state, its next value and the state-change pulse, and
+update their registers in the same cycle as the state register. The other four
+are cleared by the state-change pulse, which is also the correlator flush.
 
 Quantities
 ----------
@@ -106,8 +157,9 @@ its beat) is paired with the previous window when that one also had a peak
 at ``u'`` and ``|u - u' - F| <= 2``. Every window with a peak sends a peak
 report to ``hfs_trk`` (``pair`` set when paired, ``last_idx`` the last sample of
 the window), so both loops run from the first pair of peaks. A paired peak
-predicts the next head at ``t = u - ((L - s0) mod L) + F``, where ``s0`` is
-the shift of phase-table entry 0, and moves to confirm.
+predicts the next head at ``t = u - o_0 + F``, where ``o_0`` is the peak
+offset of phase-table entry 0 (Head-phase identification gives the rule), and
+moves to confirm.
 
 ``search_timeout`` windows (0 counts as 1) without moving to confirm are a
 timeout. On a timeout with a second wrap candidate pending, that candidate is
@@ -118,12 +170,75 @@ timeout count is cleared on entering code search from any state but
 confirm and on a wrap step, so repeated false pairs cannot hold the search
 forever.
 
+Head-phase identification
+-------------------------
+
+With rotating heads (``phase_count`` above 1) the search peak of head k lands
+at ``t0_k + o_k``, where ``b_k = (L - s_k) mod L`` and ``o_k = b_k`` when
+``2 b_k <= G``, or ``o_k = b_k - L`` otherwise. The second case is the window
+that starts before the head, which overlaps more head chips than the one
+``b_k`` after its start. For example, at FH420 with ``s_k = 36`` the base
+window at ``t0 - 36`` holds 219 head chips and the one at ``t0 + 219`` only
+201, so the peak is at ``t0 - 36``. Successive peaks therefore slip by
+``-(s_(k+1) - s_k) mod L`` after the frame length is removed, and the slip map
+of ``hfs_regs`` turns that difference into the index of the later head.
+
+The pair is formed from two windows in a row that both have a peak. Each
+peak gets a fractional position ``q`` in quarter symbols from the powers
+``Pe``, ``P0`` and ``Pl`` at the lags before, at and after it (0 outside the
+window):
+
+::
+
+  n = Pl - Pe,  c = 2 P0 - Pe - Pl,  a = 4 |n|
+  q = sign(n) * ((a >= c) + (a >= 3 c))          (0 when n = 0)
+
+For the pair at positions ``u'`` and ``u`` with ``r = u - u' - F``, nothing is
+looked up when ``|r| > L``. Otherwise, with the drift ``d`` in quarter
+symbols,
+
+::
+
+  x = 4 r + q - q'
+  slip = floor((x - d + 2) / 4)
+  diff = -slip            when slip <= 0
+         L - slip         otherwise
+
+and slip-map entry ``diff`` is read when ``|slip| < L``. A hit makes the
+pair plausible and sets ``d = clamp(x - 4 slip, -8, 7)``, so the timing
+drift seen on one pair (about one quarter symbol per frame at 50 ppm) is
+removed from the next. A miss with ``d`` other than 0 is looked up once more
+with ``d = 0``, and ``d`` stays 0, because the timing step before lock can
+leave a ``d`` of half a symbol that would spoil every later pair. ``d``
+starts at 0 and is cleared with every state change that flushes the
+correlator. A hit that is not ambiguous identifies the later head as index
+``k`` (the entry's ``index``). Its shift is read from the phase table, the
+head started at ``t0_k = u - o_k``, and the unit moves to confirm with head
+``k + 1`` (mod ``phase_count``) at ``t0_k + F``.
+
+A lookup that misses, an ambiguous entry or a pair out of range is a failed
+lookup. The first failed lookup in code search moves the unit to IDENT,
+which runs the same sliding windows without a flush, so the next window
+pairs with the last one. Every failed lookup in IDENT counts, and after
+``max(ident_retries, 1)`` of them the unit returns to code search (flushed,
+``ident_fail``). The others pulse ``ident_retry``. The search timeout keeps counting windows through
+IDENT, and a window whose lookup starts never times out. A table whose
+longest ambiguous run (``TABLE_STATUS.AMB_RUN``) is A needs ``ident_retries``
+of at least A to identify from any starting head.
+
+The peak report of a window whose lookup starts waits for the lookup, and its
+``pair`` bit is set when the lookup hits (unique or ambiguous), so ``hfs_trk``
+runs both loops on plausible pairs only. It measures with the true distance
+``u - u'``, which holds the slip. For a one-entry table none of this runs and
+the pairing rule of code search applies.
+
 Confirm
 -------
 
 The predicted head at ``t`` is checked with a TRACK request
 (``first = t + pre_len``, ``lag_first = -bsw``, ``lags = bsw + fsw + 1``,
-``state`` from phase-table entry ``k mod phase_count``). On entry the path
+``state`` from the phase-table entry of the predicted head, entry 0 for a
+one-entry table and ``k + 1`` after an identification). On entry the path
 level ``Pm`` is set to ``P0`` of the search peak, so the significance test
 of the locked state (below) already applies. The window's strongest lag
 ``ls`` confirms the head when ``pass(search_eta)`` holds at it and
@@ -204,6 +319,65 @@ unit returns to code search. The losses since the last coarse stage are
 counted, and at ``reacq_limit`` (0 counts as 1) the unit returns to coarse
 stage 1 instead (or code search when ``coarse_bypass`` is set).
 
+The phase index of the locked heads starts at the confirmed head's index and
+advances by one per frame event, wrapping to 0 after entry
+``phase_count - 1``. Every frame event, every TRACK and CIR request and so
+every CIR, PN-removal job and output frame carries it. A head whose own-phase
+peak is missing is a miss like any other.
+
+False lock
+----------
+
+A lock that is off by a multiple of the frame rate (1,800 Hz at FH420)
+tracks the heads perfectly well, but the body carriers are ruined. We catch it
+by the MER of the equalized frames. While locked, each MER report whose frame
+index is at or after the first frame of the present lock is compared with
+``mer_floor``. When ``mer_frames`` reports in a row are below it (0 turns
+the rule off), ``false_lock`` and ``lock_lost`` pulse, the loops hold, and the
+unit returns to coarse stage 1 (code search with ``coarse_bypass``). The
+count restarts on every lock and on every report at or above the floor.
+Reports arrive about 1.6 frames after their head, so a false lock is left
+about ``mer_frames + 2`` frames after it was gained.
+
+The rule sees only what the MER estimate of ``hfs_eq`` shows. That estimate
+is decision-directed, so even a frame of wrong decisions reads a finite MER,
+and at FH420 an offset of 1,800 Hz is 0.9 carrier spacings, which leaves each
+carrier holding mostly its neighbour's symbol. ``mer_floor`` must lie below
+the MER of normal operation and above what such a lock reads.
+
+The frame-rate alias measurement below prevents most of these locks at the
+source. The MER rule is the net under it, and it also catches a lock that is
+off for any other reason. Note that the relock rests on a fresh coarse
+estimate, which at 0 dB can land on an alias again, and the rule then drops
+that lock as well.
+
+Mode commit
+-----------
+
+A commit that changes the head mode (``mode_commit``) restarts the
+acquisition one cycle after the pulse, once the geometry (``L``, ``G`` and
+``F``, which the unit registers from ``cfg``) has followed the new mode. Code
+search restarts from the next symbol with the loops holding their words, or
+the running coarse stage restarts, and a locked unit drops its lock
+(``lock_lost`` pulses, which counts as a loss but not toward
+``reacq_limit``). In SETTLE the unit only waits two cycles longer.
+
+When a locked frame event was sent since the last discard, the unit also
+sends one event with ``discard`` set and ``locked`` clear two cycles after the
+pulse (``t0`` the next symbol, ``frame`` the index the next locked event will
+carry, ``mode`` the new mode). ``hfs_sched`` drops every frame in flight on it
+without output and counts each one (``MODE_DISCARD_COUNT``). The event takes
+no frame index, so the frame indices on the output skip exactly the
+discarded frames. A commit of other fields does not reach the unit.
+
+Long-echo scan requests
+-----------------------
+
+``hfs_acq_echo`` scans for echoes beyond the tracking window while locked.
+Its requests are TRACK passes at ``first = t0 + pre_len`` with its own lag
+range, served after the head's TRACK, CIR and alias requests, one at a time.
+Their beats go to the scan only and never reach the peak logic of the unit.
+
 State machine
 -------------
 
@@ -217,15 +391,27 @@ COARSE1     correction applied                             COARSE2
 COARSE1     correction skipped                             COARSE1
 COARSE2     correction applied                             SEARCH
 COARSE2     correction skipped                             COARSE2
-SEARCH      paired peak                                    CONFIRM
-SEARCH      timeout, wrap candidate pending                SEARCH
-SEARCH      timeout, no candidate                          COARSE1, or
-                                                           SEARCH with
+SEARCH      paired peak (one-entry table)                  CONFIRM
+SEARCH      unique slip (rotating heads)                   CONFIRM
+SEARCH      failed lookup (rotating heads)                 IDENT
+SEARCH,     timeout, wrap candidate pending                SEARCH
+IDENT
+SEARCH,     timeout, no candidate                          COARSE1, or
+IDENT                                                      SEARCH with
                                                            bypass
+IDENT       unique slip                                    CONFIRM
+IDENT       ``max(ident_retries, 1)`` failed lookups       SEARCH
 CONFIRM     confirmations complete                         LOCKED
 CONFIRM     miss                                           SEARCH
 LOCKED      ``loss_count`` misses, below ``reacq_limit``   SEARCH
 LOCKED      ``loss_count`` misses, at ``reacq_limit``      COARSE1
+LOCKED      ``mer_frames`` low MER reports                 COARSE1, or
+                                                           SEARCH with
+                                                           bypass
+COARSE1,    mode commit                                    the same
+COARSE2                                                    state
+SEARCH to   mode commit                                    SEARCH
+LOCKED
 any         stream break (``brk``)                         SETTLE
 =========== ============================================== ===========
 
@@ -235,12 +421,11 @@ register reset values are such a configuration, so after a core reset the
 unit waits for software to commit a usable set.
 
 Every transition raises ``corr_flush`` for one cycle, so no request of the
-old state is served afterwards. Rotating heads (``phase_count`` above 1) need
-the IDENT state between SEARCH and CONFIRM, which forms the slip from the
-peak positions with the drift removed and reads the slip map. The present
-RTL is built for a one-entry table and goes from SEARCH to CONFIRM directly.
-The stream break also marks the first frame event after the next lock with
-``discard``.
+old state is served afterwards. A request that waits for the correlator is
+held as it was first offered until it is taken or flushed, even when a commit
+changes the configuration or the table answer underneath it. The one exception is SEARCH to IDENT, which
+keeps the running windows. The stream break also marks the first frame event
+after the next lock with ``discard``.
 
 Frame-rate alias
 ----------------
@@ -252,29 +437,37 @@ part of its products taken from body data can leave a residual beyond 900 Hz
 cure is a phase measured inside one head, where chips ``i`` and ``i + L`` are
 equal for ``0 <= i < G - L``.
 
-No extra correlator mode is needed for it. For each of the first
-``alias_heads`` locked heads (0 turns the measurement off), after the CIR
-request, the unit issues two SEARCH requests of one lag each, at
-``first = t0`` and ``first = t0 + L``. The first gives ``R0``, a full window
-on the head, and the second ``RL``, whose first ``G - L`` products repeat the
-first chips of ``R0`` and whose rest is body data. These two beats go to
-``hfs_trk`` as an alias report (``alias_pair`` set, ``value = RL``,
-``value_next = R0``, ``pair`` set on the first head, ``alias_last`` on the
-last, ``frame_len = F``, ``head_len = G``, ``pos = pos_next = t0`` and
-``last_idx = t0 + 2 L - 1``). The phase of ``sum_a conj(R0_a) RL_a`` is
-``2 pi f T G / 2``, because the head parts of the two windows are centred
-``G / 2`` symbols apart (210 at FH420), which is unambiguous up to 18 kHz.
+No extra correlator mode is needed for it. With ``b = (L - s) mod L`` for
+the head's shift ``s``, the base-sequence window at ``t0 + b`` lies wholly in
+the head, and the window ``L`` later still repeats at least 32 of its chips,
+when ``b + 32 <= G - L``. For each of the first ``alias_heads`` locked heads
+that meet this (0 turns the measurement off, and other heads are skipped
+without counting), after the CIR request, the unit issues two SEARCH
+requests of one lag each, at ``first = t0 + b`` and ``first = t0 + b + L``.
+The first gives ``R0``, a full window on the head, and the second ``RL``,
+whose first ``G - L - b`` products repeat the first chips of ``R0`` and whose
+rest is body data. These two beats go to ``hfs_trk`` as an alias report
+(``alias_pair`` set, ``value = RL``, ``value_next = R0``, ``pair`` set on the
+first measured head, ``alias_last`` on the last, ``frame_len = F``,
+``head_len = G - b``, ``pos = pos_next = t0`` and
+``last_idx = t0 + b + 2 L - 1``). The phase of ``sum_a conj(R0_a) RL_a`` is
+``2 pi f T (G - b) / 2``, because the head parts of the two windows are
+centred ``(G - b) / 2`` symbols apart (210 at FH420 for ``b = 0``), which is
+unambiguous up to 18 kHz. The requests wait until the shift of the head's
+entry has been read, one cycle after the TRACK request may go.
 ``hfs_trk`` sums it over the reports and corrects only the whole multiples
 of the frame rate, which the fine loop cannot see (see the tracking section).
 With about 270 Hz of error per head at 20 dB and four heads, a wrong
 multiple is negligible at 20 dB and needs a 3.3 sigma error at 0 dB.
 
-The measurement assumes a one-entry table whose entry has shift 0, so that
-``R0`` is a full window. While locked, an MER that stays below the
-demodulation floor for ``loss_count`` frames should also return the
-acquisition to the coarse stages, which would catch a lock that is off by
-the alias for any other reason. That rule needs the MER from ``hfs_eq`` and
-is not built.
+With rotating heads the coarse stages need this measurement more than with a
+one-entry table of shift 0. When the base window of a coarse stage reaches
+past the head into the body (``b`` above ``G - L - D``), the body products
+can move the D=50 estimate by more than 900 Hz even at 20 dB (1,439 Hz in
+``make test-acq_rotate``). A lock that the measurement misses is left by the
+MER rule (False lock). Note that frame events are locked from the first head
+after the confirmation, so the frames of heads before the correction applies
+still carry the alias offset and are delivered.
 
 Reset
 -----
@@ -327,6 +520,38 @@ later path at +100 holds (the anchor rule above). In ``acq_alias_0db`` the
 D=50 stage leaves -951 Hz, the fine loop runs to -1,811 Hz, and the alias
 correction after four locked heads brings it to -11 Hz.
 
+The testbench in ``dv/acq`` closes the same loops around ``hfs_corr``,
+``hfs_acq`` and ``hfs_trk`` (FH420, ``pn_taps = 0x1D``, 20 dB, 50 ppm unless
+noted) and adds what the unit needs from ``hfs_regs`` and ``hfs_eq``: the
+phase table and its slip map, both answering one cycle after the address,
+and an MER report for each locked frame two frame events later, which is good
+while the carrier residual is inside the fine range and bad otherwise. The
+tests with rotating heads run with ``alias_heads = 2``. Every test also
+checks that each locked frame event lies within one symbol of a true head and
+carries that head's phase index, that the carrier residual at the last frame
+event is inside the fine range, and runs the correlator and acquisition
+checkers, which follow the identification bit-true.
+
+================== ================================== =======================================
+test               stimulus                           checks
+================== ================================== =======================================
+acq_rotate         200 kHz, eight-entry table with    first locked head by 10.4 frames, the
+                   distinct differences               index wraps to 0, lock held
+acq_ambiguous      100 kHz, table 0, 10, 20, 30       ambiguous lookups retried in IDENT and
+                   (three differences of 10),         counted, lock on the right phases
+                   ``ident_retries = 4``
+acq_ident_fail     100 kHz, table 0, 10, ..., 70      identification abandoned and counted,
+                   (seven differences of 10),         code search restarted, lock
+                   ``ident_retries = 1``
+acq_false_lock     200 kHz, 0 dB, ``alias_heads =     first lock a multiple of 1,800 Hz off,
+                   0``, ``mer_frames = 3``            dropped by the MER rule, coarse stages
+                                                      rerun, no frame event after the relock
+                                                      off by the alias
+acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event, one loss,
+                   commit after lock                  relock without the coarse stages, no
+                                                      frame index taken by the discard
+================== ================================== =======================================
+
 Test vectors
 ------------
 
@@ -340,3 +565,7 @@ constant during a run. ``frame.txt`` holds one record per frame event: ``t0 fram
 ``move`` is -1, 0 or 1. ``acq_trace.txt`` holds one record per state change:
 ``idx state``, where ``idx`` is the latest symbol index and ``state`` the
 ``hfs_acq_state_e`` value entered.
+
+With rotating heads the checker also reads ``phases.txt`` (``index state
+shift``, one record per table entry), from which it builds the slip map as
+``hfs_regs`` does.

@@ -11,8 +11,47 @@ enum { PASS_TRACK = 2, PASS_CIR = 3, STATE_LOCKED = 6 };
 
 typedef struct {
   int bsw, fsw, switch_margin, switch_frames, path_thr, thr_floor, thr_avg_shift, loss_count;
-  int coarse_avg, search_eta, search_adapt_shift;
+  int coarse_avg, search_eta, search_adapt_shift, phase_count;
 } acq_cfg_t;
+
+// Phase table and the slip map that hfs_regs derives from it
+typedef struct {
+  int count;
+  int state[HFS_PHASE_MAX], shift[HFS_PHASE_MAX];
+  int hit[HFS_PN_MAX_LEN], ambiguous[HFS_PN_MAX_LEN], index[HFS_PN_MAX_LEN];
+} phase_table_t;
+
+static void build_slip_map(phase_table_t *table, int len) {
+  memset(table->hit, 0, sizeof table->hit);
+  memset(table->ambiguous, 0, sizeof table->ambiguous);
+  memset(table->index, 0, sizeof table->index);
+  for (int i = 0; i < table->count; i++) {
+    int next = (i + 1) % table->count;
+    int d = ((table->shift[next] - table->shift[i]) % len + len) % len;
+    if (table->hit[d]) {
+      table->ambiguous[d] = 1;
+    } else {
+      table->hit[d] = 1;
+      table->index[d] = next;
+    }
+  }
+}
+
+// Fractional peak position in quarter symbols from the powers around the peak
+static int peak_quarter(int64_t early, int64_t power, int64_t late) {
+  int64_t slope = late - early, curve = 2 * power - early - late;
+  int64_t a = 4 * (slope < 0 ? -slope : slope);
+  int m = (a >= curve) + (a >= 3 * curve);
+  return slope > 0 ? m : slope < 0 ? -m : 0;
+}
+
+// Identification state of the sliding search
+typedef struct {
+  int quarter, drift;
+  long confirm_after;
+  uint32_t confirm_first;
+  int confirm_state;
+} ident_t;
 
 typedef struct {
   int lags;
@@ -67,8 +106,9 @@ static int64_t at_lag(const window_t *w, const int64_t *v, int lag) {
 typedef struct {
   const hfs_vec_t *req, *rsp, *trk;
   const int *qf, *rf, *tf;
-  int antennas, degree, len, frame_len;
+  int antennas, degree, len, frame_len, pre;
   const acq_cfg_t *cfg;
+  const phase_table_t *table;
 } acq_files_t;
 
 // Window of frame_len lags from consecutive 24-lag requests; beats in lag order
@@ -125,6 +165,8 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
   int64_t pavg = 0;
   uint32_t previous_u = 0, previous_end = 0;
   int previous_pass = -1;
+  int rotating = in->cfg->phase_count > 1;
+  ident_t ident = {0, 0, -1, 0, 0};
   static window_t w;
 
   for (long q = 0; q + per_window <= lock_req;) {
@@ -152,9 +194,27 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
       cr = ci = 0;
       have_avg = 0;
       previous_peak = 0;
+      ident.drift = 0;
     } else if (pass == 1 && w0 != previous_end + 1u - (uint32_t)(in->len - 1)) {
       have_avg = 0;
       previous_peak = 0;
+      ident.drift = 0;
+    }
+
+    // The confirmation that follows an identification uses the predicted head's own state
+    if (ident.confirm_after >= 0 && q > ident.confirm_after) {
+      for (long r = ident.confirm_after + 1; r < in->req->records; r++) {
+        if (hfs_vec_at(in->req, r, in->qf[1]) != PASS_TRACK) continue;
+        report->compared += 2;
+        if ((uint32_t)hfs_vec_at(in->req, r, in->qf[2]) != ident.confirm_first)
+          hfs_mismatch(report, r, "confirm first", ident.confirm_first,
+                       (uint32_t)hfs_vec_at(in->req, r, in->qf[2]));
+        if (hfs_vec_at(in->req, r, in->qf[7]) != ident.confirm_state)
+          hfs_mismatch(report, r, "confirm state", ident.confirm_state,
+                       hfs_vec_at(in->req, r, in->qf[7]));
+        break;
+      }
+      ident.confirm_after = -1;
     }
     previous_pass = pass;
     previous_end = w0 + (uint32_t)(in->frame_len - 1 + in->len - 1);
@@ -199,6 +259,40 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
         uint32_t u = w0 + (uint32_t)best;
         int32_t slip = (int32_t)(u - previous_u - (uint32_t)in->frame_len);
         int pair = previous_peak && slip >= -2 && slip <= 2;
+        if (rotating) {
+          int64_t early = best > 0 ? w.power[best - 1] : 0;
+          int64_t late = best + 1 < w.lags ? w.power[best + 1] : 0;
+          int quarter = peak_quarter(early, p0, late);
+          pair = 0;
+          if (previous_peak && slip >= -in->len && slip <= in->len) {
+            int measured = 4 * slip + quarter - ident.quarter;
+            int rounded, diff, hit;
+            for (;;) {
+              int t = measured - ident.drift + 2;
+              rounded = t >= 0 ? t / 4 : -((-t + 3) / 4);
+              diff = rounded <= 0 ? -rounded : in->len - rounded;
+              hit = rounded > -in->len && rounded < in->len && in->table->hit[diff];
+              if (hit || ident.drift == 0) break;
+              ident.drift = 0;
+            }
+            if (hit) {
+              int residual = measured - 4 * rounded;
+              ident.drift = residual > 7 ? 7 : residual < -8 ? -8 : residual;
+              pair = 1;
+              if (!in->table->ambiguous[diff]) {
+                int k = in->table->index[diff];
+                int shift = in->table->shift[k];
+                int b = shift == 0 ? 0 : in->len - shift;
+                int head = in->frame_len - HFS_BODY_LEN;
+                uint32_t t0 = u - (uint32_t)(2 * b > head ? b - in->len : b);
+                ident.confirm_after = q + per_window - 1;
+                ident.confirm_first = t0 + (uint32_t)in->frame_len + (uint32_t)in->pre;
+                ident.confirm_state = in->table->state[(k + 1) % in->table->count];
+              }
+            }
+          }
+          ident.quarter = quarter;
+        }
         uint32_t end = w0 + (uint32_t)(in->frame_len - 1 + in->len - 1);
         peak_row = next_report(in, peak_row, 2);
         if (peak_row >= in->trk->records) {
@@ -237,13 +331,13 @@ int hfs_check_acq(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "acq");
   hfs_vec_t cfgv, acfg, req, rsp, frames, trk;
-  int cf[7], af[11], qf[7], rf[10], ff[6], tf[27];
+  int cf[7], af[12], qf[8], rf[10], ff[6], tf[27];
   if (hfs_load(&report, &cfgv, dir, "cfg.txt",
                "degree pre_len post_len pn_taps pn_base margin antennas",
                cf) ||
       hfs_load(&report, &acfg, dir, "acq_cfg.txt",
                "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count "
-               "coarse_avg search_eta search_adapt_shift",
+               "coarse_avg search_eta search_adapt_shift phase_count",
                af))
     return hfs_report_finish(&report);
   int antennas = (int)hfs_vec_at(&cfgv, 0, cf[6]);
@@ -251,8 +345,8 @@ int hfs_check_acq(const char *dir) {
     hfs_error(&report, "cfg.txt or acq_cfg.txt must hold one record");
     return hfs_report_finish(&report);
   }
-  if (hfs_load(&report, &req, dir, "corr_req.txt", "seq pass first lag_first lags delay flushed",
-               qf) ||
+  if (hfs_load(&report, &req, dir, "corr_req.txt",
+               "seq pass first lag_first lags delay flushed state", qf) ||
       hfs_load(&report, &rsp, dir, "corr_rsp.txt",
                antennas == 2 ? "seq pass lag frame last energy re0 im0 re1 im1"
                              : "seq pass lag frame last energy re0 im0",
@@ -269,10 +363,34 @@ int hfs_check_acq(const char *dir) {
   int margin = (int)hfs_vec_at(&cfgv, 0, cf[5]);
   int len = (1 << (degree == 8 ? 8 : 9)) - 1;
   int frame_len = pre + len + post + HFS_BODY_LEN;
-  int64_t v[11];
-  for (int k = 0; k < 11; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
-  acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2], (int)v[3], (int)v[4],  (int)v[5],
-                   (int)v[6], (int)v[7], (int)v[8], (int)v[9], (int)v[10]};
+  int64_t v[12];
+  for (int k = 0; k < 12; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
+  acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2], (int)v[3],  (int)v[4],  (int)v[5],
+                   (int)v[6], (int)v[7], (int)v[8], (int)v[9], (int)v[10], (int)v[11]};
+
+  // Rotating heads need the phase table the run used
+  static phase_table_t table;
+  table.count = 1;
+  table.state[0] = table.shift[0] = 0;
+  if (cfg.phase_count > 1) {
+    hfs_vec_t phases;
+    int pf[3];
+    if (hfs_load(&report, &phases, dir, "phases.txt", "index state shift", pf))
+      return hfs_report_finish(&report);
+    if (phases.records != cfg.phase_count || cfg.phase_count > HFS_PHASE_MAX) {
+      hfs_error(&report, "phases.txt holds %ld entries, phase_count is %d", phases.records,
+                cfg.phase_count);
+      return hfs_report_finish(&report);
+    }
+    table.count = cfg.phase_count;
+    for (long r = 0; r < phases.records; r++) {
+      int k = (int)hfs_vec_at(&phases, r, pf[0]);
+      if (k < 0 || k >= table.count) continue;
+      table.state[k] = (int)hfs_vec_at(&phases, r, pf[1]);
+      table.shift[k] = (int)hfs_vec_at(&phases, r, pf[2]);
+    }
+  }
+  build_slip_map(&table, len);
   int switch_needed = cfg.switch_frames > 0 ? cfg.switch_frames : 1;
   int loss_needed = cfg.loss_count > 0 ? cfg.loss_count : 1;
 
@@ -281,7 +399,7 @@ int hfs_check_acq(const char *dir) {
   for (long r = 0; r < frames.records && first_locked < 0; r++)
     if (hfs_vec_at(&frames, r, ff[3])) first_locked = r;
   if (first_locked < 0) {
-    acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, &cfg};
+    acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
     long coarse_checked = 0, search_checked = 0;
     check_prelock(&report, &files, req.records, &coarse_checked, &search_checked);
     printf("acq: %ld coarse measurements, %ld search peaks, no locked head\n", coarse_checked,
@@ -290,7 +408,7 @@ int hfs_check_acq(const char *dir) {
   }
   uint32_t t0 = (uint32_t)hfs_vec_at(&frames, first_locked, ff[0]);
   long track = find_track(&req, qf, t0 + (uint32_t)pre, 0);
-  acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, &cfg};
+  acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
   long coarse_checked = 0, search_checked = 0;
   check_prelock(&report, &files, track < 0 ? req.records : track, &coarse_checked, &search_checked);
   long confirm = -1;
@@ -336,7 +454,13 @@ int hfs_check_acq(const char *dir) {
     }
     w.lag_first = (int)hfs_vec_at(&req, track, qf[3]);
     w.lags = (int)hfs_vec_at(&req, track, qf[4]);
+    int phase = (int)hfs_vec_at(&frames, e, ff[2]);
     report.compared += 2;
+    if (cfg.phase_count > 1 && (report.compared++, phase < 0 || phase >= table.count ||
+                                hfs_vec_at(&req, track, qf[7]) != table.state[phase]))
+      hfs_mismatch(&report, track, "TRACK state of the event's phase",
+                   phase >= 0 && phase < table.count ? table.state[phase] : -1,
+                   hfs_vec_at(&req, track, qf[7]));
     if (w.lag_first != -cfg.bsw)
       hfs_mismatch(&report, track, "TRACK lag_first", -cfg.bsw, w.lag_first);
     if (w.lags != cfg.bsw + cfg.fsw + 1)

@@ -1,0 +1,344 @@
+// Correlator request issue of hfs_acq.
+//
+// Before lock we offer frame-length runs of 24-lag windows from the first symbol of
+// the state. Once a head is confirmed we offer its tracking request, then its CIR
+// request, the two single-lag alias windows and the long-echo scan in that order. An
+// offered request is held until the correlator takes it or the state changes.
+module hfs_acq_issue
+  import hfs_pkg::*;
+#(
+    parameter  type         REQ_T        = hfs_corr_req_t,
+    parameter  int unsigned READ_LATENCY = TBL_RD_LAT,
+    localparam int unsigned FRAME_W      = 13
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  hfs_acq_cfg_t                     cfg,
+    input  hfs_acq_state_e                   state,
+    input  hfs_acq_state_e                   state_next,
+    input  logic                             state_change,
+    input  logic                             searching,
+    input  logic                             trk_done,
+    input  logic                             wrap_step,
+    input  logic                             wrap_restart,
+    input  logic                             window_close,
+    input  logic                             confirm_hit,
+    input  logic                             frame_due,
+    input  logic           [  SYM_IDX_W-1:0] start_idx,
+    input  logic           [    FRAME_W-1:0] frame_len,
+    input  logic           [     PN_LEN_W:0] seq_len,
+    input  logic           [   HEAD_LEN_W:0] head_len,
+    input  logic           [     PN_LEN_W:0] base_offset,
+    input  logic           [            3:0] avg_windows,
+    input  logic           [PHASE_IDX_W-1:0] phase,
+    input  logic           [  SYM_IDX_W-1:0] head_t0,
+    input  logic           [FRAME_IDX_W-1:0] frame,
+    input  logic                             ident_tbl_active,
+    input  logic           [PHASE_IDX_W-1:0] ident_tbl_index,
+    output hfs_tbl_rd_t                      tbl_rd,
+    input  logic           [ PN_MAX_DEG-1:0] tbl_state,
+    output logic                             tbl_valid,
+    input  logic                             echo_scan_valid,
+    output logic                             echo_scan_ready,
+    input  logic signed    [      LAG_W-1:0] echo_lag_first,
+    input  logic           [      LAG_W-1:0] echo_lags,
+    output logic                             corr_req_valid,
+    input  logic                             corr_req_ready,
+    output REQ_T                             corr_req,
+    output logic           [            2:0] alias_left,
+    output logic           [   HEAD_LEN_W:0] alias_head_len,
+    output logic           [     PN_LEN_W:0] alias_repeat_offset
+);
+
+  localparam int unsigned SEARCH_LAGS = CORR_LANES;
+
+  typedef enum logic [1:0] {
+    ISSUE_NONE,
+    ISSUE_WINDOWS,
+    ISSUE_TRACK,
+    ISSUE_HEAD
+  } issue_e;
+
+  // The request offsets are registered, so no path runs from the configuration
+  // inputs through the 32-bit add to the request port in one cycle. They follow
+  // a commit one cycle late, long before the next head needs them.
+  logic [  AMBLE_W:0] cir_offset;
+  logic [AMBLE_W-1:0] track_offset;
+  logic [  LAG_W-1:0] track_lags;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cir_offset   <= '0;
+      track_offset <= '0;
+    end else begin
+      cir_offset <= (AMBLE_W + 1)'(cfg.mode.pre_len) + (AMBLE_W + 1)'(cfg.mode.post_len)
+          - (AMBLE_W + 1)'(cfg.margin);
+      track_offset <= cfg.mode.pre_len;
+    end
+  end
+  assign track_lags = LAG_W'(cfg.bsw) + LAG_W'(cfg.fsw) + 1'b1;
+
+  // Table reads
+  logic [PHASE_IDX_W-1:0] tbl_history[READ_LATENCY+1];
+
+  assign tbl_rd.index = ident_tbl_active ? ident_tbl_index : searching ? '0 : phase;
+
+  // The table answers READ_LATENCY cycles after its address, so an answer counts
+  // only once the address has been held that long.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_history <= '{default: '0};
+    end else begin
+      tbl_history[0] <= tbl_rd.index;
+      for (int j = 1; j <= READ_LATENCY; j++) begin
+        tbl_history[j] <= tbl_history[j-1];
+      end
+    end
+  end
+
+  always_comb begin
+    tbl_valid = 1'b1;
+    for (int j = 0; j < READ_LATENCY; j++) begin
+      if (tbl_history[j] != tbl_rd.index) begin
+        tbl_valid = 1'b0;
+      end
+    end
+  end
+
+  // Offset of the base-sequence window that lies wholly in the present head, for the
+  // frame-rate alias measurement, registered once the table answer is in. A head is
+  // measured only when the second window still repeats 32 chips of the first.
+  localparam int unsigned ALIAS_MIN_REPEAT = 32;
+
+  logic              tbl_settled;
+  logic [PN_LEN_W:0] alias_offset;
+  logic              alias_fits;
+  logic              alias_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_settled         <= 1'b0;
+      alias_offset        <= '0;
+      alias_repeat_offset <= '0;
+      alias_head_len      <= '0;
+      alias_fits          <= 1'b0;
+    end else begin
+      tbl_settled <= tbl_valid;
+      alias_offset <= base_offset;
+      alias_repeat_offset <= base_offset + seq_len;
+      alias_head_len <= head_len - (HEAD_LEN_W + 1)'(base_offset);
+      alias_fits <= (HEAD_LEN_W + 1)'(base_offset) + (HEAD_LEN_W + 1)'(ALIAS_MIN_REPEAT)
+          <= head_len - (HEAD_LEN_W + 1)'(seq_len);
+    end
+  end
+
+  assign alias_ready = tbl_valid && tbl_settled && alias_fits;
+
+  // Request issue
+  issue_e                 issue_mode;
+  logic   [SYM_IDX_W-1:0] issue_first;
+  logic   [  FRAME_W-1:0] issue_left;
+  logic   [          3:0] issue_windows;
+  logic                   issue_track;
+  logic                   issue_cir;
+  logic                   issue_alias_head;
+  logic                   issue_alias_repeat;
+  logic                   req_fire;
+
+  assign req_fire = corr_req_valid && corr_req_ready;
+  assign echo_scan_ready = req_fire && (issue_mode == ISSUE_HEAD) && !issue_track && !issue_cir
+      && !issue_alias_head && !issue_alias_repeat;
+
+  // A request that waits for the correlator is held as it was offered, because a
+  // commit or the next head may change its fields or its table answer underneath.
+  REQ_T req_next;
+  REQ_T req_hold;
+  logic req_next_valid;
+  logic req_held;
+
+  always_comb begin
+    req_next       = '0;
+    req_next.first = issue_first;
+    req_next.phase = phase;
+    req_next.state = tbl_state;
+    req_next.frame = frame;
+    req_next.delay = (state == HFS_ACQ_COARSE2) ? cfg.coarse_d2 : cfg.coarse_d1;
+    req_next_valid = 1'b0;
+
+    case (issue_mode)
+      ISSUE_WINDOWS: begin
+        req_next.pass = searching ? HFS_PASS_SEARCH : HFS_PASS_COARSE;
+        req_next.lag_first = '0;
+        req_next.lags = (issue_left > FRAME_W'(SEARCH_LAGS)) ? LAG_W'(SEARCH_LAGS)
+            : LAG_W'(issue_left);
+        // Windows correlate against the base sequence and never read the table, so
+        // the lookups of the identification may move the table address under them.
+        req_next.state = '0;
+        req_next_valid = !state_change;
+      end
+      ISSUE_TRACK, ISSUE_HEAD: begin
+        if (issue_track) begin
+          req_next.pass      = HFS_PASS_TRACK;
+          req_next.first     = head_t0 + SYM_IDX_W'(track_offset);
+          req_next.lag_first = -LAG_W'(cfg.bsw);
+          req_next.lags      = track_lags;
+        end else if (issue_cir) begin
+          req_next.pass      = HFS_PASS_CIR;
+          req_next.first     = head_t0 + SYM_IDX_W'(cir_offset);
+          req_next.lag_first = -LAG_W'(cfg.margin);
+          req_next.lags      = LAG_W'(seq_len);
+        end else if (issue_alias_head || issue_alias_repeat) begin
+          req_next.pass = HFS_PASS_SEARCH;
+          req_next.first     = head_t0 + SYM_IDX_W'(issue_alias_head ? alias_offset
+              : alias_repeat_offset);
+          req_next.lag_first = '0;
+          req_next.lags = LAG_W'(1);
+        end else begin
+          req_next.pass      = HFS_PASS_TRACK;
+          req_next.first     = head_t0 + SYM_IDX_W'(track_offset);
+          req_next.lag_first = echo_lag_first;
+          req_next.lags      = echo_lags;
+        end
+        req_next_valid = (issue_track || issue_cir
+            || ((issue_alias_head || issue_alias_repeat) && alias_ready)
+            || (echo_scan_valid && (issue_mode == ISSUE_HEAD))) && !state_change && tbl_valid;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_held <= 1'b0;
+      req_hold <= '0;
+    end else if (state_change || req_fire) begin
+      req_held <= 1'b0;
+    end else if (corr_req_valid && !req_held) begin
+      req_held <= 1'b1;
+      req_hold <= req_next;
+    end
+  end
+
+  assign corr_req       = req_held ? req_hold : req_next;
+  assign corr_req_valid = (req_held || req_next_valid) && !state_change;
+
+  // Issue state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_mode         <= ISSUE_NONE;
+      issue_first        <= '0;
+      issue_track        <= 1'b0;
+      issue_cir          <= 1'b0;
+      issue_alias_head   <= 1'b0;
+      issue_alias_repeat <= 1'b0;
+      alias_left         <= '0;
+      issue_left         <= '0;
+      issue_windows      <= '0;
+    end else begin
+      // Request handshakes
+      if (req_fire) begin
+        if (issue_mode == ISSUE_WINDOWS) begin
+          if (issue_left <= FRAME_W'(SEARCH_LAGS)) begin
+            issue_left    <= frame_len;
+            issue_windows <= issue_windows + 1'b1;
+            if (!searching && (issue_windows + 1'b1 >= avg_windows)) begin
+              issue_mode <= ISSUE_NONE;
+            end
+          end else begin
+            issue_left <= issue_left - FRAME_W'(SEARCH_LAGS);
+          end
+          issue_first <= issue_first + SYM_IDX_W'(corr_req.lags);
+        end else if (issue_track) begin
+          issue_track <= 1'b0;
+        end else if (issue_cir) begin
+          issue_cir <= 1'b0;
+        end else if (issue_alias_head) begin
+          issue_alias_head <= 1'b0;
+          alias_left       <= alias_left - 1'b1;
+        end else begin
+          issue_alias_repeat <= 1'b0;
+        end
+      end
+
+      // Work of the present state
+      case (state)
+        HFS_ACQ_SEARCH, HFS_ACQ_IDENT: begin
+          if (trk_done && wrap_step) begin
+            issue_mode  <= ISSUE_WINDOWS;
+            issue_first <= start_idx;
+            issue_left  <= frame_len;
+          end
+        end
+
+        HFS_ACQ_CONFIRM: begin
+          if (window_close && confirm_hit) begin
+            issue_track <= 1'b1;
+          end
+        end
+
+        HFS_ACQ_LOCKED: begin
+          if (frame_due) begin
+            issue_track <= 1'b1;
+            issue_cir   <= 1'b1;
+            if (alias_left != '0) begin
+              issue_alias_head   <= 1'b1;
+              issue_alias_repeat <= 1'b1;
+            end
+          end
+          // A head whose base window is not wholly inside it cannot measure the alias
+          if (issue_alias_head && !issue_track && !issue_cir && tbl_valid && tbl_settled
+              && !alias_fits) begin
+            issue_alias_head   <= 1'b0;
+            issue_alias_repeat <= 1'b0;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // Entry into the next state, or a restart of the present one
+      if (state_change) begin
+        issue_track        <= 1'b0;
+        issue_cir          <= 1'b0;
+        issue_alias_head   <= 1'b0;
+        issue_alias_repeat <= 1'b0;
+        issue_left         <= frame_len;
+        issue_windows      <= '0;
+        issue_first        <= start_idx;
+        issue_mode         <= ISSUE_NONE;
+        case (state_next)
+          HFS_ACQ_COARSE1, HFS_ACQ_COARSE2: begin
+            issue_mode <= ISSUE_WINDOWS;
+          end
+          HFS_ACQ_SEARCH: begin
+            if (!wrap_restart) begin
+              issue_mode <= ISSUE_WINDOWS;
+            end
+          end
+          HFS_ACQ_CONFIRM: begin
+            issue_mode  <= ISSUE_TRACK;
+            issue_track <= 1'b1;
+          end
+          HFS_ACQ_LOCKED: begin
+            issue_mode <= ISSUE_HEAD;
+            alias_left <= cfg.alias_heads;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || state_change)
+      corr_req_valid && !corr_req_ready |=> corr_req_valid && $stable(
+      corr_req
+  ))
+  else $error("hfs_acq request changed while waiting");
+`endif
+
+endmodule
