@@ -20,6 +20,7 @@ module hfs_chest
     input logic             frame_valid,
     input hfs_frame_event_t frame_event,
     input logic             long_echo,
+    input logic             span_echo,
 
     // Correlator beats
     input logic                        corr_rsp_valid,
@@ -275,7 +276,7 @@ module hfs_chest
         cir_done.antenna   = antenna;
         cir_done.noise_var = lane_noise[a];
         cir_done.taps      = lane_count[a];
-        cir_done.span_warn = lane_span[a];
+        cir_done.span_warn = lane_span[a] || span_echo;
         cir_done.long_echo = long_echo;
       end
     end

@@ -95,16 +95,22 @@ module hfs_pnr
     end
   end
 
-  // Phase-table states, read one after the other
-  logic table_step;
+  // Phase-table states, read one after the other. Each index is held until its
+  // answer arrives, so the table may answer up to TBL_RD_LAT cycles late.
+  localparam int unsigned TABLE_STEP_W = $clog2(2 * TBL_RD_LAT + 2);
+  localparam logic [TABLE_STEP_W-1:0] NEXT_READY = TABLE_STEP_W'(TBL_RD_LAT);
+  localparam logic [TABLE_STEP_W-1:0] THIS_READY = TABLE_STEP_W'(2 * TBL_RD_LAT + 1);
 
-  assign tbl_rd.index = table_step ? phase_this_q : phase_next_q;
+  logic [TABLE_STEP_W-1:0] table_step;
+
+  assign tbl_rd.index = (table_step > NEXT_READY) ? phase_this_q : phase_next_q;
 
   always_ff @(posedge clk) begin
     if (state == ST_TABLE) begin
-      if (table_step) begin
+      if (table_step == THIS_READY) begin
         state_this <= tbl_rsp.state;
-      end else begin
+      end
+      if (table_step == NEXT_READY) begin
         state_next <= tbl_rsp.state;
       end
     end
@@ -155,7 +161,7 @@ module hfs_pnr
     if (!rst_n) begin
       state       <= ST_IDLE;
       start_pass  <= 1'b0;
-      table_step  <= 1'b0;
+      table_step  <= '0;
       chips_start <= 1'b0;
       block_row   <= '0;
       pass_end    <= '0;
@@ -171,13 +177,13 @@ module hfs_pnr
         ST_IDLE: begin
           if (req_valid) begin
             state      <= ST_TABLE;
-            table_step <= 1'b0;
+            table_step <= '0;
             start_pass <= 1'b0;
           end
         end
         ST_TABLE: begin
-          table_step <= 1'b1;
-          if (table_step) begin
+          table_step <= table_step + 1'b1;
+          if (table_step == THIS_READY) begin
             state       <= ST_CHIPS;
             chips_start <= 1'b1;
             block_row   <= row_t'(WRAP - 1);

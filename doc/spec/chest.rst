@@ -24,7 +24,8 @@ port                  dir   meaning
 ``margin``            in    ``acq.margin`` of the active configuration
 ``frame_valid``       in    frame event pulse from ``hfs_acq``
 ``frame_event``       in    ``hfs_frame_event_t``
-``long_echo``         in    long-echo indication of the scan in ``hfs_acq`` (level)
+``long_echo``         in    long-echo flag of the scan in ``hfs_acq`` (level)
+``span_echo``         in    span flag of the scan in ``hfs_acq`` (level)
 ``corr_rsp_valid``    in    correlator beat
 ``corr_rsp``          in    ``RSP_T`` (``hfs_corr_rsp_t``)
 ``corr_value``        in    ``hfs_acc_t [CFG.antennas-1:0]``
@@ -222,10 +223,12 @@ the next cycle with ``noise_var``, ``taps = n``, ``span_warn`` and
 ``long_echo``. When n is 0, only the ``cir_done`` beat is sent.
 
 ``span_warn`` is set when a retained tap lies past the clean span
-(``pos > G - L - m``). ``long_echo`` is the ``long_echo`` input sampled with
-the ``cir_done`` beat. A path beyond G aliases in the circular correlation and
-cannot be told apart from a path inside the lag range, so that flag comes from
-the linear long-echo scan.
+(``pos > G - L - m``) or the ``span_echo`` input is high. ``long_echo`` is the
+``long_echo`` input. Both inputs are sampled with the ``cir_done`` beat. A
+path beyond G aliases in the circular correlation and cannot be told apart
+from a path inside the lag range, and a path near G may not reach the CIR
+window at all, so these two flags come from the linear long-echo scan (see
+the correlator section).
 
 Timing
 ------
@@ -266,15 +269,18 @@ Echoes beyond ``L - m``
 
 An echo inside the guard but beyond ``L - m`` (FH420, m = 20, main path at
 0 and a -6 dB echo at 300) shows at lag ``300 - 255 = 45`` in the circular
-correlation, so its tap carries the wrong delay, PN removal subtracts its
-chips at the wrong place and the channel response gets the wrong phase
-slope. Such an echo is also past the clean span and raises ``span_warn``.
-We adopt the fix of giving each retained tap its true delay from the linear
-correlation of the long-echo scan in ``hfs_acq`` (a tap at lag p whose scan
-shows the path at ``p + L`` is moved there) and of extending PN removal and
-the frame store to delays up to G. This landing does not build it: the tap
-positions stay inside ``-m`` to ``L - m - 1`` and such channels are flagged by
-``span_warn`` only.
+correlation with ``(G - m - 300) / L`` of its amplitude, so its tap carries
+the wrong delay and the wrong gain. An echo at 400 puts none of its chips
+into the CIR window and does not show at all. The long-echo scan in
+``hfs_acq`` finds both at their true delays, publishes the delays and raises
+``span_echo``, so the span warning is set for them.
+
+The taps themselves still come from the circular correlation and stay
+inside ``-m`` to ``L - m - 1``. To use the true delays, a later step must
+measure each published delay per head with a one-lag linear correlation
+(the far rank of the scan at that lag), average it like the other taps and
+send it in place of its circular image. PN removal and the frame store must
+also reach G (see the PN removal section).
 
 Test vectors
 ------------
@@ -303,6 +309,7 @@ field           meaning
 ``long_echo``   ``long_echo`` input
 ``antennas``    ``CFG.antennas``
 ``cir_taps``    ``CFG.cir_taps``
+``span_echo``   ``span_echo`` input
 =============== ==============================================================
 
 ``chest_beats.txt`` has one record per CIR beat: ``seq lag re0 im0`` and,

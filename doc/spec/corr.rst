@@ -129,6 +129,163 @@ lag, ``energy = 0``, the request's ``frame`` and one 24-bit complex value per
 antenna, with ``last`` on the final beat. The values are unscaled sums, so a
 single path of chip amplitude ``A`` (per component) reads ``L A`` at its lag.
 
+Long-echo scan (hfs_acq_echo)
+-----------------------------
+
+The circular CIR only sees paths from ``-m`` to ``G - L - m`` cleanly
+(``m = margin``). A path further out shows at its delay minus L, with part of
+its amplitude, or not at all (at FH420 with m = 20 an echo at 400 symbols
+puts none of its chips into the CIR window). ``hfs_acq_echo`` finds such
+paths with linear correlations and is placed inside ``hfs_acq``, which
+forwards its requests and its beats.
+
+The scan uses TRACK requests, ``first = t0 + pre_len``, so a path of delay p
+peaks at lag p with its whole PN section. Lags L apart pair up: a path at p
+reads in full at lag p and only with ``pre_len / L`` or ``post_len / L`` of
+its amplitude at ``p - L`` or ``p + L``, where the window runs into the
+previous body or past the head. Of two lags L apart, the stronger one holds
+the path.
+
+Ports
+~~~~~
+
+========================= ===== ===================================================
+port                      dir   meaning
+========================= ===== ===================================================
+``clk``, ``rst_n``        in    core clock, asynchronous active-low reset
+``cfg``                   in    ``hfs_acq_cfg_t``: ``mode``, ``margin``,
+                                ``path_thr``, ``scan_enable``
+``clear``                 in    state change of ``hfs_acq``: drop the scan and
+                                the results
+``head_valid``            in    one pulse per locked head, with the head's
+                                tracking and CIR requests
+``path_level``            in    main-path power of ``hfs_acq``
+``scan_valid``            out   a scan request is wanted
+``scan_ready``            in    the request was issued to the correlator
+``scan_lag_first``        out   signed first lag of the request
+``scan_lags``             out   lags of the request
+``rsp_valid``             in    every correlator beat
+``rsp``, ``rsp_value``    in    ``RSP_T`` and ``hfs_acc_t [CFG.antennas-1:0]``
+``rsp_taken``             out   the beat belongs to the scan (combinational)
+``long_echo``             out   level: the last complete scan found paths
+                                more than G apart
+``span_echo``             out   level: the last complete scan found a path
+                                beyond the clean span, inside G
+``far_paths``             out   ``hfs_echo_far_t``: true delays of up to four
+                                paths past ``L - m``, inside G
+========================= ===== ===================================================
+
+``hfs_acq`` issues the scan requests after the head's tracking, CIR and alias
+requests, as TRACK passes with ``first = t0 + pre_len``, ``lag_first =
+scan_lag_first``, ``lags = scan_lags`` and the head's phase state. Since the
+correlator answers in request order, a TRACK beat that follows the head's
+CIR ``last`` beat while a scan request is open belongs to the scan.
+``hfs_acq`` keeps these beats out of its own path tests.
+
+Operation
+~~~~~~~~~
+
+The circular lag range ``-m`` to ``L - m - 1`` is cut into chunks of 264
+lags (11 blocks of 24), one chunk at L = 255 and two at L = 511. With
+``scan_enable`` set, every locked head takes the next chunk: lags ``p0`` to
+``p0 + n - 1`` (the near rank) and then ``p0 + L`` to ``p0 + L + n - 1`` (the
+far rank), with ``p0 = -m + 264 c`` and ``n = min(264, L - 264 c)`` for
+chunk c. A head that arrives while the previous chunk is still open is not
+scanned. The first chunk takes the mode and margin for the whole scan, and a
+head with another mode or margin restarts at chunk 0.
+
+Every beat gets the power and the path test of ``hfs_acq_metric``: ``P`` is
+the sum over antennas of ``(re >>> 8)^2 + (im >>> 8)^2`` and the beat passes
+when ``256 P >= path_thr * level``, with ``level`` the ``path_level`` input
+sampled on the head's CIR ``last`` beat.
+
+Near beats that pass go into an insertion register of eight entries in
+descending P, each kept with its partner lag ``lag + L``. A beat goes in
+behind every entry of equal or greater P, and what falls past the eighth
+entry is lost. Each far beat at lag l is then compared with the entry whose
+partner is l:
+
+* the near path wins when that entry exists and its P is at least the far
+  beat's P,
+* the far path wins when the far beat passes and the near path does not win.
+
+A path's delay is ``l - L`` when the near path wins and l when the far path
+wins. A far path with ``l <= G`` is a late path, and its lag is added to the
+true-delay list (up to four, in the order found). A late path with ``l > G -
+L - m``, or a near path whose delay exceeds ``G - L - m``, is beyond the clean
+span. The scan keeps the first and the last delay of all paths, and a long
+echo is found when the last lies more than G after the first.
+
+In the cycle after the last far beat of the last chunk the unit publishes
+``long_echo``, ``span_echo`` and ``far_paths``, which then hold until the
+next complete scan, and starts again at chunk 0. ``clear``, and a head with
+``scan_enable`` clear, reset the published results to 0.
+
+For example, at FH420 with m = 20, a main path at 0 and a -6 dB echo at 250,
+the far beat at 250 carries the whole echo while the near beat at -5 sees
+only 82 of its chips, so the echo is published as a late path at 250 and
+``span_echo`` is set. The main path's own partial image at lag 255 loses
+against its near beat at 0.
+
+Cost and limits
+~~~~~~~~~~~~~~~
+
+A chunk costs two requests of 11 blocks. The testbench counts the
+correlator's busy cycles while a scan request is the oldest open one and
+measures at most 6,402 cycles per head at FH420 (``make test-echo_fh420_250``)
+and 12,448 at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles
+that the correlator budget gives the scan. The far rank reads samples up to
+``t0 + pre_len + 3L - m - 2``, about 1,730 symbols after the head at FH945,
+well inside the sample ring.
+
+The scan sees paths from ``-m`` up to ``2L - m - 1`` (489 symbols at FH420
+and 1,001 at FH945 with m = 20). A pre-echo earlier than ``-m`` is not
+scanned, so it does not count for the long echo. It wraps to ``p + L`` in the
+circular CIR, past the clean span, and ``hfs_chest`` warns about it there.
+Two paths exactly L apart fall on one pair and only the
+stronger one is found. With more than eight passing near lags in a chunk the
+weakest are dropped, so an image of a dropped path can be taken for a far
+path.
+
+Test vectors
+~~~~~~~~~~~~
+
+The ``echo_*`` tests drive ``hfs_corr`` and ``hfs_acq_echo`` with generated
+frames and a stand-in for ``hfs_acq`` that issues the tracking window, the
+CIR and the scan of every head in the order above. Besides ``cfg.txt``,
+``sym.txt``, ``corr_req.txt`` and ``corr_rsp.txt`` (checked by ``hfs_check
+corr``), the run directory holds:
+
+================= ==============================================================
+file              record
+================= ==============================================================
+``echo_cfg.txt``  ``path_thr scan_enable``
+``echo_head.txt`` ``head t0 level enable``, one per head, with the level the
+                  scan uses and ``scan_enable``
+``echo_out.txt``  ``head long_echo span_echo valid0 delay0 .. valid3 delay3``,
+                  the published results as head ``head`` is announced, and once
+                  more at the end of the run
+================= ==============================================================
+
+``hfs_check echo <dir>`` recomputes the scan requests and their beats from
+the symbols and replays the rules above. The testbench itself checks the
+result against the generator's channel. Every case runs at 25 dB SNR with m =
+20 and ``path_thr`` = 32:
+
+===================== ======== ============================== ==========================
+test                  mode     paths (delay:dB)               published
+===================== ======== ============================== ==========================
+``echo_fh420_250``    FH420    0:0, 250:-6                    late path 250, span
+``echo_fh420_400``    FH420    0:0, 400:-6                    late path 400, span
+``echo_fh945_800``    FH945    0:0, 800:-6, two antennas      late path 800, span
+``echo_fh420_beyond`` FH420    0:0, 450:-6                    long echo
+``echo_fh420_spread`` FH420    -15:-3, 0:0, 410:-6            late path 410, span, long
+``echo_fh420_span``   FH420    0:0, 170:-6                    span
+``echo_fh420_clean``  FH420    0:0, 100:-6                    nothing
+``echo_fh945_off``    FH945    0:0, 700:-6, scan off from     nothing at the end
+                               head 5
+===================== ======== ============================== ==========================
+
 Ordering, timing and throughput
 -------------------------------
 

@@ -29,7 +29,7 @@ port                  dir   meaning
 ``tap_rd``            out   ``hfs_tap_rd_t``: head (``next``), antenna, index
 ``tap_rd_data``       in    ``hfs_tap_t``, ``TAP_RD_LAT`` = 2 cycles after the request
 ``tbl_rd``            out   ``hfs_tbl_rd_t``, phase-table index
-``tbl_rsp``           in    ``hfs_tbl_rsp_t``, answered in the same cycle
+``tbl_rsp``           in    ``hfs_tbl_rsp_t``, ``TBL_RD_LAT`` = 1 cycle after the index
 ``busy``              out   a job is running
 ===================== ===== =========================================================
 
@@ -64,7 +64,8 @@ Operation
 A job runs these steps in order:
 
 1. It reads the states of ``phase_next`` and then ``phase_this`` from the
-   phase-table port.
+   phase-table port. Each index is held for ``TBL_RD_LAT + 1`` cycles and
+   the state is taken in the last of them.
 2. It generates head k+1's G chips into the chip buffer.
 3. End pass, rows ``r = 3779`` to ``3780 + L - 1`` (L + 1 rows): with every
    tap t of head k+1 (index 0 to ``CFG.cir_taps - 1``, position ``p_t``,
@@ -116,8 +117,9 @@ the start pass its partner rows), then streams the ``CFG.cir_taps`` taps of
 the head through all four lanes, one tap per cycle, then writes its rows. Chip
 generation takes G cycles per head. A block takes N + 14 cycles in the end
 pass and N + 18 in the start pass, for N = ``CFG.cir_taps``. The testbench
-measures 11,086 cycles per job at FH420 and 22,376 at FH945 with 64 taps,
-against the budgets of 16,000 and 33,000.
+measures 11,088 cycles per job at FH420 (``make test-pnr_fh420``) and 22,378
+at FH945 (``make test-pnr_fh945``) with 64 taps, against the budgets of
+16,000 and 33,000.
 
 Reset
 -----

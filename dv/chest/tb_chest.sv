@@ -30,6 +30,7 @@ module tb_chest;
   logic                            frame_valid;
   hfs_frame_event_t                frame_event;
   logic                            long_echo;
+  logic                            span_echo;
   logic                            corr_rsp_valid;
   hfs_corr_rsp_t                   corr_rsp;
   hfs_acc_t         [ANTENNAS-1:0] corr_value;
@@ -50,6 +51,7 @@ module tb_chest;
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
       .long_echo     (long_echo),
+      .span_echo     (span_echo),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),
@@ -179,9 +181,10 @@ module tb_chest;
     real window_re[ANTENNAS][L];
     real window_im[ANTENNAS][L];
     if (record) begin
-      $fdisplay(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
+      $fdisplay(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
                 DEGREE, pre_len, post_len, MARGIN, int'(cfg.avg_shift), int'(cfg.thr_factor),
-                int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS);
+                int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS,
+                int'(span_echo));
     end
     for (int a = 0; a < ANTENNAS; a++) begin
       for (int j = 0; j < L; j++) begin
@@ -323,7 +326,7 @@ module tb_chest;
     fd_out   = $fopen("chest_out.txt", "w");
     $fdisplay(
         fd_pass,
-        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps");
+        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo");
     if (ANTENNAS == 2) $fdisplay(fd_beats, "# seq lag re0 im0 re1 im1");
     else $fdisplay(fd_beats, "# seq lag re0 im0");
     $fdisplay(fd_out, "# seq kind antenna index pos re im noise_var taps span_warn long_echo");
@@ -345,6 +348,7 @@ module tb_chest;
     corr_value     = '0;
     frame_event    = '0;
     long_echo      = 1'b0;
+    span_echo      = 1'b0;
     margin         = MARGIN_W'(MARGIN);
     cfg.avg_shift  = 4'd2;
     cfg.thr_factor = 8'd160;
@@ -364,6 +368,7 @@ module tb_chest;
       if (k == 6) shift = -1;
       move_sum  = (k == 4) ? 1 : (k == 6) ? -2 : 0;
       long_echo = (k == 8);
+      span_echo = (k == 3);
       if (k == PASSES - 1) cfg.taps = TAP_IDX_W'(2);
       rotation += 0.3;
       seq = k;
@@ -382,6 +387,7 @@ module tb_chest;
       for (int a = 0; a < ANTENNAS; a++) begin
         check(done_seen[a] == k + 1, $sformatf("pass %0d: one cir_done for antenna %0d", k, a));
         if (k == PASSES - 1) check(taps_seen[a] <= 2, "programmed tap limit of 2 respected");
+        if (k == 3) check(span_seen[a] == 1, "span warning from the long-echo scan");
       end
       check_channel(shift, rotation, k == PASSES - 2);
     end
@@ -443,7 +449,7 @@ module tb_chest;
     $fclose(fd_pass);
     $fclose(fd_beats);
     $fclose(fd_out);
-    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 9 + 9) begin
+    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 10 + 9) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

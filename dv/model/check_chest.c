@@ -10,7 +10,7 @@
 typedef struct {
   int64_t seq, frame;
   int degree, pre, post, margin, avg_shift, thr_factor, taps, move, discard, long_echo;
-  int antennas, cir_taps;
+  int antennas, cir_taps, span_echo;
 } pass_t;
 
 typedef struct {
@@ -171,7 +171,7 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t 
     bi = (si + n * bi + (1ll << (d - 1))) >> d;
   }
 
-  int records = 0, span_warn = 0;
+  int records = 0, span_warn = p->span_echo;
   for (int k = 0; k < n; k++) {
     int pos = kept[k] - m;
     if (pos > head - len - m) span_warn = 1;
@@ -186,10 +186,10 @@ int hfs_check_chest(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "chest");
   hfs_vec_t passes, beats, outs;
-  int pf[14], bf[6], of[11];
+  int pf[15], bf[6], of[11];
   if (hfs_load(&report, &passes, dir, "chest_pass.txt",
                "seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-               "antennas cir_taps",
+               "antennas cir_taps span_echo",
                pf))
     return hfs_report_finish(&report);
   int antennas = passes.records ? (int)hfs_vec_at(&passes, 0, pf[12]) : 1;
@@ -209,10 +209,11 @@ int hfs_check_chest(const char *dir) {
   long beat_row = 0, out_row = 0;
   for (long r = 0; r < passes.records; r++) {
     pass_t p;
-    int64_t v[14];
-    for (int k = 0; k < 14; k++) v[k] = hfs_vec_at(&passes, r, pf[k]);
-    p = (pass_t){v[0], v[1], (int)v[2], (int)v[3], (int)v[4], (int)v[5], (int)v[6], (int)v[7],
-                 (int)v[8], (int)v[9], (int)v[10], (int)v[11], (int)v[12], (int)v[13]};
+    int64_t v[15];
+    for (int k = 0; k < 15; k++) v[k] = hfs_vec_at(&passes, r, pf[k]);
+    p = (pass_t){v[0],      v[1],       (int)v[2],  (int)v[3],  (int)v[4],
+                 (int)v[5], (int)v[6],  (int)v[7],  (int)v[8],  (int)v[9],
+                 (int)v[10], (int)v[11], (int)v[12], (int)v[13], (int)v[14]};
     if (p.degree < 4 || p.degree > 9 || p.cir_taps < 1 || p.cir_taps > TAPS_MAX ||
         p.avg_shift < 0 || p.avg_shift > 15 || p.move < -4 || p.move > 4) {
       hfs_error(&report, "pass %ld: configuration out of range", r);

@@ -265,3 +265,231 @@ done:
   printf("corr: %ld requests, %ld beats\n", req.records, rsp.records);
   return hfs_report_finish(&report);
 }
+
+// Long-echo scan of hfs_acq_echo
+#define ECHO_CHUNK 264
+#define ECHO_SLOTS 8
+#define ECHO_FAR_SLOTS 4
+
+typedef struct {
+  int64_t long_echo, span_echo;
+  int valid[ECHO_FAR_SLOTS];
+  int64_t delay[ECHO_FAR_SLOTS];
+} echo_result_t;
+
+typedef struct {
+  int count;
+  int64_t partner[ECHO_SLOTS];
+  uint64_t power[ECHO_SLOTS];
+} echo_list_t;
+
+// Beat power as hfs_acq_metric forms it, from the top 16 bits of each part
+static uint64_t echo_power(const beat_t *beat, int antennas) {
+  uint64_t total = 0;
+  for (int a = 0; a < antennas; a++) {
+    int64_t re = beat->re[a] >> 8, im = beat->im[a] >> 8;
+    total += (uint64_t)(re * re + im * im);
+  }
+  return total;
+}
+
+// Insertion behind every entry of at least the same power
+static void echo_offer(echo_list_t *list, int64_t partner, uint64_t power) {
+  int at = 0;
+  while (at < list->count && list->power[at] >= power) at++;
+  if (at == ECHO_SLOTS) return;
+  int last = list->count < ECHO_SLOTS ? list->count : ECHO_SLOTS - 1;
+  for (int s = last; s > at; s--) {
+    list->partner[s] = list->partner[s - 1];
+    list->power[s] = list->power[s - 1];
+  }
+  list->partner[at] = partner;
+  list->power[at] = power;
+  if (list->count < ECHO_SLOTS) list->count++;
+}
+
+int hfs_check_echo(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "echo");
+  hfs_vec_t cfg, ecfg, req, head, out;
+  int cf[7], ef[2], qf[9], hf[4], of[3 + 2 * ECHO_FAR_SLOTS];
+  symbols_t sym = {0};
+
+  if (hfs_load(&report, &cfg, dir, "cfg.txt",
+               "degree pre_len post_len pn_taps pn_base margin antennas", cf) != 0 ||
+      hfs_load(&report, &ecfg, dir, "echo_cfg.txt", "path_thr scan_enable", ef) != 0 ||
+      hfs_load(&report, &req, dir, "corr_req.txt",
+               "seq pass first lag_first lags delay state frame flushed", qf) != 0 ||
+      hfs_load(&report, &head, dir, "echo_head.txt", "head t0 level enable", hf) != 0 ||
+      hfs_load(&report, &out, dir, "echo_out.txt",
+               "head long_echo span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3",
+               of) != 0)
+    return hfs_report_finish(&report);
+  if (cfg.records != 1 || ecfg.records != 1) {
+    hfs_error(&report, "cfg.txt and echo_cfg.txt must hold one record each");
+    return hfs_report_finish(&report);
+  }
+
+  hfs_pn_t pn = {0};
+  pn.degree = hfs_vec_at(&cfg, 0, cf[0]) == 8 ? 8 : 9;
+  pn.pre_len = (int)hfs_vec_at(&cfg, 0, cf[1]);
+  pn.post_len = (int)hfs_vec_at(&cfg, 0, cf[2]);
+  pn.taps = (uint32_t)hfs_vec_at(&cfg, 0, cf[3]);
+  pn.base = (uint32_t)hfs_vec_at(&cfg, 0, cf[4]);
+  int margin = (int)hfs_vec_at(&cfg, 0, cf[5]);
+  int antennas = (int)hfs_vec_at(&cfg, 0, cf[6]);
+  pn.phase_count = 0;
+  if (antennas < 1 || antennas > 2 || hfs_pn_init(&pn) != 0) {
+    hfs_error(&report, "cfg.txt: bad antenna count or no m-sequence");
+    return hfs_report_finish(&report);
+  }
+  uint64_t path_thr = (uint64_t)hfs_vec_at(&ecfg, 0, ef[0]);
+  int enable_any = hfs_vec_at(&ecfg, 0, ef[1]) != 0;
+  if (load_symbols(&report, dir, antennas, &sym) != 0) return hfs_report_finish(&report);
+
+  int len = hfs_pn_len(&pn);
+  int head_len = pn.pre_len + len + pn.post_len;
+  int span_end = head_len - len - margin;
+  int chunks = len > ECHO_CHUNK ? 2 : 1;
+
+  echo_result_t published = {0}, found = {0};
+  int any = 0, first_path = 0, last_path = 0;
+  int chunk = 0;
+  long next_out = 0;
+  long scanned = 0;
+
+  for (long h = 0; h <= head.records; h++) {
+    // Published results seen as head h was announced
+    int64_t index = h < head.records ? hfs_vec_at(&head, h, hf[0]) : -1;
+    while (next_out < out.records) {
+      int64_t at = hfs_vec_at(&out, next_out, of[0]);
+      if (h < head.records && at > index) break;
+      int64_t seen[3 + 2 * ECHO_FAR_SLOTS];
+      for (int f = 0; f < 3 + 2 * ECHO_FAR_SLOTS; f++) seen[f] = hfs_vec_at(&out, next_out, of[f]);
+      report.compared += 2;
+      if (seen[1] != published.long_echo)
+        hfs_mismatch(&report, next_out, "long_echo", published.long_echo, seen[1]);
+      if (seen[2] != published.span_echo)
+        hfs_mismatch(&report, next_out, "span_echo", published.span_echo, seen[2]);
+      for (int f = 0; f < ECHO_FAR_SLOTS; f++) {
+        report.compared++;
+        if (seen[3 + 2 * f] != published.valid[f])
+          hfs_mismatch(&report, next_out, "far valid", published.valid[f], seen[3 + 2 * f]);
+        if (published.valid[f]) {
+          report.compared++;
+          if (seen[4 + 2 * f] != published.delay[f])
+            hfs_mismatch(&report, next_out, "far delay", published.delay[f], seen[4 + 2 * f]);
+        }
+      }
+      next_out++;
+    }
+    if (h == head.records) continue;
+    int enable = hfs_vec_at(&head, h, hf[3]) != 0;
+
+    // The head's scan requests follow its CIR request
+    long cir = -1, near = -1, far = -1;
+    for (long r = 0; r < req.records; r++) {
+      if (hfs_vec_at(&req, r, qf[7]) != (index & 0xffff)) continue;
+      int pass = (int)hfs_vec_at(&req, r, qf[1]);
+      if (pass == PASS_CIR && cir < 0)
+        cir = r;
+      else if (pass == PASS_TRACK && cir >= 0 && near < 0)
+        near = r;
+      else if (pass == PASS_TRACK && near >= 0 && far < 0)
+        far = r;
+    }
+    if (!enable) {
+      // A head without the scan clears the results and asks for nothing
+      memset(&published, 0, sizeof published);
+      chunk = 0;
+      report.compared++;
+      if (near >= 0) hfs_error(&report, "head %lld: scan request while the scan is off",
+                               (long long)index);
+      continue;
+    }
+    if (near < 0 || far < 0) {
+      hfs_error(&report, "head %lld: no pair of scan requests after its CIR request",
+                (long long)index);
+      continue;
+    }
+
+    int first_lag = -margin + chunk * ECHO_CHUNK;
+    int lags = chunk == 0 ? (len > ECHO_CHUNK ? ECHO_CHUNK : len) : len - ECHO_CHUNK;
+    uint32_t first = (uint32_t)(hfs_vec_at(&head, h, hf[1]) + pn.pre_len);
+    int64_t want[2][3] = {{first, first_lag, lags}, {first, first_lag + len, lags}};
+    long rec[2] = {near, far};
+    static const char *req_name[3] = {"first", "lag_first", "lags"};
+    for (int k = 0; k < 2; k++)
+      for (int f = 0; f < 3; f++) {
+        int64_t seen = hfs_vec_at(&req, rec[k], qf[2 + f]);
+        if (f == 0) seen &= 0xffffffffll;
+        report.compared++;
+        if (seen != want[k][f]) hfs_mismatch(&report, rec[k], req_name[f], want[k][f], seen);
+      }
+
+    uint64_t level = (uint64_t)hfs_vec_at(&head, h, hf[2]);
+    int shift = hfs_pn_shift_of(&pn, (uint32_t)hfs_vec_at(&req, near, qf[6]));
+    if (shift < 0) {
+      hfs_error(&report, "head %lld: scan state is not on the sequence", (long long)index);
+      continue;
+    }
+    if (chunk == 0) {
+      memset(&found, 0, sizeof found);
+      any = 0;
+    }
+
+    // Near rank into the list, then each far lag against its partner
+    echo_list_t list = {0};
+    int missing = 0;
+    for (int rank = 0; rank < 2 && !missing; rank++) {
+      for (int i = 0; i < lags; i++) {
+        int lag = first_lag + rank * len + i;
+        beat_t beat;
+        if (expected_beat(&sym, &pn, PASS_TRACK, first, lag, 0, shift, margin, &beat) != 0) {
+          hfs_error(&report, "head %lld lag %d: sym.txt lacks a symbol", (long long)index, lag);
+          missing = 1;
+          break;
+        }
+        uint64_t power = echo_power(&beat, antennas);
+        int pass = (power << 8) >= path_thr * level;
+        if (rank == 0) {
+          if (pass) echo_offer(&list, lag + len, power);
+          continue;
+        }
+        int near_wins = 0;
+        for (int s = 0; s < list.count; s++)
+          if (list.partner[s] == lag && list.power[s] >= power) near_wins = 1;
+        int far_wins = pass && !near_wins;
+        int late_hit = far_wins && lag <= head_len;
+        if (near_wins || far_wins) {
+          int delay = near_wins ? lag - len : lag;
+          if (!any || delay < first_path) first_path = delay;
+          if (!any || delay > last_path) last_path = delay;
+          any = 1;
+        }
+        if ((late_hit && lag > span_end) || (near_wins && lag > head_len - margin))
+          found.span_echo = 1;
+        if (late_hit)
+          for (int f = 0; f < ECHO_FAR_SLOTS; f++)
+            if (!found.valid[f]) {
+              found.valid[f] = 1;
+              found.delay[f] = lag;
+              break;
+            }
+      }
+    }
+    if (missing) continue;
+    scanned++;
+    if (++chunk == chunks) {
+      found.long_echo = any && last_path - first_path > head_len;
+      published = found;
+      chunk = 0;
+    }
+  }
+
+  if (next_out != out.records)
+    hfs_error(&report, "echo_out.txt record %ld has a head beyond the last one", next_out);
+  if (enable_any && scanned == 0) hfs_error(&report, "no head was scanned");
+  printf("echo: %ld heads scanned, %ld result records\n", scanned, out.records);
+  return hfs_report_finish(&report);
+}

@@ -85,12 +85,21 @@ module tb_pnr;
   end
 
   // Phase table: four entries of our own
-  logic [PN_MAX_DEG-1:0] table_state[4] = '{9'h001, 9'h0a5, 9'h13c, 9'h077};
+  logic         [PN_MAX_DEG-1:0] table_state[           4] = '{9'h001, 9'h0a5, 9'h13c, 9'h077};
+
+  // The table answers TBL_RD_LAT cycles after the index, as the register file does
+  hfs_tbl_rsp_t                  tbl_answer [TBL_RD_LAT+1];
 
   always_comb begin
-    tbl_rsp.state = table_state[tbl_rd.index[1:0]] & PN_MAX_DEG'((1 << DEGREE) - 1);
-    tbl_rsp.shift = '0;
+    tbl_answer[0].state = table_state[tbl_rd.index[1:0]] & PN_MAX_DEG'((1 << DEGREE) - 1);
+    tbl_answer[0].shift = '0;
   end
+
+  always @(posedge clk) begin
+    for (int s = 1; s <= TBL_RD_LAT; s++) tbl_answer[s] <= tbl_answer[s-1];
+  end
+
+  assign tbl_rsp = tbl_answer[TBL_RD_LAT];
 
   // Stimulus helpers
   function automatic real uniform();

@@ -1,0 +1,455 @@
+// Testbench of the long-echo scan with the correlator on generated frames
+module tb_echo;
+  import hfs_pkg::*;
+
+`ifdef ECHO_TWO_ANTENNAS
+  localparam hfs_cfg_t CFG = HFS_CFG_LARGE;
+`else
+  localparam hfs_cfg_t CFG = HFS_CFG_SMALL;
+`endif
+  localparam int unsigned ANT = CFG.antennas;
+  localparam int unsigned MAX_SAMPLES = 40000;
+  localparam int unsigned SYM_PERIOD = 51;
+  localparam int unsigned HEAD_LEAD = 64;
+  localparam int unsigned MARGIN = 20;
+  localparam int unsigned TRACK_BEFORE = 8;
+  localparam int unsigned TRACK_AFTER = 24;
+  localparam int unsigned MAX_REQUESTS = 256;
+  localparam int unsigned SCAN_BUDGET = 21400;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Generated stimulus
+  string  gen_dir;
+  int     gen_degree;
+  int     gen_taps;
+  int     gen_base;
+  int     gen_pre;
+  int     gen_post;
+  int     table_state;
+  int     table_shift;
+  int     sample_count;
+  int     sample_re    [ANT] [MAX_SAMPLES];
+  int     sample_im    [ANT] [MAX_SAMPLES];
+  longint head_tx      [  $];
+  int     checks;
+  int     failures;
+
+  task automatic check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("CHECK FAILED: %s", what);
+    end else begin
+      $display("check ok: %s", what);
+    end
+  endtask
+
+  task automatic read_stimulus();
+    int     fd;
+    int     code;
+    string  line;
+    int     frame;
+    int     phase;
+    int     shift;
+    longint t0;
+    int     re;
+    int     im;
+    int     values;
+
+    fd = $fopen({gen_dir, "/config.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/config.txt", gen_dir);
+    code = $fgets(line, fd);
+    code = $fscanf(fd, "%d %d %d %d %d", gen_degree, gen_taps, gen_base, gen_pre, gen_post);
+    $fclose(fd);
+
+    fd = $fopen({gen_dir, "/phases.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/phases.txt", gen_dir);
+    code = $fgets(line, fd);
+    code = $fscanf(fd, "%d %d %d", phase, table_state, table_shift);
+    $fclose(fd);
+
+    fd = $fopen({gen_dir, "/frames.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/frames.txt", gen_dir);
+    code = $fgets(line, fd);
+    while ($fscanf(
+        fd, "%d %d %d %d", frame, phase, shift, t0
+    ) == 4) begin
+      head_tx.push_back(t0);
+    end
+    $fclose(fd);
+
+    fd = $fopen({gen_dir, "/sym.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/sym.txt", gen_dir);
+    code         = $fgets(line, fd);
+    sample_count = 0;
+    values       = 2;
+    while ((sample_count < MAX_SAMPLES) && (values == 2)) begin
+      for (int a = 0; a < ANT; a++) begin
+        values                     = $fscanf(fd, "%d %d", re, im);
+        sample_re[a][sample_count] = re;
+        sample_im[a][sample_count] = im;
+      end
+      if (values == 2) sample_count++;
+    end
+    $fclose(fd);
+    $display("stimulus: %0d symbols, %0d heads", sample_count, head_tx.size());
+  endtask
+
+  // Configuration
+  hfs_acq_cfg_t acq_cfg;
+  int           seq_len;
+  int           head_len;
+
+  task automatic set_config();
+    acq_cfg               = '0;
+    acq_cfg.mode.degree   = PN_DEG_W'(gen_degree);
+    acq_cfg.mode.pre_len  = AMBLE_W'(gen_pre);
+    acq_cfg.mode.post_len = AMBLE_W'(gen_post);
+    acq_cfg.pn_taps       = PN_MAX_DEG'(gen_taps);
+    acq_cfg.pn_base       = PN_MAX_DEG'(gen_base);
+    acq_cfg.phase_count   = 1;
+    acq_cfg.margin        = MARGIN_W'(MARGIN);
+    acq_cfg.bsw           = HEAD_LEN_W'(TRACK_BEFORE);
+    acq_cfg.fsw           = HEAD_LEN_W'(TRACK_AFTER);
+    acq_cfg.path_thr      = 32;
+    acq_cfg.scan_enable   = 1'b1;
+    seq_len               = (gen_degree == 8) ? 255 : 511;
+    head_len              = gen_pre + seq_len + gen_post;
+  endtask
+
+  // Devices under test
+  logic                         sym_valid;
+  hfs_sym_meta_t                sym_meta;
+  hfs_cplx_t     [     ANT-1:0] sym;
+  logic                         corr_req_valid;
+  logic                         corr_req_ready;
+  hfs_corr_req_t                corr_req;
+  logic                         corr_rsp_valid;
+  hfs_corr_rsp_t                corr_rsp;
+  hfs_acc_t      [     ANT-1:0] corr_value;
+  logic                         corr_busy;
+  logic                         corr_overrun;
+  logic                         head_valid;
+  logic          [ENERGY_W-1:0] path_level;
+  logic                         scan_valid;
+  logic                         scan_ready;
+  logic signed   [   LAG_W-1:0] scan_lag_first;
+  logic          [   LAG_W-1:0] scan_lags;
+  logic                         rsp_taken;
+  logic                         long_echo;
+  logic                         span_echo;
+  hfs_echo_far_t                far_paths;
+
+  hfs_corr #(
+      .CFG(CFG)
+  ) u_corr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (acq_cfg),
+      .sym_valid(sym_valid),
+      .sym_meta (sym_meta),
+      .sym      (sym),
+      .flush    (1'b0),
+      .req_valid(corr_req_valid),
+      .req_ready(corr_req_ready),
+      .req      (corr_req),
+      .rsp_valid(corr_rsp_valid),
+      .rsp      (corr_rsp),
+      .rsp_value(corr_value),
+      .busy     (corr_busy),
+      .overrun  (corr_overrun)
+  );
+
+  hfs_acq_echo #(
+      .CFG(CFG)
+  ) u_echo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (acq_cfg),
+      .clear         (1'b0),
+      .head_valid    (head_valid),
+      .path_level    (path_level),
+      .scan_valid    (scan_valid),
+      .scan_ready    (scan_ready),
+      .scan_lag_first(scan_lag_first),
+      .scan_lags     (scan_lags),
+      .rsp_valid     (corr_rsp_valid),
+      .rsp           (corr_rsp),
+      .rsp_value     (corr_value),
+      .rsp_taken     (rsp_taken),
+      .long_echo     (long_echo),
+      .span_echo     (span_echo),
+      .far_paths     (far_paths)
+  );
+
+  // Head requests in the order hfs_acq issues them: tracking window, CIR, then the scan
+  logic   issue_track;
+  logic   issue_cir;
+  longint head_t0;
+  int     head_index;
+
+  always_comb begin
+    corr_req       = '0;
+    corr_req.state = PN_MAX_DEG'(table_state);
+    corr_req.frame = FRAME_IDX_W'(head_index);
+    corr_req.pass  = HFS_PASS_TRACK;
+    corr_req.first = SYM_IDX_W'(head_t0 + gen_pre);
+    corr_req_valid = 1'b0;
+    scan_ready     = 1'b0;
+    if (issue_track) begin
+      corr_req.lag_first = -LAG_W'(TRACK_BEFORE);
+      corr_req.lags      = LAG_W'(TRACK_BEFORE + TRACK_AFTER + 1);
+      corr_req_valid     = 1'b1;
+    end else if (issue_cir) begin
+      corr_req.pass      = HFS_PASS_CIR;
+      corr_req.first     = SYM_IDX_W'(head_t0 + gen_pre + gen_post - MARGIN);
+      corr_req.lag_first = -LAG_W'(MARGIN);
+      corr_req.lags      = LAG_W'(seq_len);
+      corr_req_valid     = 1'b1;
+    end else if (scan_valid) begin
+      corr_req.lag_first = scan_lag_first;
+      corr_req.lags      = scan_lags;
+      corr_req_valid     = 1'b1;
+      scan_ready         = corr_req_ready;
+    end
+  end
+
+  // Vector files
+  int fd_sym;
+  int fd_req;
+  int fd_rsp;
+  int fd_head;
+  int fd_out;
+  int request_count;
+  int request_lags    [MAX_REQUESTS];
+  bit request_scan    [MAX_REQUESTS];
+  int beat_request;
+  int beat_in_request;
+  int taken_errors;
+  int scan_requests;
+  int scan_cycles;
+  int scan_cycles_max;
+
+  function automatic int wide(logic signed [CORR_ACC_W-1:0] value);
+    return int'(value);
+  endfunction
+
+  // Main-path level as hfs_acq forms it, from the tracking beat at lag 0
+  function automatic longint unsigned beat_power();
+    longint unsigned total = 0;
+    for (int a = 0; a < ANT; a++) begin
+      longint re = longint'(corr_value[a].re >>> 8);
+      longint im = longint'(corr_value[a].im >>> 8);
+      total += longint'(re * re + im * im);
+    end
+    return total;
+  endfunction
+
+  task automatic record_outputs(int index);
+    $fwrite(fd_out, "%0d %0d %0d", index, long_echo, span_echo);
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+      $fwrite(fd_out, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
+    end
+    $fwrite(fd_out, "\n");
+  endtask
+
+  // Correlator time of the scan, counted while the oldest open request is a scan request
+  always @(posedge clk) begin
+    if (head_valid) begin
+      scan_cycles = 0;
+    end else if (rst_n && corr_busy && (beat_request < request_count)
+                 && request_scan[beat_request]) begin
+      scan_cycles++;
+      if (scan_cycles > scan_cycles_max) scan_cycles_max = scan_cycles;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && corr_req_valid && corr_req_ready) begin
+      if (request_count >= MAX_REQUESTS) $fatal(1, "more than %0d requests", MAX_REQUESTS);
+      $fdisplay(fd_req, "%0d %0d %0d %0d %0d %0d %0d %0d 0", request_count, corr_req.pass,
+                corr_req.first, int'(corr_req.lag_first), corr_req.lags, corr_req.delay,
+                corr_req.state, corr_req.frame);
+      request_lags[request_count] = int'(corr_req.lags);
+      request_scan[request_count] = scan_ready;
+      if (scan_ready) scan_requests++;
+      request_count++;
+    end
+
+    if (rst_n && corr_rsp_valid) begin
+      $fwrite(fd_rsp, "%0d %0d %0d %0d %0d %0d", beat_request, corr_rsp.pass, int'(corr_rsp.lag),
+              corr_rsp.frame, corr_rsp.last, corr_rsp.energy);
+      for (int a = 0; a < ANT; a++) begin
+        $fwrite(fd_rsp, " %0d %0d", wide(corr_value[a].re), wide(corr_value[a].im));
+      end
+      $fwrite(fd_rsp, "\n");
+      if (rsp_taken != request_scan[beat_request]) begin
+        taken_errors++;
+        if (taken_errors <= 5) begin
+          $display("rsp_taken %0d on a beat of request %0d (scan %0d)", rsp_taken, beat_request,
+                   request_scan[beat_request]);
+        end
+      end
+      if ((corr_rsp.pass == HFS_PASS_TRACK) && (corr_rsp.lag == 0) && !rsp_taken) begin
+        path_level <= ENERGY_W'(beat_power());
+      end
+      if ((corr_rsp.pass == HFS_PASS_CIR) && corr_rsp.last) begin
+        $fdisplay(fd_head, "%0d %0d %0d %0d", head_index, head_t0, path_level, acq_cfg.scan_enable);
+      end
+      beat_in_request++;
+      if (beat_in_request == request_lags[beat_request]) begin
+        beat_in_request = 0;
+        beat_request++;
+      end
+    end
+  end
+
+  // Symbol feed and head events
+  initial begin
+    int last_head;
+    int disable_at;
+
+    if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
+    if (!$value$plusargs("disable_at=%d", disable_at)) disable_at = -1;
+    read_stimulus();
+    set_config();
+
+    fd_sym  = $fopen("sym.txt", "w");
+    fd_req  = $fopen("corr_req.txt", "w");
+    fd_rsp  = $fopen("corr_rsp.txt", "w");
+    fd_head = $fopen("echo_head.txt", "w");
+    fd_out  = $fopen("echo_out.txt", "w");
+    if (ANT == 2) begin
+      $fdisplay(fd_sym, "# idx brk re0 im0 re1 im1");
+      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 re1 im1");
+    end else begin
+      $fdisplay(fd_sym, "# idx brk re0 im0");
+      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0");
+    end
+    $fdisplay(fd_req, "# seq pass first lag_first lags delay state frame flushed");
+    $fdisplay(fd_head, "# head t0 level enable");
+    $fwrite(fd_out, "# head long_echo span_echo");
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) $fwrite(fd_out, " valid%0d delay%0d", f, f);
+    $fwrite(fd_out, "\n");
+    begin
+      int fd;
+      fd = $fopen("cfg.txt", "w");
+      $fdisplay(fd, "# degree pre_len post_len pn_taps pn_base margin antennas");
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", gen_degree, gen_pre, gen_post, gen_taps,
+                gen_base, MARGIN, ANT);
+      $fclose(fd);
+      fd = $fopen("echo_cfg.txt", "w");
+      $fdisplay(fd, "# path_thr scan_enable");
+      $fdisplay(fd, "%0d %0d", acq_cfg.path_thr, acq_cfg.scan_enable);
+      $fclose(fd);
+    end
+
+    sym_valid  = 1'b0;
+    sym_meta   = '0;
+    sym        = '0;
+    head_valid = 1'b0;
+    head_t0    = 0;
+    head_index = 0;
+    path_level = '0;
+    last_head  = -1;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int n = 0; n < sample_count; n++) begin
+      // A head is announced ahead of its first symbol, as the frame timer does
+      for (int k = last_head + 1; k < head_tx.size(); k++) begin
+        if ((head_tx[k] == longint'(n + HEAD_LEAD))
+            && (head_tx[k] + 2 * head_len + 2 * seq_len < longint'(sample_count))) begin
+          record_outputs(k);
+          if (k == disable_at) acq_cfg.scan_enable = 1'b0;
+          head_valid <= 1'b1;
+          head_t0    <= head_tx[k];
+          head_index <= k;
+          last_head = k;
+        end
+      end
+
+      sym_valid    <= 1'b1;
+      sym_meta.idx <= SYM_IDX_W'(n);
+      sym_meta.brk <= 1'b0;
+      for (int a = 0; a < ANT; a++) begin
+        sym[a].re <= IQ_W'(sample_re[a][n]);
+        sym[a].im <= IQ_W'(sample_im[a][n]);
+      end
+      if (ANT == 2) begin
+        $fdisplay(fd_sym, "%0d 0 %0d %0d %0d %0d", n, sample_re[0][n], sample_im[0][n],
+                  sample_re[ANT-1][n], sample_im[ANT-1][n]);
+      end else begin
+        $fdisplay(fd_sym, "%0d 0 %0d %0d", n, sample_re[0][n], sample_im[0][n]);
+      end
+      @(posedge clk);
+      sym_valid  <= 1'b0;
+      head_valid <= 1'b0;
+      repeat (SYM_PERIOD - 1) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    record_outputs(last_head + 1);
+
+    $fclose(fd_sym);
+    $fclose(fd_req);
+    $fclose(fd_rsp);
+    $fclose(fd_head);
+    $fclose(fd_out);
+
+    // The channel of the generator, independent of the model
+    begin
+      int expect_far;
+      int expect_long;
+      int expect_span;
+      bit found;
+      if (!$value$plusargs("expect_far=%d", expect_far)) expect_far = 0;
+      if (!$value$plusargs("expect_long=%d", expect_long)) expect_long = 0;
+      if (!$value$plusargs("expect_span=%d", expect_span)) expect_span = 0;
+      check(taken_errors == 0, $sformatf(
+            "rsp_taken marks exactly the %0d scan requests' beats", scan_requests));
+      check(scan_requests >= 2, $sformatf("%0d scan requests were issued", scan_requests));
+      check(!corr_overrun, "no correlator overrun");
+      check(scan_cycles_max <= SCAN_BUDGET, $sformatf(
+            "scan takes at most %0d correlator cycles per head, budget %0d",
+            scan_cycles_max,
+            SCAN_BUDGET
+            ));
+      check(long_echo == 1'(expect_long), $sformatf("long_echo is %0d", expect_long));
+      check(span_echo == 1'(expect_span), $sformatf("span_echo is %0d", expect_span));
+      found = 1'b0;
+      for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+        if (far_paths.valid[f] && (int'(far_paths.delay[f]) == expect_far)) found = 1'b1;
+      end
+      if (expect_far != 0) begin
+        check(found, $sformatf("a path is placed at its true delay %0d", expect_far));
+      end else begin
+        check(far_paths.valid == '0, "no path is placed past L - m");
+      end
+    end
+    $display("tb_echo: %0d checks, %0d failed", checks, failures);
+    if (failures == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL");
+    $finish;
+  end
+
+  // Issue flags rise with the head event and clear as their request is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_track <= 1'b0;
+      issue_cir   <= 1'b0;
+    end else if (head_valid) begin
+      issue_track <= 1'b1;
+      issue_cir   <= 1'b1;
+    end else if (corr_req_valid && corr_req_ready) begin
+      if (issue_track) issue_track <= 1'b0;
+      else if (issue_cir) issue_cir <= 1'b0;
+    end
+  end
+
+endmodule
