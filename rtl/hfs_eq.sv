@@ -560,19 +560,18 @@ module hfs_eq
   );
 
   // Response
+  // The response is reset because the MER status register reads it directly
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
+      rsp       <= '0;
     end else begin
       rsp_valid <= (state == ST_DRAIN) && mer_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_DRAIN && mer_valid) begin
-      rsp.frame    <= frame_q;
-      rsp.exponent <= EXP_W'(EQ_OUT_EXP);
-      rsp.mer      <= mer_value;
+      if (state == ST_DRAIN && mer_valid) begin
+        rsp.frame    <= frame_q;
+        rsp.exponent <= EXP_W'(EQ_OUT_EXP);
+        rsp.mer      <= mer_value;
+      end
     end
   end
 

@@ -85,6 +85,8 @@ module hfs_regs
   localparam logic [APB_AW-1:0] ADDR_ACQ_THRESHOLD = 16'h0264;
   localparam logic [APB_AW-1:0] ADDR_ACQ_LOSS = 16'h0268;
   localparam logic [APB_AW-1:0] ADDR_ACQ_ALIAS = 16'h026C;
+  localparam logic [APB_AW-1:0] ADDR_ACQ_MER = 16'h0270;
+  localparam logic [APB_AW-1:0] ADDR_ACQ_IDENT = 16'h0274;
   localparam logic [APB_AW-1:0] ADDR_TRK_CTRL = 16'h02C0;
   localparam logic [APB_AW-1:0] ADDR_TRK_HOLD_FREQ = 16'h02C4;
   localparam logic [APB_AW-1:0] ADDR_TRK_APPLY = 16'h02C8;
@@ -110,6 +112,10 @@ module hfs_regs
   localparam logic [APB_AW-1:0] ADDR_LOSS_COUNT = 16'h088C;
   localparam logic [APB_AW-1:0] ADDR_DEADLINE_COUNT = 16'h0890;
   localparam logic [APB_AW-1:0] ADDR_OVERFLOW_COUNT = 16'h0894;
+  localparam logic [APB_AW-1:0] ADDR_FALSE_LOCK_COUNT = 16'h0898;
+  localparam logic [APB_AW-1:0] ADDR_IDENT_RETRY_COUNT = 16'h089C;
+  localparam logic [APB_AW-1:0] ADDR_IDENT_FAIL_COUNT = 16'h08A0;
+  localparam logic [APB_AW-1:0] ADDR_MODE_DISCARD_COUNT = 16'h08A4;
 
   localparam logic [APB_AW-1:10] PAGE_STAGE = 6'h04;
   localparam logic [APB_AW-1:10] PAGE_ACTIVE = 6'h05;
@@ -120,8 +126,8 @@ module hfs_regs
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4846_5344;
   localparam logic [APB_DW-1:0] VERSION_VALUE = 32'h0001_0000;
 
-  localparam int unsigned IRQ_BITS = 14;
-  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned IRQ_BITS = 15;
+  localparam int unsigned COUNTERS = 10;
   localparam int unsigned LOG_DEPTH = 8;
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
 
@@ -131,6 +137,7 @@ module hfs_regs
 
     set                   = '0;
     set.fe.agc_init       = AGC_RESET_CODE;
+    set.rsmp.tnco_nominal = TNCO_W'(32'h80AD_602B);
     set.acq.mode.degree   = PN_DEG_W'(8);
     set.acq.mode.pre_len  = AMBLE_W'(82);
     set.acq.mode.post_len = AMBLE_W'(83);
@@ -152,6 +159,7 @@ module hfs_regs
       ADDR_FE_CTRL, ADDR_FE_AGC, ADDR_RSMP_TNCO, ADDR_RSMP_FIR, ADDR_ACQ_MODE, ADDR_ACQ_PN,
       ADDR_ACQ_PHASE, ADDR_ACQ_SETTLE, ADDR_ACQ_COARSE, ADDR_ACQ_WRAP_DIST, ADDR_ACQ_SEARCH,
       ADDR_ACQ_WINDOW, ADDR_ACQ_SWITCH, ADDR_ACQ_THRESHOLD, ADDR_ACQ_LOSS, ADDR_ACQ_ALIAS,
+      ADDR_ACQ_MER, ADDR_ACQ_IDENT,
       ADDR_TRK_CTRL,
       ADDR_TRK_HOLD_FREQ, ADDR_TRK_APPLY, ADDR_CHEST_CTRL, ADDR_EQ_CTRL, ADDR_EQ_POWER,
       ADDR_EQ_GRID, ADDR_OUT_CTRL:
@@ -244,6 +252,11 @@ module hfs_regs
         word[16]   = set.acq.scan_enable;
       end
       ADDR_ACQ_ALIAS:     word[2:0] = set.acq.alias_heads;
+      ADDR_ACQ_MER: begin
+        word[15:0]  = set.acq.mer_floor;
+        word[23:16] = set.acq.mer_frames;
+      end
+      ADDR_ACQ_IDENT:     word[3:0] = set.acq.ident_retries;
       ADDR_TRK_CTRL: begin
         word[0]     = set.trk.fine_enable;
         word[1]     = set.trk.timing_enable;
@@ -349,6 +362,11 @@ module hfs_regs
         next.acq.scan_enable = word[16];
       end
       ADDR_ACQ_ALIAS:     next.acq.alias_heads = word[2:0];
+      ADDR_ACQ_MER: begin
+        next.acq.mer_floor  = word[15:0];
+        next.acq.mer_frames = word[23:16];
+      end
+      ADDR_ACQ_IDENT:     next.acq.ident_retries = word[3:0];
       ADDR_TRK_CTRL: begin
         next.trk.fine_enable   = word[0];
         next.trk.timing_enable = word[1];
@@ -384,7 +402,15 @@ module hfs_regs
   logic [APB_DW-1:0] strobe_mask;
   logic [APB_DW-1:0] merged;
 
-  assign access = psel && penable && !pready_q;
+  // A table page is read from RAM in the setup cycle. An access phase that is
+  // open when reset ends has had no setup cycle, so it fetches first and takes
+  // one more wait state.
+  logic              table_page;
+  logic              bank_fetched_q;
+
+  assign table_page = (paddr[1:0] == 2'b00) &&
+      (paddr[APB_AW-1:10] == PAGE_STAGE || paddr[APB_AW-1:10] == PAGE_ACTIVE);
+  assign access = psel && penable && !pready_q && (bank_fetched_q || !table_page);
 
   always_comb begin
     for (int b = 0; b < APB_DW / 8; b++) begin
@@ -415,6 +441,7 @@ module hfs_regs
   hfs_regs_commit_status_t                  commit_status;
   logic                                     stage_we;
   logic                    [PN_MAX_DEG-1:0] stage_wdata;
+  logic                                     bank_rd_request;
   logic                                     bank_rd_active;
   logic                    [PN_MAX_DEG-1:0] bank_rd_data;
   logic                                     locked;
@@ -427,32 +454,32 @@ module hfs_regs
       .slip_rd_t (slip_rd_t),
       .slip_rsp_t(slip_rsp_t)
   ) u_commit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (commit_request),
-      .shadow        (shadow_q.acq),
-      .active        (active_q.acq),
-      .locked        (locked),
-      .frame_valid   (frame_valid),
-      .busy          (commit_busy),
-      .pending       (commit_pending),
-      .apply         (commit_apply),
-      .apply_mode    (commit_apply_mode),
-      .done          (commit_done),
-      .rejected_pulse(commit_rejected),
-      .status        (commit_status),
-      .stage_we      (stage_we),
-      .stage_index   (paddr[PHASE_IDX_W+1:2]),
-      .stage_wdata   (stage_wdata),
-      .bank_rd_active(bank_rd_active),
-      .bank_rd_index (paddr[PHASE_IDX_W+1:2]),
-      .bank_rd_data  (bank_rd_data),
-      .tbl_acq_rd    (tbl_acq_rd),
-      .tbl_acq_rsp   (tbl_acq_rsp),
-      .tbl_pnr_rd    (tbl_pnr_rd),
-      .tbl_pnr_rsp   (tbl_pnr_rsp),
-      .slip_rd       (slip_rd),
-      .slip_rsp      (slip_rsp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .request        (commit_request),
+      .shadow         (shadow_q.acq),
+      .active         (active_q.acq),
+      .locked         (locked),
+      .frame_valid    (frame_valid),
+      .busy           (commit_busy),
+      .pending        (commit_pending),
+      .apply          (commit_apply),
+      .apply_mode     (commit_apply_mode),
+      .done           (commit_done),
+      .rejected_pulse (commit_rejected),
+      .status         (commit_status),
+      .bank_rd_request(bank_rd_request),
+      .bank_rd_active (bank_rd_active),
+      .bank_index     (paddr[PHASE_IDX_W+1:2]),
+      .bank_rd_data   (bank_rd_data),
+      .stage_we       (stage_we),
+      .stage_wdata    (stage_wdata),
+      .tbl_acq_rd     (tbl_acq_rd),
+      .tbl_acq_rsp    (tbl_acq_rsp),
+      .tbl_pnr_rd     (tbl_pnr_rd),
+      .tbl_pnr_rsp    (tbl_pnr_rsp),
+      .slip_rd        (slip_rd),
+      .slip_rsp       (slip_rsp)
   );
 
   // CIR snapshot. The antenna is taken from the write that carries the request.
@@ -526,7 +553,8 @@ module hfs_regs
   logic              write_ok;
   logic              read_ok;
 
-  assign bank_rd_active = (paddr[APB_AW-1:10] == PAGE_ACTIVE);
+  assign bank_rd_active  = (paddr[APB_AW-1:10] == PAGE_ACTIVE);
+  assign bank_rd_request = psel && !pready_q && table_page && !bank_fetched_q;
 
   // Front-end words interleave gain (bit 2 clear) and level, per antenna in bit 3
   always_comb begin
@@ -566,8 +594,8 @@ module hfs_regs
       end
     end else begin
       unique case (paddr)
-        ADDR_ID:             rd_word = ID_VALUE;
-        ADDR_VERSION:        rd_word = VERSION_VALUE;
+        ADDR_ID:                 rd_word = ID_VALUE;
+        ADDR_VERSION:            rd_word = VERSION_VALUE;
         ADDR_COMMIT: begin
           writable = 1'b1;
           frozen   = 1'b1;
@@ -596,7 +624,7 @@ module hfs_regs
           writable              = 1'b1;
           rd_word[IRQ_BITS-1:0] = irq_status_q;
         end
-        ADDR_COUNTER_CLEAR:  writable = 1'b1;
+        ADDR_COUNTER_CLEAR:      writable = 1'b1;
         ADDR_SNAP_CTRL: begin
           writable   = 1'b1;
           rd_word[4] = snap_antenna_q;
@@ -615,26 +643,30 @@ module hfs_regs
             rd_word[31]    = 1'b1;
           end
         end
-        ADDR_MOVE_LEVEL:     rd_word[LOG_PTR_W:0] = log_level_q;
+        ADDR_MOVE_LEVEL:         rd_word[LOG_PTR_W:0] = log_level_q;
         ADDR_ACQ_STATE: begin
           rd_word[2:0]   = acq_status.state;
           rd_word[15:8]  = acq_status.phase;
           rd_word[26:16] = acq_status.main_path;
         end
-        ADDR_ACQ_PEAK_LO:    rd_word = acq_status.peak_r2[31:0];
-        ADDR_ACQ_PEAK_HI:    rd_word[7:0] = peak_hi_q;
-        ADDR_ACQ_ENERGY_LO:  rd_word = acq_status.window_energy[31:0];
-        ADDR_ACQ_ENERGY_HI:  rd_word[7:0] = energy_hi_q;
-        ADDR_TRK_CFO:        rd_word = trk_status.cfo;
-        ADDR_TRK_SCO:        rd_word = trk_status.sco;
-        ADDR_MER:            rd_word[MER_W-1:0] = mer;
-        ADDR_FRAME_COUNT:    rd_word = frame_count_q;
-        ADDR_DROP_COUNT:     rd_word[15:0] = error_count_q[0];
-        ADDR_FLUSH_COUNT:    rd_word[15:0] = error_count_q[1];
-        ADDR_LOSS_COUNT:     rd_word[15:0] = error_count_q[2];
-        ADDR_DEADLINE_COUNT: rd_word[15:0] = error_count_q[3];
-        ADDR_OVERFLOW_COUNT: rd_word[15:0] = error_count_q[4];
-        default:             mapped = 1'b0;
+        ADDR_ACQ_PEAK_LO:        rd_word = acq_status.peak_r2[31:0];
+        ADDR_ACQ_PEAK_HI:        rd_word[7:0] = peak_hi_q;
+        ADDR_ACQ_ENERGY_LO:      rd_word = acq_status.window_energy[31:0];
+        ADDR_ACQ_ENERGY_HI:      rd_word[7:0] = energy_hi_q;
+        ADDR_TRK_CFO:            rd_word = trk_status.cfo;
+        ADDR_TRK_SCO:            rd_word = trk_status.sco;
+        ADDR_MER:                rd_word[MER_W-1:0] = mer;
+        ADDR_FRAME_COUNT:        rd_word = frame_count_q;
+        ADDR_DROP_COUNT:         rd_word[15:0] = error_count_q[0];
+        ADDR_FLUSH_COUNT:        rd_word[15:0] = error_count_q[1];
+        ADDR_LOSS_COUNT:         rd_word[15:0] = error_count_q[2];
+        ADDR_DEADLINE_COUNT:     rd_word[15:0] = error_count_q[3];
+        ADDR_OVERFLOW_COUNT:     rd_word[15:0] = error_count_q[4];
+        ADDR_FALSE_LOCK_COUNT:   rd_word[15:0] = error_count_q[5];
+        ADDR_IDENT_RETRY_COUNT:  rd_word[15:0] = error_count_q[6];
+        ADDR_IDENT_FAIL_COUNT:   rd_word[15:0] = error_count_q[7];
+        ADDR_MODE_DISCARD_COUNT: rd_word[15:0] = error_count_q[8];
+        default:                 mapped = 1'b0;
       endcase
     end
   end
@@ -653,11 +685,13 @@ module hfs_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
+      pready_q       <= 1'b0;
+      pslverr_q      <= 1'b0;
+      prdata_q       <= '0;
+      bank_fetched_q <= 1'b0;
     end else begin
-      pready_q <= access;
+      pready_q       <= access;
+      bank_fetched_q <= bank_rd_request;
       if (access) begin
         pslverr_q <= error;
         prdata_q  <= read_ok ? rd_word : '0;
@@ -701,6 +735,7 @@ module hfs_regs
   logic [IRQ_BITS-1:0] irq_clear;
 
   assign irq_set = {
+    events.false_lock,
     log_lost,
     snap_done_pulse,
     commit_rejected,
@@ -746,6 +781,10 @@ module hfs_regs
   assign counter_clear = (write_ok && paddr == ADDR_COUNTER_CLEAR) ?
       (pwdata[COUNTERS-1:0] & strobe_mask[COUNTERS-1:0]) : '0;
   assign error_event = {
+    events.mode_discard,
+    events.ident_fail,
+    events.ident_retry,
+    events.false_lock,
     events.fifo_overflow,
     events.deadline_miss,
     events.lock_lost,

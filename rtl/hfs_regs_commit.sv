@@ -2,11 +2,11 @@
 //
 // A commit request freezes the shadow set and the staging bank, checks the head
 // mode, and for a mode commit walks the generator once through its period while
-// filling a reverse map (state to step) in a single-port RAM. The copy into the
-// active set happens at the next frame boundary while locked, or at once, after
-// which the shift of every active entry is looked up in the reverse map, the
-// slip map is filled from the successive differences and the longest ambiguous
-// run is measured. Every step is a plain walk over an index, never a search.
+// filling a reverse map (state to step). After the copy into the active set the
+// active entries stream out of the bank RAM through the reverse map into the
+// reader tables, the slip map is filled from the successive differences and the
+// longest ambiguous run is measured. An APB read of a table page takes the bank
+// RAM's read port in its setup cycle, and the sequencer then waits one cycle.
 module hfs_regs_commit
   import hfs_pkg::*;
 #(
@@ -30,13 +30,13 @@ module hfs_regs_commit
     output logic                                      done,
     output logic                                      rejected_pulse,
     output hfs_regs_commit_status_t                   status,
-    // Staging bank access from APB
-    input  logic                                      stage_we,
-    input  logic                    [PHASE_IDX_W-1:0] stage_index,
-    input  logic                    [ PN_MAX_DEG-1:0] stage_wdata,
+    // Bank access from APB, fetched in the setup cycle
+    input  logic                                      bank_rd_request,
     input  logic                                      bank_rd_active,
-    input  logic                    [PHASE_IDX_W-1:0] bank_rd_index,
+    input  logic                    [PHASE_IDX_W-1:0] bank_index,
     output logic                    [ PN_MAX_DEG-1:0] bank_rd_data,
+    input  logic                                      stage_we,
+    input  logic                    [ PN_MAX_DEG-1:0] stage_wdata,
     // Table read ports
     input  tbl_rd_t                                   tbl_acq_rd,
     output tbl_rsp_t                                  tbl_acq_rsp,
@@ -48,6 +48,7 @@ module hfs_regs_commit
 
   localparam int unsigned ENTRIES = 2 ** PHASE_IDX_W;
   localparam int unsigned STATES = 2 ** PN_MAX_DEG;
+  localparam int unsigned DIFFS = 2 ** PN_LEN_W;
   localparam int unsigned STEP_W = PN_LEN_W + 1;
   localparam int unsigned ENTRY_W = PHASE_IDX_W + 1;
 
@@ -62,11 +63,22 @@ module hfs_regs_commit
     ST_DONE    = 3'd7
   } state_e;
 
+  // One bank word holds entry k of both banks and, once built, its shift
+  typedef struct packed {
+    logic [PN_LEN_W-1:0]        shift;
+    logic [1:0][PN_MAX_DEG-1:0] state;
+  } bank_word_t;
+
+  typedef struct packed {
+    logic [PN_MAX_DEG-1:0] state;
+    logic [PN_LEN_W-1:0]   shift;
+  } reader_word_t;
+
   state_e                     state_q;
   logic                       mode_q;
   logic   [       STEP_W-1:0] walk_step_q;
   logic                       walk_bad_q;
-  logic   [      ENTRY_W-1:0] entry_q;
+  logic   [      ENTRY_W-1:0] issue_q;
   logic   [      ENTRY_W-1:0] run_index_q;
   logic   [     PN_LEN_W-1:0] first_shift_q;
   logic   [     PN_LEN_W-1:0] prev_shift_q;
@@ -75,14 +87,14 @@ module hfs_regs_commit
   logic   [      ENTRY_W-1:0] run_lead_q;
   logic                       lead_open_q;
 
-  logic   [   PN_MAX_DEG-1:0] bank_q         [         2] [ENTRIES];
   logic                       active_bank_q;
   logic                       dirty_q;
   logic                       tables_valid_q;
-  logic   [     PN_LEN_W-1:0] shift_q        [   ENTRIES];
+  logic                       filled_q;
+  logic                       nonzero_q      [         2] [ENTRIES];
+  logic                       high_q         [         2] [ENTRIES];
   logic                       slip_hit_q     [PN_MAX_LEN];
   logic                       slip_amb_q     [PN_MAX_LEN];
-  logic   [  PHASE_IDX_W-1:0] slip_index_q   [PN_MAX_LEN];
   logic                       rejected_q;
   logic                       err_length_q;
   logic                       err_poly_q;
@@ -100,10 +112,12 @@ module hfs_regs_commit
   logic                       err_entry;
   logic                       mode_change;
   logic                       candidate_bank;
+  logic                       staging_bank;
 
-  assign deg9   = (shadow.mode.degree == PN_DEG_W'(9));
-  assign length = deg9 ? PN_LEN_W'(511) : PN_LEN_W'(255);
-  assign count  = ENTRY_W'(shadow.phase_count);
+  assign deg9         = (shadow.mode.degree == PN_DEG_W'(9));
+  assign length       = deg9 ? PN_LEN_W'(511) : PN_LEN_W'(255);
+  assign count        = ENTRY_W'(shadow.phase_count);
+  assign staging_bank = !active_bank_q;
 
   // Static checks
   always_comb begin
@@ -121,16 +135,17 @@ module hfs_regs_commit
         ((shadow.phase_count == '0) || (shadow.phase_count > PHASE_COUNT_W'(ENTRIES)));
   end
 
-  assign candidate_bank = dirty_q ? !active_bank_q : active_bank_q;
+  assign candidate_bank = dirty_q ? staging_bank : active_bank_q;
 
+  // The entry rule reads two flags per entry, kept beside the bank RAM, so the
+  // check still takes one cycle.
   always_comb begin
     logic bad;
 
     bad = (shadow.pn_base == '0) || (!deg9 && shadow.pn_base[PN_MAX_DEG-1]);
     for (int k = 0; k < ENTRIES; k++) begin
       if (ENTRY_W'(k) < count) begin
-        bad = bad || (bank_q[candidate_bank][k] == '0) ||
-            (!deg9 && bank_q[candidate_bank][k][PN_MAX_DEG-1]);
+        bad = bad || !nonzero_q[candidate_bank][k] || (!deg9 && high_q[candidate_bank][k]);
       end
     end
     err_entry = !err_length && bad;
@@ -139,6 +154,11 @@ module hfs_regs_commit
   assign mode_change = (shadow.mode != active.mode) || (shadow.pn_taps != active.pn_taps) ||
       (shadow.pn_base != active.pn_base) || (shadow.phase_count != active.phase_count) ||
       dirty_q || !tables_valid_q;
+
+  // Sequencer
+  logic apply_now;
+
+  assign apply_now = (state_q == ST_PENDING) && (!locked || frame_valid);
 
   // Generator walk
   logic [PN_MAX_DEG-1:0] walk_state;
@@ -173,22 +193,83 @@ module hfs_regs_commit
     end
   end
 
-  // Reverse map
-  logic                  rev_en;
-  logic                  rev_we;
-  logic [PN_MAX_DEG-1:0] rev_addr;
-  logic [PN_MAX_DEG-1:0] rev_rdata;
-  logic [PN_MAX_DEG-1:0] entry_state;
-  logic                  entry_issue;
-  logic                  entry_arrive;
-  logic [  PN_LEN_W-1:0] entry_shift;
+  // Bank RAM read port, shared by APB and the sequencer
+  bank_word_t                   bank_rdata;
+  bank_word_t                   bank_wdata;
+  logic                         bank_wen;
+  logic       [PHASE_IDX_W-1:0] bank_waddr;
+  logic                         seq_read;
+  logic       [PHASE_IDX_W-1:0] seq_read_index;
+  logic                         seq_fire;
+  logic                         read_valid_q;
+  logic       [PHASE_IDX_W-1:0] read_index_q;
+  logic       [PHASE_IDX_W-1:0] run_next;
 
-  assign entry_state  = bank_q[active_bank_q][PHASE_IDX_W'(entry_q)];
-  assign entry_issue  = (state_q == ST_ENTRIES) && (entry_q < ENTRY_W'(ENTRIES));
-  assign entry_arrive = (state_q == ST_ENTRIES) && (entry_q != '0);
-  assign rev_en       = walk_step || entry_issue;
-  assign rev_we       = walk_step;
-  assign rev_addr     = walk_step ? walk_state : entry_state;
+  assign run_next = (issue_q + ENTRY_W'(1) == count) ? '0 : PHASE_IDX_W'(issue_q + ENTRY_W'(1));
+
+  always_comb begin
+    seq_read       = 1'b0;
+    seq_read_index = PHASE_IDX_W'(issue_q);
+    unique case (state_q)
+      ST_PENDING: seq_read = mode_q && apply_now;
+      ST_ENTRIES: seq_read = (issue_q < ENTRY_W'(ENTRIES));
+      ST_WRAP, ST_RUNS: begin
+        seq_read       = (issue_q < count);
+        seq_read_index = run_next;
+      end
+      default:    seq_read = 1'b0;
+    endcase
+  end
+
+  assign seq_fire = seq_read && !bank_rd_request;
+
+  hfs_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(bank_word_t))
+  ) u_banks (
+      .clk  (clk),
+      .wen  (bank_wen),
+      .waddr(bank_waddr),
+      .wdata(bank_wdata),
+      .ren  (bank_rd_request || seq_read),
+      .raddr(bank_rd_request ? bank_index : seq_read_index),
+      .rdata(bank_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= seq_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_fire) begin
+      read_index_q <= seq_read_index;
+    end
+  end
+
+  // Entry lookup in the reverse map
+  logic                   entry_arrive;
+  logic [ PN_MAX_DEG-1:0] entry_state;
+  logic                   rev_en;
+  logic                   rev_we;
+  logic [ PN_MAX_DEG-1:0] rev_addr;
+  logic [ PN_MAX_DEG-1:0] rev_rdata;
+  logic                   lookup_valid_q;
+  logic [PHASE_IDX_W-1:0] lookup_index_q;
+  logic [ PN_MAX_DEG-1:0] lookup_state_q;
+  logic                   lookup_counted;
+  logic [   PN_LEN_W-1:0] entry_shift;
+  logic                   entries_last;
+
+  assign entry_arrive = read_valid_q && (state_q == ST_ENTRIES);
+  assign entry_state = nonzero_q[active_bank_q][read_index_q] ?
+      bank_rdata.state[active_bank_q] : '0;
+  assign rev_en = walk_step || entry_arrive;
+  assign rev_we = walk_step;
+  assign rev_addr = walk_step ? walk_state : entry_state;
 
   hfs_ram_sp #(
       .DEPTH(STATES),
@@ -202,10 +283,39 @@ module hfs_regs_commit
       .rdata(rev_rdata)
   );
 
-  logic [ENTRY_W-1:0] arrive_index;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= entry_arrive;
+    end
+  end
 
-  assign arrive_index = entry_q - ENTRY_W'(1);
-  assign entry_shift  = (arrive_index < count) ? PN_LEN_W'(rev_rdata) : '0;
+  always_ff @(posedge clk) begin
+    if (entry_arrive) begin
+      lookup_index_q <= read_index_q;
+      lookup_state_q <= entry_state;
+    end
+  end
+
+  assign lookup_counted = (ENTRY_W'(lookup_index_q) < count);
+  assign entry_shift    = lookup_counted ? PN_LEN_W'(rev_rdata) : '0;
+  assign entries_last   = lookup_valid_q && (lookup_index_q == PHASE_IDX_W'(ENTRIES - 1));
+
+  // Bank writes: the refill during ENTRIES, or a staging write from APB while
+  // idle, which keeps the other half and the shift of the word it read in setup
+  always_comb begin
+    bank_wen   = lookup_valid_q || stage_we;
+    bank_waddr = lookup_valid_q ? lookup_index_q : bank_index;
+    bank_wdata = bank_rdata;
+    if (lookup_valid_q) begin
+      bank_wdata.shift    = entry_shift;
+      bank_wdata.state[0] = lookup_state_q;
+      bank_wdata.state[1] = lookup_state_q;
+    end else begin
+      bank_wdata.state[staging_bank] = stage_wdata;
+    end
+  end
 
   // Slip insertion
   function automatic logic [PN_LEN_W-1:0] mod_diff(
@@ -220,39 +330,35 @@ module hfs_regs_commit
   endfunction
 
   logic                   insert;
+  logic                   insert_first;
   logic [   PN_LEN_W-1:0] insert_diff;
   logic [PHASE_IDX_W-1:0] insert_index;
 
   always_comb begin
     insert       = 1'b0;
     insert_diff  = mod_diff(entry_shift, prev_shift_q, length);
-    insert_index = PHASE_IDX_W'(arrive_index);
+    insert_index = lookup_index_q;
     if (state_q == ST_WRAP) begin
       insert       = 1'b1;
       insert_diff  = mod_diff(first_shift_q, prev_shift_q, length);
       insert_index = '0;
-    end else if (entry_arrive && (arrive_index != '0) && (arrive_index < count)) begin
+    end else if (lookup_valid_q && (lookup_index_q != '0) && lookup_counted) begin
       insert = 1'b1;
     end
   end
 
-  // Ambiguous runs
-  logic [ ENTRY_W-1:0] run_next_index;
-  logic [PN_LEN_W-1:0] run_next_shift;
+  assign insert_first = insert && !slip_hit_q[insert_diff];
+
+  // Ambiguous runs, one visit per arriving shift
+  logic                run_arrive;
   logic [PN_LEN_W-1:0] run_diff;
   logic                run_amb;
   logic                run_last;
 
-  assign run_last       = (run_index_q == count - ENTRY_W'(1));
-  assign run_next_index = run_last ? '0 : run_index_q + ENTRY_W'(1);
-  assign run_next_shift = shift_q[PHASE_IDX_W'(run_next_index)];
-  assign run_diff       = mod_diff(run_next_shift, prev_shift_q, length);
-  assign run_amb        = slip_amb_q[run_diff];
-
-  // Sequencer
-  logic apply_now;
-
-  assign apply_now = (state_q == ST_PENDING) && (!locked || frame_valid);
+  assign run_arrive = read_valid_q && (state_q == ST_RUNS);
+  assign run_diff   = mod_diff(bank_rdata.shift, prev_shift_q, length);
+  assign run_amb    = slip_amb_q[run_diff];
+  assign run_last   = run_arrive && (run_index_q == count - ENTRY_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,7 +366,7 @@ module hfs_regs_commit
       mode_q       <= 1'b0;
       walk_step_q  <= '0;
       walk_bad_q   <= 1'b0;
-      entry_q      <= '0;
+      issue_q      <= '0;
       run_index_q  <= '0;
       rejected_q   <= 1'b0;
       err_length_q <= 1'b0;
@@ -270,6 +376,10 @@ module hfs_regs_commit
       amb_run_q    <= '0;
       no_unique_q  <= 1'b0;
     end else begin
+      if (seq_fire) begin
+        issue_q <= issue_q + ENTRY_W'(1);
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (request) begin
@@ -286,6 +396,7 @@ module hfs_regs_commit
           mode_q       <= mode_change;
           walk_step_q  <= '0;
           walk_bad_q   <= 1'b0;
+          issue_q      <= '0;
           if (err_length || err_count || err_entry) begin
             state_q <= ST_IDLE;
           end else if (mode_change) begin
@@ -306,26 +417,25 @@ module hfs_regs_commit
         end
 
         ST_PENDING: begin
-          entry_q <= '0;
           if (apply_now) begin
             state_q <= mode_q ? ST_ENTRIES : ST_IDLE;
           end
         end
 
         ST_ENTRIES: begin
-          entry_q <= entry_q + ENTRY_W'(1);
-          if (entry_q == ENTRY_W'(ENTRIES)) begin
-            state_q <= ST_WRAP;
+          if (entries_last) begin
+            issue_q     <= '0;
+            run_index_q <= '0;
+            state_q     <= ST_WRAP;
           end
         end
 
-        ST_WRAP: begin
-          run_index_q <= '0;
-          state_q     <= ST_RUNS;
-        end
+        ST_WRAP: state_q <= ST_RUNS;
 
         ST_RUNS: begin
-          run_index_q <= run_next_index;
+          if (run_arrive) begin
+            run_index_q <= run_index_q + ENTRY_W'(1);
+          end
           if (run_last) begin
             state_q <= ST_DONE;
           end
@@ -348,11 +458,11 @@ module hfs_regs_commit
     end
   end
 
-  // Run lengths and shift registers of the walk
+  // Shifts and run lengths
   always_ff @(posedge clk) begin
-    if (state_q == ST_ENTRIES && entry_arrive && arrive_index < count) begin
+    if (lookup_valid_q && lookup_counted) begin
       prev_shift_q <= entry_shift;
-      if (arrive_index == '0) begin
+      if (lookup_index_q == '0) begin
         first_shift_q <= entry_shift;
       end
     end else if (state_q == ST_WRAP) begin
@@ -361,8 +471,8 @@ module hfs_regs_commit
       run_best_q   <= '0;
       run_lead_q   <= '0;
       lead_open_q  <= 1'b1;
-    end else if (state_q == ST_RUNS) begin
-      prev_shift_q <= run_next_shift;
+    end else if (run_arrive) begin
+      prev_shift_q <= bank_rdata.shift;
       if (run_amb) begin
         run_cur_q <= run_cur_q + ENTRY_W'(1);
         if (run_cur_q + ENTRY_W'(1) > run_best_q) begin
@@ -378,24 +488,24 @@ module hfs_regs_commit
     end
   end
 
-  // Banks and table state
-  logic staging_bank;
-
-  assign staging_bank = !active_bank_q;
-
+  // Bank flags and table state. The bank RAM is not reset, so a cleared nonzero
+  // flag makes its entry read as 0 until the entry is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q         <= '{default: '0};
+      nonzero_q      <= '{default: 1'b0};
+      high_q         <= '{default: 1'b0};
       active_bank_q  <= 1'b0;
       dirty_q        <= 1'b0;
       tables_valid_q <= 1'b0;
+      filled_q       <= 1'b0;
     end else begin
       if (stage_we) begin
-        bank_q[staging_bank][stage_index] <= stage_wdata;
-        dirty_q                           <= 1'b1;
+        nonzero_q[staging_bank][bank_index] <= (stage_wdata != '0);
+        high_q[staging_bank][bank_index]    <= stage_wdata[PN_MAX_DEG-1];
+        dirty_q                             <= 1'b1;
       end
 
-      // A swap makes the staged bank active, and the refill below copies it back
+      // A swap makes the staged bank active, and the refill copies it back
       if (apply_now) begin
         dirty_q <= 1'b0;
         if (dirty_q) begin
@@ -406,19 +516,17 @@ module hfs_regs_commit
         end
       end
 
-      if (entry_issue) begin
-        bank_q[staging_bank][PHASE_IDX_W'(entry_q)] <= entry_state;
+      if (lookup_valid_q) begin
+        for (int b = 0; b < 2; b++) begin
+          nonzero_q[b][lookup_index_q] <= (lookup_state_q != '0);
+          high_q[b][lookup_index_q]    <= lookup_state_q[PN_MAX_DEG-1];
+        end
       end
 
       if (state_q == ST_DONE) begin
         tables_valid_q <= 1'b1;
+        filled_q       <= 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (entry_arrive) begin
-      shift_q[PHASE_IDX_W'(arrive_index)] <= entry_shift;
     end
   end
 
@@ -438,11 +546,96 @@ module hfs_regs_commit
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (insert && !slip_hit_q[insert_diff]) begin
-      slip_index_q[insert_diff] <= insert_index;
+  // Reader tables, one RAM per reader. The refill takes the port while it writes,
+  // and the tables are not valid then.
+  reader_word_t reader_wdata;
+  reader_word_t acq_word;
+  reader_word_t pnr_word;
+  logic         filled_rsp_q;
+
+  assign reader_wdata = '{state: lookup_state_q, shift: entry_shift};
+
+  hfs_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(reader_word_t))
+  ) u_acq_table (
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (lookup_valid_q),
+      .addr (lookup_valid_q ? lookup_index_q : tbl_acq_rd.index),
+      .wdata(reader_wdata),
+      .rdata(acq_word)
+  );
+
+  hfs_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(reader_word_t))
+  ) u_pnr_table (
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (lookup_valid_q),
+      .addr (lookup_valid_q ? lookup_index_q : tbl_pnr_rd.index),
+      .wdata(reader_wdata),
+      .rdata(pnr_word)
+  );
+
+  // Slip indices, written on the first hit of a difference
+  logic [PHASE_IDX_W-1:0] slip_index_rdata;
+  logic                   slip_hit_rsp_q;
+  logic                   slip_amb_rsp_q;
+  logic [   PN_LEN_W-1:0] active_length;
+
+  assign active_length = (active.mode.degree == PN_DEG_W'(9)) ? PN_LEN_W'(511) : PN_LEN_W'(255);
+
+  hfs_ram_sp #(
+      .DEPTH(DIFFS),
+      .WIDTH(PHASE_IDX_W)
+  ) u_slip_index (
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (insert_first),
+      .addr (insert_first ? insert_diff : slip_rd.diff),
+      .wdata(insert_index),
+      .rdata(slip_index_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_rsp_q   <= 1'b0;
+      slip_hit_rsp_q <= 1'b0;
+      slip_amb_rsp_q <= 1'b0;
+    end else begin
+      filled_rsp_q <= filled_q;
+      if (tables_valid_q && (slip_rd.diff < active_length)) begin
+        slip_hit_rsp_q <= slip_hit_q[slip_rd.diff];
+        slip_amb_rsp_q <= slip_amb_q[slip_rd.diff];
+      end else begin
+        slip_hit_rsp_q <= 1'b0;
+        slip_amb_rsp_q <= 1'b0;
+      end
     end
   end
+
+  always_comb begin
+    tbl_acq_rsp = '0;
+    tbl_pnr_rsp = '0;
+    if (filled_rsp_q) begin
+      tbl_acq_rsp.state = acq_word.state;
+      tbl_acq_rsp.shift = acq_word.shift;
+      tbl_pnr_rsp.state = pnr_word.state;
+      tbl_pnr_rsp.shift = pnr_word.shift;
+    end
+    slip_rsp           = '0;
+    slip_rsp.hit       = slip_hit_rsp_q;
+    slip_rsp.ambiguous = slip_amb_rsp_q;
+    slip_rsp.index     = slip_hit_rsp_q ? slip_index_rdata : '0;
+  end
+
+  // APB bank read, from the word fetched in the setup cycle
+  logic read_bank;
+
+  assign read_bank = bank_rd_active ? active_bank_q : staging_bank;
+  assign bank_rd_data = nonzero_q[read_bank][bank_index] ? bank_rdata.state[read_bank] : '0;
 
   // Outputs
   assign busy = (state_q != ST_IDLE);
@@ -468,32 +661,6 @@ module hfs_regs_commit
     status.dirty        = dirty_q;
   end
 
-  assign bank_rd_data = bank_q[bank_rd_active?active_bank_q : staging_bank][bank_rd_index];
-
-  always_comb begin
-    tbl_acq_rsp       = '0;
-    tbl_acq_rsp.state = bank_q[active_bank_q][tbl_acq_rd.index];
-    tbl_acq_rsp.shift = shift_q[tbl_acq_rd.index];
-    tbl_pnr_rsp       = '0;
-    tbl_pnr_rsp.state = bank_q[active_bank_q][tbl_pnr_rd.index];
-    tbl_pnr_rsp.shift = shift_q[tbl_pnr_rd.index];
-  end
-
-  logic [PN_LEN_W-1:0] active_length;
-
-  assign active_length = (active.mode.degree == PN_DEG_W'(9)) ? PN_LEN_W'(511) : PN_LEN_W'(255);
-
-  always_comb begin
-    logic in_range;
-
-    in_range           = tables_valid_q && (slip_rd.diff < active_length);
-    slip_rsp           = '0;
-    slip_rsp.hit       = in_range && slip_hit_q[slip_rd.diff];
-    slip_rsp.ambiguous = in_range && slip_amb_q[slip_rd.diff];
-    slip_rsp.index     = slip_rsp.hit ? slip_index_q[slip_rd.diff] : '0;
-  end
-
-
 `ifndef SYNTHESIS
   a_stage_idle :
   assert property (@(posedge clk) disable iff (!rst_n) stage_we |-> !busy)
@@ -509,12 +676,12 @@ module hfs_regs_commit
 
   a_refill_after_swap :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_DONE) |->
-      (bank_q[0] == bank_q[1]))
+      (nonzero_q[0] == nonzero_q[1]) && (high_q[0] == high_q[1]))
   else $error("staging bank differs from the active bank after the refill");
 
   a_clean_staging_copy :
   assert property (@(posedge clk) disable iff (!rst_n) !dirty_q && !busy |->
-      (bank_q[0] == bank_q[1]))
+      (nonzero_q[0] == nonzero_q[1]) && (high_q[0] == high_q[1]))
   else $error("clean staging bank differs from the active bank");
 
   a_valid_at_done :
@@ -524,6 +691,14 @@ module hfs_regs_commit
       state_q == ST_DONE
   ))
   else $error("tables became valid outside DONE");
+
+  a_lookup_in_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> (state_q == ST_ENTRIES))
+  else $error("reverse-map lookup outside ENTRIES");
+
+  a_bank_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_valid_q && stage_we))
+  else $error("refill and staging write in one cycle");
 `endif
 
 endmodule

@@ -723,11 +723,46 @@ module hfs_sched
     end
   end
 
+  // Frames removed by a mode-change discard (discard without lock), one pulse per frame
+  logic [1:0] mode_discards_new;
+  logic [2:0] mode_discards_owed;
+
   always_comb begin
-    evt               = '0;
-    evt.frame_done    = out_frame_done;
-    evt.frame_drop    = drops_owed != '0;
-    evt.deadline_miss = miss_now;
+    mode_discards_new = '0;
+    if (ev3_valid && ev3.discard && !ev3.locked) begin
+      mode_discards_new = 2'(pend_valid);
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state[s] == SLOT_WRITE || slot_state[s] == SLOT_WAIT) begin
+          mode_discards_new = mode_discards_new + 2'd1;
+        end
+      end
+      if (seq_state != SEQ_IDLE && seq_state != SEQ_EQ_REQ && seq_state != SEQ_EQ_WAIT &&
+          seq_state != SEQ_RELEASE && !proc_abort) begin
+        mode_discards_new = mode_discards_new + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_discards_owed <= '0;
+    end else begin
+      mode_discards_owed <= mode_discards_owed + 3'(mode_discards_new) -
+          3'(mode_discards_owed != '0);
+    end
+  end
+
+  // Events leave through a register, so TREADY reaches no output of the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt <= '0;
+    end else begin
+      evt               <= '0;
+      evt.frame_done    <= out_frame_done;
+      evt.frame_drop    <= drops_owed != '0;
+      evt.deadline_miss <= miss_now;
+      evt.mode_discard  <= mode_discards_owed != '0;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -783,6 +818,9 @@ module hfs_sched
   a_margin_below_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     ev1_valid |-> SPAN_W'(ev1_cfg.acq.margin) < ev1_head);
+
+  a_mode_discards_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_discards_owed <= 3'd4);
 
   // A drop never goes unreported
   a_drops_bounded :

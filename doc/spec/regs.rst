@@ -113,9 +113,9 @@ The new staging bank is then refilled from the active one, and software always
 edits a copy of the table in force.
 
 Let e_k be active entry k and s_k its shift. In ENTRIES cycle c (c = 0 to 256)
-the reverse map is read at address e_c (c up to 255), staging entry c is
-written with active entry c (c up to 255), and the read data of cycle c - 1
-arrives. The table is filled as:
+the bank RAM is read at entry c + 1 (c up to 254), the reverse map is read at
+address e_c (c up to 255), and entry c - 1 (c from 1) is written to both banks
+and to the reader tables with its shift. The table is filled as:
 
 * s_k = rev[e_k] for k < N,
 * s_k = 0 for N <= k < 256.
@@ -148,22 +148,77 @@ and entry 225 with hit and index 0. The ambiguous flags are 1, 1, 1, 0, so
 Read ports
 ----------
 
-Three read ports answer combinationally from flops. ``tbl_acq`` and ``tbl_pnr``
-(``hfs_tbl_rd_t`` to ``hfs_tbl_rsp_t``) return active entry ``index`` as
-``state`` and s_index as ``shift``. ``slip`` (``hfs_slip_rd_t`` to
-``hfs_slip_rsp_t``) returns slip[``diff``]. All its fields read as 0 while
-``TABLES_VALID`` is 0 and for ``diff`` of L or more, and ``index`` reads as 0
-whenever ``hit`` is 0. ``TABLES_VALID`` is cleared
-on the copy of a mode commit and set in DONE.
+The three read ports answer from RAM, ``TBL_RD_LAT`` (1) cycle after the
+request. A request is presented in cycle t and its answer is on the response
+in cycle t + 1, for any index and in every cycle, without a handshake.
+``tbl_acq`` and ``tbl_pnr`` (``hfs_tbl_rd_t`` to ``hfs_tbl_rsp_t``) return
+active entry ``index`` as ``state`` and s_index as ``shift``. ``slip``
+(``hfs_slip_rd_t`` to ``hfs_slip_rsp_t``) returns slip[``diff``]. All its
+fields read as 0 when ``TABLES_VALID`` was 0 or ``diff`` was L or more in the
+request cycle, and ``index`` reads as 0 whenever ``hit`` is 0.
+``TABLES_VALID`` is cleared on the copy of a mode commit and set in DONE.
+
+The table ports read 0 until the first mode commit after reset has reached
+DONE. During a later mode commit they are not defined from the copy until
+``TABLES_VALID`` is set again, because the rebuild writes the reader tables
+through the same RAM port.
 
 Storage
 -------
 
-The two phase-table banks (2 x 256 x 9 bits), the shift table (256 x 9) and the
-slip map (511 x 10) are flops, because the read ports answer in the same
-cycle. The reverse map (512 x 9 bits) is used only inside the sequence and sits
-in one single-port RAM behind ``hfs_ram_sp``. Its contents are not reset and
-are never read before the walk has written them.
+The tables sit in RAMs behind the wrappers, which place a macro where an
+array holds more than 4,096 bits.
+
+================ =========== ============= =========================================
+RAM              wrapper     words x bits  content
+================ =========== ============= =========================================
+bank RAM         1r1w        256 x 27      entry k of both banks and shift s_k
+reverse map      sp          512 x 9       step of every generator state
+acq table        sp          256 x 18      active entry and shift for ``tbl_acq``
+pnr table        sp          256 x 18      active entry and shift for ``tbl_pnr``
+slip indices     sp          512 x 8       ``index`` of every difference
+================ =========== ============= =========================================
+
+The slip indices hold exactly 4,096 bits, so the wrapper builds them from
+flops. The ``hit`` and ``ambiguous`` bits of the slip map stay in flops as
+well, because the copy of a mode commit clears all of them at once. After
+synthesis ``hfs_regs`` takes 11,772 um2 (``make synth-hfs_regs``), against
+19,044 um2 with every table in flops. Beside the bank RAM each
+bank keeps two flops per entry (entry nonzero, bit 8 set). The static entry
+check reads these flags, so CHECK still takes one cycle, and an entry whose
+nonzero flag is clear reads as 0 on APB and in ENTRIES. The RAMs are not
+reset, and the flags make both banks read as 0 after reset until they are
+written.
+
+The ENTRIES step is a three-stage pipeline: the bank RAM read of entry c,
+the reverse-map read at e_c, and the writes of the refill, the two reader
+tables and the slip map. The read of entry 0 is issued in the PENDING cycle
+that applies the commit, so ENTRIES keeps its 257 cycles. RUNS reads the
+shifts back from the bank RAM with the first read issued in WRAP.
+
+An APB access to a staging or active entry reads the bank RAM in its setup
+cycle, and a staging write then writes the whole word back in the access
+cycle with its other half and shift unchanged. The setup-cycle read has
+priority over the sequencer, which then issues its own read one cycle later.
+Each such read while a mode commit is in ENTRIES or RUNS, or in the PENDING
+cycle that applies it, lengthens BUSY by one cycle. The BUSY times given above
+hold when software does not read the table pages during the commit. The
+``regs_table_reads`` test commits a four-entry table at degree 8 and reads
+the active page 20 times in the walk, which leaves BUSY at 521 cycles, and
+10 times in ENTRIES, which makes it 531.
+
+Reset
+-----
+
+A core reset returns every register to the reset value given in
+``sw/regmap.yaml``, whatever the block was doing. This includes a commit cut
+off in its walk, and the table pages, which read as 0 through the nonzero
+flags although the RAMs keep their words. The ``regs_reset`` test reads the
+whole map after a first reset, after traffic that changed every writable
+field, counters, interrupt flags and the move log, after a finished mode
+commit, and after a reset in the walk of a commit. Its expected values are
+taken from the table that ``sw/gen_regs.py --table`` writes from the
+description.
 
 Test vectors
 ------------

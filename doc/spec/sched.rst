@@ -37,7 +37,8 @@ port                                       dir   meaning
 ``eq_out_word``
 ``m_axis_*``                               out   AXI4-Stream master (``m_axis_tready`` in)
 ``evt``                                    out   ``hfs_event_t``: ``frame_done``, ``frame_drop``,
-                                                 ``deadline_miss``
+                                                 ``deadline_miss``, ``mode_discard``,
+                                                 registered one cycle after their cause
 ========================================== ===== ==================================================
 
 Buffers
@@ -217,6 +218,13 @@ cycle of its equalizer ``req_valid``, and a frame in output is delivered
 whole. A discard that arrives while the equalizer waits for the output buffer
 removes the frame. Discards produce no ``frame_drop`` pulse. The event that carries ``discard`` is then handled as a
 normal event, so its own frame is written when ``locked`` is set.
+
+An event with ``discard`` set and ``locked`` clear is the discard of a
+head-mode commit. It also pulses ``evt.mode_discard`` once for every frame it
+removes (the pending frame, frames being written or waiting, and a frame in
+processing that has not reached the equalizer), one pulse per cycle, so
+``MODE_DISCARD_COUNT`` counts frames. The ``sched_mode_discard`` test checks
+that the pulses equal the frames that were never delivered.
 
 Output stage
 ------------

@@ -212,6 +212,7 @@ module tb_eq;
     rst_n = 1'b0;
     @(negedge clk);
     check(!busy && !out_valid && !rsp_valid, "reset drops the job at once");
+    check(rsp.mer == '0, "reset clears the MER of the last job");
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     check(req_ready, "request accepted in the first cycle after reset");
@@ -489,6 +490,7 @@ module tb_eq;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
+    check(rsp == '0, "response reads 0 before the first job");
 
     run_job(0, 25.0, 15.0, 1'b0);
     run_job(1, 25.0, 15.0, 1'b1);
@@ -507,7 +509,7 @@ module tb_eq;
     $fclose(fd_in);
     $fclose(fd_out);
     $fclose(fd_rsp);
-    if (failures == 0 && checks == JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 5) begin
+    if (failures == 0 && checks == JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 7) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

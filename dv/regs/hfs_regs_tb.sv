@@ -1387,6 +1387,190 @@ module hfs_regs_tb
     expected = plan + 2;
   endtask
 
+  // Table-page reads during a mode commit: none lengthen the walk, each one in
+  // ENTRIES lengthens BUSY by one cycle, and the tables still come out right
+  task automatic check_slip(input int shifts[], input string what);
+    int count;
+    int d;
+
+    count = shifts.size();
+    for (int i = 0; i < count; i++) begin
+      d = (shifts[(i+1)%count] - shifts[i] + 255) % 255;
+      @(negedge clk);
+      slip_rd.diff = 9'(d);
+      @(negedge clk);
+      check(slip_rsp.hit && !slip_rsp.ambiguous && slip_rsp.index == 8'((i + 1) % count), $sformatf(
+            "%s difference %0d: hit %0d ambiguous %0d index %0d",
+            what,
+            d,
+            slip_rsp.hit,
+            slip_rsp.ambiguous,
+            slip_rsp.index
+            ));
+    end
+  endtask
+
+  task automatic run_table_reads();
+    logic [31:0] data;
+    int          cycles;
+    int          wrong;
+    int          base;
+    int          shifts_a[] = '{0, 17, 100, 200};
+    int          shifts_b[] = '{5, 60, 61, 250};
+    logic [ 8:0] table_a [];
+    logic [ 8:0] table_b [];
+
+    base = 255 + 4 + 262;
+    shifted_table(shifts_a, table_a);
+    shifted_table(shifts_b, table_b);
+    set_locked(1'b0);
+    program_mode(8, 82, 83, 9'h01D, 9'h001, 4, 20);
+    stage_table(table_a, 4);
+    commit_and_time(cycles);
+    check(cycles == base, $sformatf("first mode commit busy %0d cycles", cycles));
+    check_tables(table_a, shifts_a, "first commit");
+
+    // Reads in the walk
+    stage_table(table_b, 4);
+    busy_seen = 1'b0;
+    wr(R_COMMIT, 32'h1);
+    wrong = 0;
+    for (int i = 0; i < 20; i++) begin
+      rd(R_ACTIVE + 16'(4 * (i % 4)), data);
+      if (data != 32'(table_a[i%4])) wrong++;
+    end
+    while (dut.commit_busy) @(negedge clk);
+    cycles = busy_cycles;
+    check(wrong == 0, $sformatf("%0d of 20 active reads in the walk differ", wrong));
+    check(cycles == base, $sformatf("commit with reads in its walk busy %0d cycles", cycles));
+    check_tables(table_b, shifts_b, "reads in the walk");
+
+    // Reads in ENTRIES, from the cycle after the copy
+    stage_table(table_a, 4);
+    busy_seen = 1'b0;
+    wr(R_COMMIT, 32'h1);
+    do @(posedge clk); while (!mode_commit);
+    wrong = 0;
+    for (int i = 0; i < 10; i++) begin
+      rd(R_ACTIVE + 16'(4 * (i % 4)), data);
+      if (data != 32'(table_a[i%4])) wrong++;
+    end
+    while (dut.commit_busy) @(negedge clk);
+    cycles = busy_cycles;
+    check(wrong == 0, $sformatf("%0d of 10 active reads in ENTRIES differ", wrong));
+    check(cycles == base + 10, $sformatf(
+          "commit with 10 reads in ENTRIES busy %0d cycles, expected %0d", cycles, base + 10));
+    check_tables(table_a, shifts_a, "reads in ENTRIES");
+    check_slip(shifts_a, "reads in ENTRIES");
+
+    expected = 35;
+  endtask
+
+  // Reset values after a core reset that follows traffic, a finished mode commit
+  // and a commit cut off in its walk. Status inputs are returned to zero first,
+  // as their own units would be after the same reset.
+  task automatic read_all_against_reset(input string when);
+    logic [31:0] data;
+    logic        err;
+    int          wrong;
+
+    wrong = 0;
+    foreach (rows[i]) begin
+      apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
+      if (err || data != rows[i].reset) begin
+        wrong++;
+        if (wrong <= 10) begin
+          $display("%s: %s at 0x%04h reads 0x%08h err %0d, reset value 0x%08h", when, rows[i].name,
+                   rows[i].addr, data, err, rows[i].reset);
+        end
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "%s: %0d of %0d registers differ from their reset value", when, wrong, rows.size()));
+  endtask
+
+  task automatic quiet_inputs();
+    fe_status  = '0;
+    acq_status = '0;
+    trk_status = '0;
+    mer        = '0;
+    events     = '0;
+  endtask
+
+  task automatic run_reset();
+    logic [31:0] data;
+    logic [31:0] status;
+    logic        err;
+    int          changed;
+    int          writable;
+    int          shifts   [] = '{0, 17, 100, 200};
+    logic [ 8:0] entries  [];
+
+    load_table();
+    reset_dut();
+    read_all_against_reset("first reset");
+
+    // Every writable field to the complement of its reset value
+    writable = 0;
+    foreach (rows[i]) begin
+      if (rows[i].rw != 0) begin
+        apb(1'b1, rows[i].addr, ~rows[i].reset, 4'hF, data, err);
+        writable++;
+      end
+    end
+
+    // Status inputs, events, move log, captured high halves and a rejected commit
+    fe_status  = '1;
+    acq_status = '1;
+    trk_status = '1;
+    mer        = '1;
+    pulse_events('1, 3);
+    pulse_frame(16'h1234, HFS_MOVE_EARLY);
+    pulse_frame(16'h1235, HFS_MOVE_LATE);
+    rd(R_ACQ_PEAK_LO, data);
+    wr(R_COMMIT, 32'h1);
+    wait_idle(status);
+    check(status[CS_REJECTED], "commit of the complemented set is rejected");
+
+    changed = 0;
+    foreach (rows[i]) begin
+      apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
+      if (data != rows[i].reset) changed++;
+    end
+    check(changed > writable, $sformatf(
+          "%0d registers differ from reset before it, %0d of them writable", changed, writable));
+    quiet_inputs();
+    reset_dut();
+    read_all_against_reset("reset after traffic");
+
+    // A finished mode commit leaves bank 1 active and both pages filled
+    shifted_table(shifts, entries);
+    set_locked(1'b0);
+    program_mode(8, 82, 83, 9'h01D, 9'h001, 4, 20);
+    stage_table(entries, 4);
+    wr(R_COMMIT, 32'h1);
+    wait_idle(status);
+    check(status[CS_VALID] && status[CS_BANK] && !status[CS_REJECTED], $sformatf(
+          "mode commit before the reset, status 0x%08h", status));
+    rd(R_ACTIVE + 16'h4, data);
+    check(data == 32'(entries[1]), $sformatf("active entry 1 reads 0x%03h", data));
+    quiet_inputs();
+    reset_dut();
+    read_all_against_reset("reset after a mode commit");
+
+    // A reset in the generator walk of the next mode commit
+    program_mode(8, 82, 83, 9'h01D, 9'h001, 4, 20);
+    stage_table(entries, 4);
+    wr(R_COMMIT, 32'h1);
+    wait_cycles(40);
+    check(dut.commit_busy, "commit still walking when the reset comes");
+    quiet_inputs();
+    reset_dut();
+    read_all_against_reset("reset in a commit walk");
+
+    expected = 11;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "map";
     $display("hfs_regs_tb test %s", test_name);
@@ -1403,6 +1587,11 @@ module hfs_regs_tb
       "tables": begin
         reset_dut();
         run_tables();
+      end
+      "reset": run_reset();
+      "table_reads": begin
+        reset_dut();
+        run_table_reads();
       end
       default: $display("RESULT: FAIL unknown test %s", test_name);
     endcase

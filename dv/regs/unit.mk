@@ -1,5 +1,5 @@
 # Register block tests: map, commits, interrupts and the generator walk
-REGS_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_regs_commit.sv \
+REGS_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv rtl/hfs_regs_commit.sv \
   rtl/hfs_regs_snap.sv rtl/hfs_regs.sv dv/regs/hfs_regs_tb.sv
 REGS_TABLE = mkdir -p $(BUILD)/$(1) && $(PYTHON) sw/gen_regs.py --table $(BUILD)/$(1)/regmap.txt && \
   $(PYTHON) sw/gen_regs.py --cfg-table $(BUILD)/$(1)/cfgmap.txt
@@ -23,3 +23,12 @@ $(eval $(call hfs_sim_test,regs_tables,hfs_regs_tb,$(REGS_SOURCES),,+test=tables
 
 # The interrupt scenario on the small build: one antenna and 32 snapshot taps
 $(eval $(call hfs_sim_test,regs_small,hfs_regs_tb,$(REGS_SOURCES),-GSMALL=1,+test=irq))
+
+# Every register read back at its reset value after core resets that follow traffic, a
+# finished mode commit and a commit cut off in its walk
+$(eval $(call hfs_sim_test,regs_reset,hfs_regs_tb,$(REGS_SOURCES),,+test=reset,\
+  $(call REGS_TABLE,regs_reset)))
+
+# APB reads of the active page during a mode commit: none lengthen the walk, ten in ENTRIES
+# lengthen BUSY by ten cycles, and the tables and slip map still come out right
+$(eval $(call hfs_sim_test,regs_table_reads,hfs_regs_tb,$(REGS_SOURCES),,+test=table_reads))

@@ -29,6 +29,7 @@ module sched_tb;
   int     frames;
   int     stall_percent;
   int     discard_frame;
+  bit     mode_discard;
   int     seed;
   longint watchdog_cycles;
   bit     edge_mode;
@@ -244,6 +245,7 @@ module sched_tb;
   int                     last_event_frame = -1;
   int                     age_drops = 0;
   int                     deadline_misses = 0;
+  int                     mode_discards = 0;
   longint                 last_first_row = -100;
   int                     last_first_row_frame = -1;
 
@@ -317,7 +319,8 @@ module sched_tb;
     frame_event.frame = 16'(k);
     frame_event.phase = 8'(k % 5);
     frame_event.mode = '{degree: DEGREE, pre_len: PRE, post_len: POST};
-    frame_event.locked = 1'b1;
+    // A head-mode change discards with an unlocked event
+    frame_event.locked = !(mode_discard && k == discard_frame);
     frame_event.move   = (move_of[k] > 0) ? HFS_MOVE_LATE : (move_of[k] < 0) ? HFS_MOVE_EARLY
                                                                           : HFS_MOVE_NONE;
     frame_event.discard = (k == discard_frame);
@@ -326,7 +329,7 @@ module sched_tb;
     last_event_frame = k;
     if (k == discard_frame) discard_cycle = cycle + 3;
     $fdisplay(f_events, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", k, t0_of[k], k % 5, DEGREE, PRE,
-              POST, 1, k == discard_frame, MARGIN);
+              POST, frame_event.locked, k == discard_frame, MARGIN);
     fork
       begin
         @(posedge clk);
@@ -803,6 +806,7 @@ module sched_tb;
         deadline_misses++;
         $display("deadline miss at cycle %0d", cycle);
       end
+      if (rst_n && evt.mode_discard) mode_discards++;
     end
   end
 
@@ -846,6 +850,7 @@ module sched_tb;
     if (!$value$plusargs("frames=%d", frames)) frames = 8;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("discard=%d", discard_frame)) discard_frame = -1;
+    mode_discard = $test$plusargs("mode_discard");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     edge_mode = $value$plusargs("edge=%d", edge_offset);
     if (!$value$plusargs("reset_frame=%d", reset_frame)) reset_frame = -1;
@@ -908,6 +913,7 @@ module sched_tb;
       if (discard_frame >= 0 && k < discard_frame) begin
         expect_delivery = eq_start_cycle[k] > 0 && eq_start_cycle[k] < discard_cycle;
       end
+      if (mode_discard && k == discard_frame) expect_delivery = 1'b0;
       // a head without CIRs loses both frames that need it
       if (cir_skip >= 0 && (k == cir_skip - 1 || k == cir_skip)) expect_delivery = 1'b0;
       // a frame whose next head has no event, and the heads of the gap, are lost
@@ -941,6 +947,11 @@ module sched_tb;
             "stall of the limit plus %0d cycles: %0d drops", edge_offset, drops));
     end
     if (test_name == "discard") begin
+      int lost;
+      lost = 0;
+      for (int k = 0; k < discard_frame; k++) if (!delivered[k] && !dropped[k]) lost++;
+      check(mode_discard ? (mode_discards == lost && lost > 0) : (mode_discards == 0), $sformatf(
+            "%0d mode-discard pulses, %0d frames lost to the discard", mode_discards, lost));
       check(drops == 0, "a discard is not counted as a drop");
       check(!delivered[discard_frame-1], "frame before the discard head is not delivered");
       check(delivered[discard_frame-2], "frame already in output is delivered");

@@ -21,6 +21,10 @@ $(eval $(call hfs_sim_test,sched_stall_16,sched_tb,$(SCHED_SOURCES),,\
 $(eval $(call hfs_sim_test,sched_discard,sched_tb,$(SCHED_SOURCES),,\
   +test=discard +discard=5 +frames=8 +seed=15))
 
+# The same discard from a head-mode change (an unlocked event): one mode_discard pulse per lost frame
+$(eval $(call hfs_sim_test,sched_mode_discard,sched_tb,$(SCHED_SOURCES),,\
+  +test=discard +discard=5 +mode_discard +frames=8 +seed=15))
+
 # A stall of exactly the stated limit loses nothing, one cycle more drops frame 6
 $(eval $(call hfs_sim_test,sched_stall_edge,sched_tb,$(SCHED_SOURCES),,\
   +test=stall +edge=0 +frames=9 +seed=16))
