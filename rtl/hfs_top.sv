@@ -126,31 +126,42 @@ module hfs_top
   );
 
   // Correlator, acquisition and tracking
-  logic                              corr_req_valid;
-  logic                              corr_req_ready;
-  hfs_corr_req_t                     corr_req;
-  logic                              corr_flush;
-  logic                              corr_rsp_valid;
-  hfs_corr_rsp_t                     corr_rsp;
-  hfs_acc_t           [ANTENNAS-1:0] corr_value;
-  logic                              corr_busy;
-  logic                              corr_overrun;
-  hfs_tbl_rd_t                       tbl_acq_rd;
-  hfs_tbl_rsp_t                      tbl_acq_rsp;
-  logic                              coarse_valid;
-  hfs_coarse_meas_t                  coarse;
-  logic                              coarse_done;
-  hfs_coarse_result_t                coarse_result;
-  logic                              peak_valid;
-  hfs_peak_t                         peak;
-  logic                              frame_valid;
-  hfs_frame_event_t                  frame_event;
-  logic                              lock_gained;
-  logic                              lock_lost;
-  logic                              boundary_move;
-  logic                              trk_busy;
-  logic                              trk_deadline_miss;
-  logic                              trk_deadline_error;
+  logic                                 corr_req_valid;
+  logic                                 corr_req_ready;
+  hfs_corr_req_t                        corr_req;
+  logic                                 corr_flush;
+  logic                                 corr_rsp_valid;
+  hfs_corr_rsp_t                        corr_rsp;
+  hfs_acc_t           [   ANTENNAS-1:0] corr_value;
+  logic                                 corr_busy;
+  logic                                 corr_overrun;
+  hfs_tbl_rd_t                          tbl_acq_rd;
+  hfs_tbl_rsp_t                         tbl_acq_rsp;
+  hfs_slip_rd_t                         slip_rd;
+  hfs_slip_rsp_t                        slip_rsp;
+  logic                                 acq_mer_valid;
+  logic               [FRAME_IDX_W-1:0] acq_mer_frame;
+  logic               [      MER_W-1:0] acq_mer;
+  logic                                 false_lock;
+  logic                                 ident_retry;
+  logic                                 ident_fail;
+  logic                                 acq_long_echo;
+  logic                                 acq_span_echo;
+  hfs_echo_far_t                        acq_echo_far;
+  logic                                 coarse_valid;
+  hfs_coarse_meas_t                     coarse;
+  logic                                 coarse_done;
+  hfs_coarse_result_t                   coarse_result;
+  logic                                 peak_valid;
+  hfs_peak_t                            peak;
+  logic                                 frame_valid;
+  hfs_frame_event_t                     frame_event;
+  logic                                 lock_gained;
+  logic                                 lock_lost;
+  logic                                 boundary_move;
+  logic                                 trk_busy;
+  logic                                 trk_deadline_miss;
+  logic                                 trk_deadline_error;
 
   hfs_corr #(
       .CFG(CFG)
@@ -189,6 +200,12 @@ module hfs_top
       .corr_value    (corr_value),
       .tbl_rd        (tbl_acq_rd),
       .tbl_rsp       (tbl_acq_rsp),
+      .slip_rd       (slip_rd),
+      .slip_rsp      (slip_rsp),
+      .mode_commit   (mode_commit),
+      .mer_valid     (acq_mer_valid),
+      .mer_frame     (acq_mer_frame),
+      .mer           (acq_mer),
       .coarse_valid  (coarse_valid),
       .coarse        (coarse),
       .coarse_done   (coarse_done),
@@ -200,7 +217,13 @@ module hfs_top
       .status        (acq_status),
       .lock_gained   (lock_gained),
       .lock_lost     (lock_lost),
-      .boundary_move (boundary_move)
+      .boundary_move (boundary_move),
+      .false_lock    (false_lock),
+      .ident_retry   (ident_retry),
+      .ident_fail    (ident_fail),
+      .long_echo     (acq_long_echo),
+      .span_echo     (acq_span_echo),
+      .echo_far      (acq_echo_far)
   );
 
   hfs_trk #(
@@ -245,7 +268,8 @@ module hfs_top
       .margin        (cfg.acq.margin),
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
-      .long_echo     (1'b0),
+      .long_echo     (acq_long_echo),
+      .span_echo     (acq_span_echo),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),
@@ -354,6 +378,11 @@ module hfs_top
       .busy     (eq_busy)
   );
 
+  // MER of each equalized frame, for the false-lock rule
+  assign acq_mer_valid = eq_rsp_valid;
+  assign acq_mer_frame = eq_rsp.frame;
+  assign acq_mer       = eq_rsp.mer;
+
   // Scheduler and output stream
   hfs_axis_data_t axis_data;
   hfs_axis_user_t axis_user;
@@ -417,6 +446,23 @@ module hfs_top
   assign m_axis_tdata = axis_data;
   assign m_axis_tuser = axis_user;
 
+  // Every FIFO is flushed by the same two resets but finishes its handshake in its
+  // own cycle, so one flush is reported when the last antenna is through.
+  logic [ANTENNAS-1:0] flush_seen_q;
+  logic [ANTENNAS-1:0] flush_seen;
+  logic                flush_all;
+
+  assign flush_seen = flush_seen_q | fifo_flush;
+  assign flush_all  = &flush_seen;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_seen_q <= '0;
+    end else begin
+      flush_seen_q <= flush_all ? '0 : flush_seen;
+    end
+  end
+
   // Events into the counters and the interrupt status
   always_comb begin
     events               = '0;
@@ -424,22 +470,19 @@ module hfs_top
     events.lock_lost     = lock_lost;
     events.frame_done    = sched_events.frame_done;
     events.frame_drop    = sched_events.frame_drop;
-    events.fifo_flush    = |fifo_flush;
+    events.fifo_flush    = flush_all;
     events.fifo_overflow = |fifo_overflow;
     events.deadline_miss = trk_deadline_miss || sched_events.deadline_miss || upd_late;
     events.span_warn     = cir_done_valid && cir_done.span_warn;
     events.long_echo     = cir_done_valid && cir_done.long_echo;
     events.boundary_move = boundary_move;
+    events.false_lock    = false_lock;
+    events.ident_retry   = ident_retry;
+    events.ident_fail    = ident_fail;
+    events.mode_discard  = sched_events.mode_discard;
   end
 
   // Registers
-  hfs_slip_rd_t  slip_rd;
-  hfs_slip_rsp_t slip_rsp;
-
-  // hfs_acq has no slip-map port yet (one-entry tables only), so the slip read
-  // is held at entry 0.
-  assign slip_rd = '0;
-
   hfs_regs #(
       .CFG(CFG)
   ) u_regs (
