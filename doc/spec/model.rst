@@ -71,7 +71,15 @@ unit        files read                                              what is comp
                                                                     slip map
 ``acq``     ``cfg``, ``acq_cfg``, ``corr_req``, ``corr_rsp``,       measurements, peak
             ``frame``, ``trk_in``                                   reports and moves
+``top_fe``  ``fe_adc``, ``fe_pop`` (joined into ``fe_vectors``)     as ``fe``
+``stream``  ``sched/sched_axis``, ``eq/eq_job``, ``eq/eq_out``,     every stream beat
+            ``eq/eq_rsp``
+``links``   ``links/*``, ``fe0/fe_pop``, ``rsmp/rsmp_in``,          both ends of every
+            ``fft/fft_jobs``                                        connection
 =========== ======================================================= ===================
+
+The last three read the files of ``top_bittrue`` and are described with it in
+the top-level verification section.
 
 The FFT checker also prints the SQNR of every recorded transform against the
 double transform, and the equalizer checker the MER that the unit reported.
@@ -123,6 +131,18 @@ SRRC pulse, sent through static paths with optional Rayleigh fading, rotated
 by the carrier offset and sampled by a clock with the given offset. AWGN is
 added before the samples are rounded and clipped to the word width.
 
+Each fading path is multiplied by its own sum of 16 unit phasors with
+uniform random phases, at the frequencies ``fd cos(a)`` for uniform random
+arrival angles ``a``, scaled to unit mean power. This gives the classic
+(Jakes) Doppler spectrum and a Rayleigh envelope, and every path of every
+antenna draws its own phasors, so the fades are independent. A schedule adds
+a gain in dB to one path or to all of them, interpolated linearly between
+points given in frames (frame 0 starts at the first head and a frame is
+``G + 3780`` symbols), and held before the first point and after the last.
+Directed cases use it for fades of known depth and length, for example
+``--schedule 0=8:0/8.5:-40/22:-40/22.5:0`` takes path 0 down by 40 dB from
+frame 8.5 to frame 22, with half-frame ramps.
+
 The SNR is Es/N0 of the body, which is the SNR of a body symbol after an
 ideal matched filter. At the ADC rate the noise per sample is therefore
 ``30.4 / 7.56`` times larger than at the symbol rate. Path gains are
@@ -146,6 +166,8 @@ option                            meaning (default)
 ``--phase-count N``               entries of a rotating table (16)
 ``--phase-first N``               table index of the first head (0)
 ``--shift N``                     shift of the one constant entry (0)
+``--phase-file FILE``             table of shifts, one per line in table order,
+                                  replacing ``--phases`` and ``--phase-count``
 ``--rate adc|sym``                30.4 MS/s ADC samples or 7.56 MS/s symbols (adc)
 ``--antennas 1|2``                antennas, each with its own noise and path phases (1)
 ``--bits N``, ``--rms LSB``       word width (12, or 16 for sym) and RMS of the noiseless
@@ -155,15 +177,22 @@ option                            meaning (default)
 ``--cfo HZ``, ``--sco PPM``       carrier offset, and ADC clock error (positive is fast)
 ``--timing SYMBOLS``              time of the first sample (0)
 ``--lead SYMBOLS``                random 64QAM symbols before the first head (0)
-``--paths D:G:P,...``             delay in symbols, gain in dB, phase in degrees (0:0:0)
+``--paths D:G:P[:F],...``         delay in symbols, gain in dB, phase in degrees, and a
+                                  Doppler of this path alone in Hz (0:0:0)
+``--paths1 D:G:P[:F],...``        the second antenna's own paths, with the given phases
 ``--doppler HZ``                  maximum Doppler of Rayleigh fading on every path (0)
+``--doppler0 HZ``,                the same for one antenna, overriding ``--doppler``
+``--doppler1 HZ``
+``--schedule P|all=F:DB/F:DB...`` gain schedule of path P (counted from 0) or of all
+                                  paths, in frames and dB (repeatable)
 ``--head-gain DB``                head amplitude against the body RMS (0)
 ``--rolloff R``, ``--span N``     SRRC roll-off (0.05) and half length in symbols (64)
 ================================= =========================================================
 
 In the symbol-rate mode the samples are those of the raised-cosine pulse, the
-SRRC after its own matched filter, taken at the symbol instants. A second
-antenna uses the delays and gains of the first with its own random phases.
+SRRC after its own matched filter, taken at the symbol instants. Without
+``--paths1`` a second antenna uses the delays and gains of the first with its
+own random phases. With it, each antenna's paths are normalized on their own.
 
 The generator writes these files, all in the vector format above except
 ``params.txt``:
@@ -181,7 +210,10 @@ file              records
 ``fir.txt``       ``d coef``, the 129-tap SRRC for the resampler at 2 sps in Q1.15,
                   ``round(2^15 p(d / 2) / 2)``, so that the filtered pulse peaks at 1
 ``params.txt``    every setting as ``key value`` text, the carrier phase drawn and the
-                  complex path gains
+                  complex path gains (``path antenna index delay re im``)
+``channel.txt``   per frame, antenna and path ``frame antenna path head_re head_im
+                  body_re body_im``, the complex gain with fading and schedule at the
+                  centre of the head and of the body, in units of 1e-9
 ================= ====================================================================
 
 For example, 8 frames of FH420 at 25 dB SNR over a static three-path channel
@@ -211,6 +243,22 @@ spans the generator's pulse (64 symbols each side) unless ``--mf-span 32``
 gives it the length of the 129-tap filter of the resampler. That truncation
 limits a clean three-path channel to 50.9 dB and costs 0.01 dB at 25 dB SNR.
 
+A path past the clean estimation span (``G - L - margin``) leaves no window of
+L lags in which every path sees its own cyclic head, so the estimated chain
+breaks down there. With
+``--channel true`` the chain uses the true channel of the run instead, from
+``channel.txt`` and the path delays of ``params.txt``. Each head gets the taps
+``sum_p g_p rc(l - d_p)`` at every lag l within 48 symbols of a path and not
+before ``-margin``, with the gains at the head centre, and the equalizer gets
+the same taps with the gains at the body centre. The noise variance is
+``10^(-SNR/10)``. PN removal folds the body tail back over as many rows as the
+latest tap needs, up to G. Inside the clean span and on paths at whole-symbol
+delays both modes agree within 0.3 dB, which ``make test-model_fading``
+checks. At fractional delays the estimated chain loses more, because the
+spread taps of a path fall partly under the threshold. The echo
+tests of the top level use the true channel, every other MER target the
+estimated one.
+
 ``--rtl FILE`` reads an output stream in the format of the scheduler's
 ``sched_axis.txt`` (fields ``frame exponent q i`` are used), scales each
 carrier as ``(I + jQ) 2^exponent / sqrt(3780)``, matches every whole output
@@ -221,7 +269,8 @@ test. ``--sample-offset X`` moves every symbol instant by X symbols, to compare
 with an RTL run whose on-time sample is off the peak. ``--antenna A`` uses
 one antenna of a two-antenna run. ``--mer-min``,
 ``--mer-max`` and ``--mer-min-file`` (a bound written by an earlier run with
-``--mer-out``) turn it into a test that prints ``RESULT``.
+``--mer-out``, lowered by ``--mer-slack``) turn it into a test that prints
+``RESULT``.
 
 ====================================================== ==========
 case (FH420, 25 dB SNR, 8 frames, margin 20, 64 taps)  MER
@@ -269,6 +318,29 @@ and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a head convolved
 with one tap cancels exactly) and must fail on the same vectors with one value
 off by one LSB.
 
+``make test-model_fading`` measures the fading process over 2,000
+realisations at each of 10, 50 and 100 Hz, 20 instants each, with a second
+antenna drawn beside the first. The limits are:
+
+============================================ ==========================
+statistic                                    limit
+============================================ ==========================
+mean power                                   1 within 0.03
+autocorrelation at ``2 pi fd tau`` = 0 to 8  ``J0(2 pi fd tau)`` within
+in steps of 0.5                              0.03
+power against ``1 - exp(-x)``, x = 0.05 to   Kolmogorov-Smirnov
+3.2 in steps of 0.05                         distance at most 0.02
+power below 0.1                              0.0952 within 0.01
+correlation of the two antennas              at most 0.03
+============================================ ==========================
+
+The same statistics of phasors spread flat from ``-fd`` to ``fd`` must fail
+the J0 limit, so the test tells the spectra apart. The target then runs the
+six-path profiles of ``dv/tests/cases/channel`` through the double chain with
+the true channel (at least 45 dB without noise, which checks ``channel.txt``
+against the samples), and three whole-symbol paths fading at 100 Hz at 25 dB,
+where the estimated and the true chain must agree within 0.3 dB either way.
+
 ``make test-model_fft_numpy`` compares both transforms of the model with
 ``numpy.fft`` on random 12-bit input, and ``make test-model_chain`` runs the
 double-precision chain on a clean three-path case and a clean case with a
@@ -284,6 +356,14 @@ Measured results
 ==================================================== ===================== ==========
 figure                                               make target           result
 ==================================================== ===================== ==========
+fading, worst J0 error at 10, 50 and 100 Hz          model_fading          0.0098,
+                                                                           0.0040,
+                                                                           0.0027
+fading power, worst KS distance from exponential     model_fading          0.0105
+true channel, six paths FH420 and FH945, no noise    model_fading          50.46 and
+                                                                           52.43 dB
+three paths at 100 Hz, 25 dB, estimated and true     model_fading          16.28 and
+                                                                           16.32 dB
 bit-true FFT SQNR, full-scale 12-bit noise (4 seeds) model_selftest        67.1 to
                                                                            69.5 dB
 bit-true FFT SQNR against numpy.fft (3 seeds)        model_fft_numpy       67.9 to

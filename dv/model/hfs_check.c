@@ -70,16 +70,22 @@ static const unit_t units[] = {
     {"lfsr", hfs_check_lfsr},
     {"cordic", hfs_check_cordic},
     {"corr", hfs_check_corr},
+    {"echo", hfs_check_echo},
     {"rsmp", hfs_check_rsmp},
     {"fft", hfs_check_fft},
     {"chest", hfs_check_chest},
     {"eq", hfs_check_eq},
     {"pnr", hfs_check_pnr},
     {"trk", hfs_check_trk},
+    {"ted", hfs_check_ted},
+    {"ted_vectors", hfs_ted_vectors},
     {"fe", hfs_check_fe},
     {"sched", hfs_check_sched},
     {"regs", hfs_check_regs},
     {"acq", hfs_check_acq},
+    {"top_fe", hfs_check_top_fe},
+    {"stream", hfs_check_stream},
+    {"links", hfs_check_links},
 };
 
 int main(int argc, char **argv) {

@@ -26,15 +26,23 @@ int hfs_load(hfs_report_t *report, hfs_vec_t *vec, const char *dir, const char *
 int hfs_check_lfsr(const char *dir);
 int hfs_check_cordic(const char *dir);
 int hfs_check_corr(const char *dir);
+int hfs_check_echo(const char *dir);
 int hfs_check_rsmp(const char *dir);
 int hfs_check_fft(const char *dir);
 int hfs_check_chest(const char *dir);
 int hfs_check_eq(const char *dir);
 int hfs_check_pnr(const char *dir);
 int hfs_check_trk(const char *dir);
+int hfs_check_ted(const char *dir);
+int hfs_ted_vectors(const char *dir);
 int hfs_check_fe(const char *dir);
 int hfs_check_sched(const char *dir);
 int hfs_check_regs(const char *dir);
 int hfs_check_acq(const char *dir);
+
+// Recorded traffic of the running chain
+int hfs_check_top_fe(const char *dir);
+int hfs_check_stream(const char *dir);
+int hfs_check_links(const char *dir);
 
 #endif

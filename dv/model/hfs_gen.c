@@ -6,10 +6,19 @@
 
 #define MAX_PATHS 8
 #define MAX_ANTENNAS 2
+#define MAX_POINTS 16
 
 // Default generators, checked for a full period at start
 #define TAPS_DEG8 0x63u
 #define TAPS_DEG9 0x59u
+
+// Gain in dB against time in frames, linear between points and held outside them
+typedef struct {
+  int path;
+  int points;
+  double frame[MAX_POINTS];
+  double gain_db[MAX_POINTS];
+} schedule_t;
 
 typedef struct {
   const char *out;
@@ -34,10 +43,16 @@ typedef struct {
   int phase_count;
   int phase_first;
   int const_shift;
-  int paths;
-  double delay[MAX_PATHS];
-  double gain_db[MAX_PATHS];
-  double phase_deg[MAX_PATHS];
+  const char *phase_file;
+  int paths[MAX_ANTENNAS];
+  int own_paths1;
+  double delay[MAX_ANTENNAS][MAX_PATHS];
+  double gain_db[MAX_ANTENNAS][MAX_PATHS];
+  double phase_deg[MAX_ANTENNAS][MAX_PATHS];
+  double path_doppler[MAX_ANTENNAS][MAX_PATHS];
+  double antenna_doppler[MAX_ANTENNAS];
+  int schedules;
+  schedule_t schedule[MAX_PATHS + 1];
 } options_t;
 
 
@@ -46,28 +61,86 @@ static void usage(void) {
           "usage: hfs_gen --out DIR [--seed N] [--frames N] [--head 420|945]\n"
           "  [--degree 8|9] [--taps N] [--base N] [--pre N] [--post N]\n"
           "  [--phases const|rotate] [--phase-count N] [--phase-first N] [--shift N]\n"
+          "  [--phase-file FILE]\n"
           "  [--rate adc|sym] [--antennas 1|2] [--bits N] [--rms LSB]\n"
           "  [--snr DB] [--snr1 DB] [--cfo HZ] [--sco PPM] [--timing SYMBOLS] [--lead SYMBOLS]\n"
-          "  [--paths DELAY:GAIN_DB:PHASE_DEG,...] [--no-normalize] [--doppler HZ]\n"
+          "  [--paths DELAY:GAIN_DB:PHASE_DEG[:DOPPLER_HZ],...] [--paths1 ...] [--no-normalize]\n"
+          "  [--doppler HZ] [--doppler0 HZ] [--doppler1 HZ]\n"
+          "  [--schedule PATH|all=FRAME:GAIN_DB/FRAME:GAIN_DB/...]\n"
           "  [--head-gain DB] [--rolloff R] [--span SYMBOLS]\n");
   exit(2);
 }
 
-static void parse_paths(options_t *opt, const char *text) {
+static void parse_paths(options_t *opt, const char *text, int antenna) {
   char *copy = strdup(text);
   char *save = NULL;
-  opt->paths = 0;
+  opt->paths[antenna] = 0;
   for (char *item = strtok_r(copy, ",", &save); item; item = strtok_r(NULL, ",", &save)) {
-    if (opt->paths == MAX_PATHS) usage();
-    double d = 0, g = 0, p = 0;
-    if (sscanf(item, "%lf:%lf:%lf", &d, &g, &p) < 2) usage();
-    opt->delay[opt->paths] = d;
-    opt->gain_db[opt->paths] = g;
-    opt->phase_deg[opt->paths] = p;
-    opt->paths++;
+    if (opt->paths[antenna] == MAX_PATHS) usage();
+    double d = 0, g = 0, p = 0, f = -1;
+    if (sscanf(item, "%lf:%lf:%lf:%lf", &d, &g, &p, &f) < 2) usage();
+    int k = opt->paths[antenna]++;
+    opt->delay[antenna][k] = d;
+    opt->gain_db[antenna][k] = g;
+    opt->phase_deg[antenna][k] = p;
+    opt->path_doppler[antenna][k] = f;
   }
   free(copy);
-  if (opt->paths == 0) usage();
+  if (opt->paths[antenna] == 0) usage();
+}
+
+static void parse_schedule(options_t *opt, const char *text) {
+  if (opt->schedules == MAX_PATHS + 1) usage();
+  schedule_t *s = &opt->schedule[opt->schedules++];
+  const char *points = strchr(text, '=');
+  if (!points) usage();
+  if (strncmp(text, "all=", 4) == 0) {
+    s->path = -1;
+  } else {
+    char *end = NULL;
+    s->path = (int)strtol(text, &end, 10);
+    if (end != points || s->path < 0 || s->path >= MAX_PATHS) usage();
+  }
+
+  char *copy = strdup(points + 1);
+  char *save = NULL;
+  s->points = 0;
+  for (char *item = strtok_r(copy, "/", &save); item; item = strtok_r(NULL, "/", &save)) {
+    if (s->points == MAX_POINTS) usage();
+    if (sscanf(item, "%lf:%lf", &s->frame[s->points], &s->gain_db[s->points]) != 2) usage();
+    if (s->points > 0 && s->frame[s->points] <= s->frame[s->points - 1]) usage();
+    s->points++;
+  }
+  free(copy);
+  if (s->points == 0) usage();
+}
+
+static double schedule_db(const schedule_t *s, double frame) {
+  if (frame <= s->frame[0]) return s->gain_db[0];
+  for (int k = 1; k < s->points; k++)
+    if (frame < s->frame[k]) {
+      double w = (frame - s->frame[k - 1]) / (s->frame[k] - s->frame[k - 1]);
+      return s->gain_db[k - 1] + w * (s->gain_db[k] - s->gain_db[k - 1]);
+    }
+  return s->gain_db[s->points - 1];
+}
+
+// Maximum Doppler of one path, from its own field, its antenna or the common setting
+static double path_doppler(const options_t *opt, int antenna, int path) {
+  if (opt->path_doppler[antenna][path] >= 0) return opt->path_doppler[antenna][path];
+  if (opt->antenna_doppler[antenna] >= 0) return opt->antenna_doppler[antenna];
+  return opt->doppler;
+}
+
+// Static gain, fade and schedules of one path at one instant
+static cplx path_gain(const options_t *opt, cplx gain, const hfs_fading_t *fade, int antenna,
+                      int path, double seconds, double frame) {
+  if (path_doppler(opt, antenna, path) > 0) gain *= hfs_fading_at(fade, seconds);
+  double db = 0;
+  for (int k = 0; k < opt->schedules; k++)
+    if (opt->schedule[k].path < 0 || opt->schedule[k].path == path)
+      db += schedule_db(&opt->schedule[k], frame);
+  return db == 0 ? gain : gain * pow(10.0, db / 20.0);
 }
 
 static void parse_args(int argc, char **argv, options_t *opt, hfs_pn_t *pn) {
@@ -82,10 +155,11 @@ static void parse_args(int argc, char **argv, options_t *opt, hfs_pn_t *pn) {
                      .span = 64,
                      .normalize = 1,
                      .phase_count = 16,
-                     .paths = 1,
-                     .delay = {0},
-                     .gain_db = {0},
-                     .phase_deg = {0}};
+                     .paths = {1, 1}};
+  for (int a = 0; a < MAX_ANTENNAS; a++) {
+    opt->antenna_doppler[a] = -1;
+    for (int p = 0; p < MAX_PATHS; p++) opt->path_doppler[a][p] = -1;
+  }
   memset(pn, 0, sizeof *pn);
   pn->degree = 8;
   pn->pre_len = 82;
@@ -143,6 +217,8 @@ static void parse_args(int argc, char **argv, options_t *opt, hfs_pn_t *pn) {
       opt->phase_first = atoi(value);
     } else if (strcmp(key, "--shift") == 0) {
       opt->const_shift = atoi(value);
+    } else if (strcmp(key, "--phase-file") == 0) {
+      opt->phase_file = value;
     } else if (strcmp(key, "--rate") == 0) {
       if (strcmp(value, "adc") == 0)
         opt->sym_rate = 0;
@@ -169,7 +245,16 @@ static void parse_args(int argc, char **argv, options_t *opt, hfs_pn_t *pn) {
     } else if (strcmp(key, "--lead") == 0) {
       opt->lead = atoi(value);
     } else if (strcmp(key, "--paths") == 0) {
-      parse_paths(opt, value);
+      parse_paths(opt, value, 0);
+    } else if (strcmp(key, "--paths1") == 0) {
+      parse_paths(opt, value, 1);
+      opt->own_paths1 = 1;
+    } else if (strcmp(key, "--doppler0") == 0) {
+      opt->antenna_doppler[0] = atof(value);
+    } else if (strcmp(key, "--doppler1") == 0) {
+      opt->antenna_doppler[1] = atof(value);
+    } else if (strcmp(key, "--schedule") == 0) {
+      parse_schedule(opt, value);
     } else if (strcmp(key, "--doppler") == 0) {
       opt->doppler = atof(value);
     } else if (strcmp(key, "--head-gain") == 0) {
@@ -190,7 +275,47 @@ static void parse_args(int argc, char **argv, options_t *opt, hfs_pn_t *pn) {
   if (opt->bits == 0) opt->bits = opt->sym_rate ? 16 : 12;
   if (opt->rms == 0) opt->rms = (double)(1 << (opt->bits - 1)) / 4.0;
   if (opt->phase_count < 1 || opt->phase_count > HFS_PHASE_MAX) usage();
-  if (!opt->rotate) opt->phase_count = 1;
+  if (!opt->rotate && !opt->phase_file) opt->phase_count = 1;
+
+  // Without its own list the second antenna takes the delays and gains of the first
+  if (!opt->own_paths1) {
+    opt->paths[1] = opt->paths[0];
+    for (int p = 0; p < MAX_PATHS; p++) {
+      opt->delay[1][p] = opt->delay[0][p];
+      opt->gain_db[1][p] = opt->gain_db[0][p];
+      opt->phase_deg[1][p] = opt->phase_deg[0][p];
+      opt->path_doppler[1][p] = opt->path_doppler[0][p];
+    }
+  }
+  for (int k = 0; k < opt->schedules; k++)
+    for (int a = 0; a < opt->antennas; a++)
+      if (opt->schedule[k].path >= opt->paths[a]) usage();
+}
+
+// Table of shifts from a file, one per line, in table order
+static int read_phase_file(const char *path, int len, int *shift) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int count = 0;
+  if (!file) {
+    fprintf(stderr, "hfs_gen: cannot read %s\n", path);
+    exit(2);
+  }
+  while (fgets(line, sizeof line, file)) {
+    int value;
+    if (line[0] == '#' || sscanf(line, "%d", &value) != 1) continue;
+    if (count == HFS_PHASE_MAX || value < 0 || value >= len) {
+      fprintf(stderr, "hfs_gen: %s entry %d (shift %d) out of range\n", path, count, value);
+      exit(2);
+    }
+    shift[count++] = value;
+  }
+  fclose(file);
+  if (count == 0) {
+    fprintf(stderr, "hfs_gen: %s holds no shift\n", path);
+    exit(2);
+  }
+  return count;
 }
 
 // Rotating table, distinct differences
@@ -199,7 +324,9 @@ static void build_phase_table(hfs_pn_t *pn, const options_t *opt, hfs_rng_t *rng
   int count = opt->phase_count;
   int shift[HFS_PHASE_MAX];
 
-  if (!opt->rotate) {
+  if (opt->phase_file) {
+    count = read_phase_file(opt->phase_file, len, shift);
+  } else if (!opt->rotate) {
     shift[0] = ((opt->const_shift % len) + len) % len;
   } else {
     if (count > len - 1) {
@@ -326,24 +453,27 @@ int main(int argc, char **argv) {
   // Channel per antenna
   cplx gain[MAX_ANTENNAS][MAX_PATHS];
   hfs_fading_t fade[MAX_ANTENNAS][MAX_PATHS];
-  double power = 0;
-  for (int p = 0; p < opt.paths; p++) power += pow(10.0, opt.gain_db[p] / 10.0);
-  double norm = opt.normalize ? 1.0 / sqrt(power) : 1.0;
-  for (int a = 0; a < opt.antennas; a++)
-    for (int p = 0; p < opt.paths; p++) {
-      double deg = a == 0 ? opt.phase_deg[p] : 360.0 * hfs_rng_uniform(&rng_channel);
+  for (int a = 0; a < opt.antennas; a++) {
+    double power = 0;
+    for (int p = 0; p < opt.paths[a]; p++) power += pow(10.0, opt.gain_db[a][p] / 10.0);
+    double norm = opt.normalize ? 1.0 / sqrt(power) : 1.0;
+    for (int p = 0; p < opt.paths[a]; p++) {
+      double deg = a == 0 || opt.own_paths1 ? opt.phase_deg[a][p]
+                                            : 360.0 * hfs_rng_uniform(&rng_channel);
       double r = HFS_PI * deg / 180.0;
-      gain[a][p] = pow(10.0, opt.gain_db[p] / 20.0) * norm * (cos(r) + I * sin(r));
-      hfs_fading_init(&fade[a][p], opt.doppler, &rng_channel);
+      gain[a][p] = pow(10.0, opt.gain_db[a][p] / 20.0) * norm * (cos(r) + I * sin(r));
+      hfs_fading_init(&fade[a][p], path_doppler(&opt, a, p), &rng_channel);
     }
+  }
   double carrier_phase = 2.0 * HFS_PI * hfs_rng_uniform(&rng_channel);
 
   // Sampling grid
   double per_symbol = opt.sym_rate ? 1.0 : HFS_ADC_RATE / HFS_SYMBOL_RATE;
   double step = 1.0 / (per_symbol * (1.0 + opt.sco_ppm * 1e-6));
   double reach = 8;
-  for (int p = 0; p < opt.paths; p++)
-    if (opt.delay[p] + 8 > reach) reach = opt.delay[p] + 8;
+  for (int a = 0; a < opt.antennas; a++)
+    for (int p = 0; p < opt.paths[a]; p++)
+      if (opt.delay[a][p] + 8 > reach) reach = opt.delay[a][p] + 8;
   long samples = (long)floor((tx_len + reach - opt.timing) / step);
   if (opt.snr1_db < -1e8) opt.snr1_db = opt.snr_db;
   double noise_sd[MAX_ANTENNAS];
@@ -362,21 +492,20 @@ int main(int argc, char **argv) {
   for (long m = 0; m < samples; m++) {
     double t = opt.timing + m * step;
     double seconds = t / HFS_SYMBOL_RATE;
+    double frame = (t - opt.lead) / frame_len;
     double ca = 2.0 * HFS_PI * opt.cfo * seconds + carrier_phase;
     cplx rotation = cos(ca) + I * sin(ca);
     for (int a = 0; a < opt.antennas; a++) {
       cplx y = 0;
-      for (int p = 0; p < opt.paths; p++) {
-        double tp = t - opt.delay[p];
+      for (int p = 0; p < opt.paths[a]; p++) {
+        double tp = t - opt.delay[a][p];
         long first = (long)ceil(tp - opt.span);
         long last = (long)floor(tp + opt.span);
         if (first < 0) first = 0;
         if (last > tx_len - 1) last = tx_len - 1;
         cplx acc = 0;
         for (long n = first; n <= last; n++) acc += tx[n] * hfs_pulse_at(&pulse, tp - (double)n);
-        cplx g = gain[a][p];
-        if (opt.doppler > 0) g *= hfs_fading_at(&fade[a][p], seconds);
-        y += g * acc;
+        y += path_gain(&opt, gain[a][p], &fade[a][p], a, p, seconds, frame) * acc;
       }
       y = y * rotation + noise_sd[a] * (hfs_rng_gauss(&rng_noise) + I * hfs_rng_gauss(&rng_noise));
       long re = quantize(creal(y) * opt.rms, opt.bits, &saturated);
@@ -401,6 +530,24 @@ int main(int argc, char **argv) {
     fprintf(fir, "%d %ld\n", d, lround(32768.0 * hfs_srrc_at(d / 2.0, opt.rolloff) / 2.0));
   fclose(fir);
 
+  // Channel of every frame at the head and body centres, in 1e-9 units
+  FILE *channel = open_out(opt.out, "channel.txt");
+  fprintf(channel, "# frame antenna path head_re head_im body_re body_im\n");
+  for (int f = 0; f < opt.frames; f++) {
+    double head_at = opt.lead + (double)f * frame_len + head / 2.0;
+    double body_at = opt.lead + (double)f * frame_len + head + HFS_BODY_LEN / 2.0;
+    for (int a = 0; a < opt.antennas; a++)
+      for (int p = 0; p < opt.paths[a]; p++) {
+        cplx gh = path_gain(&opt, gain[a][p], &fade[a][p], a, p, head_at / HFS_SYMBOL_RATE,
+                            (head_at - opt.lead) / frame_len);
+        cplx gb = path_gain(&opt, gain[a][p], &fade[a][p], a, p, body_at / HFS_SYMBOL_RATE,
+                            (body_at - opt.lead) / frame_len);
+        fprintf(channel, "%d %d %d %ld %ld %ld %ld\n", f, a, p, lround(1e9 * creal(gh)),
+                lround(1e9 * cimag(gh)), lround(1e9 * creal(gb)), lround(1e9 * cimag(gb)));
+      }
+  }
+  fclose(channel);
+
   FILE *table = open_out(opt.out, "phases.txt");
   fprintf(table, "# index state shift\n");
   for (int k = 0; k < pn.phase_count; k++)
@@ -419,8 +566,8 @@ int main(int argc, char **argv) {
   fprintf(params, "samples %ld\nsaturated %ld\npn_len %d\nhead_len %d\n", samples, saturated, len,
           head);
   for (int a = 0; a < opt.antennas; a++)
-    for (int p = 0; p < opt.paths; p++)
-      fprintf(params, "path %d %d %.6f %.9f %.9f\n", a, p, opt.delay[p], creal(gain[a][p]),
+    for (int p = 0; p < opt.paths[a]; p++)
+      fprintf(params, "path %d %d %.6f %.9f %.9f\n", a, p, opt.delay[a][p], creal(gain[a][p]),
               cimag(gain[a][p]));
   fclose(params);
 

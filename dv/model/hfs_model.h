@@ -118,6 +118,8 @@ typedef struct {
   cplx path_gain[8];
   cplx gain[2][8];
   int paths;
+  double delay[2][8];
+  int antenna_paths[2];
 } hfs_params_t;
 
 int hfs_params_read(const char *dir, hfs_params_t *p);

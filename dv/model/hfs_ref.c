@@ -6,6 +6,8 @@
 
 #define MAX_ANTENNAS 2
 #define TAPS_MAX 64
+#define CIR_MAX 512
+#define GENIE_REACH 48
 
 typedef struct {
   const char *dir;
@@ -24,12 +26,14 @@ typedef struct {
   int frames_min;
   int mf_span;
   double sample_offset;
+  int genie;
+  double mer_slack;
 } options_t;
 
 typedef struct {
   int count;
-  int pos[TAPS_MAX];
-  cplx value[TAPS_MAX];
+  int pos[CIR_MAX];
+  cplx value[CIR_MAX];
   double noise_var;
 } cir_t;
 
@@ -37,8 +41,9 @@ static void usage(void) {
   fprintf(stderr,
           "usage: hfs_ref DIR [--margin M] [--taps N] [--threshold T] [--avg-shift S] "
           "[--first-frame K] [--debias 0|1] [--antenna A]\n"
-          "  [--mer-min DB] [--mer-max DB] [--mer-min-file FILE] [--mer-out FILE]\n"
-          "  [--mf-span SYMBOLS] [--sample-offset SYMBOLS]\n"
+          "  [--mer-min DB] [--mer-max DB] [--mer-min-file FILE [--mer-slack DB]]\n"
+          "  [--mer-out FILE]\n"
+          "  [--mf-span SYMBOLS] [--sample-offset SYMBOLS] [--channel estimated|true]\n"
           "  [--rtl AXIS_FILE [--loss-max DB] [--frames-min N]]\n");
   exit(2);
 }
@@ -142,12 +147,78 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   }
 }
 
+// One numeric setting of params.txt
+static double params_value(const char *dir, const char *name, double fallback) {
+  char path[1024], key[64], value[64];
+  snprintf(path, sizeof path, "%s/params.txt", dir);
+  FILE *f = fopen(path, "r");
+  if (!f) return fallback;
+  double result = fallback;
+  while (fscanf(f, "%63s %63s", key, value) == 2)
+    if (strcmp(key, name) == 0) result = atof(value);
+  fclose(f);
+  return result;
+}
+
+// True channel of one head or body from the generator's path gains, on the symbol grid
+static int true_cir(const hfs_params_t *p, const hfs_vec_t *channel, int frame, int antenna,
+                    int body, int margin, double noise_var, cir_t *cir) {
+  int ff = hfs_vec_field(channel, "frame"), af = hfs_vec_field(channel, "antenna");
+  int pf = hfs_vec_field(channel, "path");
+  int re = hfs_vec_field(channel, body ? "body_re" : "head_re");
+  int im = hfs_vec_field(channel, body ? "body_im" : "head_im");
+  if (ff < 0 || af < 0 || pf < 0 || re < 0 || im < 0) return -1;
+
+  cplx gain[8] = {0};
+  int found = 0;
+  for (long row = 0; row < channel->records; row++)
+    if (hfs_vec_at(channel, row, ff) == frame && hfs_vec_at(channel, row, af) == antenna) {
+      int path = (int)hfs_vec_at(channel, row, pf);
+      if (path < 0 || path >= p->antenna_paths[antenna]) return -1;
+      gain[path] = 1e-9 * (hfs_vec_at(channel, row, re) + I * hfs_vec_at(channel, row, im));
+      found++;
+    }
+  int paths = p->antenna_paths[antenna];
+  if (found != paths) return -1;
+
+  // Every lag near a path, once
+  static int used[8192];
+  memset(used, 0, sizeof used);
+  cir->count = 0;
+  cir->noise_var = noise_var;
+  for (int path = 0; path < paths; path++) {
+    int first = (int)floor(p->delay[antenna][path]) - GENIE_REACH;
+    int last = (int)ceil(p->delay[antenna][path]) + GENIE_REACH;
+    if (first < -margin) first = -margin;
+    for (int lag = first; lag <= last; lag++) {
+      if (lag + margin >= 8192 || used[lag + margin]) continue;
+      if (cir->count == CIR_MAX) return -1;
+      used[lag + margin] = 1;
+      cplx value = 0;
+      for (int q = 0; q < paths; q++)
+        value += gain[q] * hfs_rc_at(lag - p->delay[antenna][q], p->rolloff);
+      cir->pos[cir->count] = lag;
+      cir->value[cir->count] = value;
+      cir->count++;
+    }
+  }
+  return 0;
+}
+
 // PN removal and fold
 static void cyclic_body(const hfs_pn_t *pn, int margin, double amp, const cplx *r, long t0,
                         const int *chips_this, const int *chips_next, const cir_t *this_cir,
                         const cir_t *next_cir, cplx *body) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn);
-  int rows = HFS_BODY_LEN + len, end = HFS_BODY_LEN + margin;
+
+  // The body tail reaches as far as the latest tap, so the fold covers at least that
+  int fold = len;
+  for (int t = 0; t < this_cir->count; t++)
+    if (this_cir->pos[t] + margin + 1 > fold) fold = this_cir->pos[t] + margin + 1;
+  for (int t = 0; t < next_cir->count; t++)
+    if (next_cir->pos[t] + margin + 1 > fold) fold = next_cir->pos[t] + margin + 1;
+  if (fold > head) fold = head;
+  int rows = HFS_BODY_LEN + fold, end = HFS_BODY_LEN + margin;
   cplx *y = malloc(sizeof(cplx) * (size_t)rows);
   for (int row = 0; row < rows; row++) y[row] = r[t0 + head - margin + row];
 
@@ -156,7 +227,7 @@ static void cyclic_body(const hfs_pn_t *pn, int margin, double amp, const cplx *
       int j = row - end - next_cir->pos[t];
       if (j >= 0 && j < head) y[row] -= amp * chips_next[j] * next_cir->value[t];
     }
-  for (int row = 0; row < len; row++) {
+  for (int row = 0; row < fold; row++) {
     cplx acc = 0;
     for (int t = 0; t < this_cir->count; t++) {
       int j = row + head - margin - this_cir->pos[t];
@@ -294,10 +365,16 @@ int main(int argc, char **argv) {
       opt.mer_out = value;
     else if (strcmp(key, "--mer-min-file") == 0)
       opt.mer_min_file = value;
+    else if (strcmp(key, "--mer-slack") == 0)
+      opt.mer_slack = atof(value);
     else if (strcmp(key, "--debias") == 0)
       opt.debias = atoi(value);
     else if (strcmp(key, "--first-frame") == 0)
       opt.first_frame = atoi(value);
+    else if (strcmp(key, "--channel") == 0 && strcmp(value, "true") == 0)
+      opt.genie = 1;
+    else if (strcmp(key, "--channel") == 0 && strcmp(value, "estimated") == 0)
+      opt.genie = 0;
     else
       usage();
   }
@@ -342,6 +419,7 @@ int main(int argc, char **argv) {
       return 2;
     }
     fclose(f);
+    opt.mer_min -= opt.mer_slack;
   }
 
   long count = p.lead + (long)p.frames * (head + HFS_BODY_LEN);
@@ -356,12 +434,33 @@ int main(int argc, char **argv) {
   static int chips[HFS_PHASE_MAX][HFS_HEAD_MAX_LEN];
   static cplx average[MAX_ANTENNAS][HFS_PN_MAX_LEN];
   cir_t *cir = calloc((size_t)p.frames * MAX_ANTENNAS, sizeof(cir_t));
+  cir_t *body_cir = calloc((size_t)p.frames * MAX_ANTENNAS, sizeof(cir_t));
+  hfs_vec_t channel;
+  if (opt.genie) {
+    snprintf(path, sizeof path, "%s/channel.txt", opt.dir);
+    if (hfs_vec_read(&channel, path) != 0) return 1;
+  }
   for (int f = 0; f < p.frames; f++) {
     int phase = (int)hfs_vec_at(&frames, f, phase_field);
     hfs_head_chips(&pn, phase, chips[f % HFS_PHASE_MAX]);
-    for (int a = 0; a < p.antennas; a++)
-      estimate_cir(&opt, &pn, r[a], hfs_vec_at(&frames, f, t0_field), chips[f % HFS_PHASE_MAX],
-                   average[a], f == 0, &cir[f * MAX_ANTENNAS + a]);
+    for (int a = 0; a < p.antennas; a++) {
+      if (!opt.genie) {
+        estimate_cir(&opt, &pn, r[a], hfs_vec_at(&frames, f, t0_field), chips[f % HFS_PHASE_MAX],
+                     average[a], f == 0, &cir[f * MAX_ANTENNAS + a]);
+        continue;
+      }
+
+      // Noise of Es/N0 per symbol, on the channel of the generator's own realisation
+      int source = opt.antenna > 0 ? opt.antenna : a;
+      double snr = params_value(opt.dir, source ? "snr1_db" : "snr_db", 1e9);
+      double noise_var = pow(10.0, -snr / 10.0);
+      if (true_cir(&p, &channel, f, source, 0, opt.margin, noise_var, &cir[f * MAX_ANTENNAS + a]) ||
+          true_cir(&p, &channel, f, source, 1, opt.margin, noise_var,
+                   &body_cir[f * MAX_ANTENNAS + a])) {
+        fprintf(stderr, "hfs_ref: %s/channel.txt lacks frame %d antenna %d\n", opt.dir, f, source);
+        return 1;
+      }
+    }
   }
 
   // Equalized frames and MER
@@ -382,10 +481,16 @@ int main(int argc, char **argv) {
       hfs_fft(body, y[a], HFS_BODY_LEN, -1);
 
       memset(taps, 0, sizeof taps);
-      for (int k = 0; k < this_cir->count; k++)
-        taps[(this_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += this_cir->value[k] / 2;
-      for (int k = 0; k < next_cir->count; k++)
-        taps[(next_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += next_cir->value[k] / 2;
+      if (opt.genie) {
+        const cir_t *true_body = &body_cir[f * MAX_ANTENNAS + a];
+        for (int k = 0; k < true_body->count; k++)
+          taps[(true_body->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += true_body->value[k];
+      } else {
+        for (int k = 0; k < this_cir->count; k++)
+          taps[(this_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += this_cir->value[k] / 2;
+        for (int k = 0; k < next_cir->count; k++)
+          taps[(next_cir->pos[k] + HFS_BODY_LEN) % HFS_BODY_LEN] += next_cir->value[k] / 2;
+      }
       hfs_fft(taps, h[a], HFS_BODY_LEN, -1);
       for (int k = 0; k < HFS_BODY_LEN; k++) y[a][k] /= scale;
       in.y[a] = y[a];

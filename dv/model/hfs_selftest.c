@@ -351,6 +351,108 @@ static int run_gen_check(const char *dir, double mer_min, double mer_max) {
   return finish("generator round trip");
 }
 
+// Statistics of one fading process, pooled over independent realizations
+typedef struct {
+  double power;
+  double worst_rho;
+  double worst_rho_x;
+  double ks;
+  double deep;
+  double cross;
+} fading_stats_t;
+
+#define FADING_LAGS 17
+#define FADING_RUNS 2000
+#define FADING_TIMES 20
+
+static void fading_stats(double doppler, int uniform, hfs_rng_t *rng, fading_stats_t *out) {
+  static double power_samples[FADING_RUNS * FADING_TIMES];
+  cplx corr[FADING_LAGS] = {0};
+  cplx cross = 0;
+  double power = 0;
+  int count = 0;
+  for (int r = 0; r < FADING_RUNS; r++) {
+    hfs_fading_t fade[2];
+    for (int a = 0; a < 2; a++) {
+      hfs_fading_init(&fade[a], doppler, rng);
+      if (uniform)
+        for (int m = 0; m < HFS_FADING_SINES; m++)
+          fade[a].freq[m] = doppler * (2.0 * hfs_rng_uniform(rng) - 1.0);
+    }
+    for (int n = 0; n < FADING_TIMES; n++, count++) {
+      double t = n * 0.25;
+      cplx g = hfs_fading_at(&fade[0], t);
+      power_samples[count] = creal(g * conj(g));
+      power += power_samples[count];
+      cross += g * conj(hfs_fading_at(&fade[1], t));
+      for (int k = 0; k < FADING_LAGS; k++) {
+        double tau = 0.5 * k / (2.0 * HFS_PI * doppler);
+        corr[k] += g * conj(hfs_fading_at(&fade[0], t + tau));
+      }
+    }
+  }
+  out->power = power / count;
+  out->cross = cabs(cross) / count;
+  out->worst_rho = 0;
+  for (int k = 0; k < FADING_LAGS; k++) {
+    double error = fabs(creal(corr[k]) / count - bessel_j0(0.5 * k));
+    if (error >= out->worst_rho) {
+      out->worst_rho = error;
+      out->worst_rho_x = 0.5 * k;
+    }
+  }
+
+  // Kolmogorov-Smirnov distance of the power from the exponential law
+  int below[64] = {0};
+  out->ks = 0;
+  out->deep = 0;
+  for (int i = 0; i < count; i++) {
+    for (int b = 0; b < 64; b++)
+      if (power_samples[i] < 0.05 * (b + 1)) below[b]++;
+    if (power_samples[i] < 0.1) out->deep += 1.0 / count;
+  }
+  for (int b = 0; b < 64; b++) {
+    double error = fabs((double)below[b] / count - (1.0 - exp(-0.05 * (b + 1))));
+    if (error > out->ks) out->ks = error;
+  }
+}
+
+// Rayleigh fading with the classic spectrum at 10, 50 and 100 Hz, and a flat spectrum rejected
+static int run_fading_check(void) {
+  static const double dopplers[] = {10.0, 50.0, 100.0};
+  hfs_rng_t rng;
+  hfs_rng_seed(&rng, 17);
+  char what[200];
+  for (int d = 0; d < 3; d++) {
+    fading_stats_t st;
+    fading_stats(dopplers[d], 0, &rng, &st);
+    printf("doppler %.0f Hz: power %.4f, worst J0 error %.4f at 2 pi fd tau = %.1f, KS %.4f, "
+           "P(power < 0.1) %.4f, antenna correlation %.4f\n",
+           dopplers[d], st.power, st.worst_rho, st.worst_rho_x, st.ks, st.deep, st.cross);
+    snprintf(what, sizeof what, "%.0f Hz power %.3f within 0.03 of 1", dopplers[d], st.power);
+    expect(fabs(st.power - 1.0) <= 0.03, what);
+    snprintf(what, sizeof what, "%.0f Hz autocorrelation within 0.03 of J0 up to 8 rad (%.4f)",
+             dopplers[d], st.worst_rho);
+    expect(st.worst_rho <= 0.03, what);
+    snprintf(what, sizeof what, "%.0f Hz power distribution within KS 0.02 of exponential (%.4f)",
+             dopplers[d], st.ks);
+    expect(st.ks <= 0.02, what);
+    snprintf(what, sizeof what, "%.0f Hz power below 0.1 in %.4f of samples (0.0952 +- 0.01)",
+             dopplers[d], st.deep);
+    expect(fabs(st.deep - (1.0 - exp(-0.1))) <= 0.01, what);
+    snprintf(what, sizeof what, "%.0f Hz antennas uncorrelated (%.4f at most 0.03)", dopplers[d],
+             st.cross);
+    expect(st.cross <= 0.03, what);
+  }
+
+  fading_stats_t flat;
+  fading_stats(100.0, 1, &rng, &flat);
+  snprintf(what, sizeof what, "flat Doppler spectrum fails the J0 test (%.4f at %.1f rad)",
+           flat.worst_rho, flat.worst_rho_x);
+  expect(flat.worst_rho > 0.03, what);
+  return finish("fading statistics");
+}
+
 // Head correlation loss under a carrier offset against sin(pi f T L) / (L sin(pi f T))
 static int run_metric_check(const char *dir) {
   hfs_params_t p;
@@ -513,7 +615,7 @@ static int write_chest_fixture(const char *dir, int corrupt) {
   FILE *f = fopen(path, "w");
   if (!f) return 1;
   fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-             "antennas cir_taps\n0 7 8 82 83 %d 2 64 2 0 0 0 2 64\n", margin);
+             "antennas cir_taps span_echo\n0 7 8 82 83 %d 2 64 2 0 0 0 2 64 0\n", margin);
   fclose(f);
 
   // Correlator beats
@@ -635,6 +737,7 @@ static int write_axis_fixture(const char *gen_dir, const char *path, double mer_
 }
 
 int main(int argc, char **argv) {
+  if (argc == 2 && strcmp(argv[1], "fading") == 0) return run_fading_check();
   if (argc == 2) return run_closed_forms(argv[1]);
   if (argc == 4 && strcmp(argv[1], "gen") == 0) return run_gen_check(argv[2], atof(argv[3]), 400);
   if (argc == 5 && strcmp(argv[1], "gen") == 0)
@@ -650,7 +753,7 @@ int main(int argc, char **argv) {
     return write_pnr_fixture(argv[2], atoi(argv[3]));
   if (argc == 5 && strcmp(argv[1], "fft") == 0) return run_fft(argv[2], argv[3], argv[4]);
   fprintf(stderr,
-          "usage: hfs_selftest SCRATCH_DIR | gen DIR MIN_DB [MAX_DB] |\n"
+          "usage: hfs_selftest SCRATCH_DIR | fading | gen DIR MIN_DB [MAX_DB] |\n"
           "  metric DIR | axis-fixture GEN_DIR OUT MER_DB | fft double|bittrue IN OUT |\n"
           "  corr-fixture|chest-fixture|pnr-fixture DIR CORRUPT\n");
   return 2;

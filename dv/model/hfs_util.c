@@ -260,7 +260,9 @@ int hfs_params_read(const char *dir, hfs_params_t *p) {
       double d, re, im;
       if (fscanf(f, "%d %d %lf %lf %lf", &a, &k, &d, &re, &im) != 5) break;
       if (a >= 0 && a < 2 && k >= 0 && k < 8) {
-        p->path_delay[k] = d;
+        if (a == 0) p->path_delay[k] = d;
+        p->delay[a][k] = d;
+        if (k + 1 > p->antenna_paths[a]) p->antenna_paths[a] = k + 1;
         p->gain[a][k] = re + I * im;
         if (a == 0) p->path_gain[k] = re + I * im;
         if (k + 1 > p->paths) p->paths = k + 1;

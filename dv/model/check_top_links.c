@@ -1,0 +1,213 @@
+// Both ends of every connection in hfs_top, compared record by record
+#include <stdlib.h>
+#include <string.h>
+
+#include "hfs_check.h"
+
+#define MAX_ENDS 4
+#define RECORD_MAX 4096
+
+typedef struct {
+  const char *name;
+  const char *producer;
+  const char *consumer[MAX_ENDS];
+} link_t;
+
+static const link_t links[] = {
+    {"sym", "rsmp", {"corr", "sched"}},
+    {"sym_meta", "rsmp", {"acq", "trk"}},
+    {"tnco", "trk", {"rsmp"}},
+    {"cnco", "trk", {"rsmp"}},
+    {"corr_req", "acq", {"corr"}},
+    {"corr_hs", "acq", {"corr"}},
+    {"corr_rsp", "corr", {"acq", "chest"}},
+    {"coarse", "acq", {"trk"}},
+    {"coarse_result", "trk", {"acq"}},
+    {"peak", "acq", {"trk"}},
+    {"frame", "acq", {"chest", "sched", "regs"}},
+    {"tap", "chest", {"sched", "regs"}},
+    {"cir_done", "chest", {"sched"}},
+    {"pnr_req", "sched", {"pnr"}},
+    {"pnr_rsp", "pnr", {"sched"}},
+    {"pnr_mem", "pnr", {"sched"}},
+    {"pnr_rdata", "sched", {"pnr"}},
+    {"tap_rd", "pnr", {"sched"}},
+    {"tap_rd_data", "sched", {"pnr"}},
+    {"tbl_pnr_rd", "pnr", {"regs"}},
+    {"tbl_pnr_rsp", "regs", {"pnr"}},
+    {"tbl_acq_rd", "acq", {"regs"}},
+    {"tbl_acq_rsp", "regs", {"acq"}},
+    {"fft_req", "sched", {"fft"}},
+    {"fft_rsp", "fft", {"sched"}},
+    {"fft_op_mem", "fft", {"sched"}},
+    {"fft_op_rdata", "sched", {"fft"}},
+    {"fft_scr_mem", "fft", {"sched"}},
+    {"fft_scr_rdata", "sched", {"fft"}},
+    {"eq_req", "sched", {"eq"}},
+    {"eq_rsp", "eq", {"sched"}},
+    {"eq_y_mem", "eq", {"sched"}},
+    {"eq_y_rdata", "sched", {"eq"}},
+    {"eq_h_mem", "eq", {"sched"}},
+    {"eq_h_rdata", "sched", {"eq"}},
+    {"eq_out", "eq", {"sched"}},
+    {"mer", "eq", {"regs"}},
+    {"axis", "sched", {"top"}},
+    {"axis_hs", "sched", {"top"}},
+    {"cfg_fe", "regs", {"fe0"}},
+    {"cfg_rsmp", "regs", {"rsmp"}},
+    {"tnco_nominal", "regs", {"trk"}},
+    {"cfg_acq", "regs", {"acq", "corr"}},
+    {"margin", "regs", {"chest"}},
+    {"cfg_trk", "regs", {"trk"}},
+    {"cfg_chest", "regs", {"chest"}},
+    {"cfg", "regs", {"sched"}},
+    {"frame_cfg_acq", "sched", {"pnr"}},
+    {"frame_cfg_eq", "sched", {"eq"}},
+    {"acq_status", "acq", {"regs"}},
+    {"trk_status", "trk", {"regs"}},
+    {"mer_acq", "eq", {"acq"}},
+    {"slip_rd", "acq", {"regs"}},
+    {"slip_rsp", "regs", {"acq"}},
+    {"mode_commit", "regs", {"acq"}},
+    {"echo", "acq", {"chest"}},
+};
+
+typedef struct {
+  long count;
+  char **line;
+} lines_t;
+
+static int read_lines(const char *path, lines_t *out) {
+  memset(out, 0, sizeof *out);
+  FILE *f = fopen(path, "r");
+  if (!f) return -1;
+  char buffer[RECORD_MAX];
+  long capacity = 0;
+  while (fgets(buffer, sizeof buffer, f)) {
+    if (buffer[0] == '#') continue;
+    if (out->count == capacity) {
+      capacity = capacity ? 2 * capacity : 1024;
+      out->line = realloc(out->line, sizeof *out->line * capacity);
+    }
+    out->line[out->count++] = strdup(buffer);
+  }
+  fclose(f);
+  return 0;
+}
+
+static void free_lines(lines_t *lines) {
+  for (long n = 0; n < lines->count; n++) free(lines->line[n]);
+  free(lines->line);
+}
+
+static void compare_link(hfs_report_t *report, const char *dir, const link_t *link) {
+  char path[1024];
+  lines_t source;
+  snprintf(path, sizeof path, "%s/links/%s.%s.txt", dir, link->name, link->producer);
+  if (read_lines(path, &source) != 0) {
+    hfs_error(report, "%s is missing", path);
+    return;
+  }
+  if (source.count == 0) hfs_error(report, "%s: no traffic at %s", link->name, link->producer);
+  for (int c = 0; c < MAX_ENDS && link->consumer[c]; c++) {
+    lines_t sink;
+    snprintf(path, sizeof path, "%s/links/%s.%s.txt", dir, link->name, link->consumer[c]);
+    if (read_lines(path, &sink) != 0) {
+      hfs_error(report, "%s is missing", path);
+      continue;
+    }
+    long shown = 0;
+    long common = source.count < sink.count ? source.count : sink.count;
+    for (long n = 0; n < common; n++) {
+      report->compared++;
+      if (strcmp(source.line[n], sink.line[n]) != 0) {
+        report->mismatches++;
+        if (shown++ < 3)
+          printf("  %s record %ld: %s at %s, %s at %s", link->name, n, link->producer,
+                 source.line[n], link->consumer[c], sink.line[n]);
+      }
+    }
+    if (source.count != sink.count)
+      hfs_error(report, "%s: %ld records at %s, %ld at %s", link->name, source.count,
+                link->producer, sink.count, link->consumer[c]);
+    printf("links: %-14s %s -> %-6s %ld records, %ld differ\n", link->name, link->producer,
+           link->consumer[c], common, shown);
+    free_lines(&sink);
+  }
+  free_lines(&source);
+}
+
+// Front-end FIFO words as popped by the resampler
+static void compare_fifo(hfs_report_t *report, const char *dir, int antenna) {
+  char fe[1024], rsmp[1024];
+  snprintf(fe, sizeof fe, "%s/fe%d", dir, antenna);
+  snprintf(rsmp, sizeof rsmp, "%s/rsmp", dir);
+  hfs_vec_t pop, in;
+  int pf[3], nf[4];
+  if (hfs_load(report, &pop, fe, "fe_pop.txt", "re im brk", pf) ||
+      hfs_load(report, &in, rsmp, "rsmp_in.txt", "antenna re im brk", nf))
+    return;
+  long row = 0, differ = 0;
+  for (long r = 0; r < in.records; r++) {
+    if (hfs_vec_at(&in, r, nf[0]) != antenna) continue;
+    if (row >= pop.records) {
+      hfs_error(report, "fifo: rsmp_in.txt has more words than the front end popped");
+      break;
+    }
+    for (int c = 0; c < 3; c++) {
+      report->compared++;
+      if (hfs_vec_at(&pop, row, pf[c]) != hfs_vec_at(&in, r, nf[1 + c])) {
+        differ++;
+        hfs_mismatch(report, row, "fifo word", hfs_vec_at(&pop, row, pf[c]),
+                     hfs_vec_at(&in, r, nf[1 + c]));
+      }
+    }
+    row++;
+  }
+  if (row == 0) hfs_error(report, "fifo: no word of antenna %d reached the resampler", antenna);
+  printf("links: %-14s fe%d -> rsmp  %ld records, %ld differ\n", "fifo", antenna, row, differ);
+  hfs_vec_free(&pop);
+  hfs_vec_free(&in);
+}
+
+// Both transform kinds must have run
+static void check_fft_kinds(hfs_report_t *report, const char *dir) {
+  char fft[1024];
+  snprintf(fft, sizeof fft, "%s/fft", dir);
+  hfs_vec_t jobs;
+  int jf[1];
+  if (hfs_load(report, &jobs, fft, "fft_jobs.txt", "kind", jf)) return;
+  long kinds[2] = {0, 0};
+  for (long j = 0; j < jobs.records; j++) {
+    int64_t kind = hfs_vec_at(&jobs, j, jf[0]);
+    if (kind == 0 || kind == 1) kinds[kind]++;
+  }
+  printf("links: fft jobs %ld body, %ld channel\n", kinds[0], kinds[1]);
+  if (kinds[0] == 0 || kinds[1] == 0) hfs_error(report, "fft: a transform kind never ran");
+  hfs_vec_free(&jobs);
+}
+
+int hfs_check_links(const char *dir) {
+  hfs_report_t report;
+  hfs_report_init(&report, "links");
+  for (unsigned l = 0; l < sizeof links / sizeof links[0]; l++) compare_link(&report, dir, &links[l]);
+
+  // One front end per antenna
+  char rsmp[1024];
+  snprintf(rsmp, sizeof rsmp, "%s/rsmp", dir);
+  hfs_vec_t cfg;
+  int cf[1];
+  if (hfs_load(&report, &cfg, rsmp, "rsmp_cfg.txt", "antennas", cf) == 0 && cfg.records == 1) {
+    int antennas = (int)hfs_vec_at(&cfg, 0, cf[0]);
+    for (int a = 0; a < antennas && a < 2; a++) {
+      compare_fifo(&report, dir, a);
+      if (a > 0) {
+        const link_t second = {"cfg_fe", "regs", {"fe1"}};
+        compare_link(&report, dir, &second);
+      }
+    }
+    hfs_vec_free(&cfg);
+  }
+  check_fft_kinds(&report, dir);
+  return hfs_report_finish(&report);
+}
