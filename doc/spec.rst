@@ -31,4 +31,5 @@ the C reference model can be written from it alone.
    spec/budgets
    spec/model
    spec/verification
+   spec/top_large
    spec/formal

@@ -35,7 +35,10 @@ Configuration and status
 The configuration crosses into the ADC domain continuously, so the word in
 force there follows ``cfg`` within about 12 ADC cycles. After an ADC reset
 the word in force is all zero except ``agc_init = AGC_RESET_CODE`` (2048)
-until the first word arrives. The fields are:
+until the first word arrives. The testbench reads the word in force from
+``cfg_adc`` inside the unit, which is updated at the end of the ADC cycle in
+which the synchronizer delivers a word, because that cycle cannot be seen at
+the ports. The fields are:
 
 ================= ===== ====================================================
 field             bits  meaning

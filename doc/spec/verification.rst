@@ -1,11 +1,13 @@
 Top-level verification
 ======================
 
-The top-level testbench ``tb_top`` (``dv/top``) drives ``hfs_top`` of the small
-build through its ports only: a tuner and ADC model per antenna, an APB4
-master, and an AXI4-Stream sink with random backpressure. One Verilator model
-of it serves every top-level test, and a plusarg (``+test=NAME``) selects the
-test, so the model is built once per change of the RTL. The stimulus comes
+The top-level testbench ``tb_top`` (``dv/top``) drives ``hfs_top`` through its
+ports only: a tuner and ADC model per antenna, an APB4 master, and an
+AXI4-Stream sink with random backpressure. One Verilator model per build
+serves every top-level test of that build, and a plusarg (``+test=NAME``)
+selects the test, so each model is built once per change of the RTL. This
+section describes the small build. The large build and its tests are
+described in the next section. The stimulus comes
 from the model's generator ``hfs_gen``, and the figures are computed after
 the run by ``top_eval`` (``dv/top/top_eval.c``) from the files the testbench
 writes, against the generator's own carriers and the double-precision chain
@@ -92,7 +94,9 @@ of one frame passes whole into the word at shift 0. KI shifts of 11 and 10
 made the SCO estimate swing by more than 100 ppm, so 12 stays. The DC shift
 of 15 puts the corner of the DC loop near 150 Hz, far below the carrier
 spacing of 2 kHz. With a shift of 10 the corner is at 4.7 kHz, and the
-carriers within about ten of DC lost most of their MER.
+carriers within about ten of DC lost most of their MER. These figures were
+measured before both loops started at full gain, and the shifts now apply only
+once the loops have settled.
 
 Stream sink and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,12 +120,15 @@ late, and ``IRQ_STATUS.MOVE_LOST`` must stay clear. At the end of a run
 enabled.
 
 Four probes are bound into the design by module name, with the unit ports
-that the specification lists, so the testbench needs no instance names:
+that the specification lists, so the testbench needs no instance names. The
+bind statements are kept in ``dv/top/top_binds.sv``, together with those of
+the chain probes of ``top_bittrue`` (see below):
 
 ============= ============== ==============================================================
 probe         bound into     records
 ============= ============== ==============================================================
-acquisition   ``hfs_acq``    every frame event; for two locked heads in a row the spacing
+acquisition   ``hfs_acq``    every frame event; for two locked heads in a row (frame
+                             indices k and k + 1) the spacing
                              ``t0(k+1) - t0(k) - F`` must equal the reported move (-1, 0
                              or +1), and the count of moved events must equal the count
                              of log entries read over APB
@@ -141,7 +148,7 @@ cycles ends a run that overstays its frame budget with ``RESULT: FAIL``.
 Tests
 -----
 
-Every test runs on FH420 with a constant head phase and one path, at the
+The tests in this table run on FH420 with a constant head phase and one path, at the
 small build, from random initial state with assertions on. A frame is
 213,333 core cycles, and "frames" in a figure are counted from the release of
 the core reset. Every test also runs the monitors above.
@@ -150,13 +157,17 @@ the core reset. Every test also runs the monitors above.
 target              stimulus                                     pass figure
 =================== ============================================ ============================
 ``top_smoke``       seed 21, 25 dB, no offsets                   lock, 3 whole frames
-``top_bittrue``     seed 22, 25 dB, no offsets, probes on        0 mismatches
+``top_bittrue``     seed 22, 25 dB, 100 kHz, 50 ppm, probes on   0 mismatches in every unit
+                                                                 and connection
 ``top_mer``         seed 23, 25 dB, 64QAM, AWGN                  loss at most 0.25 dB over
                                                                  8 locked frames
 ``top_acq``         seeds 101 to 120, 20 dB, 200 kHz, 50 ppm     first valid frame within 12
                                                                  frames in 19 of 20 seeds
 ``top_cfo``         seed 24, 20 dB, 200 kHz, 50 ppm              at most 3 Hz RMS over the
                                                                  first 16 locked frames
+``top_mer_scoS_tT`` seeds 41 to 49, 25 dB, SCO S of 0, 50 and    loss at most 0.25 dB over
+                    100 ppm, sampling offset T of 0, 0.25 and    8 locked frames, each case
+                    0.5 symbol (nine targets)
 ``top_stall``       seed 25, 25 dB, equalizer probe on           0.9 frame: no drop, 2.2
                                                                  frames: drops, all gaps
                                                                  counted
@@ -167,8 +178,9 @@ target              stimulus                                     pass figure
 ``top_smoke`` programs and commits the block, reads the configuration back,
 and waits for lock and three whole frames.
 
-``top_bittrue`` runs like the smoke test with the resampler, FFT and equalizer
-probes on, and then runs the unit checkers on their files (see below).
+``top_bittrue`` runs like the smoke test, with every probe on, until seven
+frames are delivered, and then runs the unit checkers on the recorded files
+(see below).
 
 ``top_mer`` takes the first 8 delivered frames, which are all locked frames,
 and compares their MER against ``hfs_ref`` on the same generated frames, run
@@ -181,6 +193,17 @@ of the first delivered frame. Seed n also places the first head at
 10`` symbol, so the seeds differ in head position and sampling phase as well
 as in noise and data. A seed counts only if its run passed its own checks. A
 run without a frame ends at its 14-frame limit.
+
+The nine ``top_mer_scoS_tT`` targets (``dv/top/timing.mk``) run the
+``top_mer`` measurement with a sample-clock error and an initial sampling
+offset, for example ``top_mer_sco100_t50`` at 100 ppm and half a symbol. The
+sync probe (``dv/top/top_sync_probe.svh``, bound into ``hfs_rsmp``) prints a
+``SYNC:`` line and writes a record of ``sync.txt`` for every locked frame: the
+fractional timing error of the strongest path at the on-time sample (from the
+generator's delay and the timing NCO's position), the residual carrier
+offset, and the share of the CIR energy outside the retained and the 16
+strongest taps for that error. It finds the input sample numbering by
+correlating the popped samples with the stimulus file.
 
 ``top_cfo`` reads ``TRK_CFO`` and ``TRK_SCO`` at each of the first 16 locked
 frame events (the acquisition probe flags them) and forms the RMS of the
@@ -239,21 +262,322 @@ small build drops and counts frames at all.
 What ``top_bittrue`` compares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-There is no per-frame chain model yet, so the test compares the parts of the
-running chain that the unit checkers cover, on the traffic of a locked
-receiver:
+We have no bit-true model of the whole chain, so ``top_bittrue`` checks every
+unit of the running receiver on its own traffic instead. A probe bound into
+each unit records the unit's inputs and outputs at its ports, and the unit's
+checker recomputes the outputs from the recorded inputs. A second set of
+probes records both ends of every connection in ``hfs_top``, so a wiring slip
+fails even where each unit is right on what it was given. The stimulus has a
+carrier offset and a clock offset, so the loops, the NCO updates and the
+boundary all move while we record.
 
-* ``hfs_check rsmp``: every half and symbol sample of the resampler, from the
-  ADC samples it popped and the NCO updates it received;
-* ``hfs_check fft``: every output word and the exponent of every body and
-  channel transform, from the operand words that the first pass read;
-* ``hfs_check eq``: every output word, CSI and the MER response of every
-  equalizer job, from the body and channel transforms it read;
-* ``top_eval stream``: every carrier, CSI and exponent on the stream equals the
-  equalizer's word for that frame and carrier.
+The chain probes write only with ``+chain``. They need the folders ``links``,
+``corr``, ``acq``, ``trk``, ``chest``, ``pnr``, ``sched`` and ``fe0`` in the run
+directory, which ``dv/top/chain.mk`` creates.
 
-Correlation, channel estimation, PN removal and the loops are not compared
-bit by bit at the top level.
+=============== ===================== ==========================================================
+checker         files                 compared
+=============== ===================== ==========================================================
+``top_fe``      ``fe0/``              the gain word and the FIFO word of every ADC cycle
+``rsmp``        ``rsmp/``             every half and symbol sample
+``corr``        ``corr/``             every correlator beat
+``acq``         ``acq/``              coarse measurements, peak reports, moves and frame events
+``trk``         ``trk/``              every carrier and timing update and every skip
+``chest``       ``chest/``            every tap and ``cir_done`` beat
+``pnr``         ``pnr/``              every store row of every job
+``fft``         ``fft/``              every word and exponent of body and channel transforms
+``eq``          ``eq/``               every output word, CSI and MER response
+``stream``      ``sched/``, ``eq/``   every accepted beat: i, q, CSI and exponent, TUSER phase
+                                      and start, and TLAST, against the equalizer job of the
+                                      frame that TUSER names
+``links``       ``links/``            every record at both ends of every connection
+=============== ===================== ==========================================================
+
+Each checker prints the number of values it compared. An empty or missing
+file, a file it cannot parse and a checker that exits without a verdict all
+fail the test, and every checker runs even when an earlier one failed.
+``top_eval stream`` also runs, as before.
+
+The front end is the only unit whose checker file cannot be written at its
+ports alone. Its probe records ``fe0/fe_adc.txt``, one record per ADC edge
+from the release of ``rst_n`` with the ADC port, ``agc_gain`` and the
+configuration in force (the ``cfg_adc`` probe point of the front-end
+section), and ``fe0/fe_pop.txt`` (``p re im brk``, one record per word the
+core popped). ``hfs_check top_fe`` joins them into ``fe_vectors.txt``. The
+gain and the configuration of cycle n are the values seen on edge n + 1, and
+the FIFO words are the words popped, in order. The flush after the ADC reset
+may keep the first few words out of the FIFO, so the join looks for the
+first popped word over the first 200 words with the DC loop of the
+front-end section, and it fails when the words fit only a start of x other
+than the first edge. The words that never reached the port are filled in
+from that prefix, which adds at most 30 values to the count that are not a
+result.
+
+A few other records are inferred at the ports:
+
+* ``trk``: ``deadline_miss`` does not say which update was skipped. After a
+  coarse measurement it is the carrier update, and after a peak report the
+  carrier update unless that one already came out.
+* ``chest``: the move distance and the discard flag of a pass are kept as the
+  channel-estimation section describes, from the frame events and the first
+  and last beats. A pass whose first beat arrives while ``busy`` is high is
+  an overrun and is not recorded.
+* ``pnr``: the store before a job is the first read of each row and the store
+  after it the last write. Rows the job neither reads nor writes are not
+  visible at the port and are written as 0 in both files.
+
+The connection probes write one file per end, ``links/<connection>.<unit>.txt``,
+with the simulation time and the value in hexadecimal. Transfers are recorded
+when they are accepted, read data ``JOB_RD_LAT`` or ``TAP_RD_LAT`` cycles after
+the read, and configuration, status, table ports and handshake levels when
+they change. The checker names the producer and the consumers of every
+connection, so a missing probe fails as well. The FIFO words are compared
+between ``fe0/fe_pop.txt`` and ``rsmp/rsmp_in.txt``, and the run must contain
+both kinds of transform.
+
+Rotating heads and head-mode commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/top/heads.mk`` and ``dv/top/tb_top_heads.svh``. They
+use phase tables of our own from ``dv/tests/cases``, one shift per line, which
+``hfs_gen`` reads with ``--phase-file``. The testbench programs the states that
+the generator writes in ``phases.txt``.
+
+============================== ===== ======= ============================== ===================
+file                           mode  entries shift of entry k               differences
+============================== ===== ======= ============================== ===================
+``phases_fh420_225.txt``       FH420 225     (k (k + 1) / 2 + 6 k) mod 255  7 to 230, wrap 231
+``phases_fh945_200.txt``       FH945 200     (k (k + 1) / 2 + k) mod 511    2 to 200, wrap 341
+``phases_fh945_256.txt``       FH945 256     (k (k + 1) / 2 + 3 k) mod 511  4 to 258, wrap 321
+``phases_fh420_16.txt``        FH420 16      (k (k + 1) / 2 + 20 k) mod 255 21 to 35, wrap 90
+``phases_fh420_ambiguous.txt`` FH420 16      listed in the file             10 (twelve times),
+                                                                            23, 27, 31, wrap 54
+``phases_fh420_one.txt``       FH420 1       137                            0
+============================== ===== ======= ============================== ===================
+
+In the quadratic tables every difference, the wrap included, occurs once, and
+the differences are consecutive integers. A slip read one symbol off therefore
+lands on a valid neighbouring entry, which is the hard case for head
+identification. The ambiguous table has a longest ambiguous run of 5.
+
+======================= =========================================== =============================
+target                  stimulus                                    pass figure
+======================= =========================================== =============================
+``top_rotating``        FH420 with 225 entries (seeds 201 to 220)   first valid frame within 12
+                        and FH945 with 200 entries (seeds 221 to    frames in 19 of 20 seeds of
+                        240), 20 dB, 200 kHz, 50 ppm                each mode, every delivered
+                                                                    frame with its own phase
+``top_fh945``           FH945, one entry: seed 31 at 25 dB without  MER loss at most 0.25 dB over
+                        offsets, seed 32 at 20 dB, 200 kHz, 50 ppm  8 locked frames, at most 3 Hz
+                                                                    RMS over 16 locked frames
+``top_table_one``       FH420, one entry, seed 41                   3 frames with their phase
+``top_table_wrap``      FH945, 256 entries from index 244, seed 42  3 frames with their phase,
+                                                                    the wrap from 255 to 0 seen
+``top_table_ambiguous`` FH420, ambiguous table, seed 43             2 frames, none with a wrong
+                                                                    phase or index
+``top_mode_change``     four generator runs back to back, 25 dB,    every check listed below
+                        10 kHz, 20 ppm
+``top_false_lock``      FH420, seed 51, 20 dB, 20 kHz               every check listed below
+======================= =========================================== =============================
+
+After the first commit the rotating, table and mode-change tests set
+``ACQ_ALIAS.HEADS`` to 2 (``+alias_heads``) and ``ACQ_IDENT.RETRIES`` to one
+more than ``TABLE_STATUS.AMB_RUN``, at least 4, as software would. With a
+rotating table the alias check measures only heads whose window lies inside
+the head, so four of them can take seven frames. The three table tests run at
+20 dB, 200 kHz and 50 ppm. The rotating seeds are placed like those of
+``top_acq``, and seed n starts its table at index 53 n modulo the table
+length, so some seeds cross the wrap. A run goes on until its stimulus ends,
+and every frame it delivers is checked. After the run ``top_eval`` matches
+each delivered frame against every generated frame of the run by MER, without
+any fit, and takes the best one. It requires at least 3 dB for that match,
+because a frame of other data gives about -3 dB and the first locked frames of
+a good lock give 8 dB and more. It also requires the generated frame's phase
+in ``TUSER``, frames in stimulus order, and a step of one generated frame
+wherever the frame index steps by one. A frame with a wrong phase index or a
+wrong boundary therefore fails the test.
+
+``top_fh945`` runs its two seeds side by side and evaluates them as
+``top_mer`` and ``top_cfo`` do.
+
+``top_mode_change`` sends four generator runs of 16 frames back to back:
+FH420 with one entry (seed 61), FH945 with 200 entries from index 190
+(seed 62), FH420 with one entry (seed 63) and FH420 with 16 entries
+(seed 64). ``dv/bin/join_stimulus`` joins their samples and writes
+``gen/seams.txt`` with the sample count at the end of each run. The test does
+the following:
+
+1. After lock and two frames it commits a new CSI scale and loss count while
+   locked. Lock must hold at every poll, and ``LOSS_COUNT``, ``DROP_COUNT``
+   and the frame-index gaps must not change over the next three frames.
+2. Half a frame before each later run reaches the ADC, it writes that run's
+   mode and table and commits while locked. The commit must be accepted and
+   followed by a lock and three more frames.
+3. ``MODE_DISCARD_COUNT`` must grow by at least one, and by exactly the
+   frame-index gap across the commit minus the growth of ``DROP_COUNT``.
+4. ``top_eval`` requires the first frame of each new run within 12 of its
+   frames after the commit, and the phase check above on every frame, so the
+   new table must be in use from the first frame after the commit.
+
+The sink checks that no partial frame appears on the stream.
+
+``top_false_lock`` holds the carrier NCO one frame rate (1,800 Hz) above the
+offset of the stimulus (``TRK_CTRL.NCO_HOLD``, ``TRK_HOLD_FREQ``), bypasses
+the coarse stages, turns the alias check off (``ACQ_ALIAS.HEADS`` = 0) and
+programs ``ACQ_MER`` with 12 dB (1,021) and three frames. The testbench
+checks that the block locks with a residual of -1,800 Hz within 200 Hz. It
+then releases the hold and the bypass with a commit while locked. The MER
+rule must drop the lock, ``FALSE_LOCK_COUNT`` must grow by one,
+``IRQ_STATUS.FALSE_LOCK`` and ``irq`` must be set, a coarse stage must be
+seen before the next lock, and every locked estimate after that lock must be
+within 450 Hz of the offset. ``top_eval`` then requires every frame delivered
+after the relock to match its generated frame.
+
+The testbench writes ``top_marks.txt`` (``kind cycle``) for ``top_eval``:
+kind 1 when a mode commit has finished, 2 for the commit of other fields, 3
+when the false lock is seen dropped and 4 at the next lock.
+
+Multipath, fading and echoes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/top/channel.mk`` and ``dv/top/tb_top_channel.svh``.
+Their channels are generator options kept in ``dv/tests/cases/channel``, one
+profile a file, and every seed of a test runs as its own simulation, three at
+a time. ``top_eval channel`` first requires each seed's own ``RESULT: PASS``
+and every locked carrier estimate (``top_cfo.txt``) within 450 Hz of the
+stimulus, so that a lock one frame rate (1,800 Hz) off fails. It then
+measures the figures of the test on that seed. All runs are FH420
+with one head phase at 25 dB unless noted.
+
+======================= ==================================================
+profile                 paths (delay in symbols, gain in dB) and schedule
+======================= ==================================================
+``three_path``          0, 0; 7.3, -6; 23.6, -12
+``prepath_fade``        A at 0, -3 and B at 100, 0. A drops by 40 dB from
+                        frame 8.5 to 22
+``switch``              A at 0, 0 and a pre-echo P at -8, 0. P starts 30 dB
+                        down, rises to -4 dB by frame 14 and from frame 22
+                        climbs 0.8 dB a frame to +4 dB at frame 32
+``fade_all``            ``three_path``, all paths 15 dB down over frames 9
+                        to 11 (ramps of two frames), then -60 dB over the
+                        heads of frames 15 to 17 and of frames 20 to 27
+``echo_guard_420``      0, 0; 300, -6
+``echo_guard_945``      FH945, 0, 0; 800, -6
+``echo_beyond``         0, 0; 450, -6
+``six_path_420``,       six paths with a pre-echo, a 0 dB echo and echoes at
+``six_path_945``        250 and 400 (FH420) or 800 symbols (FH945), for the
+                        model only
+======================= ==================================================
+
+The testbench reads ``ACQ_STATE``, ``LOSS_COUNT`` and ``IRQ_STATUS`` after
+every locked frame event and writes them to ``top_channel.txt``. Unless a test
+says otherwise it requires one lock that holds to the end, ``LOSS_COUNT`` at
+0, no drop or frame-index gap and the long-echo flag clear. The span warning
+is not required to stay clear inside the span, because a retained noise tap
+past ``G - L - m`` raises it by definition. Two of the three
+``top_multipath`` seeds saw it, and the double model retains such a tap in
+about one frame in thirty. The general checks of every
+run also apply, among them that locked heads are spaced by exactly their move
+and that the move log read over APB holds every move. ``top_multipath`` and
+the echo tests turn the long-echo scan on (``ACQ_LOSS.SCAN_ENABLE``) with a
+second commit before lock.
+
+======================= ====================================== =================================
+target                  stimulus                               pass figure
+======================= ====================================== =================================
+``top_multipath``       ``three_path``, seeds 211 to 213       MER loss at most 0.25 dB over 8
+                                                               locked frames
+``top_fading``          ``three_path`` at 100 Hz Doppler,      lock held, no frame lost, MER
+                        seeds 221 to 223                       loss at most 0.25 dB over 50
+                                                               frames
+``top_prepath_fade``    ``prepath_fade``, windows of 120       the boundary slews exactly
+                        symbols, seeds 231 and 232             ``margin / 2`` = 10 symbols late
+                                                               and returns within one, MER loss
+                                                               at most 0.25 dB over 30 frames
+``top_switch``          ``switch``, seeds 241 and 242          8 early moves and no late one,
+                                                               each in the log in order, one
+                                                               switch of the main path
+                                                               to P within two heads of the
+                                                               third head in a row past the
+                                                               switch margin
+``top_fade_all``        ``fade_all``, seeds 251 and 252        lock held at frame 19, then lost
+                                                               and taken again, 2 frames after
+                                                               the new lock
+``top_echo_guard``      ``echo_guard_420`` (seed 261) and      span warning raised, long-echo
+                        ``echo_guard_945`` (seed 262)          flag clear, MER loss at most
+                                                               0.25 dB over 8 frames against
+                                                               the true channel
+``top_echo_beyond``     ``echo_beyond``, seed 271              long-echo flag and ``irq``
+                                                               raised, lock held, 6 frames
+                                                               delivered
+``model_fading``        the fading statistics and true-channel see the model section
+                        checks of the model
+======================= ====================================== =================================
+
+The MER loss is taken as in ``top_mer``, against ``hfs_ref`` with the
+testbench's configuration (margin 20, 32 taps, threshold 8, no averaging).
+For the echoes the double model uses the true channel, because its own
+estimate cannot place a path past the clean span.
+
+``top_prepath_fade`` widens both search windows to 120 symbols with a commit
+before lock, so that path B stays inside the tracking window. While A is
+gone the boundary follows B one symbol a head until the anchor rule stops it
+10 symbols late, and when A returns at lag -10 it slews back. ``top_eval``
+sums the moves of the locked frame events.
+
+``top_switch`` classifies every ``MAIN_PATH`` reading as path A (at minus the
+boundary's displacement) or P (8 symbols earlier), within one symbol, and
+requires A up to one switch and P after it. The switch is placed at the
+frame event before the reading and mapped to its generated head by the frame
+matching of ``top_mer``. ``channel.txt`` gives the power ratio of P and A at
+every head, and the switch must come at or up to two heads after the third
+head in a row above ``10 log10(320 / 256)`` = 0.97 dB (``ACQ_SWITCH`` margin
+64 and 3 frames). Without the hysteresis it would come three heads
+earlier.
+
+``top_fade_all`` checks the hold at frame 19, after the common fade and the
+three-head fade (``ACQ_LOSS`` count 4), then waits for the second lock. The
+frame times of the testbench count from the core reset and run about a
+quarter frame behind the generator's, which start at the first head.
+
+Results of the channel tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The machine was heavily loaded while these ran, at one to two minutes a
+frame, so not every seed could be run. Each row names the seeds it covers.
+
+======================= ================================================ ==========
+target                  measured                                         verdict
+======================= ================================================ ==========
+``model_fading``        worst J0 error 0.0098, 0.0040 and 0.0027 at 10,  pass
+                        50 and 100 Hz, KS distance at most 0.0105, six
+                        paths 50.46 and 52.43 dB, three paths at 100 Hz
+                        16.28 dB estimated against 16.32 dB true
+``top_multipath``       seeds 211 to 213: 20.17, 20.40 and 19.64 dB      fail
+                        against 21.08, 21.03 and 21.21 dB, loss 0.92,
+                        0.63 and 1.57 dB, lock held, CFO within 208 Hz
+``top_switch``          seed 241: 8 early moves, all 8 in the log in     pass
+                        order, switch at head 32 against 31 expected
+                        (the pre-echo passes the main path at head 27),
+                        lock held, CFO within 108 Hz
+``top_fade_all``        seed 251: lock held through the common fade and  fail
+                        the three-head fade and lost in the eight-head
+                        fade, no second lock by frame 40 (the carrier
+                        NCO walks to -755 kHz in the coarse stages), and
+                        locked 1,800 Hz off from the start
+``top_echo_guard``      seeds 261 (FH420) and 262 (FH945): span warning  fail
+                        raised, long-echo flag clear, lock held, 6.03
+                        and 6.35 dB against 22.44 and 21.96 dB with the
+                        true channel, loss 16.41 and 15.61 dB
+``top_echo_beyond``     seed 271: long-echo flag from the third locked   fail
+                        head, ``irq`` high, 6 frames, lock held, but
+                        locked 1,798 Hz off
+``top_fading``          not run to the end in the time available
+``top_prepath_fade``    seed 231: the boundary slews exactly 10 symbols  fail
+                        late (10 moves) and returns to 0 (10 moves),
+                        lock held, CFO within 27 Hz, 18.39 dB against
+                        18.75 dB over 30 frames, loss 0.36 dB
+======================= ================================================ ==========
 
 Measured results
 ----------------
@@ -267,9 +591,8 @@ at a time.
 target              measured                                     verdict
 =================== ============================================ ==========
 ``top_smoke``       lock at frame 5.4, 3 whole frames by 9.7     pass
-``top_bittrue``     resampler 609,540, FFT 68,046 and equalizer  pass
-                    34,032 values, 11,340 streamed carriers, no
-                    mismatch
+``top_bittrue``     every unit and connection on 7 delivered     pass
+                    frames, no mismatch (counts below)
 ``top_mer``         22.32 dB against 24.69 dB, loss 2.37 dB      fail
 ``top_acq``         20 of 20 seeds, from 7.05 to 7.99 frames     pass
 ``top_cfo``         5.64 Hz RMS, worst 19.0 Hz (first locked     fail
@@ -282,6 +605,75 @@ target              measured                                     verdict
 ``top_reset_core``  lock again 5.7 frames after the reset, two   pass
                     more whole frames 9.0 frames after it
 =================== ============================================ ==========
+
+The values that ``top_bittrue`` compared, per checker, were these:
+
+=============== ========== ==========================================================
+checker         values     of
+=============== ========== ==========================================================
+``top_fe``      693,404    231,136 ADC cycles (x(0) on the first edge, first popped
+                           word z(6))
+``rsmp``        862,105    half and symbol samples
+``corr``        156,552    correlator beats
+``acq``         251        coarse measurements, peak reports and frame events
+``trk``         23         carrier and timing updates of 13 measurements
+``chest``       500        tap and ``cir_done`` beats of the CIR passes
+``pnr``         56,490     store rows of 7 jobs
+``fft``         158,774    words and exponents of 7 body and 7 channel transforms
+``eq``          79,408     words, CSI and MER of 7 jobs
+``stream``      185,220    26,460 beats of 7 frames
+``links``       3,374,537  records at both ends of 56 connections and 231,126 FIFO
+                           words
+=============== ========== ==========================================================
+
+The head tests were run three at a time on a machine shared with other runs,
+at about 10,000 core cycles per CPU second. At that rate the 40 seeds of
+``top_rotating`` take about three CPU hours, so only a few seeds were run,
+each with its own command.
+
+======================= ============================================ ==========
+target                  measured                                     verdict
+======================= ============================================ ==========
+``top_rotating``        FH420 seed 201: lock at 5.36 frames, frame   fail
+                        0 (phase 83) at -3.2 dB, still 1,800 Hz
+                        off, frames 1 to 6 with their phases at 11.8
+                        to 19.8 dB. FH945 seed 221: first valid
+                        frame at 7.55 frames, 7 frames with their
+                        phases. FH420 seed 202: first valid frame
+                        at 10.74 frames, 4 frames with their phases.
+                        The other 37 seeds were not run.
+``top_fh945``           MER 24.21 dB against 24.46 dB, loss 0.246 dB pass for
+                        (limit 0.25). The CFO half was not run.      the MER
+``top_table_one``       first frame at 7.65 frames, 7 frames with    pass
+                        phase 0 at 11.7 to 19.7 dB
+``top_table_wrap``      first frame at 7.76 frames, 9 frames with    pass
+                        phases 250 to 2 through the wrap, 11.9 to
+                        19.4 dB
+``top_mode_change``     non-mode commit with lock held and no gap;   pass
+                        three mode commits, each 2 frames missing
+                        and 2 counted discards, first frame of the
+                        new run 4.54, 4.40 and 6.40 frames after the
+                        commit, 36 frames all with their phases
+``top_table_ambiguous`` first frame at 9.65 frames, 9 frames with    fail
+                        their phases (8 to 15, 0), frames 0 to 2 at
+                        19.3 to 19.6 dB, then the alias check moves
+                        the lock 1,800 Hz off and frames 3 to 8 come
+                        at -2.9 dB
+``top_false_lock``      lock at 3.36 frames, 1,800.0 Hz off, never   fail
+                        dropped in 26 frames (MER estimate 16.6 to
+                        16.9 dB against the 12 dB threshold)
+======================= ============================================ ==========
+
+The false lock is invisible to the MER estimate. At FH420 the frame rate of
+1,800 Hz is 0.9 of the 2 kHz carrier spacing, so the body comes out shifted
+by one carrier with little interference. A NumPy check of two delivered
+frames against the sent carriers gives 12.5 dB with a shift of one carrier
+and -3 dB without, and the 64QAM decisions stay clean, so the decision MER
+reads 16.8 dB at 20 dB SNR against about 19 dB for a right lock. No threshold
+below the operating MER catches it. In ``top_rotating`` the first frame after
+lock is delivered before the alias check has measured its two heads, because
+a rotating table only allows the check on heads whose window lies inside the
+head.
 
 The MER and CFO misses share one cause as far as we can see from the ports.
 The timing error is formed from the correlation powers one symbol either
@@ -309,8 +701,18 @@ file                           records
                                signed
 ``top_events.txt``             ``cycle t0 frame phase locked move discard spacing`` per
                                frame event
+``top_channel.txt``            ``cycle heads state main_path losses flags irq`` after
+                               every locked frame event of a channel test, ``flags``
+                               being ``IRQ_STATUS`` bits 13 to 0
+``top_marks.txt``              ``kind cycle`` per commit or lock change that ``top_eval``
+                               needs (head tests only)
+``gen/seams.txt``              per generator run sent, its folder and the samples sent up
+                               to its end (``top_mode_change`` only, not a vector file)
 ``eq/``, ``rsmp/``, ``fft/``   the unit files of the equalizer, resampler and FFT
                                sections
+``corr/`` to ``links/``        the chain files of ``top_bittrue`` in ``corr/``, ``acq/``,
+                               ``trk/``, ``chest/``, ``pnr/``, ``sched/``, ``fe0/`` and
+                               ``links/`` (see above)
 ============================== =========================================================
 
 Planned cases
@@ -332,3 +734,45 @@ These cases are planned and not yet run:
 4. A configuration staged while a commit is pending: writes to frozen
    registers answer ``PSLVERR`` and the pending commit takes effect whole at
    the next boundary.
+
+Planted faults
+--------------
+
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one line
+each, drawn once by ``scripts/mutants.py draw`` with ``shuf`` across the units,
+half in control logic. Each row gives the file, the old and new text and the
+test that must catch it. ``make mutants`` applies every row to its own copy of
+the tree, runs that test, and sorts the outcome:
+
+- killed: the test fails, which includes its cycle watchdog;
+- left out of the count: the copy does not build, or the old text no longer
+  matches exactly one line (a row then stays in the table, marked by the run);
+- survived: the test passes.
+
+A survivor must be listed. Those in ``dv/mutants/equivalent.txt`` are proved
+equivalent in the same run with Yosys's equivalence commands on the flattened
+unit, original against mutated copy (``equiv_make``, ``equiv_struct``,
+``equiv_simple``, ``equiv_induct``), and an unfinished or failed proof fails
+the run. At most two rows may be waived in ``dv/mutants/waived.txt``, each
+with its reason. A survivor that is neither proved nor waived fails the run,
+and a wall-clock time-out counts as a survivor. The runner writes the verdict
+of every row to ``mutants/results.tsv`` in the build folder.
+
+We tried eqy first. Its partition of the channel-estimate phasor holds the
+33-bit multiply on both sides and did not finish in ten minutes, while the
+flop-matched Yosys flow merges the identical multipliers structurally and
+proves the phasor row in about 30 seconds. A deliberately killable variant of
+the same row (a shift of 2 instead of 1) is reported unproven by that flow.
+
+The last run of ``make mutants`` gave:
+
+========== =============================================================
+outcome    rows
+========== =============================================================
+killed     23 of the 27 counted rows
+proved     M17 (phasor shift, 30 s) and M21 (equalizer operand width, 70 s)
+waived     M20 (matched-filter half span: equal arms at equality, the proof
+           on the 129-tap history did not finish in 20 minutes) and M28 (FFT
+           read flag's reset value, overwritten at every pass start)
+left out   M08 (its line was rewritten), M19 (does not build)
+========== =============================================================

@@ -1,5 +1,8 @@
 // Top-level testbench of hornfels-demod
 
+`include "top_sync_probe.svh"
+`include "top_large_probes.svh"
+
 module tb_top;
   import hfs_pkg::*;
   import top_tb_pkg::*;
@@ -79,6 +82,9 @@ module tb_top;
   real             iq_phase_deg;
   int              iq_enable;
   int              dc_shift;
+  int              agc_settle;
+  int              trk_enable;
+  int              scan_enable;
   int              dpll_shift;
   int              kp_shift;
   int              ki_shift;
@@ -98,6 +104,8 @@ module tb_top;
   endtask
 
   // Clocks with an asynchronous phase between them
+  int adc_half = ADC_HALF;
+
   initial begin
     clk_core = 1'b0;
     forever #(CORE_HALF) clk_core = ~clk_core;
@@ -108,7 +116,7 @@ module tb_top;
     clk_adc = 1'b0;
     if (!$value$plusargs("seed=%d", phase)) phase = 1;
     #((phase * 7919) % (2 * ADC_HALF) + 3);
-    forever #(ADC_HALF) clk_adc = ~clk_adc;
+    forever #(adc_half) clk_adc = ~clk_adc;
   end
 
   always @(posedge clk_core) cycle <= cycle + 1;
@@ -118,6 +126,12 @@ module tb_top;
   longint stim_samples;
   longint clipped;
   logic   stim_done;
+  logic   adc_quiet;
+  real    antenna_db          [A];
+  real    nominal_power_sum   [A];
+  longint nominal_power_count;
+  longint railed              [A];
+  longint agc_changes         [A];
 
   function automatic logic [ADC_W-1:0] adc_quantize(input real value);
     longint level;
@@ -152,16 +166,66 @@ module tb_top;
       imbalance = $pow(10.0, iq_gain_db / 20.0);
       skew      = iq_phase_deg * 3.14159265358979 / 180.0;
       for (int a = 0; a < A; a++) begin
-        gain = $pow(10.0, (level_db + (real'(agc_gain[a]) - 2048.0) / 64.0) / 20.0) /
-            real'(1 << STIM_FRAC);
-        vi = real'(re[a]) * gain;
-        vq = real'(im[a]) * gain;
-        adc_i[a] <= adc_quantize(vi + dc_offset);
-        adc_q[a] <= adc_quantize(imbalance * (vq * $cos(skew) + vi * $sin(skew)) - dc_offset / 2);
+        gain = $pow(10.0, (level_db + antenna_db[a]) / 20.0) / real'(1 << STIM_FRAC);
+        vi   = real'(re[a]) * gain;
+        vq   = imbalance * (real'(im[a]) * gain * $cos(skew) + vi * $sin(skew));
+
+        // Power at the nominal gain word, for the AGC target code
+        nominal_power_sum[a] += vi * vi + vq * vq;
+
+        gain = $pow(10.0, (real'(agc_gain[a]) - 2048.0) / 64.0 / 20.0);
+        if (adc_quiet) gain = 0.0;
+        adc_i[a] <= adc_quantize(vi * gain + dc_offset);
+        adc_q[a] <= adc_quantize(vq * gain - dc_offset / 2);
       end
+      nominal_power_count++;
     end else begin
       adc_i <= '0;
       adc_q <= '0;
+    end
+  end
+
+  // Samples with a component on a rail, as the front end takes them
+  always @(posedge clk_adc or negedge rst_adc_n) begin
+    if (!rst_adc_n) begin
+      for (int a = 0; a < A; a++) railed[a] = 0;
+    end else begin
+      for (int a = 0; a < A; a++)
+      if (adc_i[a] == 12'h7FF || adc_i[a] == 12'h800 || adc_q[a] == 12'h7FF || adc_q[a] == 12'h800)
+        railed[a]++;
+    end
+  end
+
+  // The gain word holds for a whole block between changes of the loop. A core reset turns
+  // the loop off, and the word then jumps to its initial code at once, so the rule starts
+  // again with the first change after the next commit.
+  logic   [A-1:0][AGC_W-1:0] agc_previous;
+  longint                    agc_age            [A];
+  logic                      agc_loop_on = 1'b0;
+
+  always @(posedge clk_adc or negedge rst_adc_n) begin
+    if (!rst_adc_n) begin
+      for (int a = 0; a < A; a++) begin
+        agc_age[a]     = 1 << 20;
+        agc_changes[a] = 0;
+      end
+      agc_previous = agc_gain;
+    end else begin
+      for (int a = 0; a < A; a++) begin
+        agc_age[a]++;
+        if (!agc_loop_on || !rst_core_n) agc_age[a] = 1 << 20;
+        if (agc_gain[a] != agc_previous[a]) begin
+          check(agc_age[a] >= 256, $sformatf(
+                "AGC word %0d of antenna %0d changed %0d ADC cycles after the last change",
+                agc_gain[a],
+                a,
+                agc_age[a]
+                ));
+          agc_age[a] = 0;
+          agc_changes[a]++;
+        end
+      end
+      agc_previous = agc_gain;
     end
   end
 
@@ -314,7 +378,7 @@ module tb_top;
     logic [31:0] status;
     int          polls;
     reg_write(HFS_FE_CTRL_OFFSET,
-              32'(dc_shift) | 32'(1 << 8) | 32'(iq_enable << 9) | 32'(1 << 16) | 32'(4 << 20) | 32'(6 << 24));
+              32'(dc_shift) | 32'(1 << 8) | 32'(iq_enable << 9) | 32'(1 << 16) | 32'(agc_settle << 20) | 32'(6 << 24));
     reg_write(HFS_FE_AGC_OFFSET, 32'(4096) | 32'(2048 << 16));
     program_filter();
     reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
@@ -329,9 +393,9 @@ module tb_top;
     reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(20) | 32'(60 << 16));
     reg_write(HFS_ACQ_SWITCH_OFFSET, 32'(64) | 32'(3 << 8));
     reg_write(HFS_ACQ_THRESHOLD_OFFSET, 32'(32) | 32'(16 << 8) | 32'(2 << 16));
-    reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8));
+    reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8) | 32'(scan_enable << 16));
     reg_write(HFS_TRK_CTRL_OFFSET,
-              32'(3) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+              32'(trk_enable) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
     reg_write(HFS_TRK_APPLY_OFFSET, 32);
     reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(128 << 8) | 32'(CFG.cir_taps << 16));
     reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
@@ -348,6 +412,7 @@ module tb_top;
     check(!status[0], "commit still busy after 2000 polls");
     check(!status[8], $sformatf("commit rejected, status 0x%08h", status));
     check(status[2], $sformatf("derived tables not valid after the commit, status 0x%08h", status));
+    agc_loop_on = 1'b1;
 
     // Shadow set and refilled staging bank read back what was written
     foreach (written[where]) begin
@@ -383,6 +448,8 @@ module tb_top;
   logic            [        CSI_W-1:0] beat_csi;
   logic signed     [        EXP_W-1:0] beat_exponent;
   logic            [AXIS_DW+AXIS_UW:0] held_beat;
+  longint                              csi_sum;
+  real                                 frame_csi         [int];
 
   always @(posedge clk_core) begin
     ready_draw = $urandom_range(99);
@@ -424,6 +491,7 @@ module tb_top;
           carrier           = 0;
           frame_user        = user;
           frame_first_cycle = cycle;
+          csi_sum           = 0;
           if (first_frame_cycle == 0) first_frame_cycle = cycle;
         end else begin
           carrier++;
@@ -434,6 +502,7 @@ module tb_top;
         end
         check(m_axis_tlast == (carrier == CARRIERS - 1), $sformatf(
               "TLAST %0d at carrier %0d", m_axis_tlast, carrier));
+        csi_sum += longint'(beat_csi);
         $fwrite(carriers_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, carrier, beat_i,
                 beat_q, beat_csi, beat_exponent);
         if (m_axis_tlast || carrier == CARRIERS - 1) begin
@@ -441,8 +510,9 @@ module tb_top;
           $fwrite(frames_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, frame_user.phase,
                   beat_exponent, frame_first_cycle, cycle,
                   have_frame ? 32'(16'(frame_user.frame - last_frame - 16'd1)) : 0);
-          have_frame = 1'b1;
-          last_frame = frame_user.frame;
+          frame_csi[int'(frame_user.frame)] = real'(csi_sum) / CARRIERS;
+          have_frame                        = 1'b1;
+          last_frame                        = frame_user.frame;
           frames_delivered++;
           in_frame = 1'b0;
         end
@@ -455,6 +525,8 @@ module tb_top;
   int          moves_file;
   int          cfo_file;
   int          moves_logged;
+  int          moves_lost;
+  logic        move_log_hold;
   int          locked_seen;
   logic [31:0] acq_state;
   logic        was_locked;
@@ -477,7 +549,7 @@ module tb_top;
                real'(cycle - core_reset_cycle) / FRAME_CYCLES);
     end
     was_locked = acq_state[2:0] == ACQ_LOCKED;
-    for (int n = 0; n < int'(level[3:0]); n++) begin
+    for (int n = 0; n < (move_log_hold ? 0 : int'(level[3:0])); n++) begin
       reg_read(HFS_MOVE_LOG_OFFSET, value);
       check(value[31], "move log entry without VALID while MOVE_LEVEL counted it");
       check(value[17:16] == 2'd1 || value[17:16] == 2'd2, $sformatf(
@@ -530,6 +602,10 @@ module tb_top;
     repeat (4) @(posedge clk_core);
     reg_read(HFS_ID_OFFSET, value);
     check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
+    if (test_name == "reset_values") begin
+      large_load_resets();
+      large_check_resets("after power-on reset", 1'b0);
+    end
     program_config();
     @(negedge clk_adc);
     rst_adc_n = 1'b1;
@@ -550,10 +626,14 @@ module tb_top;
             "frame index gaps %0d against %0d counted drops", frame_gaps, value));
     check(spacing_errors == 0, $sformatf("%0d locked heads spaced unlike their move", spacing_errors
           ));
-    check(moves_logged == int'(moves_seen), $sformatf(
-          "%0d boundary moves logged, %0d frame events moved", moves_logged, moves_seen));
+    check(moves_logged + moves_lost == int'(moves_seen), $sformatf(
+          "%0d boundary moves logged and %0d lost, %0d frame events moved",
+          moves_logged,
+          moves_lost,
+          moves_seen
+          ));
     reg_read(HFS_IRQ_STATUS_OFFSET, value);
-    check(!value[13], "boundary-move log lost an entry");
+    check(!value[13] || moves_lost > 0, "boundary-move log lost an entry");
     check(irq == |value[13:0], $sformatf(
           "irq %0d with IRQ_STATUS 0x%04h, every flag enabled", irq, value[13:0]));
     $display("TOP: %s frames delivered %0d, cut %0d, gaps %0d, moves %0d, locks %0d, clipped %0d",
@@ -650,6 +730,10 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_heads.svh"
+  `include "tb_top_large.svh"
+  `include "tb_top_channel.svh"
+
   initial begin
     string        figure;
     logic  [31:0] value;
@@ -667,9 +751,18 @@ module tb_top;
     if (!$value$plusargs("iq_phase_deg=%f", iq_phase_deg)) iq_phase_deg = 0.0;
     if (!$value$plusargs("iq_enable=%d", iq_enable)) iq_enable = 0;
     if (!$value$plusargs("dc_shift=%d", dc_shift)) dc_shift = 15;
+    if (!$value$plusargs("agc_settle=%d", agc_settle)) agc_settle = 4;
+    if (!$value$plusargs("trk_enable=%d", trk_enable)) trk_enable = 3;
+    if (!$value$plusargs("scan_enable=%d", scan_enable)) scan_enable = 0;
     if (!$value$plusargs("dpll_shift=%d", dpll_shift)) dpll_shift = 1;
     if (!$value$plusargs("kp_shift=%d", kp_shift)) kp_shift = 1;
     if (!$value$plusargs("ki_shift=%d", ki_shift)) ki_shift = 12;
+    for (int a = 0; a < A; a++) begin
+      if (!$value$plusargs($sformatf("antenna%0d_db=%%f", a), antenna_db[a])) antenna_db[a] = 0.0;
+      nominal_power_sum[a] = 0.0;
+    end
+    nominal_power_count = 0;
+    adc_quiet           = 1'b0;
     void'($urandom(seed));
 
     checks            = 0;
@@ -685,6 +778,8 @@ module tb_top;
     held_valid        = 1'b0;
     have_frame        = 1'b0;
     moves_logged      = 0;
+    moves_lost        = 0;
+    move_log_hold     = 1'b0;
     locked_seen       = 0;
     lock_count        = 0;
     was_locked        = 1'b0;
@@ -786,6 +881,15 @@ module tb_top;
             real'(cycle - reset_cycle) / FRAME_CYCLES
         );
       end
+      "rotating", "mode_change", "false_lock": heads_scenario(figure);
+      "reset_values": large_reset_values(figure);
+      "registers": large_registers(figure);
+      "frontend": large_frontend(figure);
+      "moves": large_moves(figure);
+      "snapshot": large_snapshot_test(figure);
+      "channel_flag": large_channel_flag(figure);
+      "multipath", "fading", "echo_guard", "prepath_fade", "switch", "fade_all", "echo_beyond":
+      channel_test(figure);
       default: check(1'b0, {"unknown test ", test_name});
     endcase
     finish_test(figure);
@@ -804,67 +908,5 @@ module tb_top;
       end
     end
   end
-
-  // Probes at the unit boundaries, bound by module name
-  bind hfs_acq top_acq_probe acq_probe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_valid(frame_valid),
-      .frame_event(frame_event)
-  );
-
-  bind hfs_eq top_eq_probe #(
-      .CFG(CFG)
-  ) eq_probe (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .req_valid(req_valid),
-      .req_ready(req_ready),
-      .req      (req),
-      .ant      (ant),
-      .y_mem    (y_mem),
-      .y_rdata  (y_rdata),
-      .h_mem    (h_mem),
-      .h_rdata  (h_rdata),
-      .out_valid(out_valid),
-      .out_addr (out_addr),
-      .out_word (out_word),
-      .rsp_valid(rsp_valid),
-      .rsp      (rsp)
-  );
-
-  bind hfs_fft top_fft_probe fft_probe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req          (req),
-      .rsp_valid    (rsp_valid),
-      .rsp          (rsp),
-      .operand_req  (operand_req),
-      .operand_rdata(operand_rdata)
-  );
-
-  bind hfs_rsmp top_rsmp_probe #(
-      .CFG(CFG)
-  ) rsmp_probe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .fifo_rvalid   (fifo_rvalid),
-      .fifo_rready   (fifo_rready),
-      .fifo_rdata    (fifo_rdata),
-      .tnco_upd_valid(tnco_upd_valid),
-      .tnco_upd      (tnco_upd),
-      .cnco_upd_valid(cnco_upd_valid),
-      .cnco_upd      (cnco_upd),
-      .half_valid    (half_valid),
-      .half_on_time  (half_on_time),
-      .half_iq       (half_iq),
-      .sym_valid     (sym_valid),
-      .sym_meta      (sym_meta),
-      .sym_iq        (sym_iq)
-  );
 
 endmodule

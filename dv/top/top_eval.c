@@ -240,11 +240,648 @@ static int eval_stream(const char *run) {
   return verdict(got.count > 0 && compared > 0 && mismatches == 0, "stream");
 }
 
+// Head phases of the delivered frames against the generated segments
+#define MAX_SEGMENTS 4
+#define MAX_MARKS 16
+#define MATCH_DB 3.0
+
+typedef struct {
+  hfs_vec_t carriers, frames;
+  int frame_count;
+  double frame_cycles;
+} segment_t;
+
+typedef struct {
+  int count;
+  int kind[MAX_MARKS];
+  long cycle[MAX_MARKS];
+} marks_t;
+
+typedef struct {
+  int delivered, unmatched, wrong_phase, wrong_order, checked;
+  double first_cycle;
+} heads_result_t;
+
+static int load_segment(segment_t *seg, const char *dir) {
+  hfs_pn_t pn;
+  int phase_first;
+  if (load(&seg->carriers, dir, "carriers.txt") || load(&seg->frames, dir, "frames.txt")) return -1;
+  if (hfs_pn_read(dir, &pn, &phase_first) != 0) {
+    printf("top_eval: cannot read the generator configuration in %s\n", dir);
+    return -1;
+  }
+  seg->frame_count = (int)(seg->carriers.records / HFS_BODY_LEN);
+  seg->frame_cycles = 213333.0 * (hfs_head_len(&pn) + HFS_BODY_LEN) / 4200.0;
+  return 0;
+}
+
+static void read_marks(const char *run, marks_t *marks) {
+  char path[1024], line[256];
+  marks->count = 0;
+  snprintf(path, sizeof path, "%s/top_marks.txt", run);
+  FILE *file = fopen(path, "r");
+  if (!file) return;
+  while (fgets(line, sizeof line, file) && marks->count < MAX_MARKS) {
+    int kind;
+    long cycle;
+    if (sscanf(line, "%d %ld", &kind, &cycle) != 2) continue;
+    marks->kind[marks->count] = kind;
+    marks->cycle[marks->count] = cycle;
+    marks->count++;
+  }
+  fclose(file);
+}
+
+// Every delivered frame after `from_cycle` must match one generated frame, carry its phase and
+// follow the frames before it in stimulus order
+static int check_heads(const char *run, segment_t *segs, int seg_count, long from_cycle,
+                       const marks_t *marks, int verbose, heads_result_t *res) {
+  hfs_vec_t carriers, frames;
+  delivered_t got;
+  memset(res, 0, sizeof *res);
+  res->first_cycle = -1;
+  if (load(&carriers, run, "top_carriers.txt") || load(&frames, run, "top_frames.txt")) return -1;
+  delivered_frames(&carriers, &got);
+  res->delivered = got.count;
+  int fphase = hfs_vec_field(&frames, "phase"), fcycle = hfs_vec_field(&frames, "first_cycle");
+  int last_seg = -1, last_gen = -1, last_index = -1;
+  int mode_marks = 0;
+  long mode_cycle[MAX_MARKS];
+  for (int m = 0; m < marks->count; m++)
+    if (marks->kind[m] == 1) mode_cycle[mode_marks++] = marks->cycle[m];
+  long first_of_seg[MAX_SEGMENTS];
+  for (int s = 0; s < MAX_SEGMENTS; s++) first_of_seg[s] = -1;
+
+  for (int n = 0; n < got.count && n < frames.records; n++) {
+    int phase = (int)hfs_vec_at(&frames, n, fphase);
+    long start = (long)hfs_vec_at(&frames, n, fcycle);
+    int best_seg = -1, best_gen = -1;
+    double best_mer = -1e9;
+    for (int s = 0; s < seg_count; s++)
+      for (int g = 0; g < segs[s].frame_count; g++) {
+        double signal, error;
+        frame_error(&carriers, got.first_row[n], got.exponent[n], &segs[s].carriers, g, &signal,
+                    &error);
+        double mer = 10.0 * log10(signal / (error > 0 ? error : 1e-30));
+        if (mer > best_mer) {
+          best_mer = mer;
+          best_seg = s;
+          best_gen = g;
+        }
+      }
+    if (start < from_cycle) {
+      if (verbose)
+        printf("frame %d phase %d at cycle %ld: before the check window (best %.2f dB)\n",
+               got.index[n], phase, start, best_mer);
+      continue;
+    }
+    res->checked++;
+    if (res->first_cycle < 0) res->first_cycle = (double)start;
+    if (best_mer < MATCH_DB) {
+      printf("frame %d phase %d at cycle %ld: matches no generated frame (best %.2f dB)\n",
+             got.index[n], phase, start, best_mer);
+      res->unmatched++;
+      continue;
+    }
+    int sent_phase = (int)hfs_vec_at(&segs[best_seg].frames, best_gen, 1);
+    if (verbose || phase != sent_phase)
+      printf("frame %d phase %d at cycle %ld: segment %d frame %d phase %d, %.2f dB\n",
+             got.index[n], phase, start, best_seg, best_gen, sent_phase, best_mer);
+    if (phase != sent_phase) res->wrong_phase++;
+    if (last_seg >= 0) {
+      int forward = best_seg > last_seg || (best_seg == last_seg && best_gen > last_gen);
+      int index_step = (int)(uint16_t)(got.index[n] - last_index);
+      if (!forward || (index_step == 1 && (best_seg != last_seg || best_gen != last_gen + 1))) {
+        printf("frame %d follows frame %d but carries segment %d frame %d after %d frame %d\n",
+               got.index[n], last_index, best_seg, best_gen, last_seg, last_gen);
+        res->wrong_order++;
+      }
+    }
+    if (first_of_seg[best_seg] < 0) first_of_seg[best_seg] = start;
+    last_seg = best_seg;
+    last_gen = best_gen;
+    last_index = got.index[n];
+  }
+
+  // Each mode commit is followed by a frame of the next segment within 12 of its frames
+  for (int m = 0; m < mode_marks && m + 1 < seg_count; m++) {
+    double limit = 12.0 * segs[m + 1].frame_cycles;
+    long first = first_of_seg[m + 1];
+    if (first < 0) {
+      printf("commit %d at cycle %ld: no frame of segment %d delivered\n", m, mode_cycle[m],
+             m + 1);
+      res->wrong_order++;
+    } else {
+      printf("commit %d at cycle %ld: first frame of segment %d after %.2f frames (limit 12)\n",
+             m, mode_cycle[m], m + 1, (first - mode_cycle[m]) / segs[m + 1].frame_cycles);
+      if (first - mode_cycle[m] > limit) res->wrong_order++;
+    }
+  }
+  return 0;
+}
+
+// Stimulus segments given on the command line, in the order they were sent
+static int heads_run(const char *name, const char *run, int seg_count, char **seg_names,
+                     int exempt_kind) {
+  segment_t segs[MAX_SEGMENTS];
+  marks_t marks;
+  heads_result_t res;
+  char dir[1024];
+  long from_cycle = 0;
+  if (seg_count < 1 || seg_count > MAX_SEGMENTS) return verdict(0, name);
+  for (int s = 0; s < seg_count; s++) {
+    snprintf(dir, sizeof dir, "%s/%s", run, seg_names[s]);
+    if (load_segment(&segs[s], dir)) return verdict(0, name);
+  }
+  read_marks(run, &marks);
+  if (exempt_kind) {
+    from_cycle = -1;
+    for (int m = 0; m < marks.count; m++)
+      if (marks.kind[m] == exempt_kind) from_cycle = marks.cycle[m];
+    if (from_cycle < 0) {
+      printf("%s: no relock was marked\n", name);
+      return verdict(0, name);
+    }
+  }
+  if (check_heads(run, segs, seg_count, from_cycle, &marks, 1, &res)) return verdict(0, name);
+  printf("%s: %d frames delivered, %d checked, %d unmatched, %d with a wrong phase, %d out of "
+         "order or late\n",
+         name, res.delivered, res.checked, res.unmatched, res.wrong_phase, res.wrong_order);
+  return verdict(res.checked >= 2 && res.unmatched == 0 && res.wrong_phase == 0 &&
+                     res.wrong_order == 0,
+                 name);
+}
+
+// Rotating heads over many seeds: first valid frame and the phase of every delivered frame
+static int eval_rotating(const char *name, const char *dir, int seeds, char **names) {
+  int within = 0, bad_frames = 0, delivered = 0;
+  for (int s = 0; s < seeds; s++) {
+    char path[1024], line[512];
+    long cycles = -2;
+    int passed = 0, errors = 0;
+    snprintf(path, sizeof path, "%s/seed%s.log", dir, names[s]);
+    FILE *log = fopen(path, "r");
+    if (log) {
+      while (fgets(line, sizeof line, log)) {
+        long seed, value;
+        if (sscanf(line, "TOP-ACQ %ld %ld", &seed, &value) == 2) cycles = value;
+        if (strstr(line, "RESULT: PASS")) passed = 1;
+        if (strstr(line, "RESULT: FAIL") || strstr(line, "%Error") ||
+            strstr(line, "Assertion failed"))
+          errors = 1;
+      }
+      fclose(log);
+    }
+    segment_t seg;
+    marks_t marks = {0};
+    heads_result_t res = {0};
+    snprintf(path, sizeof path, "%s/seed%s", dir, names[s]);
+    char gen[1100];
+    snprintf(gen, sizeof gen, "%s/gen", path);
+    int loaded = load_segment(&seg, gen) == 0 &&
+                 check_heads(path, &seg, 1, 0, &marks, 0, &res) == 0;
+    double frames = loaded ? cycles / seg.frame_cycles : -1;
+    if (!loaded) printf("seed %s: run files missing\n", names[s]);
+    if (cycles >= 0)
+      printf("seed %s: first valid frame after %.3f frames, %d frames delivered, %d unmatched, "
+             "%d with a wrong phase, %d out of order\n",
+             names[s], frames, res.delivered, res.unmatched, res.wrong_phase, res.wrong_order);
+    else
+      printf("seed %s: %s\n", names[s], cycles == -1 ? "no valid frame" : "run did not report");
+    if (!passed || errors) printf("seed %s: the run failed its own checks\n", names[s]);
+    bad_frames += res.unmatched + res.wrong_phase + res.wrong_order + (loaded ? 0 : 1);
+    delivered += res.delivered;
+    if (loaded && cycles >= 0 && frames <= 12.0 && passed && !errors) within++;
+  }
+  printf("%s: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20), %d of %d "
+         "delivered frames wrong\n",
+         name, within, seeds, bad_frames, delivered);
+  return verdict(seeds == 20 && within >= 19 && bad_frames == 0, name);
+}
+
+// Summed MER of delivered frames mapped to generated frames, optionally only those that
+// started after a given cycle; map[g] receives 1 for every generated frame used
+static int frame_mer(const char *run, long after_cycle, const int *only, int *map, double *mer,
+                     int *used) {
+  char gen[1024];
+  hfs_vec_t carriers, sent, frames;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&frames, run, "top_frames.txt"))
+    return -1;
+  if (delivered_frames(&carriers, &got) == 0) return -1;
+  int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
+  int ff = hfs_vec_field(&frames, "frame"), fc = hfs_vec_field(&frames, "first_cycle");
+  double signal = 0, error = 0;
+  *used = 0;
+  for (int n = 0; n < got.count; n++) {
+    int g = base + (int)(uint16_t)(got.index[n] - got.index[0]);
+    long first = -1;
+    for (long r = 0; r < frames.records; r++)
+      if (hfs_vec_at(&frames, r, ff) == got.index[n]) first = (long)hfs_vec_at(&frames, r, fc);
+    if (g >= frames_sent || first <= after_cycle || (only && !only[g])) continue;
+    double s, e;
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    signal += s;
+    error += e;
+    if (map) map[g] = 1;
+    (*used)++;
+  }
+  *mer = *used ? 10.0 * log10(signal / error) : 0;
+  return 0;
+}
+
+// Double-model MER over the generated frames of a map, from one hfs_ref output
+static int ref_mer(const char *run, const char *name, const int *map, int frames, double *mer) {
+  hfs_vec_t ref;
+  double error = 0;
+  int count = 0;
+  if (load(&ref, run, name)) return -1;
+  for (int g = 0; g < frames; g++)
+    for (long r = 0; map[g] && r < ref.records; r++)
+      if (hfs_vec_at(&ref, r, 0) == g) {
+        error += pow(10.0, -hfs_vec_at(&ref, r, 1) / 10000.0);
+        count++;
+      }
+  *mer = count ? -10.0 * log10(error / count) : 0;
+  return count;
+}
+
+// Two antennas: the combined MER against the double model, and against the better antenna alone
+static int eval_combined(const char *name, const char *run, int wanted, double loss_max,
+                         double better_margin) {
+  int map[4 * MAX_FRAMES] = {0}, used;
+  double mer, combined, better;
+  if (frame_mer(run, -1, NULL, map, &mer, &used) != 0) return verdict(0, name);
+  int frames = 4 * MAX_FRAMES;
+  int covered = ref_mer(run, "ref.txt", map, frames, &combined);
+  int covered_better = ref_mer(run, "ref_better.txt", map, frames, &better);
+  printf("%s: MER %.3f dB over %d frames, double model %.3f dB combined (%d frames) and %.3f dB "
+         "for the better antenna alone (%d frames)\n",
+         name, mer, used, combined, covered, better, covered_better);
+  int pass = used >= wanted && covered == used && covered_better == used;
+  if (loss_max >= 0) {
+    printf("%s: loss %.3f dB against the combined double model (limit %.2f)\n", name,
+           combined - mer, loss_max);
+    pass = pass && combined - mer <= loss_max;
+  }
+  printf("%s: %.3f dB against the better antenna alone (limit -%.2f)\n", name, mer - better,
+         better_margin);
+  pass = pass && mer >= better - better_margin;
+  return verdict(pass, name);
+}
+
+// Front-end impairments: MER after the corrections settled against the unimpaired run
+static int eval_frontend(const char *name, const char *impaired, const char *clean, int wanted) {
+  char path[1024];
+  long settled = -1;
+  int map[4 * MAX_FRAMES] = {0}, common[4 * MAX_FRAMES] = {0}, used_impaired, used_clean;
+  double mer_impaired, mer_clean;
+  snprintf(path, sizeof path, "%s/top_settled.txt", impaired);
+  FILE *file = fopen(path, "r");
+  if (!file || fscanf(file, "%*[^\n] %ld", &settled) != 1) {
+    printf("%s: no settling cycle in %s\n", name, path);
+    if (file) fclose(file);
+    return verdict(0, name);
+  }
+  fclose(file);
+  if (frame_mer(impaired, settled, NULL, map, &mer_impaired, &used_impaired) != 0 ||
+      frame_mer(clean, -1, map, common, &mer_clean, &used_clean) != 0)
+    return verdict(0, name);
+  if (frame_mer(impaired, settled, common, NULL, &mer_impaired, &used_impaired) != 0)
+    return verdict(0, name);
+  printf("%s: MER %.3f dB with the impairments, %.3f dB without, over the same %d frames after "
+         "cycle %ld (limit 0.25 dB)\n",
+         name, mer_impaired, mer_clean, used_impaired, settled);
+  return verdict(used_impaired >= wanted && used_clean == used_impaired &&
+                     mer_clean - mer_impaired <= 0.25,
+                 name);
+}
+
+// Channel tests: the verdict of every seed's own run first, then the figures of its kind
+#define CHANNEL_MARGIN 20
+#define CHANNEL_SWITCH_MARGIN 64
+#define CHANNEL_SWITCH_FRAMES 3
+#define CHANNEL_HEADS 128
+
+static int channel_seed_passed(const char *dir, const char *seed) {
+  char path[1024], line[512];
+  int passed = 0, errors = 0;
+  snprintf(path, sizeof path, "%s/seed%s.log", dir, seed);
+  FILE *log = fopen(path, "r");
+  if (!log) {
+    printf("seed %s: no run log\n", seed);
+    return 0;
+  }
+  while (fgets(line, sizeof line, log)) {
+    if (strstr(line, "RESULT: PASS")) passed = 1;
+    if (strstr(line, "RESULT: FAIL") || strstr(line, "%Error") || strstr(line, "%Fatal") ||
+        strstr(line, "Assertion failed"))
+      errors = 1;
+    if (strncmp(line, "top_", 4) == 0 || strncmp(line, "TOP-CHECK", 9) == 0 ||
+        strncmp(line, "TOP: locked", 11) == 0)
+      printf("seed %s: %s", seed, line);
+  }
+  fclose(log);
+  if (!passed || errors) printf("seed %s: the run failed its own checks\n", seed);
+  return passed && !errors;
+}
+
+// MER of the first N delivered frames against the double model on the same generated frames
+static int channel_mer(const char *run, int wanted, double *loss) {
+  char gen[960];
+  hfs_vec_t carriers, sent, ref;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt"))
+    return 0;
+  if (delivered_frames(&carriers, &got) < wanted) {
+    printf("%s: %d frames delivered, %d needed\n", run, got.count, wanted);
+    return 0;
+  }
+  int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
+  double signal = 0, error = 0, ref_error = 0;
+  int ref_frames = 0;
+  for (int n = 0; n < wanted; n++) {
+    int g = base + (int)(uint16_t)(got.index[n] - got.index[0]);
+    if (g >= frames_sent) {
+      printf("%s: delivered frame %d beyond the stimulus\n", run, got.index[n]);
+      return 0;
+    }
+    double s, e;
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    signal += s;
+    error += e;
+    double frame_ref = 0;
+    for (long r = 0; r < ref.records; r++)
+      if (hfs_vec_at(&ref, r, 0) == g) {
+        frame_ref = hfs_vec_at(&ref, r, 1) / 1000.0;
+        ref_error += pow(10.0, -frame_ref / 10.0);
+        ref_frames++;
+      }
+    printf("frame %d (generated %d): MER %.3f dB, double model %.3f dB\n", got.index[n], g,
+           10.0 * log10(s / e), frame_ref);
+  }
+  if (ref_frames != wanted) {
+    printf("%s: the double model covers %d of the %d frames\n", run, ref_frames, wanted);
+    return 0;
+  }
+  double mer = 10.0 * log10(signal / error), ref_mer = -10.0 * log10(ref_error / ref_frames);
+  *loss = ref_mer - mer;
+  printf("%s: MER %.3f dB, double model %.3f dB, loss %.3f dB over %d frames (limit 0.25)\n", run,
+         mer, ref_mer, *loss, wanted);
+  return *loss <= 0.25;
+}
+
+// Boundary displacement since lock, in symbols, from the frame events
+typedef struct {
+  int count;
+  long cycle[CHANNEL_HEADS * 2];
+  int frame[CHANNEL_HEADS * 2];
+  int move[CHANNEL_HEADS * 2];
+} channel_events_t;
+
+static int channel_events(const char *run, channel_events_t *ev) {
+  hfs_vec_t events;
+  if (load(&events, run, "top_events.txt")) return -1;
+  int fc = hfs_vec_field(&events, "cycle"), ff = hfs_vec_field(&events, "frame");
+  int fl = hfs_vec_field(&events, "locked"), fm = hfs_vec_field(&events, "move");
+  ev->count = 0;
+  for (long r = 0; r < events.records && ev->count < CHANNEL_HEADS * 2; r++) {
+    if (!hfs_vec_at(&events, r, fl)) continue;
+    ev->cycle[ev->count] = (long)hfs_vec_at(&events, r, fc);
+    ev->frame[ev->count] = (int)hfs_vec_at(&events, r, ff);
+    ev->move[ev->count] = (int)hfs_vec_at(&events, r, fm);
+    ev->count++;
+  }
+  hfs_vec_free(&events);
+  return 0;
+}
+
+// Path A fades and returns: the boundary slews by half the margin toward B and comes back
+static int channel_prepath(const char *run, int wanted) {
+  channel_events_t ev;
+  if (channel_events(run, &ev)) return 0;
+  int shift = 0, latest = 0, earliest = 0;
+  for (int n = 0; n < ev.count; n++) {
+    shift += ev.move[n];
+    if (shift > latest) latest = shift;
+    if (shift < earliest) earliest = shift;
+  }
+  printf("%s: boundary at most %d late and %d early, %d at the end (%d locked heads)\n", run,
+         latest, -earliest, shift, ev.count);
+  int pass = latest == CHANNEL_MARGIN / 2 && earliest >= -1 && abs(shift) <= 1;
+  if (!pass)
+    printf("%s: the boundary must slew exactly %d late and return\n", run, CHANNEL_MARGIN / 2);
+  double loss = 0;
+  return channel_mer(run, wanted, &loss) && pass;
+}
+
+// A pre-echo grows past the main path: moves, their log, and the hysteresis of the switch
+static int channel_switch(const char *run, int pre) {
+  char gen[960];
+  channel_events_t ev;
+  hfs_vec_t moves, polls, channel, carriers, sent;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (channel_events(run, &ev) || load(&moves, run, "top_moves.txt") ||
+      load(&polls, run, "top_channel.txt") || load(&channel, gen, "channel.txt") ||
+      load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt"))
+    return 0;
+
+  // Every move early, as many as the pre-echo is early, and each one in the log
+  int early = 0, late = 0, logged = 0, pass = 1;
+  int mf = hfs_vec_field(&moves, "frame"), md = hfs_vec_field(&moves, "direction");
+  for (int n = 0; n < ev.count; n++) {
+    if (ev.move[n] == 0) continue;
+    early += ev.move[n] < 0;
+    late += ev.move[n] > 0;
+    int direction = ev.move[n] < 0 ? 1 : 2;
+    if (logged >= moves.records || hfs_vec_at(&moves, logged, mf) != (ev.frame[n] & 0xFFFF) ||
+        hfs_vec_at(&moves, logged, md) != direction) {
+      printf("%s: move of frame %d not the next log entry\n", run, ev.frame[n]);
+      pass = 0;
+    }
+    logged++;
+  }
+  if (moves.records != logged) pass = 0;
+  printf("%s: %d early and %d late moves, %ld log entries\n", run, early, late, moves.records);
+  if (early != pre || late != 0) pass = 0;
+
+  // Main path after every head, as path A (lag -shift) or the pre-echo P (lag -pre - shift)
+  int fc = hfs_vec_field(&polls, "cycle"), fs = hfs_vec_field(&polls, "state");
+  int fp = hfs_vec_field(&polls, "main_path");
+  int switch_frame = -1, others = 0, back = 0;
+  for (long r = 0; r < polls.records; r++) {
+    if (hfs_vec_at(&polls, r, fs) != 6) continue;
+    long at = (long)hfs_vec_at(&polls, r, fc);
+    int shift = 0, frame = -1;
+    for (int n = 0; n < ev.count && ev.cycle[n] <= at; n++) {
+      shift += ev.move[n];
+      frame = ev.frame[n];
+    }
+    int main_path = (int)hfs_vec_at(&polls, r, fp);
+    int on_a = abs(main_path + shift) <= 1, on_p = abs(main_path + pre + shift) <= 1;
+    if (on_p && switch_frame < 0) switch_frame = frame;
+    if (!on_a && !on_p) others++;
+    if (on_a && switch_frame >= 0) back++;
+  }
+  if (switch_frame < 0 || others || back) {
+    printf("%s: main path never on the pre-echo, %d polls on neither path, %d back on A\n", run,
+           others, back);
+    return 0;
+  }
+
+  // Generated head of the switch against three heads in a row past the switch margin
+  if (delivered_frames(&carriers, &got) < 1) return 0;
+  int generated = align(&carriers, &got, &sent) + (int)(uint16_t)(switch_frame - got.index[0]);
+  double ratio[CHANNEL_HEADS] = {0};
+  int ff = hfs_vec_field(&channel, "frame"), fa = hfs_vec_field(&channel, "antenna");
+  int fpath = hfs_vec_field(&channel, "path"), fre = hfs_vec_field(&channel, "head_re");
+  int fim = hfs_vec_field(&channel, "head_im"), heads = 0;
+  double power[CHANNEL_HEADS][2] = {{0}};
+  for (long r = 0; r < channel.records; r++) {
+    int k = (int)hfs_vec_at(&channel, r, ff), path = (int)hfs_vec_at(&channel, r, fpath);
+    if (k >= CHANNEL_HEADS || hfs_vec_at(&channel, r, fa) != 0 || path > 1) continue;
+    double re = hfs_vec_at(&channel, r, fre) * 1e-9, im = hfs_vec_at(&channel, r, fim) * 1e-9;
+    power[k][path] = re * re + im * im;
+    if (k + 1 > heads) heads = k + 1;
+  }
+  double margin_db = 10.0 * log10((256.0 + CHANNEL_SWITCH_MARGIN) / 256.0);
+  int expected = -1, first_above = -1, run_length = 0;
+  for (int k = 0; k < heads; k++) {
+    ratio[k] = 10.0 * log10(power[k][1] / power[k][0]);
+    if (ratio[k] > 0 && first_above < 0) first_above = k;
+    run_length = ratio[k] > margin_db ? run_length + 1 : 0;
+    if (run_length == CHANNEL_SWITCH_FRAMES && expected < 0) expected = k;
+  }
+  printf("%s: pre-echo above the main path from head %d, %d heads past %.2f dB at head %d, "
+         "switch seen at head %d\n",
+         run, first_above, CHANNEL_SWITCH_FRAMES, margin_db, expected, generated);
+  if (expected < 0 || generated < expected || generated > expected + 2) {
+    printf("%s: the switch must follow head %d by at most two heads\n", run, expected);
+    pass = 0;
+  }
+  return pass;
+}
+
+// Every locked carrier estimate within 450 Hz of the stimulus, so no lock a frame rate off passes
+static int channel_cfo(const char *run) {
+  char gen[960];
+  hfs_vec_t cfo;
+  hfs_params_t params;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&cfo, run, "top_cfo.txt") || hfs_params_read(gen, &params) != 0) return 0;
+  int fc = hfs_vec_field(&cfo, "cfo"), fs = hfs_vec_field(&cfo, "sco");
+  double worst = 0;
+  for (long n = 0; n < cfo.records; n++) {
+    double rate = (double)(uint32_t)(TNCO_NOMINAL + (uint32_t)hfs_vec_at(&cfo, n, fs));
+    double half_rate = HFS_ADC_RATE * (1.0 + params.sco_ppm * 1e-6) * 1073741824.0 / rate;
+    double residual = params.cfo_hz - (double)hfs_vec_at(&cfo, n, fc) * half_rate / 4294967296.0;
+    if (fabs(residual) > fabs(worst)) worst = residual;
+  }
+  printf("%s: worst residual carrier offset %.1f Hz over %ld locked heads (limit 450)\n", run,
+         worst, cfo.records);
+  return cfo.records > 0 && fabs(worst) <= 450.0;
+}
+
+static int eval_channel(const char *dir, const char *kind, int wanted, int seeds, char **names) {
+  int passed = 0;
+  for (int s = 0; s < seeds; s++) {
+    char run[900];
+    snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
+    int ok = channel_seed_passed(dir, names[s]);
+    ok = channel_cfo(run) && ok;
+    double loss = 0;
+    if (strcmp(kind, "mer") == 0) ok = channel_mer(run, wanted, &loss) && ok;
+    if (strcmp(kind, "prepath") == 0) ok = channel_prepath(run, wanted) && ok;
+    if (strcmp(kind, "switch") == 0) ok = channel_switch(run, wanted) && ok;
+    printf("seed %s: %s\n", names[s], ok ? "passed" : "failed");
+    passed += ok;
+  }
+  printf("%s: %d of %d seeds passed\n", dir, passed, seeds);
+  return verdict(seeds > 0 && passed == seeds, kind);
+}
+
+// CIR snapshot read over APB against the channel-estimate beats of the same head
+static int eval_snapshot(const char *run) {
+  char chest[1024];
+  hfs_vec_t snap, pass, out;
+  snprintf(chest, sizeof chest, "%s/chest", run);
+  if (load(&snap, run, "top_snapshot.txt") || load(&pass, chest, "chest_pass.txt") ||
+      load(&out, chest, "chest_out.txt"))
+    return verdict(0, "top_snapshot: missing files");
+  int sf = hfs_vec_field(&snap, "frame"), sa = hfs_vec_field(&snap, "antenna");
+  int si = hfs_vec_field(&snap, "index"), sp = hfs_vec_field(&snap, "pos");
+  int sr = hfs_vec_field(&snap, "re"), sm = hfs_vec_field(&snap, "im");
+  int pseq = hfs_vec_field(&pass, "seq"), pframe = hfs_vec_field(&pass, "frame");
+  int oseq = hfs_vec_field(&out, "seq"), okind = hfs_vec_field(&out, "kind");
+  int oant = hfs_vec_field(&out, "antenna"), oidx = hfs_vec_field(&out, "index");
+  int opos = hfs_vec_field(&out, "pos"), ore = hfs_vec_field(&out, "re");
+  int oim = hfs_vec_field(&out, "im");
+  long compared = 0, mismatches = 0;
+  int snapshots = 0;
+  for (long row = 0; row < snap.records; row++) {
+    if (hfs_vec_at(&snap, row, si) != 0) continue;
+    long frame = (long)hfs_vec_at(&snap, row, sf), antenna = (long)hfs_vec_at(&snap, row, sa);
+    long seq = -1, taps = 0, held = 0;
+    snapshots++;
+    for (long p = 0; p < pass.records; p++)
+      if (hfs_vec_at(&pass, p, pframe) == frame) seq = (long)hfs_vec_at(&pass, p, pseq);
+    for (long r = row; r < snap.records && hfs_vec_at(&snap, r, sf) == frame &&
+                       hfs_vec_at(&snap, r, sa) == antenna;
+         r++)
+      held++;
+    for (long o = 0; seq >= 0 && o < out.records; o++) {
+      if (hfs_vec_at(&out, o, oseq) != seq || hfs_vec_at(&out, o, okind) != 0 ||
+          hfs_vec_at(&out, o, oant) != antenna)
+        continue;
+      long k = (long)hfs_vec_at(&out, o, oidx), r = row + k;
+      taps++;
+      compared++;
+      if (k >= held || hfs_vec_at(&snap, r, sp) != hfs_vec_at(&out, o, opos) ||
+          hfs_vec_at(&snap, r, sr) != hfs_vec_at(&out, o, ore) ||
+          hfs_vec_at(&snap, r, sm) != hfs_vec_at(&out, o, oim)) {
+        printf("frame %ld antenna %ld tap %ld differs from the channel estimate\n", frame, antenna,
+               k);
+        mismatches++;
+      }
+    }
+    printf("frame %ld antenna %ld: %ld taps in the snapshot, %ld from the channel estimate (pass "
+           "%ld)\n",
+           frame, antenna, held, taps, seq);
+    if (seq < 0 || taps != held) mismatches++;
+  }
+  printf("top_snapshot: %d snapshots, %ld taps compared, %ld mismatches\n", snapshots, compared,
+         mismatches);
+  return verdict(snapshots > 0 && compared > 0 && mismatches == 0, "top_snapshot");
+}
+
 int main(int argc, char **argv) {
   if (argc >= 4 && strcmp(argv[1], "mer") == 0) return eval_mer(argv[2], atoi(argv[3]));
   if (argc >= 4 && strcmp(argv[1], "cfo") == 0) return eval_cfo(argv[2], atoi(argv[3]));
   if (argc >= 4 && strcmp(argv[1], "acq") == 0) return eval_acq(argv[2], argc - 3, argv + 3);
   if (argc >= 3 && strcmp(argv[1], "stream") == 0) return eval_stream(argv[2]);
-  fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n");
+  if (argc >= 4 && strcmp(argv[1], "mrc") == 0)
+    return eval_combined("top_large_mrc", argv[2], atoi(argv[3]), 0.25, 0.0);
+  if (argc >= 4 && strcmp(argv[1], "fade") == 0)
+    return eval_combined("top_large_fade", argv[2], atoi(argv[3]), -1.0, 0.5);
+  if (argc >= 3 && strcmp(argv[1], "snapshot") == 0) return eval_snapshot(argv[2]);
+  if (argc >= 6 && strcmp(argv[1], "frontend") == 0)
+    return eval_frontend(argv[2], argv[3], argv[4], atoi(argv[5]));
+  if (argc >= 5 && strcmp(argv[1], "heads") == 0)
+    return heads_run(argv[2], argv[3], argc - 4, argv + 4, 0);
+  if (argc >= 5 && strcmp(argv[1], "relock") == 0)
+    return heads_run(argv[2], argv[3], argc - 4, argv + 4, 4);
+  if (argc >= 5 && strcmp(argv[1], "rotating") == 0)
+    return eval_rotating(argv[2], argv[3], argc - 4, argv + 4);
+  if (argc >= 6 && strcmp(argv[1], "channel") == 0)
+    return eval_channel(argv[2], argv[3], atoi(argv[4]), argc - 5, argv + 5);
+  fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
+                  "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
+                  "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
+                  "       channel DIR mer|prepath|switch|none N SEED...\n");
   return 2;
 }

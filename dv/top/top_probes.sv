@@ -14,6 +14,7 @@ module top_acq_probe
   logic                              have_previous;
   logic                              previous_locked;
   logic            [  SYM_IDX_W-1:0] previous_t0;
+  logic            [FRAME_IDX_W-1:0] previous_frame;
   int                                spacing;
   int                                frame_len;
   int                                move;
@@ -35,6 +36,7 @@ module top_acq_probe
       have_previous   <= 1'b0;
       previous_locked <= 1'b0;
       previous_t0     <= '0;
+      previous_frame  <= '0;
     end else if (frame_valid) begin
       frame_len = int'(frame_event.mode.pre_len) + int'(frame_event.mode.post_len) +
           (1 << frame_event.mode.degree) - 1 + int'(BODY_LEN);
@@ -49,8 +51,11 @@ module top_acq_probe
       if (frame_event.locked) top_tb_pkg::locked_events++;
       if (move != 0) top_tb_pkg::moves_seen++;
 
-      // Both heads locked: the boundary moves by the reported step, at most one symbol
+      // Two locked heads in a row: the boundary moves by the reported step, at
+      // most one symbol. A relock after a loss leaves a gap in the frame index
+      // and starts a new row.
       if (have_previous && previous_locked && frame_event.locked && !frame_event.discard &&
+          frame_event.frame == previous_frame + 1'b1 &&
           spacing != move) begin
         top_tb_pkg::spacing_errors++;
         $display("TOP-CHECK: frame %0d spacing %0d against move %0d", frame_event.frame, spacing,
@@ -59,6 +64,7 @@ module top_acq_probe
       have_previous   <= 1'b1;
       previous_locked <= frame_event.locked;
       previous_t0     <= frame_event.t0;
+      previous_frame  <= frame_event.frame;
     end
   end
 
@@ -118,7 +124,7 @@ module top_eq_probe
       in_file  = $fopen("eq/eq_in.txt", "w");
       out_file = $fopen("eq/eq_out.txt", "w");
       rsp_file = $fopen("eq/eq_rsp.txt", "w");
-      $fwrite(job_file, "# seq frame antennas constellation grid_step csi_scale");
+      $fwrite(job_file, "# seq frame phase antennas constellation grid_step csi_scale");
       for (int a = 0; a < A; a++) $fwrite(job_file, " ey%0d eh%0d nv%0d", a, a, a);
       $fwrite(job_file, "\n");
       $fwrite(in_file, "# seq k");
@@ -139,8 +145,8 @@ module top_eq_probe
         seq = seq + 1;
         top_tb_pkg::eq_jobs++;
         if (enabled) begin
-          $fwrite(job_file, "%0d %0d %0d %0d %0d %0d", seq, req.frame, A, cfg.constellation,
-                  cfg.grid_step, cfg.csi_scale);
+          $fwrite(job_file, "%0d %0d %0d %0d %0d %0d %0d", seq, req.frame, req.phase, A,
+                  cfg.constellation, cfg.grid_step, cfg.csi_scale);
           for (int a = 0; a < A; a++) begin
             ant_word   = ant[a];
             exponent_y = ant_word.exponent_y;
@@ -430,6 +436,904 @@ module top_fft_probe
     if (enabled) begin
       $fclose(vector_file);
       $fclose(job_file);
+    end
+
+endmodule
+
+// One end of a connection in hfs_top, recorded so both ends can be compared
+module top_link_probe #(
+    parameter int    WIDTH   = 1,
+    parameter string NAME    = "link",
+    parameter int    DELAY   = 0,
+    parameter bit    CHANGES = 1'b0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          valid,
+    input logic [2047:0] data
+);
+
+  logic             enabled;
+  int               file;
+  logic [  DELAY:0] pipe;
+  logic             have_last;
+  logic [WIDTH-1:0] last;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      file = $fopen({"links/", NAME, ".txt"}, "w");
+      $fwrite(file, "# time value\n");
+    end
+    have_last = 1'b0;
+    pipe      = '0;
+  end
+
+  // Read data is taken DELAY cycles after the request that asked for it
+  always @(posedge clk) begin
+    for (int s = DELAY; s > 0; s--) pipe[s] = pipe[s-1];
+    pipe[0] = valid;
+    if (enabled && rst_n) begin
+      if (CHANGES) begin
+        if (!have_last || data[WIDTH-1:0] != last)
+          $fwrite(file, "%0d %h\n", $time, data[WIDTH-1:0]);
+        have_last = 1'b1;
+        last      = data[WIDTH-1:0];
+      end else if (pipe[DELAY]) begin
+        $fwrite(file, "%0d %h\n", $time, data[WIDTH-1:0]);
+      end
+    end else begin
+      have_last = 1'b0;
+    end
+  end
+
+  final if (enabled) $fclose(file);
+
+endmodule
+
+// Correlator requests and beats at one unit, in the files of the correlator section
+module top_corr_probe
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD,
+    parameter string    DIR = "corr"
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input hfs_acq_cfg_t                     cfg,
+    input logic                             sym_valid,
+    input hfs_sym_meta_t                    sym_meta,
+    input hfs_cplx_t     [CFG.antennas-1:0] sym,
+    input logic                             flush,
+    input logic                             req_valid,
+    input logic                             req_ready,
+    input hfs_corr_req_t                    req,
+    input logic                             rsp_valid,
+    input hfs_corr_rsp_t                    rsp,
+    input hfs_acc_t      [CFG.antennas-1:0] rsp_value
+);
+
+  localparam int A = CFG.antennas;
+
+  logic                         enabled;
+  logic                         config_written;
+  int                           sym_file;
+  int                           rsp_file;
+  int                           seq;
+  int                           open_requests  [$];
+  string                        request_text   [$];
+  bit                           request_flushed[$];
+  hfs_cplx_t                    sample;
+  hfs_acc_t                     value;
+  logic signed [      IQ_W-1:0] part_re;
+  logic signed [      IQ_W-1:0] part_im;
+  logic signed [CORR_ACC_W-1:0] wide_re;
+  logic signed [CORR_ACC_W-1:0] wide_im;
+  logic signed [     LAG_W-1:0] lag;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      sym_file = $fopen({DIR, "/sym.txt"}, "w");
+      rsp_file = $fopen({DIR, "/corr_rsp.txt"}, "w");
+      $fwrite(sym_file, "# idx brk");
+      $fwrite(rsp_file, "# seq pass lag frame last energy");
+      for (int a = 0; a < A; a++) begin
+        $fwrite(sym_file, " re%0d im%0d", a, a);
+        $fwrite(rsp_file, " re%0d im%0d", a, a);
+      end
+      $fwrite(sym_file, "\n");
+      $fwrite(rsp_file, "\n");
+    end
+    config_written = 1'b0;
+    seq            = 0;
+  end
+
+  // The configuration is fixed by the commit before the first request
+  task automatic write_config();
+    int file;
+    file = $fopen({DIR, "/cfg.txt"}, "w");
+    $fwrite(file, "# degree pre_len post_len pn_taps pn_base margin antennas\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d\n", cfg.mode.degree, cfg.mode.pre_len,
+            cfg.mode.post_len, cfg.pn_taps, cfg.pn_base, cfg.margin, A);
+    $fclose(file);
+    file = $fopen({DIR, "/acq_cfg.txt"}, "w");
+    $fwrite(file, "# settle_syms coarse_bypass coarse_d1 coarse_d2 coarse_avg wrap_dist");
+    $fwrite(file, " search_eta search_adapt_shift search_timeout confirm_count bsw fsw");
+    $fwrite(file, " switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count");
+    $fwrite(file, " reacq_limit phase_count alias_heads\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            cfg.settle_syms, cfg.coarse_bypass, cfg.coarse_d1, cfg.coarse_d2, cfg.coarse_avg,
+            cfg.wrap_dist, cfg.search_eta, cfg.search_adapt_shift, cfg.search_timeout,
+            cfg.confirm_count, cfg.bsw, cfg.fsw, cfg.switch_margin, cfg.switch_frames,
+            cfg.path_thr, cfg.thr_floor, cfg.thr_avg_shift, cfg.loss_count, cfg.reacq_limit);
+    $fwrite(file, " %0d %0d\n", cfg.phase_count, cfg.alias_heads);
+    $fclose(file);
+  endtask
+
+  // A flush or a reset drops every open request
+  always @(posedge clk) begin
+    if (enabled && !rst_n) begin
+      foreach (open_requests[i]) request_flushed[open_requests[i]] = 1'b1;
+      open_requests.delete();
+    end else if (enabled) begin
+      if (sym_valid) begin
+        $fwrite(sym_file, "%0d %0d", sym_meta.idx, sym_meta.brk);
+        for (int a = 0; a < A; a++) begin
+          sample  = sym[a];
+          part_re = sample.re;
+          part_im = sample.im;
+          $fwrite(sym_file, " %0d %0d", part_re, part_im);
+        end
+        $fwrite(sym_file, "\n");
+      end
+
+      if (rsp_valid) begin
+        lag = rsp.lag;
+        $fwrite(rsp_file, "%0d %0d %0d %0d %0d %0d",
+                open_requests.size() > 0 ? open_requests[0] : -1, rsp.pass, lag, rsp.frame,
+                rsp.last, rsp.energy);
+        for (int a = 0; a < A; a++) begin
+          value   = rsp_value[a];
+          wide_re = value.re;
+          wide_im = value.im;
+          $fwrite(rsp_file, " %0d %0d", wide_re, wide_im);
+        end
+        $fwrite(rsp_file, "\n");
+        if (rsp.last && open_requests.size() > 0) void'(open_requests.pop_front());
+      end
+
+      if (flush) begin
+        foreach (open_requests[i]) request_flushed[open_requests[i]] = 1'b1;
+        open_requests.delete();
+      end
+
+      if (req_valid && req_ready && !flush) begin
+        if (!config_written) begin
+          write_config();
+          config_written = 1'b1;
+        end
+        lag = req.lag_first;
+        request_text.push_back($sformatf(
+                               "%0d %0d %0d %0d %0d %0d %0d %0d",
+                               seq,
+                               req.pass,
+                               req.first,
+                               lag,
+                               req.lags,
+                               req.delay,
+                               req.state,
+                               req.frame
+                               ));
+        request_flushed.push_back(1'b0);
+        open_requests.push_back(seq);
+        seq++;
+      end
+    end
+  end
+
+  // Requests go out at the end, once their flush flags are known
+  final
+    if (enabled) begin
+      int file;
+      file = $fopen({DIR, "/corr_req.txt"}, "w");
+      $fwrite(file, "# seq pass first lag_first lags delay state frame flushed\n");
+      foreach (request_text[i]) $fwrite(file, "%s %0d\n", request_text[i], request_flushed[i]);
+      $fclose(file);
+      $fclose(sym_file);
+      $fclose(rsp_file);
+    end
+
+endmodule
+
+// Coarse measurements and peak reports between acquisition and tracking, and the frame events
+module top_meas_probe
+  import hfs_pkg::*;
+#(
+    parameter string DIR = "acq"
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             coarse_valid,
+    input hfs_coarse_meas_t coarse,
+    input logic             peak_valid,
+    input hfs_peak_t        peak,
+    input logic             frame_valid,
+    input hfs_frame_event_t frame_event
+);
+
+  logic                           enabled;
+  int                             meas_file;
+  int                             frame_file;
+  int                             seq;
+  logic signed [COARSE_SUM_W-1:0] sum_re;
+  logic signed [COARSE_SUM_W-1:0] sum_im;
+  logic signed [  CORR_ACC_W-1:0] part       [16];
+  int                             move;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      meas_file  = $fopen({DIR, "/trk_in.txt"}, "w");
+      frame_file = $fopen({DIR, "/frame.txt"}, "w");
+      $fwrite(meas_file, "# seq kind last_idx pair pos pos_next early on_time late delay down");
+      $fwrite(meas_file, " re0 im0 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1");
+      $fwrite(meas_file, " lre0 lim0 lre1 lim1\n");
+      $fwrite(frame_file, "# t0 frame phase locked move discard\n");
+    end
+    seq = 0;
+  end
+
+  task automatic write_values(input bit alias_report);
+    for (int a = 0; a < MAX_ANTENNAS; a++) begin
+      part[2*a]      = peak.value[a].re;
+      part[2*a+1]    = peak.value[a].im;
+      part[4+2*a]    = peak.value_next[a].re;
+      part[4+2*a+1]  = peak.value_next[a].im;
+      part[8+2*a]    = peak.value_early[a].re;
+      part[8+2*a+1]  = peak.value_early[a].im;
+      part[12+2*a]   = peak.value_late[a].re;
+      part[12+2*a+1] = peak.value_late[a].im;
+    end
+    if (alias_report) for (int n = 8; n < 16; n++) part[n] = 0;
+    for (int n = 0; n < 16; n++) $fwrite(meas_file, " %0d", part[n]);
+    $fwrite(meas_file, "\n");
+  endtask
+
+  // An alias report carries its frame and head lengths in the early and late fields
+  always @(posedge clk) begin
+    if (enabled && rst_n) begin
+      if (peak_valid && peak.alias_pair) begin
+        $fwrite(meas_file, "%0d 3 %0d %0d %0d %0d %0d 0 %0d 0 %0d", seq, peak.last_idx, peak.pair,
+                peak.pos, peak.pos_next, peak.frame_len, peak.head_len, peak.alias_last);
+        write_values(1'b1);
+      end else if (peak_valid) begin
+        $fwrite(meas_file, "%0d 2 %0d %0d %0d %0d %0d %0d %0d 0 0", seq, peak.last_idx, peak.pair,
+                peak.pos, peak.pos_next, peak.early, peak.on_time, peak.late);
+        write_values(1'b0);
+      end
+      if (peak_valid) seq++;
+
+      if (coarse_valid) begin
+        sum_re = coarse.re;
+        sum_im = coarse.im;
+        $fwrite(meas_file, "%0d %0d %0d 0 0 0 0 0 0 %0d %0d %0d %0d", seq, coarse.wrap,
+                coarse.last_idx, coarse.delay, coarse.down, sum_re, sum_im);
+        $fwrite(meas_file, " 0 0 0 0 0 0 0 0 0 0 0 0 0 0\n");
+        seq++;
+      end
+
+      if (frame_valid) begin
+        move = frame_event.move == HFS_MOVE_LATE ? 1 : frame_event.move == HFS_MOVE_EARLY ? -1 : 0;
+        $fwrite(frame_file, "%0d %0d %0d %0d %0d %0d\n", frame_event.t0, frame_event.frame,
+                frame_event.phase, frame_event.locked, move, frame_event.discard);
+      end
+    end
+  end
+
+  final
+    if (enabled) begin
+      $fclose(meas_file);
+      $fclose(frame_file);
+    end
+
+endmodule
+
+// Loop configuration, symbol indices, NCO updates and skips at the tracking unit
+module top_trk_probe
+  import hfs_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input hfs_trk_cfg_t               cfg,
+    input logic          [TNCO_W-1:0] tnco_nominal,
+    input logic                       sym_valid,
+    input hfs_sym_meta_t              sym_meta,
+    input logic                       coarse_valid,
+    input logic                       peak_valid,
+    input logic                       cnco_valid,
+    input hfs_cnco_upd_t              cnco_upd,
+    input logic                       tnco_valid,
+    input hfs_tnco_upd_t              tnco_upd,
+    input logic                       deadline_miss
+);
+
+  logic                        enabled;
+  logic                        config_written;
+  int                          sym_file;
+  int                          cnco_file;
+  int                          tnco_file;
+  int                          miss_file;
+  int                          seq;
+  logic                        last_coarse;
+  logic                        carrier_done;
+  logic        [SYM_IDX_W-1:0] latest;
+  logic signed [   CNCO_W-1:0] freq;
+  logic signed [TNCO_FRAC_W:0] step;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      sym_file  = $fopen("trk/sym.txt", "w");
+      cnco_file = $fopen("trk/cnco.txt", "w");
+      tnco_file = $fopen("trk/tnco.txt", "w");
+      miss_file = $fopen("trk/trk_miss.txt", "w");
+      $fwrite(sym_file, "# idx\n");
+      $fwrite(cnco_file, "# apply_at freq\n");
+      $fwrite(tnco_file, "# apply_at rate phase_step\n");
+      $fwrite(miss_file, "# seq kind n\n");
+    end
+    config_written = 1'b0;
+    seq            = 0;
+    last_coarse    = 1'b0;
+    carrier_done   = 1'b0;
+    latest         = '0;
+  end
+
+  task automatic write_config();
+    int file;
+    file = $fopen("trk/trk_cfg.txt", "w");
+    freq = cfg.nco_hold_freq;
+    $fwrite(file, "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold");
+    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable, cfg.timing_enable,
+            cfg.dpll_shift, cfg.kp_shift, cfg.ki_shift, cfg.nco_hold, freq, cfg.apply_offset,
+            tnco_nominal);
+    $fclose(file);
+  endtask
+
+  // The port does not say which update a miss skipped. A coarse measurement
+  // yields only a carrier update, and a peak report is taken to settle its
+  // carrier update before its timing update.
+  always @(posedge clk) begin
+    if (enabled && rst_n) begin
+      if (!config_written && sym_valid) begin
+        write_config();
+        config_written = 1'b1;
+      end
+      if (sym_valid) begin
+        $fwrite(sym_file, "%0d\n", sym_meta.idx);
+        latest = sym_meta.idx;
+      end
+      if (deadline_miss) begin
+        $fwrite(miss_file, "%0d %0d %0d\n", seq - 1, last_coarse || !carrier_done ? 0 : 1, latest);
+        carrier_done = 1'b1;
+      end
+      if (cnco_valid) begin
+        freq = cnco_upd.freq;
+        $fwrite(cnco_file, "%0d %0d\n", cnco_upd.apply_at, freq);
+        carrier_done = 1'b1;
+      end
+      if (tnco_valid) begin
+        step = tnco_upd.phase_step;
+        $fwrite(tnco_file, "%0d %0d %0d\n", tnco_upd.apply_at, tnco_upd.rate, step);
+      end
+      if (peak_valid) begin
+        seq++;
+        last_coarse  = 1'b0;
+        carrier_done = 1'b0;
+      end
+      if (coarse_valid) begin
+        seq++;
+        last_coarse  = 1'b1;
+        carrier_done = 1'b0;
+      end
+    end
+  end
+
+  final
+    if (enabled) begin
+      $fclose(sym_file);
+      $fclose(cnco_file);
+      $fclose(tnco_file);
+      $fclose(miss_file);
+    end
+
+endmodule
+
+// CIR passes, beats and channel estimates at the channel-estimation unit
+module top_chest_probe
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input hfs_chest_cfg_t                      cfg,
+    input logic             [    MARGIN_W-1:0] margin,
+    input logic                                frame_valid,
+    input hfs_frame_event_t                    frame_event,
+    input logic                                long_echo,
+    input logic                                span_echo,
+    input logic                                corr_rsp_valid,
+    input hfs_corr_rsp_t                       corr_rsp,
+    input hfs_acc_t         [CFG.antennas-1:0] corr_value,
+    input logic                                tap_valid,
+    input hfs_tap_beat_t                       tap,
+    input logic                                cir_done_valid,
+    input hfs_cir_done_t                       cir_done,
+    input logic                                busy
+);
+
+  localparam int A = CFG.antennas;
+
+  logic                             enabled;
+  int                               pass_file;
+  int                               beat_file;
+  int                               out_file;
+  int                               seq;
+  int                               out_seq;
+  logic                             in_pass;
+  logic                             dropped;
+  logic           [FRAME_IDX_W-1:0] pass_frame;
+  hfs_head_mode_t                   mode;
+  int                               move_open;
+  int                               move_late;
+  logic                             discard_open;
+  logic                             discard_late;
+  int                               step;
+  hfs_acc_t                         value;
+  hfs_cir_t                         estimate;
+  logic signed    [ CORR_ACC_W-1:0] wide_re;
+  logic signed    [ CORR_ACC_W-1:0] wide_im;
+  logic signed    [      CIR_W-1:0] tap_re;
+  logic signed    [      CIR_W-1:0] tap_im;
+  logic signed    [      LAG_W-1:0] lag;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      pass_file = $fopen("chest/chest_pass.txt", "w");
+      beat_file = $fopen("chest/chest_beats.txt", "w");
+      out_file  = $fopen("chest/chest_out.txt", "w");
+      $fwrite(pass_file, "# seq frame degree pre post margin avg_shift thr_factor taps move");
+      $fwrite(pass_file, " discard long_echo antennas cir_taps span_echo\n");
+      $fwrite(beat_file, "# seq lag");
+      for (int a = 0; a < A; a++) $fwrite(beat_file, " re%0d im%0d", a, a);
+      $fwrite(beat_file, "\n");
+      $fwrite(out_file, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
+    end
+  end
+
+  function automatic int clip_move(input int distance);
+    return distance > 4 ? 4 : distance < -4 ? -4 : distance;
+  endfunction
+
+  // A beat is handled before an event of the same cycle, which counts for the next pass.
+  // Moves and discards from the first beat of a pass on stay for the pass after it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq          = 0;
+      out_seq      = -1;
+      in_pass      = 1'b0;
+      dropped      = 1'b0;
+      move_open    = 0;
+      move_late    = 0;
+      discard_open = 1'b0;
+      discard_late = 1'b0;
+      mode         = '0;
+    end else if (enabled) begin
+      if (corr_rsp_valid && corr_rsp.pass == HFS_PASS_CIR) begin
+        if (!in_pass || corr_rsp.frame != pass_frame) begin
+          in_pass      = 1'b1;
+          pass_frame   = corr_rsp.frame;
+          dropped      = busy;
+          move_late    = 0;
+          discard_late = 1'b0;
+          if (!dropped)
+            $fwrite(
+                pass_file,
+                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                seq,
+                corr_rsp.frame,
+                mode.degree,
+                mode.pre_len,
+                mode.post_len,
+                margin,
+                cfg.avg_shift,
+                cfg.thr_factor,
+                cfg.taps,
+                move_open,
+                discard_open,
+                long_echo,
+                A,
+                CFG.cir_taps,
+                span_echo
+            );
+        end
+        if (!dropped) begin
+          lag = corr_rsp.lag;
+          $fwrite(beat_file, "%0d %0d", seq, lag);
+          for (int a = 0; a < A; a++) begin
+            value   = corr_value[a];
+            wide_re = value.re;
+            wide_im = value.im;
+            $fwrite(beat_file, " %0d %0d", wide_re, wide_im);
+          end
+          $fwrite(beat_file, "\n");
+        end
+        if (corr_rsp.last) begin
+          in_pass = 1'b0;
+          if (!dropped) begin
+            move_open    = move_late;
+            discard_open = discard_late;
+            out_seq      = seq;
+            seq++;
+          end
+        end
+      end
+
+      if (frame_valid) begin
+        mode = frame_event.mode;
+        step = frame_event.move == HFS_MOVE_LATE ? 1 : frame_event.move == HFS_MOVE_EARLY ? -1 : 0;
+        move_open = clip_move(move_open + step);
+        move_late = clip_move(move_late + step);
+        discard_open = discard_open || frame_event.discard;
+        discard_late = discard_late || frame_event.discard;
+      end
+
+      if (tap_valid) begin
+        estimate = tap.tap.value;
+        tap_re   = estimate.re;
+        tap_im   = estimate.im;
+        lag      = tap.tap.pos;
+        $fwrite(out_file, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0\n", out_seq, tap.antenna, tap.index,
+                lag, tap_re, tap_im);
+      end
+      if (cir_done_valid)
+        $fwrite(
+            out_file,
+            "%0d 1 %0d 0 0 0 0 %0d %0d %0d %0d\n",
+            out_seq,
+            cir_done.antenna,
+            cir_done.noise_var,
+            cir_done.taps,
+            cir_done.span_warn,
+            cir_done.long_echo
+        );
+    end
+  end
+
+  final
+    if (enabled) begin
+      $fclose(pass_file);
+      $fclose(beat_file);
+      $fclose(out_file);
+    end
+
+endmodule
+
+// PN-removal jobs: the request, the table states and taps it read, the store before and after
+module top_pnr_probe
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input hfs_acq_cfg_t              cfg,
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input hfs_pnr_req_t              req,
+    input logic                      rsp_valid,
+    input hfs_mem_req_t              mem,
+    input logic         [MEM_DW-1:0] mem_rdata,
+    input logic                      tap_rd_valid,
+    input hfs_tap_rd_t               tap_rd,
+    input hfs_tap_t                  tap_rd_data,
+    input hfs_tbl_rd_t               tbl_rd,
+    input hfs_tbl_rsp_t              tbl_rsp
+);
+
+  logic                           enabled;
+  int                             job_file;
+  int                             tap_file;
+  int                             in_file;
+  int                             out_file;
+  int                             seq;
+  logic                           running;
+  hfs_pnr_req_t                   job;
+  logic         [     MEM_DW-1:0] store_in   [STORE_ROWS];
+  logic         [     MEM_DW-1:0] store_out  [STORE_ROWS];
+  logic                           read_seen  [STORE_ROWS];
+  logic                           written    [STORE_ROWS];
+  hfs_tap_t                       taps       [         2] [MAX_CIR_TAPS];
+  logic                           tap_seen   [         2] [MAX_CIR_TAPS];
+  logic         [ JOB_RD_LAT-1:0] read_valid;
+  logic         [     MEM_AW-1:0] read_addr  [JOB_RD_LAT];
+  logic         [ TAP_RD_LAT-1:0] tap_valid;
+  hfs_tap_rd_t                    tap_request[TAP_RD_LAT];
+  logic         [PHASE_IDX_W-1:0] last_index;
+  logic         [ PN_MAX_DEG-1:0] state_this;
+  logic         [ PN_MAX_DEG-1:0] state_next;
+  logic signed  [       IQ_W-1:0] part_re;
+  logic signed  [       IQ_W-1:0] part_im;
+  logic signed  [      LAG_W-1:0] position;
+  logic signed  [      CIR_W-1:0] tap_re;
+  logic signed  [      CIR_W-1:0] tap_im;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      job_file = $fopen("pnr/pnr_job.txt", "w");
+      tap_file = $fopen("pnr/pnr_taps.txt", "w");
+      in_file  = $fopen("pnr/pnr_store_in.txt", "w");
+      out_file = $fopen("pnr/pnr_store_out.txt", "w");
+      $fwrite(job_file, "# seq frame antenna degree pre post margin pn_taps state_this");
+      $fwrite(job_file, " state_next cir_taps\n");
+      $fwrite(tap_file, "# seq next index pos re im\n");
+      $fwrite(in_file, "# seq row re im\n");
+      $fwrite(out_file, "# seq row re im\n");
+    end
+    seq     = 0;
+    running = 1'b0;
+  end
+
+  // Rows the job never reads are not visible at the port, so they are
+  // written as 0 before and after; a row written without a read keeps 0 as
+  // its input and shows up as a mismatch.
+  task automatic write_job();
+    int length;
+    length = (1 << (job.mode.degree == PN_DEG_W'(8) ? 8 : 9)) - 1;
+    $fwrite(job_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", seq, job.frame, job.antenna,
+            job.mode.degree, job.mode.pre_len, job.mode.post_len, job.margin, cfg.pn_taps,
+            state_this, state_next, CFG.cir_taps);
+    for (int next = 0; next < 2; next++)
+      for (int index = 0; index < int'(CFG.cir_taps); index++)
+        if (tap_seen[next][index]) begin
+          position = taps[next][index].pos;
+          tap_re   = taps[next][index].value.re;
+          tap_im   = taps[next][index].value.im;
+          $fwrite(tap_file, "%0d %0d %0d %0d %0d %0d\n", seq, next, index, position, tap_re,
+                  tap_im);
+        end
+    for (int row = 0; row < int'(BODY_LEN) + length; row++) begin
+      if (!read_seen[row]) store_in[row] = '0;
+      if (!written[row]) store_out[row] = store_in[row];
+      part_re = store_in[row][15:0];
+      part_im = store_in[row][31:16];
+      $fwrite(in_file, "%0d %0d %0d %0d\n", seq, row, part_re, part_im);
+      part_re = store_out[row][15:0];
+      part_im = store_out[row][31:16];
+      $fwrite(out_file, "%0d %0d %0d %0d\n", seq, row, part_re, part_im);
+    end
+  endtask
+
+  // A table state counts once its index has been presented for two cycles, so
+  // a registered table read is taken as well as a combinational one.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running = 1'b0;
+      read_valid <= '0;
+      tap_valid  <= '0;
+    end else if (enabled) begin
+      if (req_valid && req_ready) begin
+        job     = req;
+        running = 1'b1;
+        for (int row = 0; row < int'(STORE_ROWS); row++) begin
+          read_seen[row] = 1'b0;
+          written[row]   = 1'b0;
+        end
+        for (int next = 0; next < 2; next++)
+        for (int index = 0; index < int'(MAX_CIR_TAPS); index++) tap_seen[next][index] = 1'b0;
+        state_this = '0;
+        state_next = '0;
+      end
+      if (running && tbl_rd.index == last_index) begin
+        if (tbl_rd.index == job.phase_this) state_this = tbl_rsp.state;
+        if (tbl_rd.index == job.phase_next) state_next = tbl_rsp.state;
+      end
+      last_index = tbl_rd.index;
+
+      read_valid[0] <= running && mem.en && !mem.we;
+      read_addr[0]  <= mem.addr;
+      for (int s = 1; s < JOB_RD_LAT; s++) begin
+        read_valid[s] <= read_valid[s-1];
+        read_addr[s]  <= read_addr[s-1];
+      end
+      if (read_valid[JOB_RD_LAT-1] && int'(read_addr[JOB_RD_LAT-1]) < int'(STORE_ROWS) &&
+          !read_seen[read_addr[JOB_RD_LAT-1]] && !written[read_addr[JOB_RD_LAT-1]]) begin
+        read_seen[read_addr[JOB_RD_LAT-1]] = 1'b1;
+        store_in[read_addr[JOB_RD_LAT-1]]  = mem_rdata;
+      end
+      if (running && mem.en && mem.we && int'(mem.addr) < int'(STORE_ROWS)) begin
+        written[mem.addr]   = 1'b1;
+        store_out[mem.addr] = mem.wdata;
+      end
+
+      tap_valid[0]   <= running && tap_rd_valid;
+      tap_request[0] <= tap_rd;
+      for (int s = 1; s < TAP_RD_LAT; s++) begin
+        tap_valid[s]   <= tap_valid[s-1];
+        tap_request[s] <= tap_request[s-1];
+      end
+      if (tap_valid[TAP_RD_LAT-1] && int'(tap_request[TAP_RD_LAT-1].index) < int'(MAX_CIR_TAPS) &&
+          !tap_seen[tap_request[TAP_RD_LAT-1].next][tap_request[TAP_RD_LAT-1].index]) begin
+        tap_seen[tap_request[TAP_RD_LAT-1].next][tap_request[TAP_RD_LAT-1].index] = 1'b1;
+        taps[tap_request[TAP_RD_LAT-1].next][tap_request[TAP_RD_LAT-1].index]     = tap_rd_data;
+      end
+
+      if (running && rsp_valid) begin
+        write_job();
+        seq++;
+        running = 1'b0;
+      end
+    end
+  end
+
+  final
+    if (enabled) begin
+      $fclose(job_file);
+      $fclose(tap_file);
+      $fclose(in_file);
+      $fclose(out_file);
+    end
+
+endmodule
+
+// Accepted output beats at the scheduler
+module top_axis_probe
+  import hfs_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           tvalid,
+    input logic           tready,
+    input hfs_axis_data_t tdata,
+    input hfs_axis_user_t tuser,
+    input logic           tlast
+);
+
+  logic                        enabled;
+  int                          file;
+  longint unsigned             cycle;
+  hfs_axis_data_t              beat;
+  logic signed     [ IQ_W-1:0] part_i;
+  logic signed     [ IQ_W-1:0] part_q;
+  logic signed     [EXP_W-1:0] exponent;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      file = $fopen("sched/sched_axis.txt", "w");
+      $fwrite(file, "# cycle frame phase start last exponent csi q i\n");
+    end
+    cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (enabled && rst_n && tvalid && tready) begin
+      beat     = tdata;
+      part_i   = beat.i;
+      part_q   = beat.q;
+      exponent = beat.exponent;
+      $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, tuser.frame, tuser.phase,
+              tuser.start, tlast, exponent, beat.csi, part_q, part_i);
+    end
+  end
+
+  final if (enabled) $fclose(file);
+
+endmodule
+
+// Front-end samples and gain per ADC cycle, and the words the core popped
+module top_fe_probe
+  import hfs_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input hfs_adc_t                   adc,
+    input logic           [AGC_W-1:0] agc_gain,
+    input logic                       core_clk,
+    input logic                       core_rst_n,
+    input hfs_fe_cfg_t                cfg,
+    input hfs_fe_cfg_t                cfg_adc,
+    input logic                       fifo_rvalid,
+    input logic                       fifo_rready,
+    input hfs_fifo_word_t             fifo_rdata
+);
+
+  logic                       enabled;
+  int                         adc_file;
+  int                         pop_file;
+  int                         cfg_file;
+  logic                       have_cfg;
+  hfs_fe_cfg_t                last_cfg;
+  longint                     n;
+  longint                     pops;
+  hfs_fifo_word_t             word;
+  logic signed    [ADC_W-1:0] part_re;
+  logic signed    [ADC_W-1:0] part_im;
+
+  // Antenna index from the instance path, so each front end has its own files
+  string                      antenna;
+
+  initial begin
+    string path;
+    enabled = $test$plusargs("chain");
+    path    = $sformatf("%m");
+    antenna = "0";
+    for (int c = 0; c + 5 < path.len(); c++) begin
+      if (path.substr(c, c + 4) == "g_fe[") antenna = path.substr(c + 5, c + 5);
+    end
+    if (enabled) begin
+      adc_file = $fopen({"fe", antenna, "/fe_adc.txt"}, "w");
+      pop_file = $fopen({"fe", antenna, "/fe_pop.txt"}, "w");
+      $fwrite(adc_file, "# n adc_re adc_im gain_before dc_shift_before agc_enable_before");
+      $fwrite(adc_file, " agc_target_before agc_attack_before agc_settle_before agc_init_before");
+      $fwrite(adc_file, " iq_enable_before iq_step_before\n");
+      $fwrite(pop_file, "# p re im brk\n");
+      cfg_file = $fopen({"links/cfg_fe.fe", antenna, ".txt"}, "w");
+      $fwrite(cfg_file, "# time value\n");
+    end
+    have_cfg = 1'b0;
+    n        = 0;
+    pops     = 0;
+  end
+
+  // The gain word and the configuration in force (cfg_adc) seen on an edge are
+  // those of the cycle before it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n = 0;
+    end else if (enabled) begin
+      part_re = adc.re;
+      part_im = adc.im;
+      $fwrite(adc_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", n, part_re, part_im,
+              agc_gain, cfg_adc.dc_shift, cfg_adc.agc_enable, cfg_adc.agc_target,
+              cfg_adc.agc_attack_shift, cfg_adc.agc_settle_shift, cfg_adc.agc_init,
+              cfg_adc.iq_enable, cfg_adc.iq_step_shift);
+      n++;
+    end
+  end
+
+  // Configuration end of the connection from hfs_regs, written as the connection probes write
+  always @(posedge core_clk) begin
+    if (enabled && core_rst_n) begin
+      if (!have_cfg || cfg != last_cfg) $fwrite(cfg_file, "%0d %h\n", $time, cfg);
+      have_cfg = 1'b1;
+      last_cfg = cfg;
+    end else begin
+      have_cfg = 1'b0;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    if (enabled && core_rst_n && fifo_rvalid && fifo_rready) begin
+      word    = fifo_rdata;
+      part_re = word.iq.re;
+      part_im = word.iq.im;
+      $fwrite(pop_file, "%0d %0d %0d %0d\n", pops, part_re, part_im, word.brk);
+      pops++;
+    end
+  end
+
+  final
+    if (enabled) begin
+      $fclose(adc_file);
+      $fclose(pop_file);
+      $fclose(cfg_file);
     end
 
 endmodule

@@ -10,6 +10,29 @@ package top_tb_pkg;
   // Equalizer jobs seen by the equalizer probe
   int unsigned eq_jobs = 0;
 
+  // Commits and boundaries seen by the register-block probe
+  int unsigned commits = 0;
+  longint unsigned commit_cycle = 0;
+  bit commit_at_boundary = 0;
+  bit commit_locked = 0;
+  bit commit_mode = 0;
+  int commit_frame = 0;
+  int unsigned boundaries = 0;
+  int boundary_frame = 0;
+  longint unsigned boundary_cycle = 0;
+
+  // Tap beats by frame * 2 + antenna, tap index
+  int tap_count[int];
+  int tap_pos[int][int];
+  int tap_re[int][int];
+  int tap_im[int][int];
+
+  // Tracking updates owed by the measurements taken and those issued
+  int unsigned updates_owed = 0;
+  int unsigned updates_issued = 0;
+  int unsigned coarse_results = 0;
+  int unsigned coarse_skips = 0;
+
   // Register offsets, named as in the register header
   localparam logic [15:0] HFS_ID_OFFSET = 16'h0000;
   localparam logic [15:0] HFS_COMMIT_OFFSET = 16'h0008;
@@ -48,6 +71,18 @@ package top_tb_pkg;
   localparam logic [15:0] HFS_DROP_COUNT_OFFSET = 16'h0884;
   localparam logic [15:0] HFS_FLUSH_COUNT_OFFSET = 16'h0888;
   localparam logic [15:0] HFS_PHASE_STAGE_OFFSET = 16'h1000;
+  localparam logic [15:0] HFS_COUNTER_CLEAR_OFFSET = 16'h001C;
+  localparam logic [15:0] HFS_SNAP_CTRL_OFFSET = 16'h0020;
+  localparam logic [15:0] HFS_SNAP_STATUS_OFFSET = 16'h0024;
+  localparam logic [15:0] HFS_FE_GAIN_OFFSET = 16'h0800;
+  localparam logic [15:0] HFS_FE_LEVEL_OFFSET = 16'h0804;
+  localparam logic [15:0] HFS_MER_OFFSET = 16'h0868;
+  localparam logic [15:0] HFS_LOSS_COUNT_OFFSET = 16'h088C;
+  localparam logic [15:0] HFS_DEADLINE_COUNT_OFFSET = 16'h0890;
+  localparam logic [15:0] HFS_OVERFLOW_COUNT_OFFSET = 16'h0894;
+  localparam logic [15:0] HFS_SNAP_POS_OFFSET = 16'h1800;
+  localparam logic [15:0] HFS_SNAP_RE_OFFSET = 16'h1900;
+  localparam logic [15:0] HFS_SNAP_IM_OFFSET = 16'h1A00;
 
   localparam int unsigned ID_VALUE = 32'h4846_5344;
   localparam int unsigned ACQ_LOCKED = 6;

@@ -1,0 +1,30 @@
+# Every unit of the running chain against the model, from its own recorded traffic
+CHAIN_DIRS := links corr acq trk chest pnr sched fe0 fe1
+CHAIN_FE_small := fe0
+CHAIN_FE_large := fe0 fe1
+CHAIN_UNITS := rsmp corr acq trk chest pnr fft eq
+
+# A checker that dies without a verdict still fails the test
+chain_check = { $(MODEL_OUT)/hfs_check $(1) $(2) || echo 'RESULT:' 'FAIL hfs_check $(1) exited non-zero'; }
+
+# Run on a build and check: build, run directory, generator flags, plusargs
+chain_test = rm -rf $(addprefix $(2)/,$(CHAIN_DIRS)) && mkdir -p $(addprefix $(2)/,$(CHAIN_DIRS)) && \
+  { $(call top_run_on,$(1),chain,$(2),$(3),$(4) +probe +chain) || \
+    echo 'RESULT:' 'FAIL simulation exited non-zero'; }; \
+  cd $(CURDIR) && $(foreach fe,$(CHAIN_FE_$(1)),$(call chain_check,top_fe,$(2)/$(fe)) &&) \
+  $(foreach unit,$(CHAIN_UNITS),$(call chain_check,$(unit),$(2)/$(unit)) &&) \
+  $(call chain_check,stream,$(2)) && $(call chain_check,links,$(2)) && \
+  { $(TOP_EVAL) stream $(2) || echo 'RESULT:' 'FAIL top_eval stream'; }
+
+CHAIN_STIMULUS := $(TOP_AWGN) --frames 16 --seed 22 --snr 25 --cfo 100000 --sco 50
+CHAIN_PLUSARGS := +test=bittrue +seed=22 +frames=7 +max_frames=16
+
+$(eval $(call hfs_cmd_test,top_bittrue,$(TOP_BUILD),\
+  $(call chain_test,small,$(BUILD)/top_bittrue,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue.res: $(MODEL_TOOLS)
+
+$(eval $(call hfs_cmd_test,top_bittrue_large,$(TOP_BUILD_LARGE),\
+  $(call chain_test,large,$(BUILD)/top_bittrue_large,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue_large.res: $(MODEL_TOOLS)

@@ -1,0 +1,90 @@
+# Multipath, fading and echo tests of the small build, and the fading statistics of the model
+CHANNEL_CASES := dv/tests/cases/channel
+channel_profile = $(shell grep -v '^\#' $(CHANNEL_CASES)/$(1).txt)
+
+# The double model as configured for the RTL runs, and with the true channel for paths past the
+# clean span
+CHANNEL_REF := --margin 20 --taps 32 --threshold 8 --avg-shift 0 --first-frame 1
+CHANNEL_REF_TRUE := $(CHANNEL_REF) --channel true
+
+# Seeds of one test in parallel: name, seeds, generator flags, plusargs, double-model flags.
+# Each seed writes its own log, and top_eval reads every log before it measures the figures.
+channel_seeds = printf '%s\n' $(2) | xargs -P 3 -I@ sh -c '$(call top_run,$(1),\
+  $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(patsubst top_%,%,$(1)) +seed=@ $(4)) \
+  >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; cd $(CURDIR) && $(MODEL_OUT)/hfs_ref \
+  $(BUILD)/$(1)/seed@/gen $(5) >$(BUILD)/$(1)/seed@/ref.txt 2>$(BUILD)/$(1)/seed@/ref.log; true'
+
+CHANNEL_MULTIPATH_SEEDS := 211 212 213
+$(eval $(call hfs_cmd_test,top_multipath,$(TOP_BUILD),\
+  $(call channel_seeds,top_multipath,$(CHANNEL_MULTIPATH_SEEDS),--phases const --frames 22 \
+    --snr 25 $(call channel_profile,three_path),+frames=8 +max_frames=22 +scan=1,\
+    $(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_multipath mer 8 $(CHANNEL_MULTIPATH_SEEDS)))
+
+CHANNEL_FADING_SEEDS := 221 222 223
+$(eval $(call hfs_cmd_test,top_fading,$(TOP_BUILD),\
+  $(call channel_seeds,top_fading,$(CHANNEL_FADING_SEEDS),--phases const --frames 66 \
+    --snr 25 --doppler 100 $(call channel_profile,three_path),+frames=50 +max_frames=66,\
+    $(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_fading mer 50 $(CHANNEL_FADING_SEEDS)))
+
+CHANNEL_PREPATH_SEEDS := 231 232
+$(eval $(call hfs_cmd_test,top_prepath_fade,$(TOP_BUILD),\
+  $(call channel_seeds,top_prepath_fade,$(CHANNEL_PREPATH_SEEDS),--phases const --frames 42 \
+    --snr 25 $(call channel_profile,prepath_fade),+until=37 +max_frames=42 +bsw=120 +fsw=120,\
+    $(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_prepath_fade prepath 30 $(CHANNEL_PREPATH_SEEDS)))
+
+CHANNEL_SWITCH_SEEDS := 241 242
+$(eval $(call hfs_cmd_test,top_switch,$(TOP_BUILD),\
+  $(call channel_seeds,top_switch,$(CHANNEL_SWITCH_SEEDS),--phases const --frames 40 \
+    --snr 25 $(call channel_profile,switch),+until=36 +max_frames=40,$(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_switch switch 8 $(CHANNEL_SWITCH_SEEDS)))
+
+CHANNEL_FADE_ALL_SEEDS := 251 252
+$(eval $(call hfs_cmd_test,top_fade_all,$(TOP_BUILD),\
+  $(call channel_seeds,top_fade_all,$(CHANNEL_FADE_ALL_SEEDS),--phases const --frames 40 \
+    --snr 25 $(call channel_profile,fade_all),+until=19 +frames=2 +max_frames=40,\
+    $(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_fade_all none 0 $(CHANNEL_FADE_ALL_SEEDS)))
+
+# FH420 with an echo at 300 (seed 261) and FH945 with an echo at 800 (seed 262), side by side
+$(eval $(call hfs_cmd_test,top_echo_guard,$(TOP_BUILD),\
+  $(call channel_seeds,top_echo_guard,261,--phases const --frames 22 --snr 25 \
+    $(call channel_profile,echo_guard_420),+frames=8 +max_frames=22 +scan=1,$(CHANNEL_REF_TRUE)) & \
+  $(call channel_seeds,top_echo_guard,262,--phases const --frames 22 --snr 25 \
+    $(call channel_profile,echo_guard_945),+frames=8 +max_frames=25 +scan=1,$(CHANNEL_REF_TRUE)) & \
+  wait && $(TOP_EVAL) channel $(BUILD)/top_echo_guard mer 8 261 262))
+
+$(eval $(call hfs_cmd_test,top_echo_beyond,$(TOP_BUILD),\
+  $(call channel_seeds,top_echo_beyond,271,--phases const --frames 16 --snr 25 \
+    $(call channel_profile,echo_beyond),+frames=6 +max_frames=16 +scan=1,$(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_echo_beyond none 0 271))
+
+# Rayleigh statistics at 10, 50 and 100 Hz, the true channel of the generator against its samples
+# on six paths, and the estimated and true channels within 0.3 dB of each other on three integer
+# paths fading at 100 Hz
+MODEL_CHANNEL_DIR := $(BUILD)/model_fading
+MODEL_CHANNEL_FADING := $(MODEL_CHANNEL_DIR)/fading
+$(eval $(call hfs_cmd_test,model_fading,ls $(MODEL_TOOLS),\
+  mkdir -p $(MODEL_CHANNEL_DIR)/six420 $(MODEL_CHANNEL_DIR)/six945 $(MODEL_CHANNEL_FADING) && \
+  $(MODEL_OUT)/hfs_selftest fading && \
+  $(MODEL_OUT)/hfs_gen --out $(MODEL_CHANNEL_FADING) --frames 10 --seed 5 --snr 25 \
+    --doppler 100 --paths $(MODEL_THREE_PATHS) && \
+  $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_FADING) $(CHANNEL_REF) \
+    --mer-out $(MODEL_CHANNEL_FADING)/estimated.txt && \
+  $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_FADING) $(CHANNEL_REF_TRUE) --mer-out \
+    $(MODEL_CHANNEL_FADING)/true.txt --mer-min-file $(MODEL_CHANNEL_FADING)/estimated.txt \
+    --mer-slack 0.3 && \
+  $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_FADING) $(CHANNEL_REF) \
+    --mer-min-file $(MODEL_CHANNEL_FADING)/true.txt --mer-slack 0.3 && \
+  $(MODEL_OUT)/hfs_gen --out $(MODEL_CHANNEL_DIR)/six420 --frames 5 --seed 6 \
+    $(call channel_profile,six_path_420) && \
+  $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_DIR)/six420 --channel true --mer-min 45 && \
+  $(MODEL_OUT)/hfs_gen --out $(MODEL_CHANNEL_DIR)/six945 --frames 5 --seed 7 \
+    $(call channel_profile,six_path_945) && \
+  $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_DIR)/six945 --channel true --mer-min 45))
+
+CHANNEL_TESTS := top_multipath top_fading top_prepath_fade top_switch top_fade_all top_echo_guard \
+  top_echo_beyond model_fading
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(CHANNEL_TESTS))): $(MODEL_TOOLS)

@@ -1,0 +1,89 @@
+# Top-level tests of rotating heads, FH945, head-mode commits and the MER loss rule
+
+HEADS_CASES := $(CURDIR)/dv/tests/cases
+HEADS_OFFSETS := --snr 20 --cfo 200000 --sco 50
+
+# Seeds run on every core unless HEADS_JOBS says otherwise
+HEADS_JOBS ?= $(NPROC)
+
+# Twenty seeds per mode, each with its own head position, sampling phase and first table index
+HEADS_SEEDS_420 := $(shell seq 201 220)
+HEADS_SEEDS_945 := $(shell seq 221 240)
+HEADS_PLACE := --lead \$$$$((1000 + @ * 397 % 4200)) --timing 0.\$$$$((@ % 10))
+HEADS_FIRST_420 := --phase-first \$$$$((@ * 53 % 225))
+HEADS_FIRST_945 := --phase-first \$$$$((@ * 53 % 200))
+HEADS_ROT := $(abspath $(BUILD))/top_rotating
+
+$(eval $(call hfs_cmd_test,top_rotating,$(TOP_BUILD),\
+  mkdir -p $(HEADS_ROT)/fh420 $(HEADS_ROT)/fh945 && \
+  printf '%s\n' $(HEADS_SEEDS_420) | xargs -P $(HEADS_JOBS) -I@ sh -c '$(call top_run,top_rotating,\
+    $(HEADS_ROT)/fh420/seed@,--head 420 --phase-file $(HEADS_CASES)/phases_fh420_225.txt \
+    $(HEADS_FIRST_420) --frames 14 --seed @ $(HEADS_OFFSETS) $(HEADS_PLACE),\
+    +test=rotating +seed=@ +frames=1 +max_frames=14) >$(HEADS_ROT)/fh420/seed@.log 2>&1; true' && \
+  printf '%s\n' $(HEADS_SEEDS_945) | xargs -P $(HEADS_JOBS) -I@ sh -c '$(call top_run,top_rotating,\
+    $(HEADS_ROT)/fh945/seed@,--head 945 --phase-file $(HEADS_CASES)/phases_fh945_200.txt \
+    $(HEADS_FIRST_945) --frames 14 --seed @ $(HEADS_OFFSETS) $(HEADS_PLACE),\
+    +test=rotating +seed=@ +frames=1 +max_frames=16) >$(HEADS_ROT)/fh945/seed@.log 2>&1; true' && \
+  $(TOP_EVAL) rotating top_rotating_fh420 $(HEADS_ROT)/fh420 $(HEADS_SEEDS_420); \
+  $(TOP_EVAL) rotating top_rotating_fh945 $(HEADS_ROT)/fh945 $(HEADS_SEEDS_945)))
+
+# MER and residual CFO at FH945, the two runs side by side
+HEADS_945 := $(abspath $(BUILD))/top_fh945
+$(eval $(call hfs_cmd_test,top_fh945,$(TOP_BUILD),\
+  ( ( $(call top_run,top_fh945,$(HEADS_945)/mer,--head 945 --phases const --frames 22 --seed 31 \
+      --snr 25,+test=mer +seed=31 +frames=8 +max_frames=25) ) >$(HEADS_945)/mer.log 2>&1 & \
+    ( $(call top_run,top_fh945,$(HEADS_945)/cfo,--head 945 --phases const --frames 30 --seed 32 \
+      $(HEADS_OFFSETS),+test=cfo +seed=32 +frames=15 +max_frames=34) ) >$(HEADS_945)/cfo.log 2>&1; \
+    wait ); cat $(HEADS_945)/mer.log $(HEADS_945)/cfo.log; \
+  $(MODEL_OUT)/hfs_ref $(HEADS_945)/mer/gen --margin 20 --taps 32 --threshold 8 --avg-shift 0 \
+    --first-frame 1 >$(HEADS_945)/mer/ref.txt && \
+  $(TOP_EVAL) mer $(HEADS_945)/mer 8; $(TOP_EVAL) cfo $(HEADS_945)/cfo 16))
+
+# One entry off the base state, the wrap of a full table, and a table with ambiguous slips
+$(eval $(call hfs_cmd_test,top_table_one,$(TOP_BUILD),\
+  $(call top_run,top_table_one,$(BUILD)/top_table_one,--head 420 \
+    --phase-file $(HEADS_CASES)/phases_fh420_one.txt --frames 14 --seed 41 $(HEADS_OFFSETS),\
+    +test=rotating +seed=41 +frames=3 +max_frames=14) && \
+  cd $(CURDIR) && $(TOP_EVAL) heads top_table_one $(BUILD)/top_table_one gen))
+
+$(eval $(call hfs_cmd_test,top_table_wrap,$(TOP_BUILD),\
+  $(call top_run,top_table_wrap,$(BUILD)/top_table_wrap,--head 945 \
+    --phase-file $(HEADS_CASES)/phases_fh945_256.txt --phase-first 244 --frames 16 --seed 42 \
+    $(HEADS_OFFSETS),+test=rotating +seed=42 +frames=3 +wraps=1 +max_frames=18) && \
+  cd $(CURDIR) && $(TOP_EVAL) heads top_table_wrap $(BUILD)/top_table_wrap gen))
+
+$(eval $(call hfs_cmd_test,top_table_ambiguous,$(TOP_BUILD),\
+  $(call top_run,top_table_ambiguous,$(BUILD)/top_table_ambiguous,--head 420 \
+    --phase-file $(HEADS_CASES)/phases_fh420_ambiguous.txt --frames 18 --seed 43 $(HEADS_OFFSETS),\
+    +test=rotating +seed=43 +frames=2 +max_frames=18) && \
+  cd $(CURDIR) && $(TOP_EVAL) heads top_table_ambiguous $(BUILD)/top_table_ambiguous gen))
+
+# FH420 constant, FH945 rotating, FH420 constant again, then a new FH420 table, sent back to back
+HEADS_MODE := $(abspath $(BUILD))/top_mode_change
+HEADS_MODE_GEN := $(MODEL_OUT)/hfs_gen $(TOP_GEN_FLAGS) --antennas 1 --snr 25 --cfo 10000 --sco 20
+$(eval $(call hfs_cmd_test,top_mode_change,$(TOP_BUILD),\
+  rm -rf $(HEADS_MODE)/seg* $(HEADS_MODE)/eq $(HEADS_MODE)/rsmp $(HEADS_MODE)/fft \
+    $(HEADS_MODE)/top_*.txt && \
+  mkdir -p $(HEADS_MODE)/seg0 $(HEADS_MODE)/seg1 $(HEADS_MODE)/seg2 $(HEADS_MODE)/seg3 \
+    $(HEADS_MODE)/eq $(HEADS_MODE)/rsmp $(HEADS_MODE)/fft && \
+  $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg0 --head 420 --phases const --frames 16 --seed 61 && \
+  $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg1 --lead 0 --head 945 \
+    --phase-file $(HEADS_CASES)/phases_fh945_200.txt --phase-first 190 --frames 16 --seed 62 && \
+  $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg2 --lead 0 --head 420 --phases const --frames 16 \
+    --seed 63 && \
+  $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg3 --lead 0 --head 420 \
+    --phase-file $(HEADS_CASES)/phases_fh420_16.txt --frames 16 --seed 64 && \
+  dv/bin/join_stimulus $(HEADS_MODE) seg0 seg1 seg2 seg3 && \
+  cd $(HEADS_MODE) && $(abspath $(TOP_SIM)) $(VL_SIM_RUN) +gen=gen +test=mode_change +seed=61 \
+    +max_frames=68 && \
+  cd $(CURDIR) && $(TOP_EVAL) heads top_mode_change $(HEADS_MODE) seg0 seg1 seg2 seg3))
+
+# Carrier NCO held one frame rate off with the alias check off, then released while locked
+$(eval $(call hfs_cmd_test,top_false_lock,$(TOP_BUILD),\
+  $(call top_run,top_false_lock,$(BUILD)/top_false_lock,--head 420 --phases const --frames 26 \
+    --seed 51 --snr 20 --cfo 20000,+test=false_lock +seed=51 +cfo_hz=20000 +max_frames=26) && \
+  cd $(CURDIR) && $(TOP_EVAL) relock top_false_lock $(BUILD)/top_false_lock gen))
+
+HEADS_TESTS := top_rotating top_fh945 top_table_one top_table_wrap top_table_ambiguous \
+  top_mode_change top_false_lock
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(HEADS_TESTS))): $(MODEL_TOOLS)

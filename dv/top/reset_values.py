@@ -1,0 +1,35 @@
+#!/usr/bin/env python3
+"""Write the reset value of every register word of sw/regmap.yaml for tb_top."""
+
+import argparse
+
+import yaml
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("regmap")
+    parser.add_argument("out")
+    args = parser.parse_args()
+    with open(args.regmap) as handle:
+        regmap = yaml.safe_load(handle)
+
+    width = regmap["data_width"]
+    lines = []
+    for reg in regmap["registers"]:
+        count = reg.get("count", 1)
+        stride = reg.get("stride", width // 8)
+        value = 0
+        for field in reg["fields"]:
+            value |= field["reset"] << field["bits"][1]
+        for index in range(count):
+            name = reg["name"] if count == 1 else f"{reg['name']}[{index}]"
+            lines.append(f"{reg['offset'] + index * stride} {value} {name}\n")
+
+    with open(args.out, "w") as handle:
+        handle.write("# offset reset name\n")
+        handle.writelines(lines)
+
+
+if __name__ == "__main__":
+    main()

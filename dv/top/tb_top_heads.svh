@@ -1,0 +1,363 @@
+// Rotating heads, head-mode commits and the MER loss rule
+
+localparam logic [15:0] HFS_TABLE_STATUS_OFFSET = 16'h0010;
+localparam logic [15:0] HFS_ACQ_ALIAS_OFFSET = 16'h026C;
+localparam logic [15:0] HFS_TRK_HOLD_FREQ_OFFSET = 16'h02C4;
+localparam logic [15:0] HFS_ACQ_MER_OFFSET = 16'h0270;
+localparam logic [15:0] HFS_MER_OFFSET = 16'h0868;
+localparam logic [15:0] HFS_ACQ_IDENT_OFFSET = 16'h0274;
+localparam logic [15:0] HFS_LOSS_COUNT_OFFSET = 16'h088C;
+localparam logic [15:0] HFS_FALSE_LOCK_COUNT_OFFSET = 16'h0898;
+localparam logic [15:0] HFS_MODE_DISCARD_COUNT_OFFSET = 16'h08A4;
+localparam logic [31:0] HFS_IRQ_FALSE_LOCK = 32'h0000_4000;
+
+localparam real CNCO_LSB_PER_HZ = 4294967296.0 / 15.12e6;
+localparam real FRAME_RATE_HZ = 1800.0;
+localparam real ADC_PER_SYMBOL = 30.4 / 7.56;
+localparam int MAX_SEGMENTS = 4;
+
+// 12 dB in the MER register's 1/256 octave, between a lock one frame rate off and 20 dB
+localparam int MER_THRESHOLD = 1021;
+localparam real MER_DB_PER_LSB = 0.011759;
+
+int                               heads_marks_file;
+int                               heads_wraps;
+logic                             heads_have_last;
+logic           [PHASE_IDX_W-1:0] heads_last_phase;
+logic           [FRAME_IDX_W-1:0] heads_last_index;
+hfs_axis_user_t                   heads_user;
+
+// Table wraps seen on the stream
+always @(posedge clk_core) begin
+  heads_user = m_axis_tuser;
+  if (!rst_core_n) begin
+    heads_have_last = 1'b0;
+  end else if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+    if (heads_have_last && heads_user.frame == heads_last_index + 1'b1 &&
+          heads_user.phase < heads_last_phase)
+      heads_wraps++;
+    heads_have_last  = 1'b1;
+    heads_last_phase = heads_user.phase;
+    heads_last_index = heads_user.frame;
+  end
+end
+
+task automatic heads_mark(input int kind);
+  $fwrite(heads_marks_file, "%0d %0d\n", kind, cycle);
+  $fflush(heads_marks_file);
+endtask
+
+function automatic int heads_frame_symbols();
+  return pre_len + post_len + (1 << degree) - 1 + CARRIERS;
+endfunction
+
+function automatic longint heads_frame_cycles();
+  return longint'(FRAME_CYCLES) * longint'(heads_frame_symbols()) / 4200;
+endfunction
+
+function automatic real heads_residual_hz(input real cfo_hz, input logic [31:0] word);
+  return cfo_hz - real'($signed(word)) / CNCO_LSB_PER_HZ;
+endfunction
+
+task automatic heads_commit(input string what, output logic [31:0] status);
+  int polls;
+  reg_write(HFS_COMMIT_OFFSET, 1);
+  polls = 0;
+  do begin
+    serve(256);
+    reg_read(HFS_COMMIT_STATUS_OFFSET, status);
+    polls++;
+  end while (status[0] && polls < 2000);
+  check(!status[0], {what, ": commit still busy after 2000 polls"});
+  check(!status[8], $sformatf("%s: commit rejected, status 0x%08h", what, status));
+endtask
+
+// Head mode and table of another generator run into the shadow set and staging bank
+task automatic heads_program_mode(input string dir);
+  string saved;
+  saved   = gen_dir;
+  gen_dir = dir;
+  read_generator();
+  gen_dir = saved;
+  reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
+  reg_write(HFS_ACQ_PN_OFFSET, 32'(pn_taps) | 32'(pn_base << 16));
+  reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(20 << 16));
+  for (int k = 0; k < phase_count; k++)
+    reg_write(HFS_PHASE_STAGE_OFFSET + 16'(4 * k), phase_state[k]);
+endtask
+
+// Alias check on, and identification may wait out the longest ambiguous run
+task automatic heads_setup();
+  logic [31:0] value;
+  int          retries;
+  int          alias_heads;
+  if (!$value$plusargs("alias_heads=%d", alias_heads)) alias_heads = 2;
+  reg_read(HFS_TABLE_STATUS_OFFSET, value);
+  retries = int'(value[8:0]) + 1 > 4 ? int'(value[8:0]) + 1 : 4;
+  if (retries > 15) retries = 15;
+  $display("TOP: %0d-entry table, longest ambiguous run %0d, no unique difference %0d, %0d retries",
+           phase_count, value[8:0], value[16], retries);
+  reg_write(HFS_ACQ_ALIAS_OFFSET, alias_heads);
+  reg_write(HFS_ACQ_IDENT_OFFSET, retries);
+  heads_commit("setup commit", value);
+endtask
+
+// First valid frame, then every frame until the stimulus ends
+task automatic heads_rotating(output string figure);
+  logic   [31:0] value;
+  longint        frame_cycles;
+  int            wraps_wanted;
+  frame_cycles = heads_frame_cycles();
+  heads_setup();
+
+  while (frames_delivered == 0 && cycle - core_reset_cycle <= 12 * frame_cycles) serve(4096);
+  $display("TOP-ACQ %0d %0d", seed,
+           first_frame_cycle == 0 ? -1 : longint'(first_frame_cycle - core_reset_cycle));
+
+  while (!stim_done && cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES) serve(4096);
+  check(lock_count > 0, "lock never reached");
+  check(frames_delivered >= frames_wanted, $sformatf(
+        "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+  if ($value$plusargs("wraps=%d", wraps_wanted))
+    check(heads_wraps >= wraps_wanted, $sformatf(
+          "%0d table wraps on the stream, %0d wanted", heads_wraps, wraps_wanted));
+  figure = $sformatf(
+      "top_rotating: seed %0d, %0d-entry table, first valid frame after %.3f frames, %0d delivered, %0d wraps",
+      seed,
+      phase_count,
+      first_frame_cycle == 0 ? -1.0 :
+            real'(first_frame_cycle - core_reset_cycle) / real'(frame_cycles),
+      frames_delivered,
+      heads_wraps
+  );
+endtask
+
+// Commit of non-mode fields while locked
+task automatic heads_quiet_commit();
+  logic [31:0] losses;
+  logic [31:0] drops;
+  logic [31:0] value;
+  int          gaps;
+  int          target;
+  reg_read(HFS_LOSS_COUNT_OFFSET, losses);
+  reg_read(HFS_DROP_COUNT_OFFSET, drops);
+  gaps = frame_gaps;
+  check(was_locked, "not locked before the non-mode commit");
+  reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(40 << 8));
+  reg_write(HFS_ACQ_LOSS_OFFSET, 32'(5) | 32'(2 << 8));
+  heads_commit("non-mode commit", value);
+  check(value[2], "derived tables invalid after a non-mode commit");
+  heads_mark(2);
+
+  target = frames_delivered + 3;
+  while (frames_delivered < target && cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
+    begin
+    serve(4096);
+    check(was_locked, $sformatf("lock lost after the non-mode commit (state %0d)", acq_state[2:0]));
+  end
+  check(frames_delivered >= target, "fewer than 3 frames after the non-mode commit");
+  reg_read(HFS_LOSS_COUNT_OFFSET, value);
+  check(value == losses, $sformatf("LOSS_COUNT %0d to %0d over the non-mode commit", losses, value
+        ));
+  reg_read(HFS_DROP_COUNT_OFFSET, value);
+  check(value == drops, $sformatf("DROP_COUNT %0d to %0d over the non-mode commit", drops, value));
+  check(frame_gaps == gaps, $sformatf(
+        "frame index gaps %0d to %0d over the non-mode commit", gaps, frame_gaps));
+endtask
+
+// Mode commits at the seams between generator runs, half a frame ahead of each seam
+task automatic heads_mode_change(output string figure);
+  int                     file;
+  int                     segments;
+  string                  dir          [MAX_SEGMENTS];
+  longint                 seam         [MAX_SEGMENTS];
+  logic            [31:0] value;
+  logic            [31:0] drops;
+  logic            [31:0] discards;
+  int                     gaps;
+  int                     locks;
+  int                     delivered;
+  longint                 lead;
+  longint unsigned        commit_cycle;
+  string                  relocks;
+  file = $fopen({gen_dir, "/seams.txt"}, "r");
+  check(file != 0, {"no seams.txt in ", gen_dir});
+  if (file == 0) return;
+  segments = 0;
+  while (segments < MAX_SEGMENTS && $fscanf(
+      file, " %s %d", dir[segments], seam[segments]
+  ) == 2)
+    segments++;
+  $fclose(file);
+  check(segments >= 2, "fewer than two stimulus segments");
+  stream_broken = 1'b1;
+  relocks       = "";
+  heads_setup();
+
+  wait_frames(2);
+  heads_quiet_commit();
+
+  for (int s = 1; s < segments; s++) begin
+    lead = longint'(0.5 * ADC_PER_SYMBOL * real'(heads_frame_symbols()));
+    while (stim_samples < seam[s-1] - lead &&
+             cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
+    serve(4096);
+    check(was_locked, $sformatf("not locked before the commit of segment %0d", s));
+    reg_read(HFS_DROP_COUNT_OFFSET, drops);
+    reg_read(HFS_MODE_DISCARD_COUNT_OFFSET, discards);
+    gaps  = frame_gaps;
+    locks = lock_count;
+    heads_program_mode(dir[s]);
+    heads_commit($sformatf("mode commit of segment %0d", s), value);
+    commit_cycle = cycle;
+    heads_mark(1);
+    $display("TOP: segment %0d (%0d-entry table, degree %0d) committed at cycle %0d", s,
+             phase_count, degree, cycle);
+
+    // Relock and three frames of the new mode
+    delivered = -1;
+    while ((delivered < 0 || frames_delivered < delivered + 3) &&
+             cycle - commit_cycle <= 14 * heads_frame_cycles() &&
+             cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES) begin
+      serve(4096);
+      if (delivered < 0 && lock_count > locks) delivered = frames_delivered;
+    end
+    check(lock_count > locks, $sformatf("no relock after the commit of segment %0d", s));
+    check(delivered >= 0 && frames_delivered >= delivered + 3, $sformatf(
+          "fewer than 3 frames after the relock in segment %0d", s));
+    relocks = {relocks, $sformatf(" %.2f", real'(cycle - commit_cycle) / heads_frame_cycles())};
+
+    // Every frame missing on the stream was dropped or discarded by the commit
+    reg_read(HFS_DROP_COUNT_OFFSET, value);
+    drops = value - drops;
+    reg_read(HFS_MODE_DISCARD_COUNT_OFFSET, value);
+    discards = value - discards;
+    $display("TOP: segment %0d: %0d index gaps, %0d drops, %0d discards", s, frame_gaps - gaps,
+             drops, discards);
+    check(discards >= 1, $sformatf("the commit of segment %0d discarded nothing", s));
+    check(frame_gaps - gaps == int'(drops + discards), $sformatf(
+          "segment %0d: %0d frames missing, %0d drops and %0d discards counted",
+          s,
+          frame_gaps - gaps,
+          drops,
+          discards
+          ));
+  end
+  figure = $sformatf(
+      "top_mode_change: %0d mode commits, frames from commit to three new frames:%s",
+      segments - 1,
+      relocks
+  );
+endtask
+
+// A lock one frame rate off, caught by the MER rule, then the right lock
+task automatic heads_false_lock(output string figure);
+  real           cfo_hz;
+  real           residual;
+  real           worst;
+  logic   [31:0] value;
+  logic   [31:0] false_locks;
+  logic   [31:0] word;
+  int            mer_frames;
+  int            locks;
+  int            target;
+  logic          coarse_seen;
+  longint        limit;
+  if (!$value$plusargs("cfo_hz=%f", cfo_hz)) cfo_hz = 0.0;
+  if (!$value$plusargs("mer_frames=%d", mer_frames)) mer_frames = 3;
+  stream_broken = 1'b1;
+  limit         = longint'(max_frames) * FRAME_CYCLES;
+
+  // Carrier NCO held one frame rate above the offset, coarse stages bypassed
+  word          = 32'(longint'($floor((cfo_hz + FRAME_RATE_HZ) * CNCO_LSB_PER_HZ + 0.5)));
+  reg_write(HFS_ACQ_COARSE_OFFSET, 32'(1) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+  reg_write(HFS_TRK_HOLD_FREQ_OFFSET, word);
+  reg_write(HFS_TRK_CTRL_OFFSET,
+            32'(3) | 32'(4) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+  reg_write(HFS_ACQ_ALIAS_OFFSET, 0);
+  reg_write(HFS_ACQ_MER_OFFSET, 32'(MER_THRESHOLD) | 32'(mer_frames << 16));
+  reg_write(HFS_IRQ_ENABLE_OFFSET, 32'h3FFF | HFS_IRQ_FALSE_LOCK);
+  heads_commit("hold commit", value);
+  reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, false_locks);
+
+  while (lock_count == 0 && cycle - core_reset_cycle <= limit) serve(4096);
+  check(lock_count == 1, "no lock with the NCO held");
+  reg_read(HFS_TRK_CFO_OFFSET, value);
+  residual = heads_residual_hz(cfo_hz, value);
+  $display("TOP: held lock at cycle %0d, residual %.1f Hz", cycle, residual);
+  check(residual < -FRAME_RATE_HZ + 200.0 && residual > -FRAME_RATE_HZ - 200.0, $sformatf(
+        "held lock %.1f Hz off, not one frame rate", residual));
+
+  // Release the hold and the bypass while locked, with the alias check still off
+  reg_write(HFS_ACQ_COARSE_OFFSET, 32'(0) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+  reg_write(HFS_TRK_CTRL_OFFSET,
+            32'(3) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+  heads_commit("release commit", value);
+
+  // The MER rule drops the lock and returns to the coarse stages
+  while (was_locked && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (cycle % (FRAME_CYCLES / 4) < 4096) begin
+      reg_read(HFS_MER_OFFSET, value);
+      $display("TOP: MER register %0d (%.1f dB) at frame %.2f", value[15:0],
+               real'(value[15:0]) * MER_DB_PER_LSB, real'(cycle - core_reset_cycle) / FRAME_CYCLES);
+    end
+  end
+  check(!was_locked, "the false lock was never dropped");
+  heads_mark(3);
+  $display("TOP: false lock dropped at cycle %0d (frame %.2f)", cycle,
+           real'(cycle - core_reset_cycle) / FRAME_CYCLES);
+  reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, value);
+  check(value == false_locks + 1, $sformatf(
+        "FALSE_LOCKS %0d to %0d over the drop", false_locks, value));
+  reg_read(HFS_IRQ_STATUS_OFFSET, value);
+  check((value & HFS_IRQ_FALSE_LOCK) != 0, $sformatf(
+        "IRQ_STATUS 0x%08h without FALSE_LOCK after the drop", value));
+  check(irq, "irq low with FALSE_LOCK set and enabled");
+  reg_write(HFS_IRQ_STATUS_OFFSET, HFS_IRQ_FALSE_LOCK);
+
+  coarse_seen = 1'b0;
+  locks       = lock_count;
+  while (lock_count == locks && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (acq_state[2:0] == 3'(HFS_ACQ_COARSE1) || acq_state[2:0] == 3'(HFS_ACQ_COARSE2))
+      coarse_seen = 1'b1;
+  end
+  check(coarse_seen, "no coarse stage between the drop and the relock");
+  check(lock_count > locks, "no relock after the false lock");
+  heads_mark(4);
+
+  // Every locked estimate after the relock sits within a fraction of the frame rate
+  worst  = 0.0;
+  target = frames_delivered + 3;
+  while (frames_delivered < target && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (was_locked) begin
+      reg_read(HFS_TRK_CFO_OFFSET, value);
+      residual = heads_residual_hz(cfo_hz, value);
+      if (residual > worst || -residual > worst) worst = residual < 0 ? -residual : residual;
+      check(residual < FRAME_RATE_HZ / 4 && residual > -FRAME_RATE_HZ / 4, $sformatf(
+            "residual %.1f Hz after the relock", residual));
+    end
+  end
+  check(frames_delivered >= target, "fewer than 3 frames after the relock");
+  figure = $sformatf(
+      "top_false_lock: dropped at frame %.2f, worst residual %.1f Hz after the relock",
+      real'(cycle - core_reset_cycle) / FRAME_CYCLES,
+      worst
+  );
+endtask
+
+task automatic heads_scenario(output string figure);
+  heads_marks_file = $fopen("top_marks.txt", "w");
+  $fwrite(heads_marks_file, "# kind cycle\n");
+  heads_wraps     = 0;
+  heads_have_last = 1'b0;
+  case (test_name)
+    "rotating": heads_rotating(figure);
+    "mode_change": heads_mode_change(figure);
+    "false_lock": heads_false_lock(figure);
+    default: check(1'b0, {"unknown test ", test_name});
+  endcase
+  $fclose(heads_marks_file);
+endtask
