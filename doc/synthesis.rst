@@ -100,16 +100,16 @@ with negative setup slack.
 unit      cells   area (um2) setup (ps) failing hold (ps) arrays in flops or logic macros
 ========= ======= ========== ========== ======= ========= ======================== ========================================================================================
 hfs_fe    17,163  2,223      1412.3     0       30.8      1 RAM (400 bits)         none
-hfs_rsmp  149,676 19,883     721.7      0       30.8      23 RAM (6128 bits)       none
+hfs_rsmp  160,301 21,378     677.5      0       30.8      23 RAM (6128 bits)       none
 hfs_corr  122,516 22,000     881.4      0       2.1       11 RAM (9218 bits)       2 x fakeram7_2048x39
-hfs_acq   33,859  4,625      203.3      0       35.7      5 RAM (858 bits)         none
-hfs_trk   32,826  4,433      130.8      0       30.8      3 RAM (2560 bits)        none
-hfs_chest 135,004 23,725     775.3      0       13.0      none                     2 x fakeram7_2048x39
-hfs_pnr   21,412  2,590      756.9      0       30.8      none                     none
+hfs_acq   45,335  6,215      301.9      0       35.7      9 RAM (1332 bits)        none
+hfs_trk   34,523  4,669      390.9      0       30.8      3 RAM (2560 bits)        none
+hfs_chest 135,006 23,726     776.6      0       13.0      none                     2 x fakeram7_2048x39
+hfs_pnr   21,558  2,604      740.8      0       30.8      none                     none
 hfs_fft   64,648  9,179      986.6      0       30.8      30 ROM (24320 bits)      none
-hfs_eq    61,210  7,752      548.2      0       30.8      1 ROM (960 bits)         none
-hfs_sched 26,812  61,249     982.8      0       2.1       1 RAM (296 bits)         6 x fakeram7_2048x39, 76 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
-hfs_regs  146,522 19,044     412.6      0       23.7      4 RAM (9544 bits)        2 x fakeram7_256x32
+hfs_eq    60,820  7,715      548.2      0       30.8      1 ROM (960 bits)         none
+hfs_sched 27,506  61,357     1074.0     0       2.1       1 RAM (296 bits)         6 x fakeram7_2048x39, 76 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
+hfs_regs  69,598  11,772     530.7      0       1.4       3 RAM (7248 bits)        4 x fakeram7_256x32, 2 x fakeregfile_128x64
 hfs_top   stopped
 ========= ======= ========== ========== ======= ========= ======================== ========================================================================================
 
@@ -120,26 +120,43 @@ without the cell suffix):
 unit      startpoint                            endpoint
 ========= ===================================== ======================================
 hfs_fe    u_fifo.rbin[1]                        fifo_rdata[24]
-hfs_rsmp  u_mf.acc_q[229]                       u_mf.acc_q[263]
+hfs_rsmp  u_mf.acc_q[304]                       u_mf.acc_q[341]
 hfs_corr  lane_energy[2]                        u_lanes.lane_energy[10][39]
-hfs_acq   cfg[141]                              corr_flush         
-hfs_trk   cfg[44]                               tnco_upd[94]
+hfs_acq   sym_valid                             corr_flush                            
+hfs_trk   tnco_nominal[0]                       tnco_upd[94]
 hfs_chest g_lane[0].u_lane.u_floor.avg_floor[6] g_lane[0].u_lane.u_floor.threshold[24]
 hfs_pnr   block_row[4]                          mem[10]
 hfs_fft   u_kernel5.s2_2[32]                    u_kernel5.p5_3[32]
 hfs_eq    cfg[3]                                u_mer.level_value[73]
-hfs_sched m_axis_tready                         evt[7]
-hfs_regs  slip_rd[0]                            slip_rsp[2]
+hfs_sched u_taps.u_taps (macro output)          tap_rd_data[46]
+hfs_regs  paddr[6]                              shadow_q[1456]
 ========= ===================================== ======================================
 
 ``hfs_acq`` first missed setup by 264 ps on a path from its configuration port
 to ``corr_req.first``, which ran through the sum ``pre_len + post_len - margin``
 and a 32-bit add with no register on the way. The request offsets are now
-registered, and the row above is the run after that change. The 131 ps left in ``hfs_trk`` are also thin for a layout,
-because its worst stage holds a barrel shift and two 32-bit adds. The hold slack of 2.1 ps in ``hfs_corr``
+registered. With the head-phase identification, the MER rule and the mode
+commit it missed by 242 ps again, on paths from ``cfg``, ``mode_commit`` and
+the MER inputs through the state decision to ``corr_flush``. The limits and
+geometry it takes from ``cfg``, the commit pulse, the MER report, the answer
+of ``hfs_trk`` and the ratios of ``hfs_acq_metric`` are now registered, and
+the row above is the run after that change and after the unit was split into
+four files, which made the synthesized logic restructure the ``state_change``
+buffer tree and cost 38 ps. The worst stage of ``hfs_trk``, a barrel shift and
+two 32-bit adds with 131 ps of slack, is now spread over three states. The hold slack of 2.1 ps in ``hfs_corr``
 and ``hfs_sched`` is an input port that drives a macro pin directly (write
 data in ``hfs_corr``, write address in ``hfs_sched``), against the macro's
 hold time of 50 ps.
+
+``hfs_regs`` dropped from 19,044 to 11,772 um2 when the phase-table banks,
+the shifts and the reader copies moved into RAMs. The slip indices fill
+exactly 4,096 bits and stay in flops, with the ``hit`` and ``ambiguous`` bits
+that a mode commit clears at once. Its hold slack of 1.4 ps is a flop that
+drives the write data of a reader-table macro. In ``hfs_sched`` the events
+are now registered. On the netlist of ``make synth-hfs_sched``,
+``find_timing_paths -from m_axis_tready -to [all_outputs] -unconstrained``
+finds no path, and the port's only endpoints are the skid buffer's count and
+read pointer, with 1,669 ps of slack.
 
 Every endpoint of a clock domain crossing in ``hfs_fe`` (135 endpoints) lies
 in an ``hfs_sync`` chain, in the destination register of an ``hfs_hs_sync``,

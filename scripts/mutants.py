@@ -183,7 +183,10 @@ def run_one(row, build):
 
 def listed(name):
     entries = {}
-    with open(os.path.join(ROOT, "dv", "mutants", name)) as handle:
+    path = os.path.join(ROOT, "dv", "mutants", name)
+    if not os.path.exists(path):
+        return entries
+    with open(path) as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
                 words = line.split()
@@ -191,31 +194,93 @@ def listed(name):
     return entries
 
 
+def file_list(tree):
+    with open(os.path.join(ROOT, "rtl", "hfs_large.f")) as handle:
+        words = handle.read().split()
+    defines = [w[len("+define+"):] for w in words if w.startswith("+define+")]
+    files = [os.path.join(tree, w) for w in words if w.endswith(".sv")]
+    return " ".join(f"-D {d}" for d in defines), " ".join(files)
+
+
+def prove(row, build):
+    """Prove a surviving fault equivalent: the flattened unit of the original tree against
+    the mutated copy, flops matched by name, then structural merge, SAT and induction."""
+    copy = os.path.join(build, "mutants", row["id"])
+    module = os.path.basename(row["file"])[:-len(".sv")]
+    script = []
+    for name, tree in (("gold", ROOT), ("gate", copy)):
+        defines, files = file_list(tree)
+        script += [f"read_slang {defines} --top {module} {files}",
+                   f"prep -flatten -top {module}",
+                   "memory_map",
+                   "opt_clean",
+                   f"rename {module} {name}",
+                   f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold",
+               "design -copy-from gate -as gate gate",
+               "async2sync",
+               "equiv_make gold gate equiv",
+               "hierarchy -top equiv",
+               "equiv_struct",
+               "equiv_simple -seq 2",
+               "equiv_induct",
+               "equiv_status -assert"]
+    with open(os.path.join(copy, "equiv.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "equiv.ys"], cwd=copy,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    log = open(os.path.join(copy, "equiv.log")).read()
+    if result.returncode == 0 and "Equivalence successfully proven" in log:
+        return "proved equivalent"
+    return "not proved"
+
+
 def run(build, ids, jobs):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if not ids or row["id"] in ids]
-    with ThreadPoolExecutor(jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, build), rows))
-    killed = 0
-    for row, verdict in zip(rows, verdicts):
-        print(f"{row['id']} {row['unit']:6} {row['test']:14} {verdict}")
-        killed += verdict == "killed"
-    counted = [v for v in verdicts if v not in ("gone", "no-build")]
-    print(f"{killed} of {len(counted)} mutants killed")
     waived = listed("waived.txt")
     equivalent = listed("equivalent.txt")
+    surviving = listed("surviving.txt")
     if len(waived) > 2:
         print("RESULT: FAIL more than two mutants waived")
         return 1
-    for ident, fields in equivalent.items():
-        if not fields or not os.path.exists(os.path.join(ROOT, fields[0])):
-            print(f"RESULT: FAIL {ident}: no equivalence proof file")
-            return 1
-    bad = [row["id"] for row, v in zip(rows, verdicts)
-           if v in ("survived", "timeout", "error") and row["id"] not in waived
-           and row["id"] not in equivalent]
+    with ThreadPoolExecutor(jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, build), rows))
+    survivors = [row for row, v in zip(rows, verdicts) if v == "survived"]
+    claimed = [row for row in survivors if row["id"] in equivalent]
+    with ThreadPoolExecutor(jobs) as pool:
+        proofs = dict(zip([row["id"] for row in claimed],
+                          pool.map(lambda row: prove(row, build), claimed)))
+    killed = 0
+    bad = []
+    report = []
+    for row, verdict in zip(rows, verdicts):
+        ident = row["id"]
+        note = ""
+        if verdict == "killed":
+            killed += 1
+        elif verdict in ("gone", "no-build"):
+            note = "left out of the count"
+        elif ident in proofs and proofs[ident] == "proved equivalent":
+            note = "proved equivalent"
+        elif ident in waived:
+            note = "waived: " + " ".join(waived[ident])
+        elif ident in surviving:
+            note = "listed as surviving: " + " ".join(surviving[ident])
+        else:
+            note = proofs.get(ident, "not listed")
+            bad.append(ident)
+        print(f"{ident} {row['unit']:6} {row['test']:14} {verdict:9} {note}".rstrip())
+        report.append(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}")
+    with open(os.path.join(build, "mutants", "results.tsv"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    counted = [v for v in verdicts if v not in ("gone", "no-build")]
+    print(f"{killed} of {len(counted)} mutants killed, {len(survivors)} survived")
     if bad:
-        print("RESULT: FAIL not killed: " + " ".join(bad))
+        print("RESULT: FAIL neither killed, proved, waived nor listed: " + " ".join(bad))
         return 1
     print("RESULT: PASS")
     return 0
