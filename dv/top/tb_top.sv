@@ -668,6 +668,7 @@ module tb_top;
                frame_user.frame);
       @(negedge clk_core);
       rst_core_n  = 1'b0;
+      agc_loop_on = 1'b0;
       reset_cycle = cycle;
 
       // A transfer in reset never completes
