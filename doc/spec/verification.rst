@@ -769,10 +769,15 @@ The last run of ``make mutants`` gave:
 ========== =============================================================
 outcome    rows
 ========== =============================================================
-killed     23 of the 27 counted rows
+killed     24 of the 28 counted rows
 proved     M17 (phasor shift, 30 s) and M21 (equalizer operand width, 70 s)
 waived     M20 (matched-filter half span: equal arms at equality, the proof
            on the 129-tap history did not finish in 20 minutes) and M28 (FFT
            read flag's reset value, overwritten at every pass start)
 left out   M08 (its line was rewritten), M19 (does not build)
 ========== =============================================================
+
+M15 (the frame event's update taken on every cycle without a state change)
+survived its first test, ``acq_cfo0``, because the frame index of the events was
+not checked. The acquisition testbench now checks that every locked event
+carries the next index, and the row runs against ``acq_rotate``, which kills it.
