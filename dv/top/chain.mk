@@ -1,7 +1,7 @@
 # Every unit of the running chain against the model, from its own recorded traffic
 CHAIN_DIRS := links corr acq trk chest pnr sched fe0 fe1
-CHAIN_FE_small := fe0
-CHAIN_FE_large := fe0 fe1
+CHAIN_FE_small_chain := fe0
+CHAIN_FE_large_chain := fe0 fe1
 CHAIN_UNITS := rsmp corr acq trk chest pnr fft eq
 
 # A checker that dies without a verdict still fails the test
@@ -19,12 +19,12 @@ chain_test = rm -rf $(addprefix $(2)/,$(CHAIN_DIRS)) && mkdir -p $(addprefix $(2
 CHAIN_STIMULUS := $(TOP_AWGN) --frames 16 --seed 22 --snr 25 --cfo 100000 --sco 50
 CHAIN_PLUSARGS := +test=bittrue +seed=22 +frames=7 +max_frames=16
 
-$(eval $(call hfs_cmd_test,top_bittrue,$(TOP_BUILD),\
-  $(call chain_test,small,$(BUILD)/top_bittrue,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
+$(eval $(call hfs_cmd_test,top_bittrue,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
 
 $(BUILD)/results/top_bittrue.res: $(MODEL_TOOLS)
 
-$(eval $(call hfs_cmd_test,top_bittrue_large,$(TOP_BUILD_LARGE),\
-  $(call chain_test,large,$(BUILD)/top_bittrue_large,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
+$(eval $(call hfs_cmd_test,top_bittrue_large,$(call top_build_on,large_chain),\
+  $(call chain_test,large_chain,$(BUILD)/top_bittrue_large,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
 
 $(BUILD)/results/top_bittrue_large.res: $(MODEL_TOOLS)

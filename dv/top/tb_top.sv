@@ -232,17 +232,20 @@ module tb_top;
   // APB master
   task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
+    // The bus is driven with blocking writes on the falling edge. Nonblocking writes here
+    // would be copied to every inlined call site, which made the model several times slower.
     int waits;
     @(posedge clk_core);
-    paddr   <= addr;
-    pwrite  <= write;
-    pwdata  <= wdata;
-    pstrb   <= 4'hF;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    @(posedge clk_core);
-    penable <= 1'b1;
-    waits = 0;
+    @(negedge clk_core);
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = wdata;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk_core);
+    penable = 1'b1;
+    waits   = 0;
     do begin
       @(posedge clk_core);
       waits++;
@@ -250,8 +253,9 @@ module tb_top;
     check(pready, $sformatf("APB transfer at 0x%04h never completed", addr));
     rdata = prdata;
     error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    @(negedge clk_core);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   // Read whose setup phase is the cycle that follows the current falling edge

@@ -207,7 +207,9 @@ bind hfs_sched top_axis_probe axis_vectors (
     .tlast (m_axis_tlast)
 );
 
-// Both ends of every connection in hfs_top (with +chain)
+// Both ends of every connection in hfs_top (with +chain). They are built only into the
+// model of top_bittrue, because these wide probes slow every other run several times.
+`ifdef HFS_TOP_LINKS
 bind hfs_rsmp top_link_probe #(
     .WIDTH($bits({sym_meta, sym_iq})),
     .NAME ("sym.rsmp")
@@ -1445,3 +1447,5 @@ bind hfs_chest top_link_probe #(
     .valid(1'b1),
     .data ({long_echo, span_echo})
 );
+
+`endif

@@ -10,15 +10,25 @@ TOP_ANTENNAS_small := 1
 TOP_ANTENNAS_large := 2
 TOP_TAPS_small := 32
 TOP_TAPS_large := 64
+TOP_OUT_small_chain := $(BUILD)/top_model_chain
+TOP_OUT_large_chain := $(BUILD)/top_model_large_chain
+TOP_SIM_small_chain := $(TOP_OUT_small_chain)/obj/sim
+TOP_SIM_large_chain := $(TOP_OUT_large_chain)/obj/sim
+TOP_ANTENNAS_small_chain := 1
+TOP_ANTENNAS_large_chain := 2
 TOP_OUT := $(TOP_OUT_small)
 TOP_SIM := $(TOP_SIM_small)
 
+# Model name, file list, extra Verilator flags. The chain models add the connection probes.
 define top_model_rule
-$$(TOP_SIM_$(1)): $$(TOP_TB) $$(TOP_TB_INC) $$(filter %.sv,$$(shell cat rtl/hfs_$(1).f 2>/dev/null)) rtl/hfs_$(1).f
-	$$(VERILATOR) $$(VL_SIM_FLAGS) -Idv/top -f rtl/hfs_$(1).f $$(TOP_TB) --top-module tb_top \
+$$(TOP_SIM_$(1)): $$(TOP_TB) $$(TOP_TB_INC) $$(filter %.sv,$$(shell cat rtl/hfs_$(2).f 2>/dev/null)) rtl/hfs_$(2).f
+	$$(VERILATOR) $$(VL_SIM_FLAGS) $(3) -Idv/top -f rtl/hfs_$(2).f $$(TOP_TB) --top-module tb_top \
 	  --timescale 1ps/1ps -Mdir $$(TOP_OUT_$(1))/obj -o sim
 endef
-$(foreach build,small large,$(eval $(call top_model_rule,$(build))))
+$(eval $(call top_model_rule,small,small,))
+$(eval $(call top_model_rule,large,large,))
+$(eval $(call top_model_rule,small_chain,small,+define+HFS_TOP_LINKS))
+$(eval $(call top_model_rule,large_chain,large,+define+HFS_TOP_LINKS))
 
 $(TOP_EVAL): dv/top/top_eval.c $(MODEL_LIB) $(MODEL_HDR)
 	@mkdir -p $(@D)
