@@ -97,3 +97,10 @@ $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)
 
 # Further top-level test groups, each in its own file beside this one
 include $(sort $(filter-out dv/top/unit.mk,$(wildcard dv/top/*.mk)))
+
+# The models build as jobs of their own, and a top-level test starts only when they are
+# built, so no test slot sits waiting on a model lock while unit tests could run
+.PHONY: top-models
+top-models: $(TOP_SIM_small) $(TOP_SIM_large) $(TOP_SIM_small_chain) $(TOP_SIM_large_chain) \
+  $(TOP_EVAL) $(MODEL_TOOLS)
+$(patsubst %,$(BUILD)/results/%.res,$(filter top_%,$(TESTS))): | top-models
