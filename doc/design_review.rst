@@ -270,7 +270,7 @@ Found while building the units
        sampling phase wandered.
      - serious
      - The error is Re(conj(R0) (R+1 - R-1)).
-     - trk_dpll, acq_cfo0, top_mer, top_cfo (both still miss their figures)
+     - trk_dpll, acq_cfo0, top_mer, top_cfo
    * - DR-31
      - With register reset values the coarse stage ran with a delay of 0, and
        the correlator's range assertion fired after a core reset.
@@ -292,8 +292,9 @@ Found while building the units
        event carries the discard mark and frames in flight would run PN removal
        with the new table.
      - serious
-     - Open: hfs_acq needs a commit input.
-     - None. Listed as a known issue.
+     - The acquisition unit takes the commit pulse, discards the frames in
+       flight and restarts code search (DR-44).
+     - acq_mode_commit, sched_mode_discard, top_mode_change
    * - DR-34
      - The acquisition unit's CIR request offset ran from the configuration
        inputs through a 32-bit add to its request port in one cycle, 264 ps
@@ -301,3 +302,225 @@ Found while building the units
      - serious
      - The request offsets are registered.
      - make synth (hfs_acq)
+
+Accuracy, head phases, channels and the large build
+---------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-35
+     - White noise over the whole ADC band aliases through the cubic Farrow
+       onto the signal band, which adds 1.66 dB of in-band noise and cost 1.5
+       dB of MER at 25 dB.
+     - serious
+     - An 11-tap half-band anti-alias filter at the input rate ahead of the
+       Farrow.
+     - rsmp_random, rsmp_tone, top_mer
+   * - DR-36
+     - The loops had not settled at lock, so the first locked frames carried
+       -0.13 symbol and up to 19 Hz.
+     - serious
+     - Both loops run at full gain until they settle. The first timing update
+       only aligns the phase, which is the one-time half-symbol step before
+       lock.
+     - top_mer, top_cfo, the top_mer_sco cases
+   * - DR-37
+     - Code-search peaks measured before a loop's previous update had reached
+       the symbols were used again, so the full-gain loops rang by 0.45 symbol.
+     - serious
+     - A loop uses only peaks measured after its last update applied.
+     - acq_alias_0db, top_mer_sco100_t50
+   * - DR-38
+     - The confirmation head reports no early and late values, and a timing
+       step moves the sampling instants without the carrier phase, so at 50 and
+       100 ppm the loops settle only in the third locked frame.
+     - serious
+     - Open. Early and late values in the confirmation report, and a carrier
+       phase step with each timing step.
+     - top_mer_sco50 and top_mer_sco100 cases (known failures)
+   * - DR-39
+     - The symbol-spaced early-late detector reads the skirt of a second path,
+       a bias of 0.144 symbol for a -6 dB path at 1.5 symbols.
+     - moderate
+     - Open. Early and late correlations half a symbol either side, from the
+       two-samples-per-symbol stream during the head.
+     - trk_ted (known failure)
+   * - DR-40
+     - With a rotating head whose shift puts 2b beyond G, the base-sequence
+       peak lies L before t0 + b and confirmation always missed.
+     - serious
+     - The peak offset is b or b - L, whichever window overlaps more head
+       chips.
+     - acq_rotate
+   * - DR-41
+     - The drift learned across the half-symbol step before lock spoiled every
+       later slip lookup.
+     - serious
+     - A miss with a nonzero drift is looked up again with drift 0.
+     - acq_ambiguous
+   * - DR-42
+     - With rotating heads the D = 50 window reached into the body, and the
+       frame-rate alias check assumed a shift of 0.
+     - serious
+     - The alias windows sit at t0 + b on heads with b + 32 <= G - L.
+     - acq_rotate, top_rotating
+   * - DR-43
+     - With the alias resolution off, a lock 1,800 Hz off was never left.
+     - serious
+     - The MER rule (ACQ_MER) drops such a lock to the coarse stages, counts it
+       and raises FALSE_LOCK. At the top level a lock exactly one frame rate
+       off shifts the body by one carrier with clean decisions, so the MER
+       estimate reads 16.8 dB at 20 dB and the rule does not fire. That case is
+       open.
+     - acq_false_lock, top_false_lock (known failure)
+   * - DR-44
+     - A head-mode commit changed the configuration and the table answer under
+       a waiting correlator request, and frames of the old mode stayed in
+       flight.
+     - serious
+     - The waiting request is held until it is taken or flushed, code search
+       restarts on the registered commit pulse, and the scheduler counts each
+       discarded frame.
+     - acq_mode_commit, sched_mode_discard, top_mode_change
+   * - DR-45
+     - With the registered table read, a request issued in the cycle the phase
+       changed carried the previous head's state.
+     - serious
+     - Requests wait until the table index has been steady for the read
+       latency.
+     - acq_rotate, acq_ambiguous, acq_ident_fail
+   * - DR-46
+     - Frames locked before the alias check has measured its heads are
+       delivered 1,800 Hz off (FH420, seed 201, frame 0 at -3.2 dB).
+     - serious
+     - Open. Hold the output until the programmed alias measurements are done.
+     - top_rotating (known failure)
+   * - DR-47
+     - With an ambiguous phase table the alias check moved a correct lock 1,800
+       Hz off after the fourth locked head.
+     - serious
+     - Open.
+     - top_table_ambiguous (known failure)
+   * - DR-48
+     - The phase-table banks and derived tables sat in flops behind 256- and
+       511-way multiplexers, and hfs_regs took 19,044 um2.
+     - moderate
+     - RAMs with a read latency of one cycle, readers adapted. hfs_regs now
+       takes 11,772 um2.
+     - regs_tables, regs_commit, synth-hfs_regs
+   * - DR-49
+     - APB reads of a table page compete with the commit sequencer for the bank
+       RAM's read port.
+     - serious
+     - The read in the APB setup cycle has priority, and the sequencer waits
+       one cycle, which adds one cycle of BUSY per read.
+     - regs_table_reads
+   * - DR-50
+     - Table RAMs are not reset, so pages would show stale words after a core
+       reset.
+     - moderate
+     - Per-entry flags, reset to 0, mask the RAM words.
+     - regs_reset
+   * - DR-51
+     - TREADY reached the scheduler's event outputs combinationally.
+     - moderate
+     - The events are registered.
+     - sched tests, top_stall, STA query on synth-hfs_sched
+   * - DR-52
+     - The resampler's rate register reset to 0, and the MER status was
+       undefined until the first equalized frame.
+     - serious
+     - The rate register resets to the nominal rate and the equalizer's
+       response is reset.
+     - regs_reset, eq_small, eq_large, top_reset_values
+   * - DR-53
+     - The large build counted one FIFO flush twice, because the antennas
+       finish their handshakes in different cycles.
+     - minor
+     - One pulse once every antenna is through.
+     - top_reset_adc_large
+   * - DR-54
+     - An echo at 400 symbols at FH420 (m = 20) puts no chips in the CIR
+       window, and the long-echo flag was tied to 0.
+     - serious
+     - The long-echo scan raises the span warning and the long-echo flag.
+     - echo_fh420_250, echo_fh420_400, echo_fh945_800, echo_fh420_beyond,
+       top_echo_beyond
+   * - DR-55
+     - Taps of an echo between L - m and G keep their aliased delay (an echo at
+       300 appears at 45 with 0.39 of its amplitude).
+     - serious
+     - Open. The scan publishes the true delays, but the channel estimate, PN
+       removal and frame store do not use them yet.
+     - top_echo_guard (known failure)
+   * - DR-56
+     - After a long common fade the first coarse stage applies a correction
+       measured on noise, and the carrier NCO walks one D = 10 period off, so
+       the block does not reacquire.
+     - serious
+     - Open. Skip a coarse correction measured on noise.
+     - top_fade_all (known failure)
+   * - DR-57
+     - With the alias check at its reset value of 0, two of seven channel seeds
+       locked 1,800 Hz off with no offset in the stimulus.
+     - serious
+     - Open. The channel tests check every locked estimate against the
+       stimulus.
+     - top_echo_beyond, top_fade_all (known failures)
+   * - DR-58
+     - The top level compared only the resampler, the FFT and the equalizer
+       with the model.
+     - moderate
+     - Every unit is compared on its own recorded traffic, and both ends of
+       every connection are compared.
+     - top_bittrue
+   * - DR-59
+     - The front end's configuration in force in the ADC domain cannot be seen
+       at the ports.
+     - minor
+     - The specification names cfg_adc as the probe point.
+     - top_bittrue
+   * - DR-60
+     - Two antennas on their own channels at 25 and 15 dB combine 2.4 dB below
+       the better antenna alone at the top level.
+     - serious
+     - Open. The equalizer is bit-true in its own test, so the cause lies
+       upstream.
+     - top_large_mrc (known failure)
+   * - DR-61
+     - The AGC word drifts 34.3 codes from the ideal code after a -20 dB tuner
+       step.
+     - minor
+     - Open.
+     - top_frontend (known failure)
+   * - DR-62
+     - The span warning and long-echo interrupts are not raised in the top-
+       level interrupt tests.
+     - serious
+     - Open.
+     - top_irq_span, top_irq_long_echo (known failures)
+   * - DR-63
+     - The configuration, the commit pulse, the MER input and the coarse result
+       reached the correlator flush in one cycle, 242 ps short.
+     - serious
+     - All of them are registered.
+     - synth-hfs_acq
+   * - DR-64
+     - The tracking unit's worst stage, a barrel shift and two 32-bit adds,
+       kept only 130 ps of slack.
+     - moderate
+     - The stage is split over three states and the gain shifts are registered.
+     - synth-hfs_trk
+   * - DR-65
+     - The double model could not place a path beyond the clean span either, so
+       it could not set the target for long echoes.
+     - moderate
+     - The double model can equalize with the true channel of the run.
+     - model_fading, top_echo_guard

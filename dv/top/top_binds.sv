@@ -208,7 +208,7 @@ bind hfs_sched top_axis_probe axis_vectors (
 );
 
 // Both ends of every connection in hfs_top (with +chain). They are built only into the
-// model of top_bittrue, because these wide probes slow every other run several times.
+// models of top_bittrue, so the other runs do not carry their per-cycle cost.
 `ifdef HFS_TOP_LINKS
 bind hfs_rsmp top_link_probe #(
     .WIDTH($bits({sym_meta, sym_iq})),
