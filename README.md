@@ -292,7 +292,7 @@ Weaknesses found and left:
 - Several testbenches repeat their clock, reset and correlator-model code
   (`dv/acq`, `dv/sync`, `dv/echo`), and the connection probes of `top_binds.sv`
   repeat one bind shape for each of 113 connections.
-- CI is slower than the 30 minutes asked of it: `make test` took about 42 minutes
+- CI is slower than the 30 minutes asked of it: `make test` took 39 minutes
   on this 8-core machine with a fresh build folder, while two synthesis runs held
   two of its cores, and the top-level models alone take about 8 minutes to
   compile. `make mutants` and the lint and elaboration steps come on top.
