@@ -163,11 +163,13 @@ in an ``hfs_sync`` chain, in the destination register of an ``hfs_hs_sync``,
 or on ``fifo_rdata``, which the asynchronous FIFO reads from its ADC-side
 array under the gray pointers.
 
-``hfs_top`` was started as well. Its coarse synthesis took 24 minutes and
-3.6 GB, and the run was stopped during technology mapping after 44 minutes,
-so the whole block has not been timed. The units add up to about 830,000
-cells (the front end counts twice), and a full run of ``hfs_top`` should be
-planned at well over an hour.
+``hfs_top`` was run in both builds (``make synth-hfs_top`` with ``HFS_BUILD``
+small and large). Coarse synthesis took about 70 minutes under a loaded
+machine, and both runs were still in ABC technology mapping of the flattened
+block more than three hours later, when they were stopped, so the whole block
+has not been timed. The units add up to about 830,000 cells (the front end
+counts twice). A hierarchical synthesis, which maps each unit on its own, is
+the next run to try.
 
 What was not run
 ----------------
