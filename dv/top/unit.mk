@@ -22,6 +22,7 @@ TOP_SIM := $(TOP_SIM_small)
 # Model name, file list, extra Verilator flags. The chain models add the connection probes.
 define top_model_rule
 $$(TOP_SIM_$(1)): $$(TOP_TB) $$(TOP_TB_INC) $$(filter %.sv,$$(shell cat rtl/hfs_$(2).f 2>/dev/null)) rtl/hfs_$(2).f
+	@mkdir -p $$(TOP_OUT_$(1))
 	$$(VERILATOR) $$(VL_SIM_FLAGS) $(3) -Idv/top -f rtl/hfs_$(2).f $$(TOP_TB) --top-module tb_top \
 	  --timescale 1ps/1ps -Mdir $$(TOP_OUT_$(1))/obj -o sim
 endef
