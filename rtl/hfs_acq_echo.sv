@@ -1,12 +1,13 @@
 // Long-echo scan of the locked state.
 //
-// Per locked head we ask the correlator for two linear correlations of the
-// head's own PN section: one chunk of the circular lag range and the same chunk
-// moved by L. A path shows in full at its true lag and only in part at the lag
-// L away, so of every pair above the path threshold the stronger one is the
-// path. The circular range is covered in one or two heads, after which the
-// paths found beyond the clean span or beyond G, and the true delays of the
-// paths past L - m, are published until the next complete scan.
+// Per locked head we ask the correlator for linear correlations of the head's
+// own PN section: one chunk of the circular lag range and the same chunk moved
+// by L (and by 2L at L = 255). A path shows in full at its true lag and only in
+// part at the lag L away, so of every pair above the path threshold the stronger
+// one is the path. The circular range is covered in one or two heads, after
+// which the paths found beyond the clean span or beyond G, and the true delays
+// of the paths past L - m, are published until the next complete scan. Each
+// scanned head also measures the published delays with one-lag requests.
 module hfs_acq_echo
   import hfs_pkg::*;
 #(
@@ -36,10 +37,12 @@ module hfs_acq_echo
   localparam int unsigned CHUNK_LAGS = 11 * CORR_LANES;
   localparam int unsigned WIDE_W = LAG_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SCAN_IDLE,
     SCAN_ASK_NEAR,
     SCAN_ASK_FAR,
+    SCAN_ASK_THIRD,
+    SCAN_ASK_TRUE,
     SCAN_WAIT
   } scan_state_e;
 
@@ -54,6 +57,7 @@ module hfs_acq_echo
   logic signed    [  WIDE_W-1:0] cycle_span_end;
   logic signed    [  WIDE_W-1:0] cycle_late_end;
   logic                          cycle_two_chunks;
+  logic                          cycle_three_ranks;
 
   assign seq_len = (cfg.mode.degree == PN_DEG_W'(8)) ? 10'd255 : 10'd511;
   assign head_len = (HEAD_LEN_W + 1)'(cfg.mode.pre_len) + (HEAD_LEN_W + 1)'(seq_len)
@@ -61,45 +65,73 @@ module hfs_acq_echo
   assign geometry_same = (cfg.mode == cycle_mode) && (cfg.margin == cycle_margin);
 
   // Scan sequence
-  scan_state_e              state;
-  logic                     chunk;
-  logic                     cir_seen;
-  logic        [       1:0] outstanding;
-  logic signed [WIDE_W-1:0] near_first;
-  logic        [ LAG_W-1:0] near_lags;
-  logic                     head_taken;
-  logic                     chunk_end;
-  logic                     cycle_end;
-  logic                     restart;
+  scan_state_e                                 state;
+  logic                                        chunk;
+  logic                                        cir_seen;
+  logic        [               2:0]            outstanding;
+  logic        [               1:0]            ranks_left;
+  logic                                        rank_beat;
+
+  // One-lag measurements of the published delays, for the channel estimate
+  logic        [ECHO_FAR_SLOTS-1:0]            measure_left;
+  logic        [ECHO_FAR_SLOTS-1:0]            measure_pick;
+  logic        [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] measure_delay;
+  logic        [         LAG_W-1:0]            measure_lag;
+  logic signed [        WIDE_W-1:0]            near_first;
+  logic        [         LAG_W-1:0]            near_lags;
+  logic                                        head_taken;
+  logic                                        chunk_end;
+  logic                                        cycle_end;
+  logic                                        restart;
 
   assign head_taken = head_valid && (state == SCAN_IDLE) && cfg.scan_enable;
   assign restart = head_taken && (!geometry_same || !chunk);
-  assign scan_valid = (state == SCAN_ASK_NEAR) || (state == SCAN_ASK_FAR);
-  assign scan_lags = near_lags;
-  assign scan_lag_first = (state == SCAN_ASK_FAR) ? LAG_W'(near_first + cycle_len)
-      : LAG_W'(near_first);
+  assign scan_valid = (state == SCAN_ASK_NEAR) || (state == SCAN_ASK_FAR)
+      || (state == SCAN_ASK_THIRD) || (state == SCAN_ASK_TRUE);
+  assign scan_lags = (state == SCAN_ASK_TRUE) ? LAG_W'(1) : near_lags;
+  assign scan_lag_first = (state == SCAN_ASK_TRUE) ? measure_lag
+      : (state == SCAN_ASK_THIRD) ? LAG_W'(near_first + cycle_len + cycle_len)
+      : (state == SCAN_ASK_FAR) ? LAG_W'(near_first + cycle_len) : LAG_W'(near_first);
   assign rsp_taken = rsp_valid && (rsp.pass == HFS_PASS_TRACK) && cir_seen && (outstanding != '0);
+  assign rank_beat = rsp_taken && (ranks_left != '0);
+
+  assign measure_pick = measure_left & (~measure_left + 1'b1);
+
+  always_comb begin
+    measure_lag = '0;
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+      if (measure_pick[f]) begin
+        measure_lag = measure_delay[f];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state            <= SCAN_IDLE;
-      chunk            <= 1'b0;
-      cir_seen         <= 1'b0;
-      outstanding      <= '0;
-      cycle_mode       <= '0;
-      cycle_margin     <= '0;
-      cycle_len        <= '0;
-      cycle_head       <= '0;
-      cycle_span_end   <= '0;
-      cycle_late_end   <= '0;
-      cycle_two_chunks <= 1'b0;
-      near_first       <= '0;
-      near_lags        <= '0;
+      state             <= SCAN_IDLE;
+      chunk             <= 1'b0;
+      cir_seen          <= 1'b0;
+      outstanding       <= '0;
+      ranks_left        <= '0;
+      measure_left      <= '0;
+      measure_delay     <= '0;
+      cycle_mode        <= '0;
+      cycle_margin      <= '0;
+      cycle_len         <= '0;
+      cycle_head        <= '0;
+      cycle_span_end    <= '0;
+      cycle_late_end    <= '0;
+      cycle_two_chunks  <= 1'b0;
+      cycle_three_ranks <= 1'b0;
+      near_first        <= '0;
+      near_lags         <= '0;
     end else if (clear) begin
-      state       <= SCAN_IDLE;
-      chunk       <= 1'b0;
-      cir_seen    <= 1'b0;
-      outstanding <= '0;
+      state        <= SCAN_IDLE;
+      chunk        <= 1'b0;
+      cir_seen     <= 1'b0;
+      outstanding  <= '0;
+      ranks_left   <= '0;
+      measure_left <= '0;
     end else begin
       if (restart) begin
         chunk <= 1'b0;
@@ -110,6 +142,7 @@ module hfs_acq_echo
         cycle_span_end <= WIDE_W'(head_len) - WIDE_W'(seq_len) - WIDE_W'(cfg.margin);
         cycle_late_end <= WIDE_W'(head_len) - WIDE_W'(cfg.margin);
         cycle_two_chunks <= (seq_len > (PN_LEN_W + 1)'(CHUNK_LAGS));
+        cycle_three_ranks <= (seq_len <= (PN_LEN_W + 1)'(CHUNK_LAGS));
         near_first <= -WIDE_W'(cfg.margin);
         near_lags <= (seq_len > (PN_LEN_W + 1)'(CHUNK_LAGS)) ? LAG_W'(CHUNK_LAGS) : LAG_W'(seq_len);
       end else if (head_taken) begin
@@ -123,8 +156,10 @@ module hfs_acq_echo
             chunk <= 1'b0;
           end
           if (head_taken) begin
-            state    <= SCAN_ASK_NEAR;
-            cir_seen <= 1'b0;
+            state         <= SCAN_ASK_NEAR;
+            cir_seen      <= 1'b0;
+            measure_left  <= far_paths.valid;
+            measure_delay <= far_paths.delay;
           end
         end
         SCAN_ASK_NEAR: begin
@@ -134,7 +169,21 @@ module hfs_acq_echo
         end
         SCAN_ASK_FAR: begin
           if (scan_ready) begin
-            state <= SCAN_WAIT;
+            state <= cycle_three_ranks ? SCAN_ASK_THIRD
+                : (measure_left != '0) ? SCAN_ASK_TRUE : SCAN_WAIT;
+          end
+        end
+        SCAN_ASK_THIRD: begin
+          if (scan_ready) begin
+            state <= (measure_left != '0) ? SCAN_ASK_TRUE : SCAN_WAIT;
+          end
+        end
+        SCAN_ASK_TRUE: begin
+          if (scan_ready) begin
+            measure_left <= measure_left & ~measure_pick;
+            if ((measure_left & (measure_left - 1'b1)) == '0) begin
+              state <= SCAN_WAIT;
+            end
           end
         end
         SCAN_WAIT: begin
@@ -152,7 +201,13 @@ module hfs_acq_echo
       if (rsp_valid && (rsp.pass == HFS_PASS_CIR) && rsp.last && (state != SCAN_IDLE)) begin
         cir_seen <= 1'b1;
       end
-      outstanding <= outstanding + 2'(scan_valid && scan_ready) - 2'(rsp_taken && rsp.last);
+      outstanding <= outstanding + 3'(scan_valid && scan_ready) - 3'(rsp_taken && rsp.last);
+      if (head_taken) begin
+        ranks_left <= (restart ? (seq_len <= (PN_LEN_W + 1)'(CHUNK_LAGS)) : cycle_three_ranks)
+            ? 2'd3 : 2'd2;
+      end else if (rank_beat && rsp.last) begin
+        ranks_left <= ranks_left - 2'd1;
+      end
     end
   end
 
@@ -190,7 +245,7 @@ module hfs_acq_echo
       .path_ratio    (cfg.path_thr),
       .path_level    (level),
       .peak_level    ('0),
-      .in_valid      (rsp_taken),
+      .in_valid      (rank_beat),
       .in_rsp        (rsp),
       .in_value      (rsp_value),
       .out_valid     (power_valid),
@@ -205,6 +260,8 @@ module hfs_acq_echo
 
   // Near rank: the strongest passing lags, each kept with its partner lag
   logic                               far_rank;
+  logic                               third_rank;
+  logic [      1:0]                   rank;
   logic [SLOTS-1:0]                   slot_valid;
   logic [SLOTS-1:0][       LAG_W-1:0] slot_partner;
   logic [SLOTS-1:0][PEAK_POWER_W-1:0] slot_power;
@@ -212,8 +269,10 @@ module hfs_acq_echo
   logic [LAG_W-1:0]                   partner;
   logic                               offer;
 
-  assign offer   = power_valid && !far_rank && power_pass;
-  assign partner = LAG_W'(WIDE_W'(power_rsp.lag) + cycle_len);
+  assign far_rank   = (rank == 2'd1);
+  assign third_rank = (rank == 2'd2);
+  assign offer      = power_valid && (rank == 2'd0) && power_pass;
+  assign partner    = LAG_W'(WIDE_W'(power_rsp.lag) + cycle_len);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_stays
     assign slot_stays[s] = slot_valid[s] && (slot_power[s] >= power);
@@ -221,14 +280,14 @@ module hfs_acq_echo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_rank   <= 1'b0;
+      rank       <= '0;
       slot_valid <= '0;
     end else if (clear || head_taken) begin
-      far_rank   <= 1'b0;
+      rank       <= '0;
       slot_valid <= '0;
     end else begin
       if (power_valid && power_rsp.last) begin
-        far_rank <= !far_rank;
+        rank <= rank + 2'd1;
       end
       if (offer) begin
         for (int s = 0; s < SLOTS; s++) begin
@@ -255,6 +314,77 @@ module hfs_acq_echo
       end
     end
   end
+
+  // Far rank at L = 255: its passing lags are kept the same way for the third rank
+  logic [SLOTS-1:0]                   far_valid;
+  logic [SLOTS-1:0][       LAG_W-1:0] far_partner;
+  logic [SLOTS-1:0][PEAK_POWER_W-1:0] far_power;
+  logic [SLOTS-1:0]                   far_stays;
+  logic                               far_offer;
+
+  assign far_offer = power_valid && far_rank && power_pass && cycle_three_ranks;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_far_stays
+    assign far_stays[s] = far_valid[s] && (far_power[s] >= power);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_valid <= '0;
+    end else if (clear || head_taken) begin
+      far_valid <= '0;
+    end else if (far_offer) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!far_stays[s]) begin
+          far_valid[s] <= (s == 0) ? 1'b1 : (far_stays[s-1] || far_valid[s-1]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (far_offer) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!far_stays[s]) begin
+          if ((s == 0) || far_stays[s-1]) begin
+            far_power[s]   <= power;
+            far_partner[s] <= partner;
+          end else begin
+            far_power[s]   <= far_power[s-1];
+            far_partner[s] <= far_partner[s-1];
+          end
+        end
+      end
+    end
+  end
+
+  // Third rank: each beat against its far partner
+  logic                    third_valid;
+  logic                    third_last;
+  logic signed [LAG_W-1:0] third_lag;
+  logic                    third_pass;
+  logic        [SLOTS-1:0] third_far_holds;
+  logic                    third_wins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      third_valid <= 1'b0;
+    end else begin
+      third_valid <= power_valid && third_rank && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    third_last <= power_rsp.last;
+    third_lag  <= power_rsp.lag;
+    third_pass <= power_pass;
+    for (int s = 0; s < SLOTS; s++) begin
+      third_far_holds[s] <= far_valid[s] && (far_partner[s] == LAG_W'(power_rsp.lag))
+          && (far_power[s] >= power);
+    end
+  end
+
+  assign third_wins = third_valid && third_pass && (third_far_holds == '0);
 
   // Far rank: compare each beat with its near partner
   logic                    pair_valid;
@@ -301,7 +431,7 @@ module hfs_acq_echo
   assign span_hit = (late_hit && (WIDE_W'(pair_lag) > cycle_span_end))
       || (near_wins && (WIDE_W'(pair_lag) > cycle_late_end));
   assign path_delay = near_wins ? WIDE_W'(pair_lag) - cycle_len : WIDE_W'(pair_lag);
-  assign chunk_end = pair_valid && pair_last;
+  assign chunk_end = (pair_valid && pair_last && !cycle_three_ranks) || (third_valid && third_last);
   assign cycle_end = chunk || !cycle_two_chunks;
 
   // Results are published the cycle after the last beat, once it has been counted
@@ -336,6 +466,8 @@ module hfs_acq_echo
         found_any   <= 1'b0;
         found_span  <= 1'b0;
         found_valid <= '0;
+      end else if (third_wins) begin
+        found_any <= 1'b1;
       end else if (pair_valid) begin
         if (near_wins || far_wins) begin
           found_any <= 1'b1;
@@ -357,6 +489,14 @@ module hfs_acq_echo
       end
       if (!found_any || (path_delay > found_last)) begin
         found_last <= path_delay;
+      end
+    end
+    if (third_wins) begin
+      if (!found_any || (WIDE_W'(third_lag) < found_first)) begin
+        found_first <= WIDE_W'(third_lag);
+      end
+      if (!found_any || (WIDE_W'(third_lag) > found_last)) begin
+        found_last <= WIDE_W'(third_lag);
       end
     end
     if (pair_valid && late_hit) begin
@@ -388,9 +528,9 @@ module hfs_acq_echo
   ))
   else $error("hfs_acq_echo request changed before it was taken");
 
-  a_two_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 2'd2)
-  else $error("hfs_acq_echo more than two scan requests outstanding");
+  a_requests_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 3'(2 + ECHO_FAR_SLOTS))
+  else $error("hfs_acq_echo more requests outstanding than one head asks");
 
   a_ready_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ready |-> scan_valid)

@@ -26,6 +26,10 @@ module hfs_chest_lane
     input logic signed [         3:0] move,
     input logic                       restart,
 
+    // Image lags of the far taps sent on this head, held through the head
+    input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
+    input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
+
     // CIR beats
     input logic                         beat_valid,
     input logic        [  PN_LEN_W-1:0] beat_index,
@@ -44,7 +48,11 @@ module hfs_chest_lane
     output logic     [  NOISE_W-1:0] noise_var,
     output logic     [  TAP_IDX_W:0] tap_count,
     output logic                     span_warn,
-    output logic                     idle
+    output logic                     idle,
+
+    // Phasor of the head, held until the next head finds its own
+    output logic signed [15:0] phase_re,
+    output logic signed [15:0] phase_im
 );
 
   localparam int unsigned ROWS = 1024;
@@ -433,6 +441,9 @@ module hfs_chest_lane
       .w_im (w_im)
   );
 
+  assign phase_re = w_re;
+  assign phase_im = w_im;
+
   // Combine pass: rotate the old average, average, write over the raw values
   tap_t                    fresh_re;
   tap_t                    fresh_im;
@@ -590,6 +601,7 @@ module hfs_chest_lane
   logic        [        31:0] select_square_re;
   logic        [        31:0] select_square_im;
   logic        [        31:0] select_power;
+  logic                       select_image_3;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -612,16 +624,23 @@ module hfs_chest_lane
       select_read_valid <= (state == ST_SELECT) && step < (PN_LEN_W + 1)'(length);
       select_diff_valid <= select_read_valid;
       select_square_valid <= select_diff_valid;
-      select_offer <= select_square_valid && (select_square_re + select_square_im > threshold);
+      select_offer <= select_square_valid && !select_image_3
+          && (select_square_re + select_square_im > threshold);
     end
   end
 
   // The off-window mean is the m-sequence bias, so it comes off before the square
   always_ff @(posedge clk) begin
-    select_index_1   <= step_index;
-    select_index_2   <= select_index_1;
-    select_index_3   <= select_index_2;
-    select_index_4   <= select_index_3;
+    select_index_1 <= step_index;
+    select_index_2 <= select_index_1;
+    select_index_3 <= select_index_2;
+    select_index_4 <= select_index_3;
+    select_image_3 <= 1'b0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      if (image_valid[j] && image_index[j] == select_index_2) begin
+        select_image_3 <= 1'b1;
+      end
+    end
     select_diff_re   <= centred(ram_re, mean_avg_re);
     select_diff_im   <= centred(ram_im, mean_avg_im);
     select_square_re <= 32'(32'(select_diff_re) * 32'(select_diff_re));

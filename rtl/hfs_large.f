@@ -14,6 +14,7 @@ rtl/hfs_chest.sv
 rtl/hfs_chest_floor.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
+rtl/hfs_chest_far.sv
 rtl/hfs_chest_topn.sv
 rtl/hfs_chipgen.sv
 rtl/hfs_clkgate.sv

@@ -4,7 +4,8 @@
 // body end first. Then head k's come off the rows at the body start, and in the
 // same pass every spill row is folded onto the row 3,780 away, which leaves
 // the body cyclic. Each pass runs in blocks of four rows, one lane per row,
-// with the head's taps streamed through all four lanes.
+// with the head's taps streamed through all four lanes. Both passes reach as
+// far as the latest tap of either head, so an echo past L - m is covered too.
 module hfs_pnr
   import hfs_pkg::*;
 #(
@@ -45,6 +46,7 @@ module hfs_pnr
   localparam int unsigned ROW_W = 14;
   localparam int unsigned ACC_W = 24;
   localparam int unsigned WRAP = BODY_LEN;
+  localparam int unsigned REACH_MAX = STORE_ROWS - BODY_LEN;
 
   typedef logic signed [ROW_W-1:0] row_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -52,6 +54,7 @@ module hfs_pnr
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_TABLE,
+    ST_REACH,
     ST_CHIPS,
     ST_READ,
     ST_TAPS,
@@ -145,6 +148,53 @@ module hfs_pnr
     end
   end
 
+  // Reach of the passes: the latest tap of either head, so that echoes past L - m are
+  // removed and folded back as far as their spill goes
+  logic [TAP_IDX_W+1:0] reach_count;
+  logic [ TAP_RD_LAT:0] reach_pipe;
+  row_t                 reach_pos;
+  row_t                 reach;
+  row_t                 reach_need;
+
+  assign reach_need = reach_pos + row_t'(margin_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_pipe <= '0;
+    end else begin
+      reach_pipe <= {
+        reach_pipe[TAP_RD_LAT-1:0], (state == ST_REACH) && (int'(reach_count) < 2 * TAPS)
+      };
+    end
+  end
+
+  // Taps past the last nonzero one of a head add nothing, so the passes stream up to it only
+  logic [  TAP_IDX_W:0] reach_index;
+  logic [TAP_IDX_W-1:0] last_this;
+  logic [TAP_IDX_W-1:0] last_next;
+  logic                 tap_nonzero;
+
+  assign tap_nonzero = (tap_rd_data.pos != '0) || (tap_rd_data.value != '0);
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TABLE) begin
+      reach_pos   <= '0;
+      reach_index <= '0;
+      last_this   <= '0;
+      last_next   <= '0;
+    end else if (reach_pipe[TAP_RD_LAT-1]) begin
+      reach_index <= reach_index + 1'b1;
+      if (row_t'(tap_rd_data.pos) > reach_pos) begin
+        reach_pos <= row_t'(tap_rd_data.pos);
+      end
+      if (tap_nonzero && int'(reach_index) < TAPS) begin
+        last_next <= TAP_IDX_W'(reach_index);
+      end else if (tap_nonzero) begin
+        last_this <= TAP_IDX_W'(int'(reach_index) - TAPS);
+      end
+    end
+  end
+
   // Rows of the pass and of the block
   row_t               block_row;
   row_t               pass_end;
@@ -165,6 +215,8 @@ module hfs_pnr
       chips_start <= 1'b0;
       block_row   <= '0;
       pass_end    <= '0;
+      reach       <= '0;
+      reach_count <= '0;
       read_count  <= '0;
       tap_count   <= '0;
       drain_count <= '0;
@@ -184,10 +236,26 @@ module hfs_pnr
         ST_TABLE: begin
           table_step <= table_step + 1'b1;
           if (table_step == THIS_READY) begin
+            state       <= ST_REACH;
+            reach_count <= '0;
+          end
+        end
+        ST_REACH: begin
+          reach_count <= reach_count + 1'b1;
+          if (int'(reach_count) == 2 * TAPS + TAP_RD_LAT) begin
             state       <= ST_CHIPS;
             chips_start <= 1'b1;
             block_row   <= row_t'(WRAP - 1);
-            pass_end    <= row_t'(WRAP) + row_t'(length);
+            if (reach_need > row_t'(REACH_MAX)) begin
+              reach    <= row_t'(REACH_MAX);
+              pass_end <= row_t'(STORE_ROWS);
+            end else if (reach_need > row_t'(length)) begin
+              reach    <= reach_need;
+              pass_end <= row_t'(WRAP) + reach_need;
+            end else begin
+              reach    <= row_t'(length);
+              pass_end <= row_t'(WRAP) + row_t'(length);
+            end
           end
         end
         ST_CHIPS: begin
@@ -205,7 +273,7 @@ module hfs_pnr
         end
         ST_TAPS: begin
           tap_count <= tap_count + 1'b1;
-          if (int'(tap_count) == TAPS - 1) begin
+          if (TAP_IDX_W'(tap_count) == (start_pass ? last_this : last_next)) begin
             state       <= ST_DRAIN;
             drain_count <= '0;
           end
@@ -229,7 +297,7 @@ module hfs_pnr
               start_pass  <= 1'b1;
               chips_start <= 1'b1;
               block_row   <= '0;
-              pass_end    <= row_t'(length);
+              pass_end    <= reach;
             end else begin
               state <= ST_DONE;
             end
@@ -309,10 +377,12 @@ module hfs_pnr
   acc_t        [     LANES-1:0]                 acc_re;
   acc_t        [     LANES-1:0]                 acc_im;
 
-  assign tap_rd_valid   = (state == ST_TAPS);
-  assign tap_rd.next    = !start_pass;
+  assign tap_rd_valid = (state == ST_TAPS) || ((state == ST_REACH) && (int'(reach_count) < 2 * TAPS));
+  assign tap_rd.next = (state == ST_REACH) ? (int'(reach_count) < TAPS) : !start_pass;
   assign tap_rd.antenna = antenna_q;
-  assign tap_rd.index   = TAP_IDX_W'(tap_count);
+  assign tap_rd.index = (state != ST_REACH) ? TAP_IDX_W'(tap_count)
+      : (int'(reach_count) < TAPS) ? TAP_IDX_W'(reach_count)
+      : TAP_IDX_W'(reach_count - (TAP_IDX_W + 2)'(TAPS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +390,7 @@ module hfs_pnr
       place_valid    <= 1'b0;
       add_valid      <= 1'b0;
     end else begin
-      tap_valid_pipe <= {tap_valid_pipe[TAP_RD_LAT-2:0], tap_rd_valid};
+      tap_valid_pipe <= {tap_valid_pipe[TAP_RD_LAT-2:0], (state == ST_TAPS)};
       place_valid    <= tap_valid_pipe[TAP_RD_LAT-1];
       add_valid      <= place_valid;
     end
@@ -428,7 +498,7 @@ module hfs_pnr
 
   a_rows_of_the_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mem.en |-> int'(mem.addr) < int'(length) || int'(mem.addr) >= int'(WRAP) - 1);
+                   mem.en |-> int'(mem.addr) < int'(reach) || int'(mem.addr) >= int'(WRAP) - 1);
 
   a_no_port_access_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !mem.en && !tap_rd_valid);

@@ -270,6 +270,7 @@ module hfs_top
       .frame_event   (frame_event),
       .long_echo     (acq_long_echo),
       .span_echo     (acq_span_echo),
+      .far_paths     (acq_echo_far),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),

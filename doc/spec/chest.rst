@@ -26,6 +26,7 @@ port                  dir   meaning
 ``frame_event``       in    ``hfs_frame_event_t``
 ``long_echo``         in    long-echo flag of the scan in ``hfs_acq`` (level)
 ``span_echo``         in    span flag of the scan in ``hfs_acq`` (level)
+``far_paths``         in    ``hfs_echo_far_t``: true delays published by the scan
 ``corr_rsp_valid``    in    correlator beat
 ``corr_rsp``          in    ``RSP_T`` (``hfs_corr_rsp_t``)
 ``corr_value``        in    ``hfs_acc_t [CFG.antennas-1:0]``
@@ -37,8 +38,9 @@ port                  dir   meaning
 ``overrun``           out   sticky: a CIR beat arrived while the unit was busy
 ===================== ===== =========================================================
 
-Only beats with ``pass`` equal to ``HFS_PASS_CIR`` are taken. Correlator
-beats of other passes are ignored.
+Beats with ``pass`` equal to ``HFS_PASS_CIR`` make the CIR passes. Of the
+other beats only the measurement beats of the far slots are taken (see
+Echoes beyond ``L - m``), and the rest are ignored.
 
 Notation
 --------
@@ -220,7 +222,9 @@ insertion-register order, as ``hfs_tap_beat_t`` beats on consecutive cycles:
 ``frame`` of the CIR beats, ``antenna``, ``index`` 0 to n - 1, ``pos = i - m``,
 ``value = h(i)`` and ``last`` on index n - 1. The ``cir_done`` beat follows in
 the next cycle with ``noise_var``, ``taps = n``, ``span_warn`` and
-``long_echo``. When n is 0, only the ``cir_done`` beat is sent.
+``long_echo``. When n is 0, only the ``cir_done`` beat is sent. Far taps of
+echoes past ``L - m`` come after the n taps and before the ``cir_done``
+beat (see Echoes beyond ``L - m``).
 
 ``span_warn`` is set when a retained tap lies past the clean span
 (``pos > G - L - m``) or the ``span_echo`` input is high. ``long_echo`` is the
@@ -235,8 +239,12 @@ Timing
 
 A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
-FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. The lanes
-of both antennas work at the same time. A CIR pass that starts while the
+FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. A head
+with kept far slots spends 6 more cycles rotating them, and each far tap
+adds one cycle of output. The lanes of both antennas work at the same time.
+A measurement beat that arrives while a head is being processed is ignored.
+This does not happen with the request order of ``hfs_acq``, because the
+beat needs samples far past the CIR window. A CIR pass that starts while the
 previous head is still being processed is dropped whole, sets the sticky
 ``overrun`` output and leaves the average as it was.
 
@@ -249,8 +257,8 @@ Reset
 -----
 
 A reset drops the head in processing without output, clears ``overrun`` and
-forgets the average, so the next head restarts it. The core reset also resets
-the correlator, so no pass continues across it.
+forgets the average and the far slots, so the next head restarts them. The
+core reset also resets the correlator, so no pass continues across it.
 
 Memories
 --------
@@ -269,18 +277,80 @@ Echoes beyond ``L - m``
 
 An echo inside the guard but beyond ``L - m`` (FH420, m = 20, main path at
 0 and a -6 dB echo at 300) shows at lag ``300 - 255 = 45`` in the circular
-correlation with ``(G - m - 300) / L`` of its amplitude, so its tap carries
-the wrong delay and the wrong gain. An echo at 400 puts none of its chips
-into the CIR window and does not show at all. The long-echo scan in
-``hfs_acq`` finds both at their true delays, publishes the delays and raises
-``span_echo``, so the span warning is set for them.
+correlation with ``(G - m - 300) / L`` of its amplitude, so its circular tap
+carries the wrong delay and the wrong gain. An echo at 400 puts none of its
+chips into the CIR window and does not show at all. The long-echo scan in
+``hfs_acq`` finds both at their true delays and publishes up to four of them
+(``far_paths``). The unit measures each published delay on every scanned
+head with a one-lag linear correlation, averages it in a far slot of its
+own and sends it in place of its circular image.
 
-The taps themselves still come from the circular correlation and stay
-inside ``-m`` to ``L - m - 1``. To use the true delays, a later step must
-measure each published delay per head with a one-lag linear correlation
-(the far rank of the scan at that lag), average it like the other taps and
-send it in place of its circular image. PN removal and the frame store must
-also reach G (see the PN removal section).
+Far slots
+~~~~~~~~~
+
+Each antenna has four far slots, one per entry of ``hfs_echo_far_t``. A slot
+holds a delay, a valid bit, a measured bit, a count c of its measurements
+(saturating at 15) and an average ``f`` (18-bit parts). All but ``f`` are
+shared by the antennas.
+
+A measurement beat is a correlator beat with ``pass`` equal to
+``HFS_PASS_TRACK`` and ``last`` set, whose previous beat (of any pass) also
+had ``last`` set, so it is the only beat of a single-lag request. It is taken
+while the unit is idle, when its lag equals the delay of a valid slot. Its
+value is scaled like a CIR beat, ``x = sat18(rnd(c, d - 2))`` with d the
+degree of the last completed pass, and the slot becomes
+
+::
+
+  f = x,  c = 1                                 when the slot is not measured
+  f = sat18(f + rnd(x - f, s')),  c = c + 1     otherwise
+  s' = max(s, min(4, bitlen(c)))
+
+with s the ``avg_shift`` of the last completed pass. The slot is then
+measured. The linear correlation carries no m-sequence bias, so nothing is
+added to ``f`` later. It does carry the data of the earlier paths, which at
+FH420 with an echo at 300 fill 217 of the 255 samples, so one measurement of
+a -6 dB echo is only about 19 dB clean. The slot therefore takes close to
+the mean of its first measurements and then averages over at least 16
+heads, whatever ``avg_shift`` is.
+
+Per head
+~~~~~~~~
+
+On the first beat of a CIR pass, slot j is *kept* when all of these hold:
+
+* the average does not restart on this head and D is 0,
+* ``far_paths.valid[j]`` is set, the slot is valid and measured,
+* ``far_paths.delay[j]`` equals the delay of the slot.
+
+The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
+slot that is not kept is no longer measured. Once the phasor w of the head
+is known, every kept slot is rotated like the average:
+
+::
+
+  fr' = sat18(rnd(fr wr - fi wi, 14))
+  fi' = sat18(rnd(fr wi + fi wr, 14))
+
+Slot j is *sent* when it is kept and fewer than ``n_max - 1`` kept slots lie
+below it. With k the number of sent slots, the insertion register keeps at
+most ``n_max - k`` entries, and the image lag ``i = delay - L + m`` of every
+sent slot is never a candidate. For example, at FH420 with m = 20 and an echo
+published at 300, the lag 45 is skipped and the echo leaves as a tap at 300.
+A published delay is therefore sent from the second scanned head on, and its
+circular image stays in use until then. Note that the tap of a slot is one
+head old when it is sent, because the measurement of a head needs samples
+up to ``t0 + pre_len + delay + L - 1``, long after the head's own taps have
+left.
+
+Output order
+~~~~~~~~~~~~
+
+After its n circular taps, an antenna sends its k far taps in slot order,
+with ``index`` n to ``n + k - 1``, ``pos`` the delay of the slot and ``value
+= f`` of the slot. ``last`` is set on the final tap of the burst and
+``cir_done.taps`` is ``n + k``. Every far tap lies past the clean span, so it
+sets ``span_warn``.
 
 Test vectors
 ------------
@@ -310,10 +380,17 @@ field           meaning
 ``antennas``    ``CFG.antennas``
 ``cir_taps``    ``CFG.cir_taps``
 ``span_echo``   ``span_echo`` input
+``valid0``      ``far_paths.valid[0]``, then ``delay0`` and the same pair for
+                slots 1 to 3
 =============== ==============================================================
 
 ``chest_beats.txt`` has one record per CIR beat: ``seq lag re0 im0`` and,
 with two antennas, ``re1 im1`` (signed 24-bit values).
+
+``chest_far.txt`` has one record per measurement beat offered while the
+unit is idle: ``seq lag re0 im0`` and, with two antennas, ``re1 im1``, where
+``seq`` is the number of the last recorded pass. A beat whose lag matches no
+valid slot is recorded too and changes nothing.
 
 ``chest_out.txt`` has one record per output beat: ``seq kind antenna index
 pos re im noise_var taps span_warn long_echo``. ``kind`` is 0 for a tap beat
@@ -325,5 +402,6 @@ reset are not recorded. The
 testbench sends an event with ``discard`` after every reset, so the first
 pass recorded after it restarts the average, as the reset does.
 
-The checker replays the passes in order, keeping the averages between them,
-and compares every output record. It is run as ``hfs_check chest <dir>``.
+The checker replays the passes and the measurement beats in order, keeping
+the averages and the far slots between them, and compares every output
+record. It is run as ``hfs_check chest <dir>``.

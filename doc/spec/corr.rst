@@ -190,7 +190,8 @@ lags (11 blocks of 24), one chunk at L = 255 and two at L = 511. With
 ``scan_enable`` set, every locked head takes the next chunk: lags ``p0`` to
 ``p0 + n - 1`` (the near rank) and then ``p0 + L`` to ``p0 + L + n - 1`` (the
 far rank), with ``p0 = -m + 264 c`` and ``n = min(264, L - 264 c)`` for
-chunk c. A head that arrives while the previous chunk is still open is not
+chunk c. At L = 255 a third rank follows, lags ``p0 + 2L`` to ``p0 + 2L + n -
+1``, so that the scan reaches past G there too. A head that arrives while the previous chunk is still open is not
 scanned. The first chunk takes the mode and margin for the whole scan, and a
 head with another mode or margin restarts at chunk 0.
 
@@ -210,36 +211,62 @@ partner is l:
 * the far path wins when the far beat passes and the near path does not win.
 
 A path's delay is ``l - L`` when the near path wins and l when the far path
-wins. A far path with ``l <= G`` is a late path, and its lag is added to the
+wins. With a third rank, every passing far beat also goes into a second
+insertion register of eight entries, kept with its partner ``lag + L`` by
+the same rule, and each third-rank beat at lag l is compared with the entry
+whose partner is l. The third path wins when its beat passes and no such
+entry has a P at least as large, and its delay is then l. A far path with ``l <= G`` is a late path, and its lag is added to the
 true-delay list (up to four, in the order found). A late path with ``l > G -
 L - m``, or a near path whose delay exceeds ``G - L - m``, is beyond the clean
-span. The scan keeps the first and the last delay of all paths, and a long
-echo is found when the last lies more than G after the first.
+span. The scan keeps the first and the last delay of all paths (third paths
+included), and a long echo is found when the last lies more than G after the
+first. A third path lies past G, so it counts only there.
 
-In the cycle after the last far beat of the last chunk the unit publishes
+In the cycle after the last beat of the last rank of the last chunk the unit publishes
 ``long_echo``, ``span_echo`` and ``far_paths``, which then hold until the
 next complete scan, and starts again at chunk 0. ``clear``, and a head with
 ``scan_enable`` clear, reset the published results to 0.
 
-For example, at FH420 with m = 20, a main path at 0 and a -6 dB echo at 250,
+For example, at FH420 with m = 20, a main path at 0 and a -6 dB echo at 500
+reads in full only at lag 500 of the third rank, while its far partner at 245
+holds just its 82 pre-amble chips. It is found at 500, which is more than G
+after the main path, so ``long_echo`` is set.
+
+At FH420 with m = 20, a main path at 0 and a -6 dB echo at 250,
 the far beat at 250 carries the whole echo while the near beat at -5 sees
 only 82 of its chips, so the echo is published as a late path at 250 and
 ``span_echo`` is set. The main path's own partial image at lag 255 loses
 against its near beat at 0.
 
+True-delay measurements
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The published delays are measured on every scanned head for the channel
+estimate. After the last rank of the chunk the unit asks one more TRACK
+request per valid entry of ``far_paths``, in slot order, with ``lag_first``
+the delay and ``lags = 1``. The entries are taken as the head is accepted,
+so a publication during the head's requests changes nothing. Their beats are
+taken (``rsp_taken``) but do not enter the power test or the ranks.
+``hfs_chest`` recognizes each of them as the only beat of a single-lag
+request and averages it into its far slot.
+
 Cost and limits
 ~~~~~~~~~~~~~~~
 
-A chunk costs two requests of 11 blocks. The testbench counts the
-correlator's busy cycles while a scan request is the oldest open one and
-measures at most 6,402 cycles per head at FH420 (``make test-echo_fh420_250``)
-and 12,448 at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles
-that the correlator budget gives the scan. The far rank reads samples up to
-``t0 + pre_len + 3L - m - 2``, about 1,730 symbols after the head at FH945,
+A chunk costs two requests of 11 blocks (three at L = 255) and one short
+request per published delay. The testbench counts the correlator's busy
+cycles while a scan request is the oldest open one and measures at most
+9,956 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,189
+at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles that the
+correlator budget gives the scan. The far rank reads samples up to ``t0 +
+pre_len + 3L - m - 2``, about 1,730 symbols after the head at FH945, and the
+third rank up to ``t0 + pre_len + 4L - m - 2``, about 1,080 at FH420, both
 well inside the sample ring.
 
-The scan sees paths from ``-m`` up to ``2L - m - 1`` (489 symbols at FH420
-and 1,001 at FH945 with m = 20). A pre-echo earlier than ``-m`` is not
+The scan sees paths from ``-m`` up to ``3L - m - 1`` at FH420 (744 symbols
+with m = 20) and ``2L - m - 1`` at FH945 (1,001). A third-rank path whose
+82-chip image in the far rank passes the path test is also taken as a far
+path there. A pre-echo earlier than ``-m`` is not
 scanned, so it does not count for the long echo. It wraps to ``p + L`` in the
 circular CIR, past the clean span, and ``hfs_chest`` warns about it there.
 Two paths exactly L apart fall on one pair and only the
@@ -268,8 +295,13 @@ file              record
 ================= ==============================================================
 
 ``hfs_check echo <dir>`` recomputes the scan requests and their beats from
-the symbols and replays the rules above. The testbench itself checks the
-result against the generator's channel. Every case runs at 25 dB SNR with m =
+the symbols and replays the rules above. The same beats also drive
+``hfs_chest`` with the published delays, and its vectors (see the channel
+estimation section) are checked by ``hfs_check chest``. The testbench itself
+checks the result against the generator's channel. Where a late path is
+published, the last head's taps must hold it at its true delay and none at
+its image, with a gain against the main path tap within 15 dB of the
+channel's ratio. Every case runs at 25 dB SNR with m =
 20 and ``path_thr`` = 32:
 
 ===================== ======== ============================== ==========================
@@ -279,6 +311,7 @@ test                  mode     paths (delay:dB)               published
 ``echo_fh420_400``    FH420    0:0, 400:-6                    late path 400, span
 ``echo_fh945_800``    FH945    0:0, 800:-6, two antennas      late path 800, span
 ``echo_fh420_beyond`` FH420    0:0, 450:-6                    long echo
+``echo_fh420_500``    FH420    0:0, 500:-6                    long echo (third rank)
 ``echo_fh420_spread`` FH420    -15:-3, 0:0, 410:-6            late path 410, span, long
 ``echo_fh420_span``   FH420    0:0, 170:-6                    span
 ``echo_fh420_clean``  FH420    0:0, 100:-6                    nothing

@@ -66,8 +66,18 @@ A job runs these steps in order:
 1. It reads the states of ``phase_next`` and then ``phase_this`` from the
    phase-table port. Each index is held for ``TBL_RD_LAT + 1`` cycles and
    the state is taken in the last of them.
-2. It generates head k+1's G chips into the chip buffer.
-3. End pass, rows ``r = 3779`` to ``3780 + L - 1`` (L + 1 rows): with every
+2. It reads the taps of head k+1 and then of head k (indices 0 to
+   ``CFG.cir_taps - 1``) and sets the reach
+
+   ::
+
+     P = max over both heads of p_t
+     R = min(max(L, m + P), STORE_ROWS - 3780)
+
+   where ``STORE_ROWS - 3780 = 956``. It also notes, per head, the last index
+   whose tap has a nonzero position or value.
+3. It generates head k+1's G chips into the chip buffer.
+4. End pass, rows ``r = 3779`` to ``3780 + R - 1`` (R + 1 rows): with every
    tap t of head k+1 (index 0 to ``CFG.cir_taps - 1``, position ``p_t``,
    value ``v_t``),
 
@@ -76,8 +86,8 @@ A job runs these steps in order:
      acc(r) = sum over t with 0 <= r - E - p_t < G of s_(k+1)(r - E - p_t) v_t
      y(r)  <- sat16(y(r) - rnd(acc(r), 2))
 
-4. It generates head k's G chips into the chip buffer.
-5. Start pass, rows ``r = 0`` to ``L - 1``: with head k's taps and the
+5. It generates head k's G chips into the chip buffer.
+6. Start pass, rows ``r = 0`` to ``R - 1``: with head k's taps and the
    partner row ``p = r + 3780`` as the end pass left it,
 
    ::
@@ -88,20 +98,27 @@ A job runs these steps in order:
    u is written to row r when ``r >= m`` and to row p when ``r < m``.
 
 ``acc`` is exact in 24 bits. Tap indices at or past the head's tap count read
-as position 0 and value 0 and add nothing. Rows 0 to m - 1 and rows from
+as position 0 and value 0 and add nothing, and so does every tap past the
+last nonzero one, which the passes skip. Rows 0 to m - 1 and rows from
 ``3780 + m`` up are left holding intermediate values, and rows from
-``3780 + L`` up are not touched.
+``3780 + R`` up are not touched.
+
+With every tap inside the lag range, P is at most ``L - m`` and R is L. A
+tap past ``L - m`` comes from the far slots of the channel estimate (an echo
+inside the guard, see the channel estimation section) and lengthens both
+passes to cover it. For example, at FH420 with m = 20 and an echo at 300, R
+is 320. At FH945 an echo closer than ``m - 11`` to G spills past row 4,735,
+and that part of its spill is not folded back.
 
 Why this is the cyclic body
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tap of head k at position p puts chip j of head k into row ``j + p - G +
-m``, which for every p in the lag range lies below L - 1, so the start pass
-clears head k from every row it reaches. Head k+1's taps reach from row
-``E - m - 1 = 3779`` (a pre-echo at -m after a move of -1) upward, and the
-end pass clears head k+1 from there to the last row the body's spill reaches,
-``3780 + L - 1``. What is left outside the body is the spill of the body
-itself: before the body start (rows 0 to m - 1, pre-echoes) and after the
+m``, which lies below ``m + P <= R``, so the start pass clears head k from
+every row it reaches. Head k+1's taps reach from row ``E - m - 1 = 3779`` (a
+pre-echo at -m after a move of -1) upward, and the end pass clears head k+1
+from there to the last row the body's spill reaches, ``3780 + m + P - 1``.
+What is left outside the body is the spill of the body itself: before the body start (rows 0 to m - 1, pre-echoes) and after the
 body end (rows ``3780 + m`` up, post-echoes). Adding each spill row to the
 row 3,780 away folds the linear convolution into the cyclic one. For
 example, at FH420 with m = 20, a -6 dB pre-echo at -20 puts the first body
@@ -113,32 +130,34 @@ Throughput
 
 The passes work on blocks of four consecutive rows, one lane per row, and the
 last block of a pass has fewer active lanes. A block reads its rows (and in
-the start pass its partner rows), then streams the ``CFG.cir_taps`` taps of
-the head through all four lanes, one tap per cycle, then writes its rows. Chip
-generation takes G cycles per head. A block takes N + 14 cycles in the end
-pass and N + 18 in the start pass, for N = ``CFG.cir_taps``. The testbench
-measures 11,088 cycles per job at FH420 (``make test-pnr_fh420``) and 22,378
-at FH945 (``make test-pnr_fh945``) with 64 taps, against the budgets of
-16,000 and 33,000.
+the start pass its partner rows), then streams the head's taps up to its last
+nonzero one through all four lanes, one tap per cycle, then writes its rows.
+The tap reads take ``2 N + 3`` cycles and chip generation takes G cycles per
+head. A block takes n + 14 cycles in the end pass and n + 18 in the start
+pass, for n taps streamed, with ``N = CFG.cir_taps`` taps at most.
+
+================================== ======== ========== ================
+case (``make`` target)             mode     cycles     budget
+================================== ======== ========== ================
+3 taps (``test-pnr_fh420``)        FH420    3,411      16,000
+3 taps, echo at 300                FH420    4,036      16,000
+64 taps (``test-pnr_fh420_full``)  FH420    11,219     16,000
+64 taps, echo at 300               FH420    13,857     16,000
+3 taps (``test-pnr_fh945``)        FH945    6,893      33,000
+3 taps, echo at 800                FH945    9,836      33,000
+64 taps (``test-pnr_fh945_full``)  FH945    22,509     33,000
+64 taps, echo at 800               FH945    34,907     33,000
+================================== ======== ========== ================
+
+The last case is over its budget: with every tap slot in use and an echo
+near G at FH945, a job needs about 20% more than a head with taps inside the
+lag range.
 
 Reset
 -----
 
 A reset ends the job at once: no response follows, the store is left partly
 processed, and the unit takes a request in the first cycle after the reset.
-
-Echoes beyond ``L - m``
------------------------
-
-The passes cover tap positions from ``-m - 1`` to ``L - m``, which is all
-that ``hfs_chest`` can report in this landing. To follow the fix for echoes
-inside the guard but beyond ``L - m`` (see the channel estimation section),
-both passes must be lengthened from L to G rows and the store must hold
-``3780 + G`` rows, for which the frame store is already sized. With the block
-schedule above that takes about 17,700 cycles at FH420 and 39,800 at FH945,
-over both budgets. To fit, a block must overlap its reads and writes with the
-tap stream (about N + 4 cycles per block) and stream only the head's retained
-taps, whose count the tap store holds. This landing does not build it.
 
 Test vectors
 ------------
@@ -155,7 +174,8 @@ phase-table port returned.
 ``cir_taps - 1`` of both heads: ``seq next index pos re im``.
 
 ``pnr_store_in.txt`` and ``pnr_store_out.txt``, one record per row before and
-after the job, for rows 0 to ``3780 + L - 1``: ``seq row re im``.
+after the job, from row 0 up to at least row ``3780 + R - 1`` (the unit
+testbenches record every row of the store): ``seq row re im``.
 
 The checker recomputes the store after every job and compares every row. It
 is run as ``hfs_check pnr <dir>``.

@@ -106,7 +106,8 @@ set and the live configuration has ``out.enable`` set. The event's mode gives
 symbol with index ``t0_k + G - m + r`` (modulo 2^32), for r from 0 to
 ``R_k - 1`` where ``R_k = min(3780 + G + m, STORE_ROWS)``. Rows 0 to m - 1
 hold the pre-echo margin, rows m to m + 3,779 the body, and the rest the spill
-of delays up to G into head k+1. For FH420 with m = 20 this is 4,220 rows, and
+of delays up to G into head k+1, which PN removal folds back as far as the
+taps of the frame reach. For FH420 with m = 20 this is 4,220 rows, and
 for FH945 with m = 11 exactly 4,736. The margin must be less than G, so that
 the first row comes after the event. Frame k is written into store ``k mod 2``
 of every antenna, where k is the event's ``frame`` field. The last rows of
@@ -181,7 +182,9 @@ read, add and write. For a tap at position p with value v (18-bit parts),
   32,767.
 
 The result is the mean of the two CIRs in the 16-bit channel format, placed at
-the delay of each path against the body start. Because each tap is rounded
+the delay of each path against the body start. The taps that the channel
+estimate sends at the true delay of an echo inside the guard (up to G, 945
+at FH945) are ordinary taps here, loaded at row p. Because each tap is rounded
 alone and the adds saturate, the order above is part of the definition. A load
 takes 3,784 cycles plus 5 cycles per retained tap.
 

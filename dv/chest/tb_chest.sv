@@ -16,6 +16,10 @@ module tb_chest;
   localparam int PATHS = 3;
   localparam int SPAN_END = G - L - MARGIN;
   localparam int FAR_DELAY = SPAN_END + 15;
+  // An echo past L - m, seen in full only by the one-lag measurement
+  localparam int TRUE_DELAY = L - MARGIN + 40;
+  localparam int TRUE_OTHER = L - MARGIN + 70;
+  localparam real TRUE_GAIN = 0.5;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 3000.0;
   localparam real SNR_DB = 20.0;
@@ -31,6 +35,7 @@ module tb_chest;
   hfs_frame_event_t                frame_event;
   logic                            long_echo;
   logic                            span_echo;
+  hfs_echo_far_t                   far_paths;
   logic                            corr_rsp_valid;
   hfs_corr_rsp_t                   corr_rsp;
   hfs_acc_t         [ANTENNAS-1:0] corr_value;
@@ -52,6 +57,7 @@ module tb_chest;
       .frame_event   (frame_event),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
+      .far_paths     (far_paths),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),
@@ -105,6 +111,9 @@ module tb_chest;
   int  fd_pass;
   int  fd_beats;
   int  fd_out;
+  int  fd_far;
+  real true_phase   [ANTENNAS];
+  real true_part;
   int  cycle;
   int  seq;
   int  taps_seen    [ANTENNAS];
@@ -133,7 +142,9 @@ module tb_chest;
       a = int'(tap.antenna);
       $fdisplay(fd_out, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0", seq, a, int'(tap.index),
                 int'(tap.tap.pos), int'(tap.tap.value.re), int'(tap.tap.value.im));
-      if (int'(tap.tap.pos) < -MARGIN || int'(tap.tap.pos) >= L - MARGIN) bad_position++;
+      if ((int'(tap.tap.pos) < -MARGIN || int'(tap.tap.pos) >= L - MARGIN)
+          && int'(tap.tap.pos) != TRUE_DELAY && int'(tap.tap.pos) != TRUE_OTHER)
+        bad_position++;
       if (int'(tap.index) != taps_seen[a] || a < last_antenna) bad_order++;
       tap_pos[a].push_back(int'(tap.tap.pos));
       tap_re[a].push_back(real'(tap.tap.value.re) / 4.0);
@@ -181,10 +192,14 @@ module tb_chest;
     real window_re[ANTENNAS][L];
     real window_im[ANTENNAS][L];
     if (record) begin
-      $fdisplay(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
-                DEGREE, pre_len, post_len, MARGIN, int'(cfg.avg_shift), int'(cfg.thr_factor),
-                int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS,
-                int'(span_echo));
+      $fwrite(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
+              DEGREE, pre_len, post_len, MARGIN, int'(cfg.avg_shift), int'(cfg.thr_factor),
+              int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS,
+              int'(span_echo));
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+        $fwrite(fd_pass, " %0d %0d", int'(far_paths.valid[j]), int'(far_paths.delay[j]));
+      end
+      $fwrite(fd_pass, "\n");
     end
     for (int a = 0; a < ANTENNAS; a++) begin
       for (int j = 0; j < L; j++) begin
@@ -201,6 +216,19 @@ module tb_chest;
         for (int j = 0; j < L; j++) begin
           int c;
           c = chip[((j-delay)%L+L)%L];
+          window_re[a][j] += gr * real'(c);
+          window_im[a][j] += gi * real'(c);
+        end
+      end
+      // Only the part of the echo's head inside the CIR window reaches its image
+      if (true_part > 0.0) begin
+        real gr;
+        real gi;
+        gr = AMPLITUDE * TRUE_GAIN * true_part * $cos(true_phase[a] + rotation);
+        gi = AMPLITUDE * TRUE_GAIN * true_part * $sin(true_phase[a] + rotation);
+        for (int j = 0; j < L; j++) begin
+          int c;
+          c = chip[((j-(TRUE_DELAY-L-shift))%L+L)%L];
           window_re[a][j] += gr * real'(c);
           window_im[a][j] += gi * real'(c);
         end
@@ -260,6 +288,51 @@ module tb_chest;
     end
     @(negedge clk);
     corr_rsp_valid = 1'b0;
+  endtask
+
+  // One-lag linear correlation at `lag`, as the correlator answers a single-lag request
+  task automatic send_measure(input int lag, input real gain, input real rotation, input bit single,
+                              input bit record);
+    int sums_re[ANTENNAS];
+    int sums_im[ANTENNAS];
+    for (int a = 0; a < ANTENNAS; a++) begin
+      real sr;
+      real si;
+      sr = real'(L) * AMPLITUDE * gain * $cos(true_phase[a] + rotation) +
+          gauss() * $sqrt(real'(L) * sigma2 / 2.0);
+      si = real'(L) * AMPLITUDE * gain * $sin(true_phase[a] + rotation) +
+          gauss() * $sqrt(real'(L) * sigma2 / 2.0);
+      sums_re[a] = int'(sr);
+      sums_im[a] = int'(si);
+    end
+    @(negedge clk);
+    // A beat of a longer request ends it, so the next single beat counts
+    if (!single) begin
+      corr_rsp       = '0;
+      corr_rsp.pass  = HFS_PASS_TRACK;
+      corr_rsp.lag   = LAG_W'(lag - 1);
+      corr_value     = '0;
+      corr_rsp_valid = 1'b1;
+      @(negedge clk);
+    end
+    corr_rsp      = '0;
+    corr_rsp.pass = HFS_PASS_TRACK;
+    corr_rsp.lag  = LAG_W'(lag);
+    corr_rsp.last = 1'b1;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      corr_value[a].re = CORR_ACC_W'(sums_re[a]);
+      corr_value[a].im = CORR_ACC_W'(sums_im[a]);
+    end
+    corr_rsp_valid = 1'b1;
+    @(negedge clk);
+    corr_rsp_valid = 1'b0;
+    if (record) begin
+      $fwrite(fd_far, "%0d %0d", seq, lag);
+      for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_far, " %0d %0d", sums_re[a], sums_im[a]);
+      $fwrite(fd_far, "\n");
+    end
+    // Leave the last beat of a request behind, as every correlator request ends
+    corr_rsp.last = 1'b1;
   endtask
 
   task automatic wait_output();
@@ -324,16 +397,20 @@ module tb_chest;
     fd_pass  = $fopen("chest_pass.txt", "w");
     fd_beats = $fopen("chest_beats.txt", "w");
     fd_out   = $fopen("chest_out.txt", "w");
+    fd_far   = $fopen("chest_far.txt", "w");
+    if (ANTENNAS == 2) $fdisplay(fd_far, "# seq lag re0 im0 re1 im1");
+    else $fdisplay(fd_far, "# seq lag re0 im0");
     $fdisplay(
         fd_pass,
-        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo");
+        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3");
     if (ANTENNAS == 2) $fdisplay(fd_beats, "# seq lag re0 im0 re1 im1");
     else $fdisplay(fd_beats, "# seq lag re0 im0");
     $fdisplay(fd_out, "# seq kind antenna index pos re im noise_var taps span_warn long_echo");
     for (int a = 0; a < ANTENNAS; a++) begin
       for (int p = 0; p <= PATHS; p++) path_phase[a][p] = 2.0 * PI * uniform();
-      taps_seen[a] = 0;
-      done_seen[a] = 0;
+      true_phase[a] = 2.0 * PI * uniform();
+      taps_seen[a]  = 0;
+      done_seen[a]  = 0;
     end
     sigma2         = AMPLITUDE * AMPLITUDE / (10.0 ** (SNR_DB / 10.0));
     checks         = 0;
@@ -349,6 +426,8 @@ module tb_chest;
     frame_event    = '0;
     long_echo      = 1'b0;
     span_echo      = 1'b0;
+    far_paths      = '0;
+    true_part      = 0.0;
     margin         = MARGIN_W'(MARGIN);
     cfg.avg_shift  = 4'd2;
     cfg.thr_factor = 8'd160;
@@ -444,12 +523,80 @@ module tb_chest;
             "without a floor the noise variance is 1 and the register fills");
     end
 
+    // Echoes past L - m: measured between heads and sent at their true delays
+    pre_len            = PRE;
+    post_len           = POST;
+    shift              = 0;
+    true_part          = real'(G - MARGIN - TRUE_DELAY) / real'(L);
+    path_gain[PATHS]   = 0.0;
+    far_paths          = '0;
+    far_paths.valid[1] = 1'b1;
+    far_paths.delay[1] = LAG_W'(TRUE_DELAY);
+    far_paths.valid[3] = 1'b1;
+    far_paths.delay[3] = LAG_W'(TRUE_OTHER);
+    for (int k = 0; k < 6; k++) begin
+      seq = PASSES + 3 + k;
+      rotation += 0.3;
+      for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+      last_antenna = 0;
+      // Slot 3 is dropped from the scan at pass 4 and the tap limit leaves room for one far tap at pass 5
+      if (k == 4) far_paths.valid[3] = 1'b0;
+      cfg.taps = (k == 5) ? TAP_IDX_W'(2) : '0;
+      send_event(PASSES + 5 + k, HFS_MOVE_NONE, 1'b0);
+      send_pass(PASSES + 5 + k, shift, rotation, 1'b1, 0, 1'b0);
+      wait_output();
+      for (int a = 0; a < ANTENNAS; a++) begin
+        int at_true;
+        int at_image;
+        int at_other;
+        at_true  = -1;
+        at_image = -1;
+        at_other = -1;
+        foreach (tap_pos[a][t]) begin
+          if (tap_pos[a][t] == TRUE_DELAY - shift) at_true = t;
+          if (tap_pos[a][t] == TRUE_DELAY - L - shift) at_image = t;
+          if (tap_pos[a][t] == TRUE_OTHER - shift) at_other = t;
+        end
+        if (k == 0) begin
+          check(at_true < 0 && at_image >= 0,
+                "before its first measurement the echo shows at its image");
+        end else if (k == 3) begin
+          real gr;
+          real gi;
+          real err;
+          gr = AMPLITUDE * TRUE_GAIN * $cos(true_phase[a] + rotation);
+          gi = AMPLITUDE * TRUE_GAIN * $sin(true_phase[a] + rotation);
+          err = (at_true >= 0) ? (tap_re[a][at_true] - gr) ** 2 + (tap_im[a][at_true] - gi) ** 2
+              : 1e12;
+          $display("antenna %0d: far tap at %0d, error %.1f dB below the echo", a, TRUE_DELAY,
+                   10.0 * $log10((gr * gr + gi * gi) / (err + 1e-9)));
+          check(at_true >= 0 && at_image < 0 && at_other >= 0 && span_seen[a] == 1,
+                "far taps at their true delays in place of the image, span warning");
+          check(10.0 * $log10((gr * gr + gi * gi) / (err + 1e-9)) > 20.0,
+                "far tap within 20 dB of the echo's gain and phase");
+        end else if (k == 4) begin
+          check(at_true >= 0 && at_other < 0, "a slot dropped by the scan sends no tap");
+        end else if (k == 5) begin
+          check(taps_seen[a] == 2 && at_true == 1, "tap limit of 2: one circular and one far tap");
+        end
+        tap_pos[a].delete();
+        tap_re[a].delete();
+        tap_im[a].delete();
+      end
+      // The scan measures every published delay once per head, after the head's taps
+      send_measure(TRUE_DELAY - shift, TRUE_GAIN, rotation, 1'b1, 1'b1);
+      send_measure(TRUE_OTHER - shift, 0.25, rotation, 1'b0, 1'b0);
+      send_measure(TRUE_OTHER - shift, 0.25, rotation, 1'b1, 1'b1);
+      send_measure(TRUE_DELAY + 3, 0.25, rotation, 1'b1, 1'b1);
+    end
+
     check(bad_position == 0, "every tap position inside the lag range");
     check(bad_order == 0, "taps numbered in order, cir_done after them, at most N taps");
     $fclose(fd_pass);
     $fclose(fd_beats);
     $fclose(fd_out);
-    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 10 + 9) begin
+    $fclose(fd_far);
+    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 15 + 15) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

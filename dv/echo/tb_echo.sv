@@ -187,6 +187,50 @@ module tb_echo;
       .far_paths     (far_paths)
   );
 
+  // Channel estimate on the same beats, with the published delays
+  hfs_chest_cfg_t   chest_cfg;
+  logic             frame_valid;
+  hfs_frame_event_t frame_event;
+  logic             tap_valid;
+  hfs_tap_beat_t    tap;
+  logic             cir_done_valid;
+  hfs_cir_done_t    cir_done;
+  logic             chest_busy;
+  logic             chest_overrun;
+
+  hfs_chest #(
+      .CFG(CFG)
+  ) u_chest (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (chest_cfg),
+      .margin        (MARGIN_W'(MARGIN)),
+      .frame_valid   (frame_valid),
+      .frame_event   (frame_event),
+      .long_echo     (long_echo),
+      .span_echo     (span_echo),
+      .far_paths     (far_paths),
+      .corr_rsp_valid(corr_rsp_valid),
+      .corr_rsp      (corr_rsp),
+      .corr_value    (corr_value),
+      .tap_valid     (tap_valid),
+      .tap           (tap),
+      .cir_done_valid(cir_done_valid),
+      .cir_done      (cir_done),
+      .busy          (chest_busy),
+      .overrun       (chest_overrun)
+  );
+
+  always_comb begin
+    frame_event         = '0;
+    frame_event.frame   = FRAME_IDX_W'(head_index);
+    frame_event.t0      = SYM_IDX_W'(head_t0);
+    frame_event.mode    = acq_cfg.mode;
+    frame_event.locked  = 1'b1;
+    frame_event.move    = HFS_MOVE_NONE;
+    frame_event.discard = 1'b0;
+  end
+
   // Head requests in the order hfs_acq issues them: tracking window, CIR, then the scan
   logic   issue_track;
   logic   issue_cir;
@@ -220,20 +264,31 @@ module tb_echo;
   end
 
   // Vector files
-  int fd_sym;
-  int fd_req;
-  int fd_rsp;
-  int fd_head;
-  int fd_out;
-  int request_count;
-  int request_lags    [MAX_REQUESTS];
-  bit request_scan    [MAX_REQUESTS];
-  int beat_request;
-  int beat_in_request;
-  int taken_errors;
-  int scan_requests;
-  int scan_cycles;
-  int scan_cycles_max;
+  int       fd_sym;
+  int       fd_req;
+  int       fd_rsp;
+  int       fd_head;
+  int       fd_out;
+  int       request_count;
+  int       request_lags    [MAX_REQUESTS];
+  bit       request_scan    [MAX_REQUESTS];
+  int       beat_request;
+  int       beat_in_request;
+  int       taken_errors;
+  int       scan_requests;
+  int       scan_cycles;
+  int       scan_cycles_max;
+  int       fd_chest_pass;
+  int       fd_chest_beats;
+  int       fd_chest_far;
+  int       fd_chest_out;
+  int       chest_seq;
+  bit       in_cir_pass;
+  bit       previous_last;
+  int       measures_busy;
+  int       heads_estimated;
+  hfs_tap_t head_taps       [           $];
+  hfs_tap_t last_taps       [           $];
 
   function automatic int wide(logic signed [CORR_ACC_W-1:0] value);
     return int'(value);
@@ -281,6 +336,56 @@ module tb_echo;
       request_count++;
     end
 
+    // Channel-estimate vectors: passes, CIR beats, measurement beats and output beats
+    if (rst_n && corr_rsp_valid && (corr_rsp.pass == HFS_PASS_CIR)) begin
+      if (!in_cir_pass) begin
+        chest_seq = int'(corr_rsp.frame);
+        $fwrite(fd_chest_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 %0d %0d %0d %0d", chest_seq,
+                corr_rsp.frame, gen_degree, gen_pre, gen_post, MARGIN, chest_cfg.avg_shift,
+                chest_cfg.thr_factor, chest_cfg.taps, long_echo, ANT, CFG.cir_taps, span_echo);
+        for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+          $fwrite(fd_chest_pass, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
+        end
+        $fwrite(fd_chest_pass, "\n");
+      end
+      in_cir_pass = !corr_rsp.last;
+      $fwrite(fd_chest_beats, "%0d %0d", chest_seq, int'(corr_rsp.lag));
+      for (int a = 0; a < ANT; a++) begin
+        $fwrite(fd_chest_beats, " %0d %0d", wide(corr_value[a].re), wide(corr_value[a].im));
+      end
+      $fwrite(fd_chest_beats, "\n");
+    end
+    if (rst_n && corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK) && corr_rsp.last
+        && previous_last) begin
+      if (chest_busy) begin
+        measures_busy++;
+      end else begin
+        $fwrite(fd_chest_far, "%0d %0d", chest_seq, int'(corr_rsp.lag));
+        for (int a = 0; a < ANT; a++) begin
+          $fwrite(fd_chest_far, " %0d %0d", wide(corr_value[a].re), wide(corr_value[a].im));
+        end
+        $fwrite(fd_chest_far, "\n");
+      end
+    end
+    if (rst_n && corr_rsp_valid) previous_last = corr_rsp.last;
+    if (rst_n && tap_valid) begin
+      $fdisplay(fd_chest_out, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0", chest_seq, tap.antenna,
+                tap.index, int'(tap.tap.pos), int'(tap.tap.value.re), int'(tap.tap.value.im));
+      if (tap.antenna == 1'b0) begin
+        if (tap.index == '0) head_taps.delete();
+        head_taps.push_back(tap.tap);
+      end
+    end
+    if (rst_n && cir_done_valid) begin
+      $fdisplay(fd_chest_out, "%0d 1 %0d 0 0 0 0 %0d %0d %0d %0d", chest_seq, cir_done.antenna,
+                cir_done.noise_var, cir_done.taps, cir_done.span_warn, cir_done.long_echo);
+      if (cir_done.antenna == 1'b0) begin
+        if (cir_done.taps == '0) head_taps.delete();
+        last_taps = head_taps;
+        heads_estimated++;
+      end
+    end
+
     if (rst_n && corr_rsp_valid) begin
       $fwrite(fd_rsp, "%0d %0d %0d %0d %0d %0d", beat_request, corr_rsp.pass, int'(corr_rsp.lag),
               corr_rsp.frame, corr_rsp.last, corr_rsp.energy);
@@ -319,11 +424,36 @@ module tb_echo;
     read_stimulus();
     set_config();
 
-    fd_sym  = $fopen("sym.txt", "w");
-    fd_req  = $fopen("corr_req.txt", "w");
-    fd_rsp  = $fopen("corr_rsp.txt", "w");
-    fd_head = $fopen("echo_head.txt", "w");
-    fd_out  = $fopen("echo_out.txt", "w");
+    fd_sym         = $fopen("sym.txt", "w");
+    fd_req         = $fopen("corr_req.txt", "w");
+    fd_rsp         = $fopen("corr_rsp.txt", "w");
+    fd_head        = $fopen("echo_head.txt", "w");
+    fd_out         = $fopen("echo_out.txt", "w");
+    fd_chest_pass  = $fopen("chest_pass.txt", "w");
+    fd_chest_beats = $fopen("chest_beats.txt", "w");
+    fd_chest_far   = $fopen("chest_far.txt", "w");
+    fd_chest_out   = $fopen("chest_out.txt", "w");
+    $fwrite(fd_chest_pass, "# seq frame degree pre post margin avg_shift thr_factor taps move ");
+    $fwrite(fd_chest_pass, "discard long_echo antennas cir_taps span_echo");
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) $fwrite(fd_chest_pass, " valid%0d delay%0d", f, f);
+    $fwrite(fd_chest_pass, "\n");
+    $fwrite(fd_chest_beats, "# seq lag");
+    $fwrite(fd_chest_far, "# seq lag");
+    for (int a = 0; a < ANT; a++) begin
+      $fwrite(fd_chest_beats, " re%0d im%0d", a, a);
+      $fwrite(fd_chest_far, " re%0d im%0d", a, a);
+    end
+    $fwrite(fd_chest_beats, "\n");
+    $fwrite(fd_chest_far, "\n");
+    $fdisplay(fd_chest_out,
+              "# seq kind antenna index pos re im noise_var taps span_warn long_echo");
+    chest_cfg            = '0;
+    chest_cfg.avg_shift  = 4'd1;
+    chest_cfg.thr_factor = 8'd160;
+    in_cir_pass          = 1'b0;
+    previous_last        = 1'b1;
+    measures_busy        = 0;
+    heads_estimated      = 0;
     if (ANT == 2) begin
       $fdisplay(fd_sym, "# idx brk re0 im0 re1 im1");
       $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 re1 im1");
@@ -349,14 +479,15 @@ module tb_echo;
       $fclose(fd);
     end
 
-    sym_valid  = 1'b0;
-    sym_meta   = '0;
-    sym        = '0;
-    head_valid = 1'b0;
-    head_t0    = 0;
-    head_index = 0;
-    path_level = '0;
-    last_head  = -1;
+    sym_valid   = 1'b0;
+    sym_meta    = '0;
+    sym         = '0;
+    head_valid  = 1'b0;
+    frame_valid = 1'b0;
+    head_t0     = 0;
+    head_index  = 0;
+    path_level  = '0;
+    last_head   = -1;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
@@ -368,9 +499,10 @@ module tb_echo;
             && (head_tx[k] + 2 * head_len + 2 * seq_len < longint'(sample_count))) begin
           record_outputs(k);
           if (k == disable_at) acq_cfg.scan_enable = 1'b0;
-          head_valid <= 1'b1;
-          head_t0    <= head_tx[k];
-          head_index <= k;
+          head_valid  <= 1'b1;
+          frame_valid <= 1'b1;
+          head_t0     <= head_tx[k];
+          head_index  <= k;
           last_head = k;
         end
       end
@@ -389,8 +521,9 @@ module tb_echo;
         $fdisplay(fd_sym, "%0d 0 %0d %0d", n, sample_re[0][n], sample_im[0][n]);
       end
       @(posedge clk);
-      sym_valid  <= 1'b0;
-      head_valid <= 1'b0;
+      sym_valid   <= 1'b0;
+      head_valid  <= 1'b0;
+      frame_valid <= 1'b0;
       repeat (SYM_PERIOD - 1) @(posedge clk);
     end
     repeat (2000) @(posedge clk);
@@ -401,6 +534,10 @@ module tb_echo;
     $fclose(fd_rsp);
     $fclose(fd_head);
     $fclose(fd_out);
+    $fclose(fd_chest_pass);
+    $fclose(fd_chest_beats);
+    $fclose(fd_chest_far);
+    $fclose(fd_chest_out);
 
     // The channel of the generator, independent of the model
     begin
@@ -428,6 +565,7 @@ module tb_echo;
       end
       if (expect_far != 0) begin
         check(found, $sformatf("a path is placed at its true delay %0d", expect_far));
+        check_far_tap(expect_far);
       end else begin
         check(far_paths.valid == '0, "no path is placed past L - m");
       end
@@ -437,6 +575,91 @@ module tb_echo;
     else $display("RESULT: FAIL");
     $finish;
   end
+
+  // The last head's taps: the echo at its true delay, against the main path, with the
+  // generator's gain ratio, and no tap at its circular image
+  task automatic check_far_tap(int expect_far);
+    int     fd;
+    int     code;
+    string  line;
+    int     frame;
+    int     antenna;
+    int     path;
+    longint head_re;
+    longint head_im;
+    longint body_re;
+    longint body_im;
+    int     main_path;
+    int     far_path;
+    real    main_re;
+    real    main_im;
+    real    far_re;
+    real    far_im;
+    real    want_re;
+    real    want_im;
+    real    ratio_re;
+    real    ratio_im;
+    real    norm;
+    real    error_db;
+    int     main_at;
+    int     far_at;
+    int     image_at;
+    if (!$value$plusargs("main_path=%d", main_path)) main_path = 0;
+    if (!$value$plusargs("far_path=%d", far_path)) far_path = 1;
+    fd   = $fopen({gen_dir, "/channel.txt"}, "r");
+    code = $fgets(line, fd);
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d %d", frame, antenna, path, head_re, head_im, body_re, body_im
+    ) == 7) begin
+      if (antenna == 0 && path == main_path) begin
+        main_re = real'(head_re);
+        main_im = real'(head_im);
+      end
+      if (antenna == 0 && path == far_path) begin
+        far_re = real'(head_re);
+        far_im = real'(head_im);
+      end
+    end
+    $fclose(fd);
+    norm     = main_re * main_re + main_im * main_im;
+    want_re  = (far_re * main_re + far_im * main_im) / norm;
+    want_im  = (far_im * main_re - far_re * main_im) / norm;
+    main_at  = -1;
+    far_at   = -1;
+    image_at = -1;
+    foreach (last_taps[t]) begin
+      if (int'(last_taps[t].pos) == 0) main_at = t;
+      if (int'(last_taps[t].pos) == expect_far) far_at = t;
+      if (int'(last_taps[t].pos) == expect_far - seq_len) image_at = t;
+    end
+    check(heads_estimated >= 3 && measures_busy == 0 && !chest_overrun, $sformatf(
+          "%0d heads estimated, every measurement beat while the estimate was idle", heads_estimated
+          ));
+    check(main_at >= 0 && far_at >= 0 && image_at < 0, $sformatf(
+          "last head: main tap at 0, echo tap at %0d, none at its image %0d",
+          expect_far,
+          expect_far - seq_len
+          ));
+    if (main_at >= 0 && far_at >= 0) begin
+      real tr;
+      real ti;
+      real mr;
+      real mi;
+      tr = real'(last_taps[far_at].value.re);
+      ti = real'(last_taps[far_at].value.im);
+      mr = real'(last_taps[main_at].value.re);
+      mi = real'(last_taps[main_at].value.im);
+      norm = mr * mr + mi * mi;
+      ratio_re = (tr * mr + ti * mi) / norm;
+      ratio_im = (ti * mr - tr * mi) / norm;
+      error_db = 10.0 * $log10((want_re * want_re + want_im * want_im)
+          / ((ratio_re - want_re) ** 2 + (ratio_im - want_im) ** 2 + 1e-12));
+      $display(
+          "echo tap %0d: gain (%.3f, %.3f) against the main path, channel (%.3f, %.3f), error %.1f dB",
+          expect_far, ratio_re, ratio_im, want_re, want_im, error_db);
+      check(error_db >= 15.0, "echo tap gain within 15 dB of the channel's");
+    end
+  endtask
 
   // Issue flags rise with the head event and clear as their request is taken
   always @(posedge clk) begin

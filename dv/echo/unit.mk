@@ -1,7 +1,9 @@
 # Long-echo scan with the correlator on generated frames
 comma := ,
 ECHO_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
-  rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv rtl/hfs_acq_echo.sv dv/echo/tb_echo.sv
+  rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv rtl/hfs_acq_echo.sv \
+  rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv rtl/hfs_chest_phasor.sv rtl/hfs_chest_far.sv \
+  rtl/hfs_chest_lane.sv rtl/hfs_chest.sv dv/echo/tb_echo.sv
 ECHO_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 ECHO_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234 --snr 25
 
@@ -9,7 +11,8 @@ ECHO_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234 --snr 2
 echo_gen = mkdir -p $(BUILD)/$(1)/gen && $(BUILD)/model/hfs_gen --out $(BUILD)/$(1)/gen \
   $(ECHO_GEN_COMMON) $(2)
 
-echo_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_check echo $(BUILD)/$(1)
+echo_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_check echo $(BUILD)/$(1) && \
+  $(BUILD)/model/hfs_check chest $(BUILD)/$(1)
 
 $(eval $(call hfs_sim_test,echo_fh420_250,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=250 +expect_span=1,\
@@ -45,7 +48,7 @@ $(eval $(call hfs_sim_test,echo_fh945_off,tb_echo,$(ECHO_SOURCES),+define+ECHO_T
 
 # A pre-echo and an echo inside G that lie more than G apart: long echo, and the echo keeps its delay
 $(eval $(call hfs_sim_test,echo_fh420_spread,tb_echo,$(ECHO_SOURCES),,\
-  +expect_far=410 +expect_span=1 +expect_long=1,\
+  +expect_far=410 +expect_span=1 +expect_long=1 +main_path=1 +far_path=2,\
   $(call echo_gen,echo_fh420_spread,--taps 29 --frames 4 --seed 68 \
     --paths -15:-3:50$(comma)0:0:0$(comma)410:-6:-40),\
   $(call echo_checks,echo_fh420_spread),$(ECHO_TOOLS)))
@@ -55,3 +58,9 @@ $(eval $(call hfs_sim_test,echo_fh420_span,tb_echo,$(ECHO_SOURCES),,\
   +expect_span=1,\
   $(call echo_gen,echo_fh420_span,--taps 29 --frames 4 --seed 67 --paths 0:0:0$(comma)170:-6:-20),\
   $(call echo_checks,echo_fh420_span),$(ECHO_TOOLS)))
+
+# Past the far rank at L = 255: only the third rank sees the echo, so it is a long echo
+$(eval $(call hfs_sim_test,echo_fh420_500,tb_echo,$(ECHO_SOURCES),,\
+  +expect_long=1,\
+  $(call echo_gen,echo_fh420_500,--taps 29 --frames 4 --seed 69 --paths 0:0:0$(comma)500:-6:25),\
+  $(call echo_checks,echo_fh420_500),$(ECHO_TOOLS)))

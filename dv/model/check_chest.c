@@ -6,11 +6,13 @@
 
 #define LAG_MAX 511
 #define TAPS_MAX 64
+#define FAR_SLOTS 4
 
 typedef struct {
   int64_t seq, frame;
   int degree, pre, post, margin, avg_shift, thr_factor, taps, move, discard, long_echo;
   int antennas, cir_taps, span_echo;
+  int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS];
 } pass_t;
 
 typedef struct {
@@ -79,13 +81,38 @@ static void noise_floor(const int64_t *vr, const int64_t *vi, int first, int cou
 
 typedef struct {
   int valid;
-  int degree, pre, post, margin;
+  int degree, pre, post, margin, avg_shift;
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
+  int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
+  int64_t fr[2][FAR_SLOTS], fi[2][FAR_SLOTS];
 } state_t;
 
-// One antenna lane of one head
-static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t *cr,
-                const int64_t *ci, out_t *out) {
+// A measurement beat of a far slot
+static void far_beat(state_t *st, int antennas, int lag, const int64_t *re, const int64_t *im) {
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    if (!st->far_valid[j] || st->far_delay[j] != lag) continue;
+    // A running mean over the first measurements, then at least a 16-head average
+    int depth = st->far_count[j] >= 8 ? 4 : st->far_count[j] >= 4 ? 3 : st->far_count[j] >= 2 ? 2 : 1;
+    int shift = st->avg_shift > depth ? st->avg_shift : depth;
+    for (int a = 0; a < antennas; a++) {
+      int64_t xr = sat18(rnd(re[a], st->degree - 2)), xi = sat18(rnd(im[a], st->degree - 2));
+      if (st->far_measured[j]) {
+        st->fr[a][j] = sat18(st->fr[a][j] + rnd(xr - st->fr[a][j], shift));
+        st->fi[a][j] = sat18(st->fi[a][j] + rnd(xi - st->fi[a][j], shift));
+      } else {
+        st->fr[a][j] = xr;
+        st->fi[a][j] = xi;
+      }
+    }
+    st->far_count[j] = !st->far_measured[j] ? 1 : st->far_count[j] < 15 ? st->far_count[j] + 1 : 15;
+    st->far_measured[j] = 1;
+  }
+}
+
+// One antenna lane of one head; kept and sent mark the far slots of the head
+static int lane(const pass_t *p, state_t *st, int a, int restart, const int *kept_far,
+                const int *sent_far, int far_count, const int64_t *cr, const int64_t *ci,
+                out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
   int64_t xr[LAG_MAX], xi[LAG_MAX], x16r[LAG_MAX], x16i[LAG_MAX];
   for (int i = 0; i < len; i++) {
@@ -110,6 +137,13 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t 
     }
     int64_t wr, wi;
     unit_phasor(zr, zi, &wr, &wi);
+    for (int j = 0; j < FAR_SLOTS; j++) {
+      if (!kept_far[j]) continue;
+      int64_t rr = sat18(rnd(st->fr[a][j] * wr - st->fi[a][j] * wi, 14));
+      int64_t ri = sat18(rnd(st->fr[a][j] * wi + st->fi[a][j] * wr, 14));
+      st->fr[a][j] = rr;
+      st->fi[a][j] = ri;
+    }
     for (int i = 0; i < len; i++) {
       int j = ((i + p->move) % len + len) % len;
       int64_t rr = sat18(rnd(st->ar[a][j] * wr - st->ai[a][j] * wi, 14));
@@ -139,6 +173,9 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t 
   int64_t threshold = (floor_avg * p->thr_factor) >> 4;
   if (threshold > 0xffffffffll) threshold = 0xffffffffll;
   int n_max = (p->taps >= 1 && p->taps <= p->cir_taps) ? p->taps : p->cir_taps;
+  n_max -= far_count;
+  int image[FAR_SLOTS];
+  for (int j = 0; j < FAR_SLOTS; j++) image[j] = sent_far[j] ? p->far_delay[j] - len + m : -1;
   int kept[TAPS_MAX];
   int64_t kept_power[TAPS_MAX];
   int n = 0;
@@ -146,6 +183,9 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t 
     int64_t er = sat16(a16r[i] - mu_r), ei = sat16(a16i[i] - mu_i);
     int64_t power = er * er + ei * ei;
     if (power <= threshold) continue;
+    int is_image = 0;
+    for (int j = 0; j < FAR_SLOTS; j++) is_image |= image[j] == i;
+    if (is_image) continue;
     int at = n;
     while (at > 0 && kept_power[at - 1] < power) at--;
     if (at >= n_max) continue;
@@ -178,18 +218,24 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int64_t 
     int64_t hr = sat18(ar[kept[k]] + br), hi = sat18(ai[kept[k]] + bi);
     out[records++] = (out_t){0, a, k, pos, hr, hi, 0, 0, 0, 0};
   }
-  out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, n, span_warn, p->long_echo};
+  int index = n;
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    if (!sent_far[j]) continue;
+    if (p->far_delay[j] > head - len - m) span_warn = 1;
+    out[records++] = (out_t){0, a, index++, p->far_delay[j], st->fr[a][j], st->fi[a][j], 0, 0, 0, 0};
+  }
+  out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
   return records;
 }
 
 int hfs_check_chest(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "chest");
-  hfs_vec_t passes, beats, outs;
-  int pf[15], bf[6], of[11];
+  hfs_vec_t passes, beats, outs, fars;
+  int pf[23], bf[6], of[11], ff[6];
   if (hfs_load(&report, &passes, dir, "chest_pass.txt",
                "seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-               "antennas cir_taps span_echo",
+               "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3",
                pf))
     return hfs_report_finish(&report);
   int antennas = passes.records ? (int)hfs_vec_at(&passes, 0, pf[12]) : 1;
@@ -200,20 +246,49 @@ int hfs_check_chest(const char *dir) {
   if (hfs_load(&report, &beats, dir, "chest_beats.txt",
                antennas == 2 ? "seq lag re0 im0 re1 im1" : "seq lag re0 im0", bf) ||
       hfs_load(&report, &outs, dir, "chest_out.txt",
-               "seq kind antenna index pos re im noise_var taps span_warn long_echo", of))
+               "seq kind antenna index pos re im noise_var taps span_warn long_echo", of) ||
+      hfs_load(&report, &fars, dir, "chest_far.txt",
+               antennas == 2 ? "seq lag re0 im0 re1 im1" : "seq lag re0 im0", ff))
     return hfs_report_finish(&report);
   if (passes.records == 0) hfs_error(&report, "chest_pass.txt holds no pass");
 
   static state_t st;
-  static out_t want[2 * (TAPS_MAX + 1)];
-  long beat_row = 0, out_row = 0;
+  static out_t want[2 * (TAPS_MAX + FAR_SLOTS + 1)];
+  long beat_row = 0, out_row = 0, far_row = 0;
   for (long r = 0; r < passes.records; r++) {
     pass_t p;
-    int64_t v[15];
-    for (int k = 0; k < 15; k++) v[k] = hfs_vec_at(&passes, r, pf[k]);
-    p = (pass_t){v[0],      v[1],       (int)v[2],  (int)v[3],  (int)v[4],
-                 (int)v[5], (int)v[6],  (int)v[7],  (int)v[8],  (int)v[9],
-                 (int)v[10], (int)v[11], (int)v[12], (int)v[13], (int)v[14]};
+    int64_t v[23];
+    for (int k = 0; k < 23; k++) v[k] = hfs_vec_at(&passes, r, pf[k]);
+    memset(&p, 0, sizeof p);
+    p.seq = v[0];
+    p.frame = v[1];
+    p.degree = (int)v[2];
+    p.pre = (int)v[3];
+    p.post = (int)v[4];
+    p.margin = (int)v[5];
+    p.avg_shift = (int)v[6];
+    p.thr_factor = (int)v[7];
+    p.taps = (int)v[8];
+    p.move = (int)v[9];
+    p.discard = (int)v[10];
+    p.long_echo = (int)v[11];
+    p.antennas = (int)v[12];
+    p.cir_taps = (int)v[13];
+    p.span_echo = (int)v[14];
+    for (int j = 0; j < FAR_SLOTS; j++) {
+      p.far_valid[j] = (int)v[15 + 2 * j];
+      p.far_delay[j] = (int)v[16 + 2 * j];
+    }
+
+    // Measurement beats since the previous pass
+    for (; far_row < fars.records && hfs_vec_at(&fars, far_row, ff[0]) < p.seq; far_row++) {
+      int64_t re[2], im[2];
+      for (int a = 0; a < antennas; a++) {
+        re[a] = hfs_vec_at(&fars, far_row, ff[2 + 2 * a]);
+        im[a] = hfs_vec_at(&fars, far_row, ff[3 + 2 * a]);
+      }
+      if (st.valid) far_beat(&st, antennas, (int)hfs_vec_at(&fars, far_row, ff[1]), re, im);
+    }
     if (p.degree < 4 || p.degree > 9 || p.cir_taps < 1 || p.cir_taps > TAPS_MAX ||
         p.avg_shift < 0 || p.avg_shift > 15 || p.move < -4 || p.move > 4) {
       hfs_error(&report, "pass %ld: configuration out of range", r);
@@ -244,10 +319,26 @@ int hfs_check_chest(const char *dir) {
 
     int restart = !st.valid || p.discard || p.degree != st.degree || p.pre != st.pre ||
                   p.post != st.post || p.margin != st.margin;
+    // Far slots kept and sent on this head
+    int n_max = (p.taps >= 1 && p.taps <= p.cir_taps) ? p.taps : p.cir_taps;
+    int kept_far[FAR_SLOTS], sent_far[FAR_SLOTS], far_count = 0, kept_count = 0;
+    for (int j = 0; j < FAR_SLOTS; j++) {
+      kept_far[j] = !restart && p.move == 0 && p.far_valid[j] && st.far_valid[j] &&
+                    st.far_measured[j] && p.far_delay[j] == st.far_delay[j];
+      sent_far[j] = kept_far[j] && kept_count < n_max - 1;
+      kept_count += kept_far[j];
+      far_count += sent_far[j];
+      st.far_valid[j] = p.far_valid[j];
+      st.far_delay[j] = p.far_delay[j];
+      st.far_measured[j] = kept_far[j];
+    }
+
     int count = 0;
     for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, restart, cr[a], ci[a], want + count);
+      count += lane(&p, &st, a, restart, kept_far, sent_far, far_count, cr[a], ci[a],
+                    want + count);
     st.valid = 1;
+    st.avg_shift = p.avg_shift;
     st.degree = p.degree;
     st.pre = p.pre;
     st.post = p.post;
@@ -287,5 +378,6 @@ int hfs_check_chest(const char *dir) {
   hfs_vec_free(&passes);
   hfs_vec_free(&beats);
   hfs_vec_free(&outs);
+  hfs_vec_free(&fars);
   return hfs_report_finish(&report);
 }

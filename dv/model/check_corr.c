@@ -387,7 +387,10 @@ int hfs_check_echo(const char *dir) {
     int enable = hfs_vec_at(&head, h, hf[3]) != 0;
 
     // The head's scan requests follow its CIR request
-    long cir = -1, near = -1, far = -1;
+    // At L = 255 a third rank follows the far rank
+    int ranks = chunks == 1 ? 3 : 2;
+    long cir = -1, near = -1, far = -1, third = -1, measure[ECHO_FAR_SLOTS + 1];
+    int measures = 0;
     for (long r = 0; r < req.records; r++) {
       if (hfs_vec_at(&req, r, qf[7]) != (index & 0xffff)) continue;
       int pass = (int)hfs_vec_at(&req, r, qf[1]);
@@ -397,6 +400,10 @@ int hfs_check_echo(const char *dir) {
         near = r;
       else if (pass == PASS_TRACK && near >= 0 && far < 0)
         far = r;
+      else if (pass == PASS_TRACK && far >= 0 && ranks == 3 && third < 0)
+        third = r;
+      else if (pass == PASS_TRACK && far >= 0 && measures <= ECHO_FAR_SLOTS)
+        measure[measures++] = r;
     }
     if (!enable) {
       // A head without the scan clears the results and asks for nothing
@@ -407,25 +414,47 @@ int hfs_check_echo(const char *dir) {
                                (long long)index);
       continue;
     }
-    if (near < 0 || far < 0) {
-      hfs_error(&report, "head %lld: no pair of scan requests after its CIR request",
-                (long long)index);
+    if (near < 0 || far < 0 || (ranks == 3 && third < 0)) {
+      hfs_error(&report, "head %lld: no %d scan requests after its CIR request", (long long)index,
+                ranks);
       continue;
     }
 
     int first_lag = -margin + chunk * ECHO_CHUNK;
     int lags = chunk == 0 ? (len > ECHO_CHUNK ? ECHO_CHUNK : len) : len - ECHO_CHUNK;
     uint32_t first = (uint32_t)(hfs_vec_at(&head, h, hf[1]) + pn.pre_len);
-    int64_t want[2][3] = {{first, first_lag, lags}, {first, first_lag + len, lags}};
-    long rec[2] = {near, far};
+    int64_t want[3][3] = {
+        {first, first_lag, lags}, {first, first_lag + len, lags}, {first, first_lag + 2 * len, lags}};
+    long rec[3] = {near, far, third};
     static const char *req_name[3] = {"first", "lag_first", "lags"};
-    for (int k = 0; k < 2; k++)
+    for (int k = 0; k < ranks; k++)
       for (int f = 0; f < 3; f++) {
         int64_t seen = hfs_vec_at(&req, rec[k], qf[2 + f]);
         if (f == 0) seen &= 0xffffffffll;
         report.compared++;
         if (seen != want[k][f]) hfs_mismatch(&report, rec[k], req_name[f], want[k][f], seen);
       }
+
+    // One single-lag request per published delay, in slot order
+    int want_measures = 0;
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) {
+      if (!published.valid[f]) continue;
+      if (want_measures < measures) {
+        int64_t want_m[3] = {first, published.delay[f], 1};
+        for (int k = 0; k < 3; k++) {
+          int64_t seen = hfs_vec_at(&req, measure[want_measures], qf[2 + k]);
+          if (k == 0) seen &= 0xffffffffll;
+          report.compared++;
+          if (seen != want_m[k])
+            hfs_mismatch(&report, measure[want_measures], req_name[k], want_m[k], seen);
+        }
+      }
+      want_measures++;
+    }
+    report.compared++;
+    if (measures != want_measures)
+      hfs_error(&report, "head %lld: %d measurement requests for %d published delays",
+                (long long)index, measures, want_measures);
 
     uint64_t level = (uint64_t)hfs_vec_at(&head, h, hf[2]);
     int shift = hfs_pn_shift_of(&pn, (uint32_t)hfs_vec_at(&req, near, qf[6]));
@@ -439,9 +468,9 @@ int hfs_check_echo(const char *dir) {
     }
 
     // Near rank into the list, then each far lag against its partner
-    echo_list_t list = {0};
+    echo_list_t list = {0}, far_list = {0};
     int missing = 0;
-    for (int rank = 0; rank < 2 && !missing; rank++) {
+    for (int rank = 0; rank < ranks && !missing; rank++) {
       for (int i = 0; i < lags; i++) {
         int lag = first_lag + rank * len + i;
         beat_t beat;
@@ -456,6 +485,19 @@ int hfs_check_echo(const char *dir) {
           if (pass) echo_offer(&list, lag + len, power);
           continue;
         }
+        if (rank == 2) {
+          // A third-rank path counts only for the spread of the paths
+          int far_holds = 0;
+          for (int s = 0; s < far_list.count; s++)
+            if (far_list.partner[s] == lag && far_list.power[s] >= power) far_holds = 1;
+          if (pass && !far_holds) {
+            if (!any || lag < first_path) first_path = lag;
+            if (!any || lag > last_path) last_path = lag;
+            any = 1;
+          }
+          continue;
+        }
+        if (ranks == 3 && pass) echo_offer(&far_list, lag + len, power);
         int near_wins = 0;
         for (int s = 0; s < list.count; s++)
           if (list.partner[s] == lag && list.power[s] >= power) near_wins = 1;

@@ -4,7 +4,7 @@
 
 #include "hfs_check.h"
 
-#define ROWS_MAX (HFS_BODY_LEN + HFS_PN_MAX_LEN)
+#define ROWS_MAX 4736
 #define TAPS_MAX 64
 
 static int64_t sat16(int64_t v) { return v > 32767 ? 32767 : v < -32768 ? -32768 : v; }
@@ -28,13 +28,13 @@ typedef struct {
   int64_t pos[TAPS_MAX], re[TAPS_MAX], im[TAPS_MAX];
 } taps_t;
 
-static void run_job(int rows, int len, int head, int margin, const int *chip_this,
+static void run_job(int rows, int reach, int head, int margin, const int *chip_this,
                     const int *chip_next, const taps_t *tap_this, const taps_t *tap_next,
                     int64_t *yr, int64_t *yi) {
   int e = HFS_BODY_LEN + margin;
 
   // End pass
-  for (int r = HFS_BODY_LEN - 1; r < HFS_BODY_LEN + len && r < rows; r++) {
+  for (int r = HFS_BODY_LEN - 1; r < HFS_BODY_LEN + reach && r < rows; r++) {
     int64_t ar = 0, ai = 0;
     for (int t = 0; t < tap_next->count; t++) {
       int64_t j = r - e - tap_next->pos[t];
@@ -47,7 +47,7 @@ static void run_job(int rows, int len, int head, int margin, const int *chip_thi
   }
 
   // Start pass with fold
-  for (int r = 0; r < len; r++) {
+  for (int r = 0; r < reach; r++) {
     int64_t ar = 0, ai = 0;
     for (int t = 0; t < tap_this->count; t++) {
       int64_t j = r + head - margin - tap_this->pos[t];
@@ -105,7 +105,7 @@ int hfs_check_pnr(const char *dir) {
     uint32_t state_next = (uint32_t)hfs_vec_at(&jobs, j, jf[9]);
     int cir_taps = (int)hfs_vec_at(&jobs, j, jf[10]);
     int n = degree == 8 ? 8 : 9;
-    int len = (1 << n) - 1, head = pre + len + post, rows = HFS_BODY_LEN + len;
+    int len = (1 << n) - 1, head = pre + len + post;
     if (cir_taps < 1 || cir_taps > TAPS_MAX || margin < 0 || margin >= len ||
         head > HFS_HEAD_MAX_LEN) {
       hfs_error(&report, "job %lld: configuration out of range", (long long)seq);
@@ -136,13 +136,32 @@ int hfs_check_pnr(const char *dir) {
     }
     tap[0].count = tap[1].count = cir_taps;
 
+    // Both passes reach the latest tap of either head, within the store
+    int64_t latest = tap[0].pos[0];
+    for (int h = 0; h < 2; h++)
+      for (int t = 0; t < cir_taps; t++)
+        if (tap[h].pos[t] > latest) latest = tap[h].pos[t];
+    int reach = margin + latest > len ? margin + (int)latest : len;
+    if (reach > ROWS_MAX - HFS_BODY_LEN) reach = ROWS_MAX - HFS_BODY_LEN;
+
+    // The files may hold every row or only those up to the last one the passes touch
+    int rows = 0;
+    while (in_row + rows < in.records && hfs_vec_at(&in, in_row + rows, inf[0]) == seq &&
+           rows < ROWS_MAX)
+      rows++;
+    if (rows < HFS_BODY_LEN + reach) {
+      hfs_error(&report, "job %lld: %d store rows recorded, the passes reach row %d",
+                (long long)seq, rows, HFS_BODY_LEN + reach - 1);
+      break;
+    }
+
     if (load_store(&report, &in, inf, &in_row, seq, rows, yr, yi, "pnr_store_in.txt") ||
         load_store(&report, &out, of, &out_row, seq, rows, zr, zi, "pnr_store_out.txt"))
       break;
 
     head_chips(degree, pn_taps, state_this, head, chip_this);
     head_chips(degree, pn_taps, state_next, head, chip_next);
-    run_job(rows, len, head, margin, chip_this, chip_next, &tap[0], &tap[1], yr, yi);
+    run_job(rows, reach, head, margin, chip_this, chip_next, &tap[0], &tap[1], yr, yi);
 
     long mismatches = report.mismatches;
     for (int r = 0; r < rows; r++) {

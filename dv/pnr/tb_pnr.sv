@@ -4,6 +4,8 @@ module tb_pnr;
 
   parameter int TAPS = 64;
   parameter int DEGREE = 8;
+  // Every tap of both heads nonzero, to measure the longest job
+  parameter bit FULL = 1'b0;
 
   localparam hfs_cfg_t CFG = '{antennas: 2, cir_taps: TAPS};
   localparam int L = (1 << DEGREE) - 1;
@@ -12,9 +14,10 @@ module tb_pnr;
   localparam int G = PRE + L + POST;
   localparam int N = BODY_LEN;
   localparam int MARGIN = 20;
-  localparam int ROWS = N + L;
   localparam int PATHS = 3;
-  localparam int JOBS = 5;
+  localparam int JOBS = FULL ? 2 : 6;
+  // An echo inside the guard but past L - m
+  localparam int FAR_DELAY = (DEGREE == 8) ? 300 : 800;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 2000.0;
   localparam int BUDGET = (DEGREE == 8) ? 16000 : 33000;
@@ -176,7 +179,8 @@ module tb_pnr;
 
   // One job: head k, body, head k+1 through the channel, then PN removal
   task automatic run_job(input int job, input real snr_db, input int phase_this,
-                         input int phase_next, input bit at_once = 1'b0, input bit edges = 1'b0);
+                         input int phase_next, input bit at_once = 1'b0, input bit edges = 1'b0,
+                         input bit far = 1'b0);
     real               chips_this    [         G];
     real               chips_next    [         G];
     real               body_re       [         N];
@@ -191,11 +195,16 @@ module tb_pnr;
     real               ref_power;
     int                cycles;
     int                untouched_bad;
+    int                reach;
     logic [MEM_DW-1:0] beyond        [STORE_ROWS];
 
     // The edges case puts paths at both ends of the lag range
     if (edges) delay = '{-MARGIN, 0, L - MARGIN - 1};
+    else if (far) delay = '{-6, 0, FAR_DELAY};
     else delay = '{-6, 0, 25};
+    reach = L;
+    for (int p = 0; p < PATHS; p++) if (MARGIN + delay[p] > reach) reach = MARGIN + delay[p];
+    if (reach > STORE_ROWS - N) reach = STORE_ROWS - N;
     for (int p = 0; p < PATHS; p++) begin
       real magnitude;
       real angle;
@@ -252,6 +261,10 @@ module tb_pnr;
           taps[h][t].pos      = LAG_W'(delay[t]);
           taps[h][t].value.re = CIR_W'(round_int(4.0 * AMPLITUDE * gain_re[t]));
           taps[h][t].value.im = CIR_W'(round_int(4.0 * AMPLITUDE * gain_im[t]));
+        end else if (FULL) begin
+          // One-LSB taps that the channel does not hold, on lags of their own
+          taps[h][t].pos      = LAG_W'(26 + t);
+          taps[h][t].value.re = (t % 2 == 0) ? CIR_W'(1) : -CIR_W'(1);
         end
         $fdisplay(fd_taps, "%0d %0d %0d %0d %0d %0d", job, h, t, int'(taps[h][t].pos),
                   int'(taps[h][t].value.re), int'(taps[h][t].value.im));
@@ -260,7 +273,7 @@ module tb_pnr;
     $fdisplay(fd_job, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", job, 200 + job, job % 2,
               DEGREE, PRE, POST, MARGIN, int'(PN_TAPS), int'(tbl_rsp_state(phase_this)),
               int'(tbl_rsp_state(phase_next)), TAPS);
-    for (int r = 0; r < ROWS; r++) begin
+    for (int r = 0; r < STORE_ROWS; r++) begin
       hfs_cplx_t word;
       word = hfs_cplx_t'(store[r]);
       $fdisplay(fd_in, "%0d %0d %0d %0d", job, r, int'(word.re), int'(word.im));
@@ -293,14 +306,14 @@ module tb_pnr;
           "response carries the job's frame and antenna");
     check(cycles <= BUDGET, $sformatf("job took %0d cycles against %0d", cycles, BUDGET));
 
-    for (int r = 0; r < ROWS; r++) begin
+    for (int r = 0; r < STORE_ROWS; r++) begin
       hfs_cplx_t word;
       word = hfs_cplx_t'(store[r]);
       $fdisplay(fd_out, "%0d %0d %0d %0d", job, r, int'(word.re), int'(word.im));
     end
     untouched_bad = 0;
-    for (int r = ROWS; r < STORE_ROWS; r++) if (store[r] !== beyond[r]) untouched_bad++;
-    check(untouched_bad == 0, "rows past 3780 + L untouched");
+    for (int r = N + reach; r < STORE_ROWS; r++) if (store[r] !== beyond[r]) untouched_bad++;
+    check(untouched_bad == 0, $sformatf("rows past 3780 + %0d untouched", reach));
 
     // The body must now be the cyclic convolution of the sent body with the channel
     err       = 0.0;
@@ -324,7 +337,10 @@ module tb_pnr;
     $display(
         "job %0d: %0d cycles, %0d store accesses, body against the cyclic convolution %.1f dB (SNR %.0f dB)",
         job, cycles, accesses, 10.0 * $log10(ref_power / err), snr_db);
-    if (snr_db > 90.0) begin
+    if (FULL) begin
+      // The one-LSB taps leave about 57 dB of error of their own
+      check(10.0 * $log10(ref_power / err) > 50.0, "body with the extra taps cyclic to 50 dB");
+    end else if (snr_db > 90.0) begin
       check(10.0 * $log10(ref_power / err) > 60.0, "noise-free body cyclic to 60 dB");
     end else begin
       check(10.0 * $log10(ref_power / err) > snr_db - 2.0,
@@ -358,19 +374,25 @@ module tb_pnr;
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    run_job(0, 100.0, 0, 1);
-    run_job(1, 25.0, 1, 2);
-    run_job(2, 100.0, 3, 0);
-    reset_mid_job();
-    run_job(3, 100.0, 2, 3, 1'b1);
-    run_job(4, 100.0, 1, 3, 1'b0, 1'b1);
+    if (FULL) begin
+      run_job(0, 100.0, 0, 1);
+      run_job(1, 100.0, 2, 0, 1'b0, 1'b0, 1'b1);
+    end else begin
+      run_job(0, 100.0, 0, 1);
+      run_job(1, 25.0, 1, 2);
+      run_job(2, 100.0, 3, 0);
+      reset_mid_job();
+      run_job(3, 100.0, 2, 3, 1'b1);
+      run_job(4, 100.0, 1, 3, 1'b0, 1'b1);
+      run_job(5, 100.0, 2, 0, 1'b0, 1'b0, 1'b1);
+    end
     check(responses == JOBS, "one response per completed job, none for the dropped one");
 
     $fclose(fd_job);
     $fclose(fd_taps);
     $fclose(fd_in);
     $fclose(fd_out);
-    if (failures == 0 && checks == JOBS * 4 + 4) begin
+    if (failures == 0 && checks == JOBS * 4 + (FULL ? 1 : 4)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

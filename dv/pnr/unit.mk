@@ -5,3 +5,9 @@ $(eval $(call hfs_sim_test,pnr_fh420,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=6
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh420,$(BUILD)/model/hfs_check))
 $(eval $(call hfs_sim_test,pnr_fh945,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=9,,,\
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945,$(BUILD)/model/hfs_check))
+
+# Every tap of both heads nonzero and an echo past L - m: the longest job against the budget
+$(eval $(call hfs_sim_test,pnr_fh420_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=8 -GFULL=1,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh420_full,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,pnr_fh945_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=9 -GFULL=1,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_full,$(BUILD)/model/hfs_check))
