@@ -1,10 +1,10 @@
 // AGC loop: block power, log-domain error and the dB-linear gain word.
 //
 // The power of the DC-free samples is summed over blocks of 256, and the
-// block mean goes through a piecewise-linear log2. Its difference from the
-// log of the target, scaled to gain codes and shifted by the attack or settle
-// shift of the loop mode, is integrated into a 20-bit accumulator whose integer
-// part is the gain word.
+// block mean goes through a log2 whose fraction is corrected from a table. Its
+// difference from the log of the target, scaled to gain codes and shifted by the
+// attack or settle shift of the loop mode, is integrated into a 20-bit
+// accumulator whose integer part is the gain word.
 module hfs_fe_agc
   import hfs_pkg::*;
 (
@@ -34,7 +34,78 @@ module hfs_fe_agc
   localparam logic signed [ERR_W-1:0] WINDOW = ERR_W'(64);
   localparam logic signed [ERR_W-1:0] LEAVE = ERR_W'(256);
 
-  // Leading-one position and the 8 bits below it
+  // Log correction per quarter of the fraction. A straight line between octaves reads
+  // up to 0.26 dB low in mid-octave, and on a noise-like signal whose block powers
+  // spread across the target the loop then settles high, so we add
+  // round(256 log2(1 + m / 256) - m) at the segment centre m = 4 i + 1.5.
+  localparam logic [4:0] LOG_CORRECTION[64] = '{
+      5'd1,
+      5'd2,
+      5'd4,
+      5'd5,
+      5'd7,
+      5'd8,
+      5'd10,
+      5'd11,
+      5'd12,
+      5'd13,
+      5'd14,
+      5'd15,
+      5'd16,
+      5'd17,
+      5'd17,
+      5'd18,
+      5'd19,
+      5'd19,
+      5'd20,
+      5'd20,
+      5'd21,
+      5'd21,
+      5'd21,
+      5'd21,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd22,
+      5'd21,
+      5'd21,
+      5'd21,
+      5'd20,
+      5'd20,
+      5'd20,
+      5'd19,
+      5'd19,
+      5'd18,
+      5'd18,
+      5'd17,
+      5'd16,
+      5'd16,
+      5'd15,
+      5'd14,
+      5'd14,
+      5'd13,
+      5'd12,
+      5'd11,
+      5'd10,
+      5'd10,
+      5'd9,
+      5'd8,
+      5'd7,
+      5'd6,
+      5'd5,
+      5'd4,
+      5'd3,
+      5'd2,
+      5'd1
+  };
+
+  // Leading-one position, the 8 bits below it and the correction
   function automatic logic [LOG_W-1:0] log2_approx(logic [MEAN_W-1:0] value);
     logic [4:0] position;
     logic [7:0] fraction;
@@ -45,7 +116,7 @@ module hfs_fe_agc
       end
     end
     fraction = 8'((value << (5'(MEAN_W - 1) - position)) >> (MEAN_W - 9));
-    return {position, fraction};
+    return (value == '0) ? '0 : {position, fraction} + LOG_W'(LOG_CORRECTION[fraction[7:2]]);
   endfunction
 
   // Power per sample
@@ -123,21 +194,42 @@ module hfs_fe_agc
   end
 
   // Error, loop mode and step. The loop acquires with the attack shift until the
-  // error falls inside the window, then tracks with the settle shift and only
-  // returns to acquire on a level change of 3 dB or more, so that the noise of a
-  // single block does not cause attack steps.
-  logic signed [ ERR_W-1:0] error;
-  logic signed [ ERR_W-1:0] error_abs;
-  logic signed [STEP_W-1:0] scaled;
-  logic signed [STEP_W-1:0] step;
-  logic                     error_valid;
-  logic                     step_valid;
-  logic                     tracking;
-  logic                     acquire;
+  // error falls inside the window and only returns to acquire on a level change of
+  // 3 dB or more, so that the noise of a single block does not cause attack steps.
+  // It then settles for 16 blocks with the settle shift on every block, and after
+  // that tracks with one step per 16 blocks from their mean error. The gain word
+  // otherwise wanders by several codes inside a frame on a noise-like signal, which
+  // the equalizer sees as an amplitude ripple about 40 dB below the carriers.
+  localparam int unsigned AVERAGE_SHIFT = 4;
+  localparam int unsigned TOTAL_W = ERR_W + AVERAGE_SHIFT;
+  localparam int unsigned SCALED_TOTAL_W = STEP_W + AVERAGE_SHIFT;
+
+  typedef enum logic [1:0] {
+    AGC_ACQUIRE,
+    AGC_SETTLE,
+    AGC_TRACK
+  } agc_mode_e;
+
+  logic signed [         ERR_W-1:0] error;
+  logic signed [         ERR_W-1:0] error_abs;
+  logic signed [        STEP_W-1:0] scaled;
+  logic signed [       TOTAL_W-1:0] error_sum;
+  logic signed [       TOTAL_W-1:0] error_total;
+  logic signed [SCALED_TOTAL_W-1:0] scaled_total;
+  logic signed [        STEP_W-1:0] step;
+  logic                             error_valid;
+  logic                             step_valid;
+  agc_mode_e                        mode;
+  logic        [ AVERAGE_SHIFT-1:0] block_count;
+  logic                             period_end;
+  logic                             acquire;
 
   assign error_abs = error[ERR_W-1] ? -error : error;
-  assign scaled    = (STEP_W'(error) <<< 7) + (STEP_W'(error) <<< 6);
-  assign acquire   = !tracking || (error_abs >= LEAVE);
+  assign scaled = (STEP_W'(error) <<< 7) + (STEP_W'(error) <<< 6);
+  assign error_total = error_sum + TOTAL_W'(error);
+  assign scaled_total = (SCALED_TOTAL_W'(error_total) <<< 7) + (SCALED_TOTAL_W'(error_total) <<< 6);
+  assign period_end = block_count == '1;
+  assign acquire = (mode == AGC_ACQUIRE) || (error_abs >= LEAVE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +237,6 @@ module hfs_fe_agc
       error_valid <= 1'b0;
       step        <= '0;
       step_valid  <= 1'b0;
-      tracking    <= 1'b0;
     end else begin
       error_valid <= log_valid;
       step_valid  <= error_valid;
@@ -153,12 +244,43 @@ module hfs_fe_agc
         error <= ERR_W'(mean_log) - ERR_W'(target_log);
       end
       if (error_valid) begin
-        step <= scaled >>> (acquire ? agc_attack_shift : agc_settle_shift);
+        if (acquire) begin
+          step <= scaled >>> agc_attack_shift;
+        end else if (mode == AGC_SETTLE) begin
+          step <= scaled >>> agc_settle_shift;
+        end else if (period_end) begin
+          step <= STEP_W'(scaled_total >>> (5'(agc_settle_shift) + 5'(AVERAGE_SHIFT)));
+        end else begin
+          step <= '0;
+        end
       end
-      if (!agc_enable) begin
-        tracking <= 1'b0;
-      end else if (error_valid) begin
-        tracking <= !acquire || (error_abs < WINDOW);
+    end
+  end
+
+  // Loop mode and the tracking period
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode        <= AGC_ACQUIRE;
+      block_count <= '0;
+      error_sum   <= '0;
+    end else if (!agc_enable) begin
+      mode        <= AGC_ACQUIRE;
+      block_count <= '0;
+      error_sum   <= '0;
+    end else if (error_valid) begin
+      if (acquire) begin
+        mode        <= (error_abs < WINDOW) ? AGC_SETTLE : AGC_ACQUIRE;
+        block_count <= '0;
+        error_sum   <= '0;
+      end else begin
+        block_count <= block_count + 1'b1;
+        if (mode == AGC_SETTLE) begin
+          if (period_end) begin
+            mode <= AGC_TRACK;
+          end
+        end else begin
+          error_sum <= period_end ? '0 : error_total;
+        end
       end
     end
   end
@@ -188,5 +310,15 @@ module hfs_fe_agc
   end
 
   assign gain = gain_acc[ACC_W-1:GAIN_FRAC];
+
+`ifndef SYNTHESIS
+  a_mode_known :
+  assert property (@(posedge clk) disable iff (!rst_n) mode != agc_mode_e'(2'd3));
+
+  // While tracking, only the last block of a period moves the gain word
+  a_track_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    error_valid && !acquire && mode == AGC_TRACK && !period_end |=> step == '0);
+`endif
 
 endmodule

@@ -445,11 +445,16 @@ module hfs_fft
       bound_valid <= '0;
       bound_or    <= '0;
     end else begin
-      bound_valid <= {bound_valid[BOUND_LAT-2:0], write_tag_2.valid};
+      // A job accepted in the response cycle would otherwise still collect the bounds of
+      // the previous job's last writes, so a pass start flushes the pipeline with the sum.
       if (pass_start) begin
-        bound_or <= '0;
-      end else if (bound_valid[BOUND_LAT-1]) begin
-        bound_or <= bound_or | bound;
+        bound_valid <= '0;
+        bound_or    <= '0;
+      end else begin
+        bound_valid <= {bound_valid[BOUND_LAT-2:0], write_tag_2.valid};
+        if (bound_valid[BOUND_LAT-1]) begin
+          bound_or <= bound_or | bound;
+        end
       end
     end
   end

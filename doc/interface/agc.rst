@@ -30,12 +30,16 @@ power, in the same units and saturated at 65,535, is reported in the
 front-end status.
 
 The loop acquires with steps of ``1 / 2^agc_attack_shift`` of the measured
-error until the error is below 0.75 dB, and then tracks with steps of
-``1 / 2^agc_settle_shift``. It acquires again only after an error of 3 dB or
-more, so the gain word stays steady within a frame. With attack 1 and settle
+error until the error is below 0.75 dB, settles for 16 blocks with steps of
+``1 / 2^agc_settle_shift``, and then tracks with one such step per 16 blocks
+taken from their mean error. It acquires again only after an error of 3 dB
+or more, so the gain word stays steady within a frame. With attack 1 and settle
 3, a level step of 20 dB in either direction brings the gain word within 32
 codes (0.5 dB) of the code that puts the mean power on target within 16
 blocks (4,096 samples, 135 us at 30.4 MS/s), ADC clipping included. With
-attack 0 it takes 8 blocks (67 us). While tracking, the gain word moves by
-about 3 codes RMS (0.05 dB) on a noise-like signal. The loop assumes that the
-tuner applies a new gain word within one block.
+attack 0 it takes 8 blocks (67 us). While tracking, the gain word changes at
+most once per 16 blocks (4,096 samples), so the tuner sees a few changes per
+frame. A level change smaller than 3 dB is then followed with a time
+constant of about 128 blocks (1.1 ms) with settle 3, and twice that with
+settle 4, so a flat fade faster than that is left to the equalizer. The loop assumes that the tuner applies a new gain word within one
+block.

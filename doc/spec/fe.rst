@@ -47,7 +47,7 @@ dc_shift          4     DC loop shift ``k``, 0 turns DC removal off
 agc_enable        1     AGC loop runs, otherwise the gain word is agc_init
 agc_target        16    target block power in units of 128 LSB^2
 agc_attack_shift  4     loop shift while the loop acquires
-agc_settle_shift  4     loop shift while the loop tracks
+agc_settle_shift  4     loop shift while the loop settles and tracks
 agc_init          12    gain word while the loop is off
 iq_enable         1     IQ correction and its adaptation run
 iq_step_shift     4     LMS step shift
@@ -105,27 +105,54 @@ b holds samples ``256 b`` to ``256 b + 255`` and its mean is
 ``P(b) = (sum of p(n) over the block) >> 8``
 
 The reported power is ``min(65535, P(b) >> 7)``. The log function on a
-24-bit value ``v`` is ``lg(0) = 0`` and otherwise ``lg(v) = 256 q + f``,
-where ``q`` is the position of the leading one and ``f`` the 8 bits below it
-(``f = (v * 2^(23-q) >> 15) mod 256``). For example ``lg(524288) = 4864``
-and ``lg(786432) = 4992``. The error of block b is
+24-bit value ``v`` is ``lg(0) = 0`` and otherwise ``lg(v) = 256 q + f +
+c(f >> 2)``, where ``q`` is the position of the leading one, ``f`` the 8
+bits below it (``f = (v * 2^(23-q) >> 15) mod 256``) and ``c`` a 64-entry
+correction table,
+
+``c(i) = floor(256 log2(1 + m / 256) - m + 1/2)`` with ``m = 4 i + 1.5``
+
+so that ``lg(v)`` stays within 2.4 of ``256 log2(v)``. For example
+``lg(524288) = 4865`` and ``lg(786432) = 5014``. Without the table the
+straight line between octaves reads up to 0.26 dB low in mid-octave, and a
+loop on a noise-like signal, whose block powers spread around the target,
+settles high by most of the spread. The error of block b is
 
 ``err(b) = lg(P(b)) - lg(128 * agc_target)``
 
-``err`` has 14 bits and cannot wrap. The loop is either acquiring or
-tracking. It acquires after reset and after every cycle with ``agc_enable``
-low. For block b, the loop acquires if it was acquiring or if
-``|err(b)| >= 256`` (3 dB), and it tracks otherwise. The shift is
-``agc_attack_shift`` while acquiring and ``agc_settle_shift`` while tracking.
-After the step the loop tracks if it was tracking for this block or if
-``|err(b)| < 64`` (0.75 dB). In this way a fast acquisition ends once the
-error is small, and the noise of a single block (about 0.3 dB for noise-like
-signals) does not restart it. The step is
-``step(b) = (192 * err(b)) >> shift``, a gain change of ``0.75 err / 2^shift``
-codes. The factor 192 / 256 = 0.75 codes per ``lg`` unit is a simple
-constant close to the exact ``3.0103 * 64 / 256 = 0.7526``. The gain accumulator ``G`` has 20 bits (12 integer, 8
-fraction) and resets to ``2048 * 256``. If ``agc_enable`` is low in cycle
-c, then ``G(c+1) = agc_init * 256``. Otherwise, at the end of cycle
+``err`` has 14 bits and cannot wrap. The loop is in one of three modes:
+acquiring, settling or tracking. It acquires after reset and after every
+cycle with ``agc_enable`` low. For block b the loop acquires if it was
+acquiring or if ``|err(b)| >= 256`` (3 dB), and the step is then
+
+``step(b) = (192 * err(b)) >> agc_attack_shift``
+
+after which the loop settles if ``|err(b)| < 64`` (0.75 dB) and acquires
+otherwise. When the loop does not acquire, a settling loop takes
+``step(b) = (192 * err(b)) >> agc_settle_shift`` and moves on to tracking
+after its 16th settling block. A tracking loop sums ``err`` over periods of
+16 blocks, counted from its first tracking block, and takes
+
+``step(b) = (192 * S) >> (agc_settle_shift + 4)``
+
+in the last block of a period, S being the sum over the period's 16 blocks
+including b, and ``step(b) = 0`` in the other 15. A step is a gain change of
+``0.75 err / 2^shift`` codes. The factor 192 / 256 = 0.75 codes per ``lg``
+unit is a simple constant close to the exact ``3.0103 * 64 / 256 =
+0.7526``.
+
+We want the fast acquisition to end once the error is small, the noise of a
+single block (a few tenths of a dB on a DTMB signal) never to restart
+it, and the gain word to stay steady within a frame. A per-block step with
+the settle shift lets the word wander by several codes inside every frame,
+which the equalizer sees as an amplitude ripple about 40 dB below the
+carriers. The settling blocks keep the pull-in time of the per-block loop,
+and tracking then moves the word at most once per 16 blocks, by a code or
+two.
+
+The gain accumulator ``G`` has 20 bits (12 integer, 8 fraction) and resets
+to ``2048 * 256``. If ``agc_enable`` is low in cycle c, then ``G(c+1) =
+agc_init * 256``. Otherwise, at the end of cycle
 ``256 b + 262`` for each block b,
 
 ``G = min(2^20 - 1, max(0, G - step(b)))``
@@ -136,11 +163,12 @@ The pipeline holds ``P(b)`` in cycle ``256 b + 259``, ``lg(P(b))`` in cycle
 ``256 b + 260``, ``err(b)`` in cycle ``256 b + 261`` and ``step(b)`` in cycle
 ``256 b + 262``. ``lg(128 * agc_target)`` is registered every cycle, so
 ``err(b)`` uses the target in force in cycle ``256 b + 259``. The shift
-fields are taken from cycle ``256 b + 261``, and the mode changes at the end
-of that cycle. ``agc_enable`` and ``agc_init`` are taken from the cycle
-before each update of ``G``, and a cycle with ``agc_enable`` low sets the
-mode to acquiring at its end. The reported power changes in cycle
-``256 b + 260``.
+fields are taken from cycle ``256 b + 261``, and the mode, the period count
+and the sum change at the end of that cycle. ``agc_enable`` and ``agc_init``
+are taken from the cycle before each update of ``G``, and a cycle with
+``agc_enable`` low sets the mode to acquiring and clears the period count
+and the sum at its end. The reported power changes in cycle ``256 b +
+260``.
 
 IQ correction
 ~~~~~~~~~~~~~
@@ -209,9 +237,18 @@ DC step of 200 LSB, ``k = 8``  mean output below 0.5 LSB within 4,096 samples
 AGC, level step of +-20 dB     gain within 32 codes of the ideal in 16 blocks
                                (attack 1, settle 3) or 8 blocks (attack 0,
                                settle 3), and within them from then on
+AGC, tracking                  at most 2 changes of the gain word over 32
+                               blocks of a steady level
 IQ imbalance 3 %, 3 degrees    image rejection at least 45 dB after 400,000
                                samples with ``iq_step_shift = 6``
 ============================== ==============================================
+
+In ``fe_agc`` the gain word stays within 10 codes of the ideal over the 64
+blocks that follow the settling time of every step, and the output power is
+within 0.17 dB of the target. Through the whole receiver the gain word stays
+within 10.7 codes of the ideal for 64 blocks after a 20 dB step
+(``top_frontend``) and within 12.0 codes with two antennas
+(``top_frontend_large``).
 
 Test vectors
 ------------

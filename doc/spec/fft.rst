@@ -58,7 +58,10 @@ transform waits, and it must stay stable while it waits. ``rsp_valid`` is
 asserted in the cycle after the last write request of pass 6, so the operand
 buffer may be read in that cycle. The unit is already idle in that cycle, and
 a request presented then is accepted at once, which gives back-to-back
-transforms. Between jobs both buffer ports are quiet (``en`` low).
+transforms. Between jobs both buffer ports are quiet (``en`` low). The
+headroom measurement of the previous job is still in flight when such a
+request is accepted, and it is discarded, so a job's result never depends on
+the job before it.
 
 Reset
 -----
@@ -308,7 +311,8 @@ test                what it shows
                     sparse, corner and alternating inputs) against numpy.fft, each at
                     62 dB or better, and the cycle count
 ``fft_bittrue``     the same transforms, bit-exact against the reference model
-``fft_job``         back-to-back requests, requests held while busy, nine resets in
+``fft_job``         back-to-back requests (among them a quiet input accepted right after
+                    a full-scale tone), requests held while busy, nine resets in
                     mid-transform, then bit-exact and NumPy checks of every completed job
 ``fft_model_numpy`` the reference model's bit-true transform against numpy.fft
 =================== ===================================================================

@@ -372,10 +372,12 @@ module tb_hfs_fe;
 
   // AGC pull-in from a level step, checked against the ideal gain code
   task automatic run_agc(real level, int attack, int settle_blocks);
-    int     ideal;
-    int     worst;
-    real    power;
-    longint blocks_start;
+    int                 ideal;
+    int                 worst;
+    int                 changes;
+    real                power;
+    longint             blocks_start;
+    logic   [AGC_W-1:0] previous;
     signal_kind          = SIG_NOISE;
     level_db             = level;
     ideal                = 2048 - $rtoi(64.0 * level);
@@ -385,27 +387,34 @@ module tb_hfs_fe;
     wait_samples(1);
     blocks_start = n;
     while (n < blocks_start + settle_blocks * 256 + 300) @(negedge clk);
-    worst = 0;
-    power = 0.0;
+    worst    = 0;
+    power    = 0.0;
+    changes  = 0;
+    previous = agc_gain;
     for (int k = 0; k < 64 * 256; k++) begin
       @(negedge clk);
       #1ps;
       if ((agc_gain > ideal ? agc_gain - ideal : ideal - agc_gain) > worst)
         worst = (agc_gain > ideal) ? agc_gain - ideal : ideal - agc_gain;
       if (k >= 48 * 256) power += out_re * out_re + out_im * out_im;
+      if (k >= 32 * 256 && agc_gain != previous) changes++;
+      previous = agc_gain;
     end
     power = power / (16.0 * 256.0);
     $display("AGC from %.0f dB, attack %0d: gain %0d, ideal %0d, worst %0d codes after %0d blocks",
              level, attack, agc_gain, ideal, worst, settle_blocks);
     $display("AGC from %.0f dB: output power %.2f dB against the target", level, 10.0 * $log10
              (power / (4096.0 * 128.0)));
+    $display("AGC from %.0f dB: %0d gain word changes in the last 32 blocks", level, changes);
     check(worst <= 32, $sformatf("AGC from %.0f dB settles within 32 codes", level));
+    check(changes <= 2, $sformatf(
+          "AGC from %.0f dB: %0d changes in 32 tracking blocks", level, changes));
     check(fabs(10.0 * $log10(power / (4096.0 * 128.0))) < 0.5, "AGC power on target");
     while (n % 256 != 100) @(negedge clk);
     check(status.agc_gain == agc_gain, "status gain follows the gain word");
     check(longint'(status.sat_count) == (clipped_since_reset & 16'hFFFF), $sformatf(
           "saturation count %0d, model %0d", status.sat_count, clipped_since_reset));
-    expected_checks += 4;
+    expected_checks += 5;
   endtask
 
   // Image rejection of the main tone before and after the LMS loop

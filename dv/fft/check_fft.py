@@ -19,6 +19,7 @@ STIMULUS = {
     8: "random, loaded at acceptance",
     9: "sum of four random",
     10: "peak in the last word of pass 1",
+    11: "sum of four random, loaded at acceptance",
 }
 RANDOM_FULL_SCALE = (0, 1, 8)
 

@@ -17,7 +17,8 @@ module tb_hfs_fft;
     STIM_ALTERNATE = 7,
     STIM_AT_ACCEPT = 8,
     STIM_GAUSSIAN = 9,
-    STIM_LAST_PEAK = 10
+    STIM_LAST_PEAK = 10,
+    STIM_GAUSSIAN_AT_ACCEPT = 11
   } stimulus_e;
 
   typedef struct {
@@ -162,7 +163,7 @@ module tb_hfs_fft;
           re = 0;
           im = 0;
         end
-        STIM_GAUSSIAN: begin
+        STIM_GAUSSIAN, STIM_GAUSSIAN_AT_ACCEPT: begin
           re = 0;
           im = 0;
           for (int i = 0; i < 4; i++) begin
@@ -202,7 +203,7 @@ module tb_hfs_fft;
   task automatic submit(input job_t job);
     @(posedge clk);
     #1;
-    if (job.stimulus != STIM_AT_ACCEPT) load_input(job);
+    if (job.stimulus != STIM_AT_ACCEPT && job.stimulus != STIM_GAUSSIAN_AT_ACCEPT) load_input(job);
     for (int n = 0; n < N; n++) last_loaded[n] = u_operand.mem[n];
     pending.push_back(job);
     req_valid    = 1'b1;
@@ -273,7 +274,8 @@ module tb_hfs_fft;
         in_flight_valid  = 1'b1;
         in_flight_accept = cycle;
         // The first read follows two cycles after acceptance, so the buffer can still be loaded
-        if (in_flight.stimulus == STIM_AT_ACCEPT) load_input(in_flight);
+        if (in_flight.stimulus == STIM_AT_ACCEPT || in_flight.stimulus == STIM_GAUSSIAN_AT_ACCEPT)
+          load_input(in_flight);
         for (int n = 0; n < N; n++) in_flight_words[n] = u_operand.mem[n];
         if (last_rsp_cycle == cycle) back_to_back_gaps++;
       end
@@ -395,7 +397,13 @@ module tb_hfs_fft;
       submit(make_job(STIM_AT_ACCEPT, 0, 0, HFS_FFT_BODY));
       wait_idle();
       check(back_to_back_gaps == 2, "each queued request accepted in the response cycle");
-      expected_jobs = 3;
+
+      // A full-scale last word just before a quieter job must not set that job's shifts
+      submit(make_job(STIM_TONE, 3779, 0, HFS_FFT_BODY));
+      submit(make_job(STIM_GAUSSIAN_AT_ACCEPT, 0, 0, HFS_FFT_BODY));
+      wait_idle();
+      check(back_to_back_gaps == 3, "the quieter job accepted in the response cycle");
+      expected_jobs = 5;
       reset_during(9000);
       reset_during(cycles_first - 4);
       reset_during(3);

@@ -11,7 +11,7 @@ $(eval $(call hfs_sim_test,fft_sqnr,tb_hfs_fft,$(FFT_TB),,+scenario=sqnr,,\
 # Back-to-back requests, requests held while busy, resets in mid-transform
 $(eval $(call hfs_sim_test,fft_job,tb_hfs_fft,$(FFT_TB),,+scenario=job,\
   $(MAKE) --no-print-directory $(BUILD)/model/hfs_check,\
-  $(PYTHON) dv/fft/check_fft.py $(BUILD)/fft_job test-fft_job 12 && \
+  $(PYTHON) dv/fft/check_fft.py $(BUILD)/fft_job test-fft_job 14 && \
   $(BUILD)/model/hfs_check fft $(BUILD)/fft_job))
 
 # Bit-true comparison of the same transforms by the reference model's checker

@@ -1,4 +1,5 @@
 // Front-end checker
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -31,12 +32,20 @@ static int64_t clamp32(int64_t v) {
   return v > 2147483647ll ? 2147483647ll : v < -2147483648ll ? -2147483648ll : v;
 }
 
+// Leading-one position and 8-bit fraction, plus the log correction at the centre of
+// the fraction's quarter
 static int64_t lg24(int64_t v) {
   if (v <= 0) return 0;
   int q = 0;
   while ((v >> (q + 1)) != 0) q++;
-  return 256 * q + (((v << (23 - q)) >> 15) & 255);
+  int64_t f = ((v << (23 - q)) >> 15) & 255;
+  double m = 4.0 * (double)(f >> 2) + 1.5;
+  int64_t correction = (int64_t)floor(256.0 * log2(1.0 + m / 256.0) - m + 0.5);
+  return 256 * q + f + correction;
 }
+
+// AGC loop modes: acquire, 16 blocks of settling, then one step per 16 blocks
+enum { AGC_ACQUIRE, AGC_SETTLE, AGC_TRACK };
 
 typedef struct {
   int64_t acc[2], e_prev[2];
@@ -45,14 +54,15 @@ typedef struct {
   int64_t wr, wi;
   int64_t y[HISTORY][2], z[HISTORY][2];
   int64_t step_pending;
-  int acquiring;
+  int mode, blocks;
+  int64_t error_sum;
   int64_t block_power;
 } fe_state_t;
 
 static void fe_reset(fe_state_t *st) {
   memset(st, 0, sizeof *st);
   st->gain = 2048 * 256;
-  st->acquiring = 1;
+  st->mode = AGC_ACQUIRE;
 }
 
 int hfs_check_fe(const char *dir) {
@@ -69,7 +79,7 @@ int hfs_check_fe(const char *dir) {
 
   // New segment after an ADC reset
   fe_state_t st;
-  long segments = 0;
+  long segments = 0, tracking_steps = 0;
   for (long r = 0; r < vec.records; r++) {
     int64_t n = hfs_vec_at(&vec, r, f[F_N]);
     if (n == 0) {
@@ -150,10 +160,25 @@ int hfs_check_fe(const char *dir) {
     // Mode and step of block b in cycle 256 b + 261, applied at the end of 256 b + 262
     if (n >= 261 && (n - 261) % 256 == 0) {
       int64_t err = lg24(st.block_power) - lg24(128 * CFG(F_AGC_TARGET, n - 2));
-      int acquiring = st.acquiring || llabs(err) >= 256;
-      int shift = (int)(acquiring ? CFG(F_AGC_ATTACK, n) : CFG(F_AGC_SETTLE, n));
-      st.step_pending = (192 * err) >> shift;
-      st.acquiring = acquiring && llabs(err) >= 64;
+      int acquiring = st.mode == AGC_ACQUIRE || llabs(err) >= 256;
+      int settle = (int)CFG(F_AGC_SETTLE, n);
+      int period_end = st.blocks == 15;
+      if (acquiring) {
+        st.step_pending = (192 * err) >> CFG(F_AGC_ATTACK, n);
+        st.mode = llabs(err) < 64 ? AGC_SETTLE : AGC_ACQUIRE;
+        st.blocks = 0;
+        st.error_sum = 0;
+      } else if (st.mode == AGC_SETTLE) {
+        st.step_pending = (192 * err) >> settle;
+        if (period_end) st.mode = AGC_TRACK;
+        st.blocks = (st.blocks + 1) % 16;
+      } else {
+        int64_t total = st.error_sum + err;
+        st.step_pending = period_end ? (192 * total) >> (settle + 4) : 0;
+        if (period_end) tracking_steps++;
+        st.error_sum = period_end ? 0 : total;
+        st.blocks = (st.blocks + 1) % 16;
+      }
     }
     int64_t gain_next = st.gain;
     if (n >= 262 && (n - 262) % 256 == 0) {
@@ -163,14 +188,17 @@ int hfs_check_fe(const char *dir) {
     }
     if (!CFG(F_AGC_ENABLE, n)) {
       gain_next = CFG(F_AGC_INIT, n) * 256;
-      st.acquiring = 1;
+      st.mode = AGC_ACQUIRE;
+      st.blocks = 0;
+      st.error_sum = 0;
     }
     st.gain = gain_next;
     st.wr = wr_next;
     st.wi = wi_next;
 #undef CFG
   }
-  printf("fe: %ld cycles in %ld segments\n", vec.records, segments);
+  printf("fe: %ld cycles in %ld segments, %ld tracking steps\n", vec.records, segments,
+         tracking_steps);
   hfs_vec_free(&vec);
   return hfs_report_finish(&report);
 }
