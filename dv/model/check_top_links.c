@@ -70,6 +70,7 @@ static const link_t links[] = {
     {"slip_rsp", "regs", {"acq"}},
     {"mode_commit", "regs", {"acq"}},
     {"echo", "acq", {"chest"}},
+    {"echo_far", "acq", {"chest"}},
 };
 
 typedef struct {
@@ -187,6 +188,145 @@ static void check_fft_kinds(hfs_report_t *report, const char *dir) {
   hfs_vec_free(&jobs);
 }
 
+// Buffer contents along the chain: the rows PN removal left in the frame store are the input
+// of the body transform of that frame and antenna, and the equalizer reads the outputs and
+// exponents of both transforms. Rows the PN-removal job never touched are written as 0 by its
+// probe, so a store row of 0 is not compared.
+
+static long find_job(const hfs_vec_t *frames, const int *ff, const hfs_vec_t *fft_jobs,
+                     const int *jf, int kind, int64_t frame, int antenna) {
+  long found = -1;
+  for (long j = 0; j < frames->records && j < fft_jobs->records; j++)
+    if (hfs_vec_at(fft_jobs, j, jf[1]) == kind && hfs_vec_at(frames, j, ff[1]) == frame &&
+        hfs_vec_at(frames, j, ff[2]) == antenna)
+      found = j;
+  return found;
+}
+
+static void compare_flow(hfs_report_t *report, const char *dir) {
+  char fft[1024], pnr[1024], eq[1024];
+  snprintf(fft, sizeof fft, "%s/fft", dir);
+  snprintf(pnr, sizeof pnr, "%s/pnr", dir);
+  snprintf(eq, sizeof eq, "%s/eq", dir);
+  hfs_vec_t vectors, jobs, frames, pnr_jobs, store, eq_jobs, eq_in;
+  int vf[5], jf[3], ff[3], pf[4], sf[4], ef[4], qf[2];
+  if (hfs_load(report, &vectors, fft, "fft_vectors.txt", "job point in_re in_im out_re", vf) ||
+      hfs_load(report, &jobs, fft, "fft_jobs.txt", "job kind exponent", jf) ||
+      hfs_load(report, &frames, fft, "fft_frames.txt", "job frame antenna", ff) ||
+      hfs_load(report, &pnr_jobs, pnr, "pnr_job.txt", "seq frame antenna margin", pf) ||
+      hfs_load(report, &store, pnr, "pnr_store_out.txt", "seq row re im", sf) ||
+      hfs_load(report, &eq_jobs, eq, "eq_job.txt", "seq frame antennas ey0", ef) ||
+      hfs_load(report, &eq_in, eq, "eq_in.txt", "seq k", qf))
+    return;
+  int out_im = hfs_vec_field(&vectors, "out_im");
+  if (frames.records != jobs.records || vectors.records != jobs.records * HFS_BODY_LEN) {
+    hfs_error(report, "flow: %ld FFT jobs, %ld frame records, %ld points", jobs.records,
+              frames.records, vectors.records);
+    return;
+  }
+
+  // PN removal into the body transform
+  long rows = 0, differ = 0, body_jobs = 0;
+  long store_row = 0;
+  for (long p = 0; p < pnr_jobs.records; p++) {
+    int64_t seq = hfs_vec_at(&pnr_jobs, p, pf[0]);
+    int margin = (int)hfs_vec_at(&pnr_jobs, p, pf[3]);
+    long job = find_job(&frames, ff, &jobs, jf, 0, hfs_vec_at(&pnr_jobs, p, pf[1]),
+                        (int)hfs_vec_at(&pnr_jobs, p, pf[2]));
+    while (store_row < store.records && hfs_vec_at(&store, store_row, sf[0]) < seq) store_row++;
+    if (job < 0) continue;
+    body_jobs++;
+    for (; store_row < store.records && hfs_vec_at(&store, store_row, sf[0]) == seq; store_row++) {
+      long point = hfs_vec_at(&store, store_row, sf[1]) - margin;
+      int64_t re = hfs_vec_at(&store, store_row, sf[2]), im = hfs_vec_at(&store, store_row, sf[3]);
+      if (point < 0 || point >= HFS_BODY_LEN || (re == 0 && im == 0)) continue;
+      long r = job * HFS_BODY_LEN + point;
+      rows++;
+      report->compared += 2;
+      if (hfs_vec_at(&vectors, r, vf[2]) != re || hfs_vec_at(&vectors, r, vf[3]) != im) {
+        differ++;
+        hfs_mismatch(report, r, "body transform input against the PN-removal store", re,
+                     hfs_vec_at(&vectors, r, vf[2]));
+      }
+    }
+  }
+  printf("links: pnr store -> fft  %ld rows of %ld body jobs, %ld differ\n", rows, body_jobs,
+         differ);
+  if (body_jobs == 0) hfs_error(report, "flow: no body transform follows a PN-removal job");
+
+  // Both transforms into the equalizer
+  long words = 0, eq_jobs_seen = 0;
+  differ = 0;
+  long in_row = 0;
+  for (long e = 0; e < eq_jobs.records; e++) {
+    int64_t seq = hfs_vec_at(&eq_jobs, e, ef[0]), frame = hfs_vec_at(&eq_jobs, e, ef[1]);
+    int antennas = (int)hfs_vec_at(&eq_jobs, e, ef[2]);
+    long body[2], channel[2];
+    int fields[2][6], ok = antennas >= 1 && antennas <= 2;
+    for (int a = 0; a < antennas && ok; a++) {
+      char name[6][8];
+      const char *base[6] = {"yr", "yi", "hr", "hi", "ey", "eh"};
+      for (int f = 0; f < 6; f++) {
+        snprintf(name[f], sizeof name[f], "%s%d", base[f], a);
+        fields[a][f] = hfs_vec_field(f < 4 ? &eq_in : &eq_jobs, name[f]);
+        ok &= fields[a][f] >= 0;
+      }
+      body[a] = find_job(&frames, ff, &jobs, jf, 0, frame, a);
+      channel[a] = find_job(&frames, ff, &jobs, jf, 1, frame, a);
+      ok &= body[a] >= 0 && channel[a] >= 0;
+    }
+    if (!ok) {
+      hfs_error(report, "flow: equalizer job %lld of frame %lld has no transforms or fields",
+                (long long)seq, (long long)frame);
+      continue;
+    }
+    eq_jobs_seen++;
+    for (int a = 0; a < antennas; a++) {
+      report->compared += 2;
+      if (hfs_vec_at(&eq_jobs, e, fields[a][4]) != hfs_vec_at(&jobs, body[a], jf[2]))
+        hfs_mismatch(report, e, "equalizer exponent_y", hfs_vec_at(&jobs, body[a], jf[2]),
+                     hfs_vec_at(&eq_jobs, e, fields[a][4]));
+      if (hfs_vec_at(&eq_jobs, e, fields[a][5]) != hfs_vec_at(&jobs, channel[a], jf[2]))
+        hfs_mismatch(report, e, "equalizer exponent_h", hfs_vec_at(&jobs, channel[a], jf[2]),
+                     hfs_vec_at(&eq_jobs, e, fields[a][5]));
+    }
+    while (in_row < eq_in.records && hfs_vec_at(&eq_in, in_row, qf[0]) < seq) in_row++;
+    for (; in_row < eq_in.records && hfs_vec_at(&eq_in, in_row, qf[0]) == seq; in_row++) {
+      int64_t k = hfs_vec_at(&eq_in, in_row, qf[1]);
+      if (k < 0 || k >= HFS_BODY_LEN) {
+        hfs_error(report, "flow: eq_in.txt row %ld has carrier %lld", in_row, (long long)k);
+        continue;
+      }
+      for (int a = 0; a < antennas; a++) {
+        long y = body[a] * HFS_BODY_LEN + k, h = channel[a] * HFS_BODY_LEN + k;
+        int64_t want[4] = {hfs_vec_at(&vectors, y, vf[4]), hfs_vec_at(&vectors, y, out_im),
+                           hfs_vec_at(&vectors, h, vf[4]), hfs_vec_at(&vectors, h, out_im)};
+        words++;
+        for (int f = 0; f < 4; f++) {
+          report->compared++;
+          if (hfs_vec_at(&eq_in, in_row, fields[a][f]) != want[f]) {
+            differ++;
+            hfs_mismatch(report, in_row, f < 2 ? "equalizer Y against the body transform"
+                                               : "equalizer H against the channel transform",
+                         want[f], hfs_vec_at(&eq_in, in_row, fields[a][f]));
+          }
+        }
+      }
+    }
+  }
+  printf("links: fft -> eq         %ld words of %ld jobs, %ld values differ\n", words,
+         eq_jobs_seen, differ);
+  if (eq_jobs_seen == 0) hfs_error(report, "flow: no equalizer job");
+
+  hfs_vec_free(&vectors);
+  hfs_vec_free(&jobs);
+  hfs_vec_free(&frames);
+  hfs_vec_free(&pnr_jobs);
+  hfs_vec_free(&store);
+  hfs_vec_free(&eq_jobs);
+  hfs_vec_free(&eq_in);
+}
+
 int hfs_check_links(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "links");
@@ -209,5 +349,6 @@ int hfs_check_links(const char *dir) {
     hfs_vec_free(&cfg);
   }
   check_fft_kinds(&report, dir);
+  compare_flow(&report, dir);
   return hfs_report_finish(&report);
 }

@@ -28,3 +28,15 @@ $(eval $(call hfs_cmd_test,top_bittrue_large,$(call top_build_on,large_chain),\
   $(call chain_test,large_chain,$(BUILD)/top_bittrue_large,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
 
 $(BUILD)/results/top_bittrue_large.res: $(MODEL_TOOLS)
+
+# FH420 with a -6 dB echo at 300 symbols, past the clean span, and the long-echo scan on, so the
+# true delays of the scan reach the channel estimate while every unit is compared
+CHAIN_ECHO_STIMULUS := --phases const --frames 22 --seed 261 --snr 25 \
+  $(shell grep -v '^\#' dv/tests/cases/channel/echo_guard_420.txt)
+CHAIN_ECHO_PLUSARGS := +test=echo_guard +seed=261 +frames=8 +max_frames=22 +scan=1
+
+$(eval $(call hfs_cmd_test,top_bittrue_echo,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_echo,$(CHAIN_ECHO_STIMULUS),\
+    $(CHAIN_ECHO_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue_echo.res: $(MODEL_TOOLS)

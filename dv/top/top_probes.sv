@@ -6,7 +6,8 @@ module top_acq_probe
     input logic             clk,
     input logic             rst_n,
     input logic             frame_valid,
-    input hfs_frame_event_t frame_event
+    input hfs_frame_event_t frame_event,
+    input logic             lock_lost
 );
 
   int                                file;
@@ -37,34 +38,37 @@ module top_acq_probe
       previous_locked <= 1'b0;
       previous_t0     <= '0;
       previous_frame  <= '0;
-    end else if (frame_valid) begin
-      frame_len = int'(frame_event.mode.pre_len) + int'(frame_event.mode.post_len) +
+    end else begin
+      if (frame_valid) begin
+        frame_len = int'(frame_event.mode.pre_len) + int'(frame_event.mode.post_len) +
           (1 << frame_event.mode.degree) - 1 + int'(BODY_LEN);
-      spacing = have_previous ? int'($signed(frame_event.t0 - previous_t0)) - frame_len : 0;
-      move = frame_event.move == HFS_MOVE_EARLY ? -1 : frame_event.move == HFS_MOVE_LATE ? 1 : 0;
-      t0 = frame_event.t0;
-      frame = frame_event.frame;
-      phase = frame_event.phase;
-      $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, t0, frame, phase,
-              frame_event.locked, move, frame_event.discard, spacing);
-      top_tb_pkg::events_seen++;
-      if (frame_event.locked) top_tb_pkg::locked_events++;
-      if (move != 0) top_tb_pkg::moves_seen++;
+        spacing = have_previous ? int'($signed(frame_event.t0 - previous_t0)) - frame_len : 0;
+        move = frame_event.move == HFS_MOVE_EARLY ? -1 : frame_event.move == HFS_MOVE_LATE ? 1 : 0;
+        t0 = frame_event.t0;
+        frame = frame_event.frame;
+        phase = frame_event.phase;
+        $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, t0, frame, phase,
+                frame_event.locked, move, frame_event.discard, spacing);
+        top_tb_pkg::events_seen++;
+        if (frame_event.locked) top_tb_pkg::locked_events++;
+        if (move != 0) top_tb_pkg::moves_seen++;
 
-      // Two locked heads in a row: the boundary moves by the reported step, at
-      // most one symbol. A relock after a loss leaves a gap in the frame index
-      // and starts a new row.
-      if (have_previous && previous_locked && frame_event.locked && !frame_event.discard &&
+        // Two locked heads in a row: the boundary moves by the reported step, at
+        // most one symbol. No event is sent while searching, so the first head after a
+        // relock carries the next frame index at any distance, and lock_lost starts a new row.
+        if (have_previous && previous_locked && frame_event.locked && !frame_event.discard &&
           frame_event.frame == previous_frame + 1'b1 &&
           spacing != move) begin
-        top_tb_pkg::spacing_errors++;
-        $display("TOP-CHECK: frame %0d spacing %0d against move %0d", frame_event.frame, spacing,
-                 move);
+          top_tb_pkg::spacing_errors++;
+          $display("TOP-CHECK: frame %0d spacing %0d against move %0d", frame_event.frame, spacing,
+                   move);
+        end
+        have_previous   <= 1'b1;
+        previous_locked <= frame_event.locked;
+        previous_t0     <= frame_event.t0;
+        previous_frame  <= frame_event.frame;
       end
-      have_previous   <= 1'b1;
-      previous_locked <= frame_event.locked;
-      previous_t0     <= frame_event.t0;
-      previous_frame  <= frame_event.frame;
+      if (lock_lost) previous_locked <= 1'b0;
     end
   end
 
@@ -358,6 +362,7 @@ module top_fft_probe
   logic                          enabled;
   int                            vector_file;
   int                            job_file;
+  int                            frame_file;
   int                            job;
   logic                          running;
   longint                        started;
@@ -378,8 +383,10 @@ module top_fft_probe
     if (enabled) begin
       vector_file = $fopen("fft/fft_vectors.txt", "w");
       job_file    = $fopen("fft/fft_jobs.txt", "w");
+      frame_file  = $fopen("fft/fft_frames.txt", "w");
       $fwrite(vector_file, "# job kind headroom point in_re in_im out_re out_im exponent\n");
       $fwrite(job_file, "# job kind headroom exponent cycles stimulus param\n");
+      $fwrite(frame_file, "# job frame antenna\n");
     end
     job     = 0;
     running = 1'b0;
@@ -426,6 +433,7 @@ module top_fft_probe
         end
         $fwrite(job_file, "%0d %0d %0d %0d %0d 0 0\n", job, request.kind, request.headroom,
                 exponent, cycle - started);
+        $fwrite(frame_file, "%0d %0d %0d\n", job, request.frame, request.antenna);
         job     = job + 1;
         running = 1'b0;
       end
@@ -436,6 +444,7 @@ module top_fft_probe
     if (enabled) begin
       $fclose(vector_file);
       $fclose(job_file);
+      $fclose(frame_file);
     end
 
 endmodule
@@ -865,6 +874,7 @@ module top_chest_probe
     input hfs_frame_event_t                    frame_event,
     input logic                                long_echo,
     input logic                                span_echo,
+    input hfs_echo_far_t                       far_paths,
     input logic                                corr_rsp_valid,
     input hfs_corr_rsp_t                       corr_rsp,
     input hfs_acc_t         [CFG.antennas-1:0] corr_value,
@@ -881,10 +891,12 @@ module top_chest_probe
   int                               pass_file;
   int                               beat_file;
   int                               out_file;
+  int                               far_file;
   int                               seq;
   int                               out_seq;
   logic                             in_pass;
   logic                             dropped;
+  logic                             previous_last;
   logic           [FRAME_IDX_W-1:0] pass_frame;
   hfs_head_mode_t                   mode;
   int                               move_open;
@@ -906,11 +918,19 @@ module top_chest_probe
       pass_file = $fopen("chest/chest_pass.txt", "w");
       beat_file = $fopen("chest/chest_beats.txt", "w");
       out_file  = $fopen("chest/chest_out.txt", "w");
+      far_file  = $fopen("chest/chest_far.txt", "w");
       $fwrite(pass_file, "# seq frame degree pre post margin avg_shift thr_factor taps move");
-      $fwrite(pass_file, " discard long_echo antennas cir_taps span_echo\n");
+      $fwrite(pass_file, " discard long_echo antennas cir_taps span_echo");
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) $fwrite(pass_file, " valid%0d delay%0d", j, j);
+      $fwrite(pass_file, "\n");
       $fwrite(beat_file, "# seq lag");
-      for (int a = 0; a < A; a++) $fwrite(beat_file, " re%0d im%0d", a, a);
+      $fwrite(far_file, "# seq lag");
+      for (int a = 0; a < A; a++) begin
+        $fwrite(beat_file, " re%0d im%0d", a, a);
+        $fwrite(far_file, " re%0d im%0d", a, a);
+      end
       $fwrite(beat_file, "\n");
+      $fwrite(far_file, "\n");
       $fwrite(out_file, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
     end
   end
@@ -923,15 +943,16 @@ module top_chest_probe
   // Moves and discards from the first beat of a pass on stay for the pass after it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      seq          = 0;
-      out_seq      = -1;
-      in_pass      = 1'b0;
-      dropped      = 1'b0;
-      move_open    = 0;
-      move_late    = 0;
-      discard_open = 1'b0;
-      discard_late = 1'b0;
-      mode         = '0;
+      seq           = 0;
+      out_seq       = -1;
+      previous_last = 1'b1;
+      in_pass       = 1'b0;
+      dropped       = 1'b0;
+      move_open     = 0;
+      move_late     = 0;
+      discard_open  = 1'b0;
+      discard_late  = 1'b0;
+      mode          = '0;
     end else if (enabled) begin
       if (corr_rsp_valid && corr_rsp.pass == HFS_PASS_CIR) begin
         if (!in_pass || corr_rsp.frame != pass_frame) begin
@@ -940,26 +961,15 @@ module top_chest_probe
           dropped      = busy;
           move_late    = 0;
           discard_late = 1'b0;
-          if (!dropped)
-            $fwrite(
-                pass_file,
-                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
-                seq,
-                corr_rsp.frame,
-                mode.degree,
-                mode.pre_len,
-                mode.post_len,
-                margin,
-                cfg.avg_shift,
-                cfg.thr_factor,
-                cfg.taps,
-                move_open,
-                discard_open,
-                long_echo,
-                A,
-                CFG.cir_taps,
-                span_echo
-            );
+          if (!dropped) begin
+            $fwrite(pass_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq,
+                    corr_rsp.frame, mode.degree, mode.pre_len, mode.post_len, margin,
+                    cfg.avg_shift, cfg.thr_factor, cfg.taps, move_open, discard_open, long_echo, A,
+                    CFG.cir_taps, span_echo);
+            for (int j = 0; j < ECHO_FAR_SLOTS; j++)
+            $fwrite(pass_file, " %0d %0d", far_paths.valid[j], far_paths.delay[j]);
+            $fwrite(pass_file, "\n");
+          end
         end
         if (!dropped) begin
           lag = corr_rsp.lag;
@@ -981,6 +991,23 @@ module top_chest_probe
             seq++;
           end
         end
+      end
+
+      // A single-lag request of the scan, offered while idle, measures the far slots. It
+      // counts for the pass after the last recorded one.
+      if (corr_rsp_valid) begin
+        if (corr_rsp.pass == HFS_PASS_TRACK && corr_rsp.last && previous_last && !busy) begin
+          lag = corr_rsp.lag;
+          $fwrite(far_file, "%0d %0d", seq - 1, lag);
+          for (int a = 0; a < A; a++) begin
+            value   = corr_value[a];
+            wide_re = value.re;
+            wide_im = value.im;
+            $fwrite(far_file, " %0d %0d", wide_re, wide_im);
+          end
+          $fwrite(far_file, "\n");
+        end
+        previous_last = corr_rsp.last;
       end
 
       if (frame_valid) begin
@@ -1019,6 +1046,7 @@ module top_chest_probe
       $fclose(pass_file);
       $fclose(beat_file);
       $fclose(out_file);
+      $fclose(far_file);
     end
 
 endmodule
@@ -1091,10 +1119,9 @@ module top_pnr_probe
 
   // Rows the job never reads are not visible at the port, so they are
   // written as 0 before and after; a row written without a read keeps 0 as
-  // its input and shows up as a mismatch.
+  // its input and shows up as a mismatch. Every store row is written, because
+  // the passes of a long echo reach past the head that follows the body.
   task automatic write_job();
-    int length;
-    length = (1 << (job.mode.degree == PN_DEG_W'(8) ? 8 : 9)) - 1;
     $fwrite(job_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", seq, job.frame, job.antenna,
             job.mode.degree, job.mode.pre_len, job.mode.post_len, job.margin, cfg.pn_taps,
             state_this, state_next, CFG.cir_taps);
@@ -1107,7 +1134,7 @@ module top_pnr_probe
           $fwrite(tap_file, "%0d %0d %0d %0d %0d %0d\n", seq, next, index, position, tap_re,
                   tap_im);
         end
-    for (int row = 0; row < int'(BODY_LEN) + length; row++) begin
+    for (int row = 0; row < int'(STORE_ROWS); row++) begin
       if (!read_seen[row]) store_in[row] = '0;
       if (!written[row]) store_out[row] = store_in[row];
       part_re = store_in[row][15:0];
