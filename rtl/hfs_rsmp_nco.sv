@@ -2,9 +2,11 @@
 //
 // The NCO places one 2-sps sample at a time: it holds the base advance, the
 // fractional delay and the derotation phase of the next sample until the issue
-// strobe takes them, and then spends two cycles placing the sample after it.
+// strobe takes them, and then spends three cycles placing the sample after it.
 // Each NCO keeps one pending update, which is applied to the increment into half
-// sample 2 * apply_at, so positions and phases are never reloaded.
+// sample 2 * apply_at, so positions and phases are never reloaded. A timing step
+// also turns the derotation phase by the carrier advance over the step, so the
+// carrier loop never sees the sampling instants move.
 module hfs_rsmp_nco
   import hfs_pkg::*;
 #(
@@ -40,7 +42,8 @@ module hfs_rsmp_nco
   typedef enum logic [1:0] {
     PLACE_READY  = 2'd0,
     PLACE_SELECT = 2'd1,
-    PLACE_ADD    = 2'd2
+    PLACE_TURN   = 2'd2,
+    PLACE_ADD    = 2'd3
   } place_state_e;
 
   // Timing update: convert the step, then post it
@@ -51,6 +54,7 @@ module hfs_rsmp_nco
   logic        [SYM_IDX_W-1:0] tnco_in_at_q;
   logic        [   TNCO_W-1:0] tnco_mul_rate_q;
   logic signed [   2*STEP_W:0] tnco_mul_step_q;
+  logic signed [   STEP_W-1:0] tnco_mul_half_q;
   logic        [SYM_IDX_W-1:0] tnco_mul_at_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,6 +73,7 @@ module hfs_rsmp_nco
     tnco_in_at_q    <= tnco_upd.apply_at;
     tnco_mul_rate_q <= tnco_in_rate_q;
     tnco_mul_step_q <= tnco_in_step_q * $signed({1'b0, tnco_in_rate_q[TNCO_W-1-:STEP_W]});
+    tnco_mul_half_q <= tnco_in_step_q;
     tnco_mul_at_q   <= tnco_in_at_q;
   end
 
@@ -98,6 +103,9 @@ module hfs_rsmp_nco
   logic         [ADVANCE_W-1:0] advance_q;
   logic         [    INC_W-1:0] inc_q;
   logic         [   CNCO_W-1:0] freq_step_q;
+  logic signed  [   STEP_W-1:0] turn_freq_q;
+  logic signed  [   STEP_W-1:0] turn_step_q;
+  logic signed  [   CNCO_W-1:0] turn_q;
   logic                         selecting;
   logic         [    POS_W-1:0] position;
 
@@ -123,6 +131,7 @@ module hfs_rsmp_nco
   logic [HALF_W-1:0] tnco_pend_target_q;
   logic [TNCO_W-1:0] tnco_pend_rate_q;
   logic [ INC_W-1:0] tnco_pend_first_q;
+  logic [STEP_W-1:0] tnco_pend_step_q;
   logic              cnco_pend_q;
   logic [HALF_W-1:0] cnco_pend_target_q;
   logic [CNCO_W-1:0] cnco_pend_freq_q;
@@ -165,6 +174,7 @@ module hfs_rsmp_nco
       tnco_pend_target_q <= tnco_target;
       tnco_pend_rate_q   <= tnco_mul_rate_q;
       tnco_pend_first_q  <= tnco_first;
+      tnco_pend_step_q   <= tnco_mul_half_q;
     end
     if (cnco_in_valid_q && !cnco_late) begin
       cnco_pend_target_q <= cnco_target;
@@ -206,6 +216,9 @@ module hfs_rsmp_nco
       advance_q   <= ADVANCE_W'(1);
       inc_q       <= '0;
       freq_step_q <= '0;
+      turn_freq_q <= '0;
+      turn_step_q <= '0;
+      turn_q      <= '0;
     end else begin
       unique case (state_q)
         PLACE_READY: begin
@@ -214,15 +227,22 @@ module hfs_rsmp_nco
           end
         end
         PLACE_SELECT: begin
-          inc_q       <= tnco_apply ? tnco_pend_first_q : INC_W'(tnco_rate);
+          inc_q <= tnco_apply ? tnco_pend_first_q : INC_W'(tnco_rate);
           freq_step_q <= cnco_apply ? cnco_pend_freq_q : cnco_freq;
+          turn_freq_q <= cnco_apply ? cnco_pend_freq_q[CNCO_W-1-:STEP_W] : cnco_freq[CNCO_W-1-:STEP_W];
+          turn_step_q <= tnco_apply ? tnco_pend_step_q : '0;
           next_half_q <= next_half_q + HALF_W'(1);
-          state_q     <= PLACE_ADD;
+          state_q <= PLACE_TURN;
+        end
+        PLACE_TURN: begin
+          turn_q  <= CNCO_W'(turn_freq_q * turn_step_q) <<< 1;
+          phase_q <= phase_q - freq_step_q;
+          state_q <= PLACE_ADD;
         end
         PLACE_ADD: begin
           mu_q      <= position[FRAC_W-1:0];
           advance_q <= position[POS_W-1:FRAC_W];
-          phase_q   <= phase_q - freq_step_q;
+          phase_q   <= phase_q - turn_q;
           state_q   <= PLACE_READY;
         end
         default: state_q <= PLACE_READY;

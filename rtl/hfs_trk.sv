@@ -6,8 +6,9 @@
 // applies. After reset or a coarse correction the first few peak reports run
 // both loops at full gain, so they settle before lock, and the configured
 // gains take over after that. A peak measured before the previous update of a
-// loop had reached the symbols is not used by that loop, so no correction is
-// counted twice. An update that would reach the NCO too late is
+// loop had reached the symbols is not used by that loop, and the pair phase of
+// the carrier loop is corrected for the symbols that still ran under the word
+// before the latest update. An update that would reach the NCO too late is
 // dropped and the sticky deadline error is raised, so the words never depend
 // on cycle timing.
 module hfs_trk
@@ -41,7 +42,7 @@ module hfs_trk
   localparam int unsigned VEC_W = 24;
   localparam int unsigned VEC_LIMIT_W = 21;
   localparam int unsigned CROSS_W = 2 * IQ_W + 6;
-  localparam int unsigned DIVIDEND_W = 34;
+  localparam int unsigned DIVIDEND_W = 37;
   localparam int unsigned DIVISOR_W = 19;
   localparam int unsigned COUNT_W = $clog2(DIVIDEND_W + 1);
   localparam int unsigned SHORT_W = 16;
@@ -53,6 +54,10 @@ module hfs_trk
   localparam int unsigned WIDE_KI_SHIFT = 12;
   localparam int unsigned SETTLE_SYMS = 64;
   localparam int unsigned WIDE_ANGLE = 2 ** (ANGLE_W - 2);
+  localparam int unsigned SPAN_W = 13;
+  localparam int unsigned CHANGE_W = 24;
+  localparam int unsigned SPAN_TERM_W = SPAN_W + CHANGE_W + 1;
+  localparam int unsigned FINE_NUM_W = SPAN_TERM_W + 1;
 
   typedef enum logic [4:0] {
     ENG_IDLE,
@@ -74,7 +79,11 @@ module hfs_trk
     ENG_TIMING_GAIN,
     ENG_FRESH_LEAD,
     ENG_FRESH_NEED,
-    ENG_FRESH_TEST
+    ENG_FRESH_TEST,
+    ENG_SPAN_PRODUCT,
+    ENG_SPAN_SUM,
+    ENG_SPAN_ADD,
+    ENG_SPAN_ABS
   } engine_e;
 
   typedef enum logic [1:0] {
@@ -97,6 +106,7 @@ module hfs_trk
 
   // Loop state
   logic signed      [                CNCO_W-1:0] carrier_word;
+  logic signed      [                CNCO_W-1:0] carrier_before;
   logic signed      [                TNCO_W-1:0] timing_integral;
   logic                                          have_prev;
   hfs_acc_t         [          MAX_ANTENNAS-1:0] prev_value;
@@ -112,10 +122,19 @@ module hfs_trk
   logic             [             SYM_IDX_W-1:0] timing_applied_at;
   logic             [             SYM_IDX_W-1:0] carrier_lead;
   logic             [             SYM_IDX_W-1:0] timing_lead;
-  logic             [             SYM_IDX_W-1:0] half_distance;
   logic                                          fine_fresh;
   logic                                          carrier_wide;
   logic                                          timing_fresh;
+
+  // Part of the pair distance that ran under the word before the latest carrier update
+  logic             [             SYM_IDX_W-1:0] carrier_span;
+  logic signed      [                CNCO_W-1:0] carrier_change;
+  logic             [                SPAN_W-1:0] span;
+  logic signed      [              CHANGE_W-1:0] change;
+  logic signed      [           SPAN_TERM_W-1:0] span_low;
+  logic signed      [           SPAN_TERM_W-1:0] span_high;
+  logic signed      [           SPAN_TERM_W-1:0] span_term;
+  logic signed      [            FINE_NUM_W-1:0] fine_num;
 
   // Engine registers
   engine_e                                       engine;
@@ -310,6 +329,15 @@ module hfs_trk
       vec_y              <= '0;
       work               <= WORK_COARSE;
       carrier_word       <= '0;
+      carrier_before     <= '0;
+      carrier_span       <= '0;
+      carrier_change     <= '0;
+      span               <= '0;
+      change             <= '0;
+      span_low           <= '0;
+      span_high          <= '0;
+      span_term          <= '0;
+      fine_num           <= '0;
       timing_integral    <= '0;
       have_prev          <= 1'b0;
       hold_sent          <= 1'b0;
@@ -319,7 +347,6 @@ module hfs_trk
       timing_applied_at  <= '0;
       carrier_lead       <= '0;
       timing_lead        <= '0;
-      half_distance      <= '0;
       fine_fresh         <= 1'b0;
       carrier_wide       <= 1'b0;
       timing_fresh       <= 1'b0;
@@ -348,6 +375,7 @@ module hfs_trk
         hold_sent <= 1'b0;
       end else if (sym_valid && !hold_sent && (engine == ENG_IDLE)) begin
         hold_sent          <= 1'b1;
+        carrier_before     <= carrier_word;
         carrier_word       <= cfg.nco_hold_freq;
         cnco_valid         <= 1'b1;
         cnco_upd.freq      <= cfg.nco_hold_freq;
@@ -394,19 +422,27 @@ module hfs_trk
 
         // Freshness of the report for each loop, one add per cycle
         ENG_FRESH_LEAD: begin
-          carrier_lead  <= peak_q.pos - carrier_applied_at;
-          timing_lead   <= peak_q.pos - timing_applied_at;
-          half_distance <= distance >> 1;
-          engine        <= ENG_FRESH_NEED;
+          carrier_lead   <= peak_q.pos - carrier_applied_at;
+          timing_lead    <= peak_q.pos - timing_applied_at;
+          carrier_span   <= carrier_applied_at - prev_pos;
+          carrier_change <= carrier_before - carrier_word;
+          engine         <= ENG_FRESH_NEED;
         end
 
         ENG_FRESH_NEED: begin
-          half_distance <= half_distance + SYM_IDX_W'(SETTLE_SYMS);
-          engine        <= ENG_FRESH_TEST;
+          span <= (carrier_applied && ($signed(
+              carrier_span
+          ) > 0) && (carrier_span < SYM_IDX_W'(2 ** SPAN_W))) ? SPAN_W'(carrier_span) : '0;
+          change <= clip_change(carrier_change);
+          engine <= ENG_FRESH_TEST;
         end
 
         ENG_FRESH_TEST: begin
-          fine_fresh <= !carrier_applied || ($signed(carrier_lead) >= $signed(half_distance));
+          fine_fresh <= !carrier_applied || ($signed(
+              carrier_lead
+          ) >= $signed(
+              SYM_IDX_W'(SETTLE_SYMS)
+          ));
           timing_fresh <= !timing_applied || ($signed(
               timing_lead
           ) >= $signed(
@@ -472,8 +508,31 @@ module hfs_trk
             end
             remainder <= '0;
             div_count <= '0;
-            engine    <= ENG_DIVIDE;
+            engine    <= (work == WORK_PEAK) ? ENG_SPAN_PRODUCT : ENG_DIVIDE;
           end
+        end
+
+        // Remove the share of the old word from the pair phase, one multiply and one add a cycle
+        ENG_SPAN_PRODUCT: begin
+          span_low  <= SPAN_TERM_W'($signed({1'b0, span}) * $signed({1'b0, change[15:0]}));
+          span_high <= SPAN_TERM_W'($signed({1'b0, span}) * $signed(change[CHANGE_W-1:16]));
+          engine    <= ENG_SPAN_SUM;
+        end
+
+        ENG_SPAN_SUM: begin
+          span_term <= (span_high <<< 16) + span_low;
+          engine    <= ENG_SPAN_ADD;
+        end
+
+        ENG_SPAN_ADD: begin
+          fine_num <= ($signed(FINE_NUM_W'(angle)) <<< 15) + FINE_NUM_W'(span_term);
+          engine   <= ENG_SPAN_ABS;
+        end
+
+        ENG_SPAN_ABS: begin
+          negative <= fine_num[FINE_NUM_W-1];
+          dividend <= DIVIDEND_W'(fine_num[FINE_NUM_W-1] ? -fine_num : fine_num);
+          engine   <= ENG_DIVIDE;
         end
 
         ENG_DIVIDE: begin
@@ -499,6 +558,7 @@ module hfs_trk
 
         ENG_CARRIER: begin
           if (in_time) begin
+            carrier_before     <= carrier_word;
             carrier_word       <= carrier_word + carrier_step;
             cnco_valid         <= 1'b1;
             cnco_upd.freq      <= carrier_word + carrier_step;
@@ -625,6 +685,7 @@ module hfs_trk
           alias_x <= '0;
           alias_y <= '0;
           if ((alias_multiple != '0) && in_time) begin
+            carrier_before     <= carrier_word;
             carrier_word       <= carrier_word + alias_step;
             cnco_valid         <= 1'b1;
             cnco_upd.freq      <= carrier_word + alias_step;
@@ -666,6 +727,15 @@ module hfs_trk
       engine_timing <= 1'b0;
     end
   end
+
+  function automatic logic signed [CHANGE_W-1:0] clip_change(logic signed [CNCO_W-1:0] value);
+    if (value > CNCO_W'(2 ** (CHANGE_W - 1) - 1)) begin
+      return CHANGE_W'(2 ** (CHANGE_W - 1) - 1);
+    end else if (value < -CNCO_W'(2 ** (CHANGE_W - 1))) begin
+      return -CHANGE_W'(2 ** (CHANGE_W - 1));
+    end
+    return CHANGE_W'(value);
+  endfunction
 
   function automatic logic signed [IQ_W-1:0] short16(logic signed [CORR_ACC_W-1:0] value);
     return IQ_W'(value >>> (CORR_ACC_W - IQ_W));

@@ -159,13 +159,27 @@ removed with ``F = round(f * 2^32 / 15.12e6)``, for example 56,811,737 for
 200 kHz. ``F`` is 0 after reset. The derotation phase is
 
 - ``psi_0 = 0``;
-- ``psi_h = (psi_(h-1) - F_h) mod 2^32`` for ``h >= 1``;
+- ``psi_h = (psi_(h-1) - F_h - T_h) mod 2^32`` for ``h >= 1``;
 
 where ``F_h`` is the frequency of the latest carrier update with
 ``2 * apply_at <= h``, or 0 if there is none. The CORDIC angle of half sample
 ``h`` is ``psi_h[31:16]`` (truncated, 16 bits, one turn = ``2^16``), so a
 carrier update applies from half sample ``2 * apply_at`` on, and the phase
 carries on from its old value.
+
+``T_h`` is the carrier turn of a timing step. It is 0 except at the half
+sample ``h = 2 * apply_at`` of a timing update, where
+
+``T_h = 2 * sx(F_h[31:16]) * sx(phase_step[30:15])``
+
+with both fields read as signed 16-bit numbers and the product taken modulo
+``2^32``. A step of ``d`` half samples moves every later sampling instant by
+``d`` sample periods, and a signal at the carrier offset that ``F_h`` removes
+turns by ``F_h * d`` over that time. The turn removes exactly this, so the
+phase between two heads on either side of a step carries no trace of it.
+Without it a half-symbol step at 200 kHz turns the carrier by 0.07 rad, which
+the fine loop reads as a frequency error of about 20 Hz. The truncation of
+both factors leaves at most ``2^-15`` of a turn.
 
 Update rules
 ~~~~~~~~~~~~

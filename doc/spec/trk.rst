@@ -86,16 +86,32 @@ from the previous report (its ``value_next``):
   Xi  = sum_a (pr_a ci_a - pi_a cr_a)
   phi = angle(Xr, Xi)
   N   = pos - prev_pos                                 (32-bit difference)
-  e   = div(phi * 2^15, N)
+  s   = A_c - prev_pos    when 0 < s < 8192, else 0    (32-bit difference)
+  c   = clip(W_b - W, -2^23, 2^23 - 1)
+  e   = div(phi * 2^15 + s * c, N)
   dW  = e >>> ds
 
 which is ``arg(sum_a R_k* R_(k+1))`` turned into a frequency over the
-measured peak distance. The shift ``ds`` is 0 for the first two carrier
+measured peak distance. ``A_c`` is the ``apply_at`` of the latest carrier
+update issued (see fresh measurements below), ``W`` the word it set and
+``W_b`` the word before it, and ``s = 0`` before the first carrier update.
+The first ``s`` symbols of the pair ran under ``W_b``, and the term
+``s * c`` puts back their share of the phase. Without it the first paired
+search peaks feed their own correction into the next pair: at 0 ppm and a
+quarter symbol the D = 50 residual of 46 Hz, removed at the first pair, came
+back as -17.5 Hz from the confirmation pair (``top_mer_sco0_t25``). Only the
+latest update is counted this way, and ``div`` of a negative dividend
+truncates toward zero like the others. Note that the phase of a correlation
+belongs to the middle of its sequence, about ``L / 2`` symbols after
+``pos``, so ``s`` overstates the old word's share by ``L / (2 N)`` of the
+change (3 % at FH420), which the next measurement removes.
+
+The shift ``ds`` is 0 for the first two carrier
 updates of fine measurements after reset or after a coarse measurement whose
 angle lies within a quarter turn (``|phi| < 2^14``), and ``dpll_shift`` for
 every other one (see settling below). A reading near the ends of the fine
-range is likely an alias, so it never gets full gain. The measurement is taken only when ``fine_enable`` is
-set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
+range is likely an alias, so it never gets full gain. The measurement is
+taken only when ``fine_enable`` is set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
 are kept for the next report in every case, so that after a change of the
 reference path both heads of the next pair are measured on the new path.
 
@@ -133,11 +149,11 @@ symbols after the reference lag, the neighbours of a Nyquist pulse read
 about ``+tau`` and ``-tau`` times the peak value, so ``num`` is about
 ``2 tau |R|^2`` and ``delta`` is ``tau`` in units of 2^-16 symbol. Note that
 the powers at the neighbours cannot serve here, because both grow as
-``tau^2`` and the sign is lost. A report of the confirmation, which carries
-no neighbours, gives ``delta = 0``.
+``tau^2`` and the sign is lost. A confirmation report carries the
+neighbours of the strongest lag of its window, so it is measured like a
+locked head.
 
-The loop, when ``timing_enable``
-is set, is
+The loop, when ``timing_enable`` is set, is
 
 ::
 
@@ -151,8 +167,9 @@ as it is.
 
 A delta of one symbol is two 2-sps samples, so ``kp = 0`` removes the whole
 measured offset in one step, and the clip keeps a step within half a symbol.
-With ``ki = 12`` one symbol of error changes the drift by 8,400 / 2^12 input
-samples per frame at FH420, which is about one symbol per frame.
+With ``ki = 12`` one symbol of error changes the drift by 8,400 / 2^12 = 2.05
+input samples per frame at FH420, which is 0.51 symbol per frame, so the
+integral takes about half of a measured drift per step.
 
 Fresh measurements
 ~~~~~~~~~~~~~~~~~~
@@ -165,10 +182,15 @@ lie before the update of the previous one. With ``A_c`` and ``A_t`` the
 ``apply_at`` of the latest carrier and timing update issued (any kind,
 including the hold value):
 
-- the fine measurement is made only if ``pos - A_c >= (N >> 1) + 64``, that
-  is the carrier update applied in the first half of the pair distance;
-- the timing measurement is made only if ``pos - A_t >= 64``, the span of the
-  matched filter in symbols.
+- the fine measurement is made only if ``pos - A_c >= 64``;
+- the timing measurement is made only if ``pos - A_t >= 64``.
+
+The 64 symbols are the span of the matched filter. The carrier test needs no
+more than that, because the fine offset puts back the share of the word
+before ``A_c`` wherever in the pair it applied. At FH945 the first paired
+search peak is often measured late in its window, so its update lands in
+the second half of the distance to the confirmation head, and that pair
+would otherwise go unmeasured.
 
 Differences are signed 32-bit, and a loop without an update since reset
 takes every peak. A report that fails a test leaves that loop untouched, and
@@ -192,28 +214,34 @@ timing (PI)      first 3 timing updates         ``kp = 0``, ``ki = 12``
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. A timing update counts only when its
-report carries neighbour powers (``early`` or ``late`` not 0), so the
-confirmation report, whose error is 0, does not use one up. An update that
-is skipped for its deadline does not count either.
+report carries neighbour powers (``early`` or ``late`` not 0), so a report
+whose error is forced to 0 does not use one up. An update that is skipped
+for its deadline does not count either.
 
 The first timing measurement only aligns the phase. It removes the measured
 offset, and when the peak lies between two samples the clipped error is half
 a symbol, so this step is the one-time half-symbol step of the architecture.
 It leaves ``I`` alone, because an initial offset is not a drift. What the
 second measurement sees is then the drift alone, for example 0.42 symbol per
-frame at 100 ppm, and with ``kp = 0`` and ``ki`` near one symbol per frame
-the loop removes it and the remaining offset in one step. The error
-of one head at 20 dB is about 0.003 symbol rms, so full gain costs little
-noise. The carrier loop at ``ds = 0`` removes the whole measured offset,
-about 100 Hz after the D = 50 stage, and leaves the measurement noise of
-about 2 Hz rms at 20 dB, which ``dpll_shift`` then averages down.
+frame at 100 ppm, which ``kp = 0`` removes at once and ``ki = 12`` takes
+about half into the integral. The confirmation head is measured like every
+other head and gives the third step before lock. The error of one head at
+20 dB is about 0.003 symbol rms, so full gain costs little noise. The carrier
+loop at ``ds = 0`` removes the whole measured offset, about 100 Hz after the
+D = 50 stage, and leaves the measurement noise of about 2 Hz rms at 20 dB,
+which ``dpll_shift`` then averages down.
 
-Two effects still slow the settling at large offsets. The confirmation head
-carries no neighbours, so the drift of that frame goes uncorrected (0.42
-symbol at 100 ppm), and a phase step moves the sampling instants without
-moving the carrier NCO phase, so the signal turns by the removed frequency
-times the step (0.07 rad for half a symbol at 200 kHz), which the next fine
-measurement reads as about 20 Hz. ``top_mer_sco100_t50`` shows both.
+A phase step moves the sampling instants, and the signal would turn by the
+removed frequency times the step (0.07 rad for half a symbol at 200 kHz),
+which the next fine measurement would read as about 20 Hz. ``hfs_rsmp``
+turns the carrier NCO phase by the same amount at the half sample where the
+step applies (see the carrier NCO of the resampler), so the carrier loop
+never sees it.
+
+At 100 ppm the integral is still about 15 % short at lock, and the configured
+gains remove the rest over the first three locked frames. A measurement before lock is made up to a frame before its
+update applies, and the drift over that delay is not stepped away, so a
+deadbeat integral gain alone (``ki = 11``) counts that drift twice.
 
 Detector response
 ~~~~~~~~~~~~~~~~~

@@ -221,14 +221,15 @@ static int run_model(hfs_report_t *report, const rsmp_in_t *in, rsmp_out_t *out)
     int even = (h & 1) == 0;
 
     // Timing NCO
+    int64_t step_high = 0;
     if (h > 0) {
       uint64_t inc = rate;
       if (even && next_timing < in->timing_count &&
           in->timing[next_timing].apply_at == symbol) {
         const update_t *u = &in->timing[next_timing++];
-        int64_t hi = (int64_t)(((uint64_t)u->step >> 15) & 0xffff);
-        if (hi >= 32768) hi -= 65536;
-        int64_t step = 2 * hi * (int64_t)((uint32_t)u->value >> 16);
+        step_high = (int64_t)(((uint64_t)u->step >> 15) & 0xffff);
+        if (step_high >= 32768) step_high -= 65536;
+        int64_t step = 2 * step_high * (int64_t)((uint32_t)u->value >> 16);
         rate = (uint32_t)u->value;
         inc = (uint64_t)((int64_t)rate + step);
       }
@@ -237,10 +238,14 @@ static int run_model(hfs_report_t *report, const rsmp_in_t *in, rsmp_out_t *out)
       rate = (uint32_t)in->timing[next_timing++].value;
     }
 
-    // Carrier NCO
+    // Carrier NCO, turned by the carrier advance over a timing step
     if (even && next_carrier < in->carrier_count && in->carrier[next_carrier].apply_at == symbol)
       freq = (int32_t)in->carrier[next_carrier++].value;
-    if (h > 0) psi -= (uint32_t)freq;
+    if (h > 0) {
+      int64_t freq_high = (int64_t)(freq >> 16);
+      psi -= (uint32_t)freq;
+      psi -= (uint32_t)(2 * freq_high * step_high);
+    }
 
     long n = (long)(position >> 30);
     int64_t m = (int64_t)((position & ((1u << 30) - 1)) >> 14);

@@ -139,7 +139,7 @@ int hfs_check_trk(const char *dir) {
     }
   }
 
-  uint32_t w = 0;
+  uint32_t w = 0, w_before = 0;
   int64_t integral = 0;
   int have_prev = 0;
   int64_t alias_r = 0, alias_i = 0;
@@ -168,6 +168,7 @@ int hfs_check_trk(const char *dir) {
       else
         dw = v[10] ? -((1ll << 31) / d) : (1ll << 31) / d;
       if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
+        w_before = w;
         w += (uint32_t)dw;
         carrier_at = apply_at;
       }
@@ -194,6 +195,7 @@ int hfs_check_trk(const char *dir) {
         int64_t dw = k * ((1ll << 31) / frame_len);
         if (theta < 0) dw = -dw;
         if (k != 0 && take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
+          w_before = w;
           w += (uint32_t)dw;
           carrier_at = apply_at;
         }
@@ -205,12 +207,10 @@ int hfs_check_trk(const char *dir) {
       continue;
     }
 
-    // A loop uses a peak only once its previous update has reached the symbols: the timing
-    // loop SETTLE_SYMS before the peak, the carrier loop half the pair distance before it
-    uint32_t distance_u = (uint32_t)v[4] - prev_pos;
-    int32_t distance = (int32_t)distance_u;
-    uint32_t need = (distance_u >> 1) + SETTLE_SYMS;
-    int fine_fresh = carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)carrier_at) >= (int32_t)need;
+    // A loop uses a peak only once its previous update has reached the symbols, SETTLE_SYMS
+    // before the peak
+    int32_t distance = (int32_t)((uint32_t)v[4] - prev_pos);
+    int fine_fresh = carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)carrier_at) >= SETTLE_SYMS;
     int timing_fresh = timing_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)timing_at) >= SETTLE_SYMS;
 
     // Fine offset
@@ -225,9 +225,15 @@ int hfs_check_trk(const char *dir) {
       // Full gain only away from the ends of the fine range, where an aliased reading is likely
       int32_t phi = vector_angle(xr, xi);
       int wide = fine_wide && llabs(phi) < (1 << 14);
-      int64_t e = ((int64_t)phi * 32768) / distance;
+      // The symbols between the previous peak and the latest carrier update ran under the word
+      // before it, so their share of the phase is put back
+      int64_t span = carrier_at < 0 ? 0 : (int32_t)((uint32_t)carrier_at - prev_pos);
+      if (span < 0 || span >= 8192) span = 0;
+      int64_t change = clip((int32_t)(w_before - w), -(1 << 23), (1 << 23) - 1);
+      int64_t e = ((int64_t)phi * 32768 + span * change) / distance;
       int64_t dw = e >> (wide ? 0 : cfg.dpll_shift);
       if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
+        w_before = w;
         w += (uint32_t)dw;
         carrier_at = apply_at;
         if (wide) fine_wide--;

@@ -447,6 +447,15 @@ module hfs_rsmp_tb
         end
       end
     end
+
+    // A timing step turns the carrier phase by the carrier advance over the step
+    if (kind == 1) begin
+      for (int k = 0; k < applied.size(); k++) begin
+        if (applied[k].kind == 0 && 2 * applied[k].apply_at == half) begin
+          value = value * (1.0 + real'(applied[k].step) / 1073741824.0);
+        end
+      end
+    end
     return value;
   endfunction
 
