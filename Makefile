@@ -13,25 +13,50 @@ BUILDS := small large
 HFS_PKG := rtl/hfs_pkg.sv
 SV_SOURCES = $(sort $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*.sv))
 
-# Testbench builds: assertions on, unknown bits randomized, C at -O2
-VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs 2 -O2 -CFLAGS -O2 -CFLAGS -std=gnu11 -Irtl
+# Testbench builds: assertions on, unknown bits randomized
+VL_SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -CFLAGS -std=gnu11 -Irtl
 VL_SIM_RUN := +verilator+rand+reset+2
 
+# Model C++ at -O2, except the setup code that runs once
+VL_CXX_FLAGS := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
+
+# A model compiles inside the job slots of a parallel make, or on MODEL_JOBS cores alone
+MODEL_JOBS ?= 2
+vl_make = $(MAKE) $(VL_CXX_FLAGS) $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(MODEL_JOBS))
+
 TESTS :=
+
+# Testbench model: top module, sources, extra Verilator flags. Tests that name the same
+# top, sources and flags share one model in $(BUILD)/sim/<top>_<n>. A failed build is
+# left in its status file, so that each of those tests reports it as its own.
+empty :=
+space := $(empty) $(empty)
+sim_signature = SIM_KEY_$(subst :,^,$(subst =,^,$(subst $(space),|,$(strip $(1) $(2) $(3)))))
+
+define hfs_sim_model
+ifndef $(call sim_signature,$(1),$(2),$(3))
+SIM_COUNT_$(1) += x
+$(call sim_signature,$(1),$(2),$(3)) := $(1)_$$(words $$(SIM_COUNT_$(1)))
+$(BUILD)/sim/$(1)_$$(words $$(SIM_COUNT_$(1)))/status: FORCE
+	@+dv/bin/build_model $$(@D) $(1) "$$(vl_make)" $(VERILATOR) $(VL_SIM_FLAGS) $(3) $(2) || true
+endif
+endef
 
 # Verilator test: name, top module, sources, extra Verilator flags, run arguments,
 # prepare command, check command (both run from the repository root), prerequisites.
 # The simulation runs in $(BUILD)/<name>.
 define hfs_sim_test
 TESTS += $(1)
+$$(eval $$(call hfs_sim_model,$(2),$(3),$(4)))
+SIM_MODEL_$(1) := $$($(call sim_signature,$(2),$(3),$(4)))
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/results/$(1).res
 	@cat $$<
-$(BUILD)/results/$(1).res: FORCE $(8)
-	@HFS_BUILD_CMD="rm -rf $(BUILD)/$(1)/obj && $(VERILATOR) $(VL_SIM_FLAGS) $(4) --top-module $(2) -Mdir $(BUILD)/$(1)/obj -o sim $(3)" \
+$(BUILD)/results/$(1).res: FORCE $(BUILD)/sim/$$(SIM_MODEL_$(1))/status $(8)
+	@HFS_BUILD_CMD="cat $(BUILD)/sim/$$(SIM_MODEL_$(1))/build.log; read rc seconds <$(BUILD)/sim/$$(SIM_MODEL_$(1))/status && exit \$$$$rc" \
 	 HFS_PRE_CMD="$(6)" \
-	 HFS_RUN_CMD="cd $(BUILD)/$(1) && obj/sim $(VL_SIM_RUN) $(5)" \
+	 HFS_RUN_CMD="cd $(BUILD)/$(1) && $(abspath $(BUILD))/sim/$$(SIM_MODEL_$(1))/obj/sim $(VL_SIM_RUN) $(5)" \
 	 HFS_POST_CMD="$(7)" \
 	 dv/bin/run_test $(1) $(BUILD)/$(1) $$@
 endef
@@ -39,6 +64,7 @@ endef
 # Command test: name, build command, run command
 define hfs_cmd_test
 TESTS += $(1)
+TEST_BUILD_$(1) = $(2)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/results/$(1).res
 	@cat $$<
@@ -76,10 +102,17 @@ elab-%: FORCE
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- $* rtl/hfs_$*.f
 
-# Tests, in parallel; a listed known failure does not fail the run
+# Tests, in parallel; a listed known failure does not fail the run. The top-level models
+# start first, then the tests from the longest down, by the seconds of a whole run kept in
+# dv/bin/durations.txt (refresh it from $(BUILD)/results/times.txt). A test not listed
+# there starts ahead of the listed ones.
+TEST_LISTED := $(shell cut -d' ' -f1 dv/bin/durations.txt 2>/dev/null)
+TEST_ORDER = $(filter-out $(TEST_LISTED),$(TESTS)) $(filter $(TESTS),$(TEST_LISTED))
+
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(BUILD)/results/,$(TESTS:=.res)) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) top-models \
+	  $(addprefix $(BUILD)/results/,$(TEST_ORDER:=.res)) || true
 	@dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS)
 
 # Planted faults: each row of dv/mutants/mutants.tsv is applied to a copy and run

@@ -164,8 +164,13 @@ def run_one(row, build):
     text[index] = text[index].replace(row["old"], row["new"])
     with open(target, "w") as handle:
         handle.write("\n".join(text))
+    # The model tools of the main build are reused when current, and each copy compiles on
+    # one core, so the workers alone bound the load
+    tools = os.path.join(build, "model")
+    if os.path.isdir(tools):
+        shutil.copytree(tools, os.path.join(copy, "build", "model"))
     result = subprocess.run(["make", "--no-print-directory", "-C", copy, f"test-{row['test']}",
-                             "BUILD=build"], capture_output=True, text=True)
+                             "BUILD=build", "MODEL_JOBS=1"], capture_output=True, text=True)
     verdict_file = os.path.join(copy, "build", "results", row["test"] + ".res")
     verdict = open(verdict_file).read() if os.path.exists(verdict_file) else ""
     log = os.path.join(copy, "build", row["test"], "test.log")
@@ -238,6 +243,18 @@ def prove(row, build):
     return "not proved"
 
 
+def durations():
+    seconds = {}
+    path = os.path.join(ROOT, "dv", "bin", "durations.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) >= 2 and words[1].isdigit():
+                    seconds[words[0]] = int(words[1])
+    return seconds
+
+
 def run(build, ids, jobs):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if not ids or row["id"] in ids]
@@ -247,13 +264,25 @@ def run(build, ids, jobs):
     if len(waived) > 2:
         print("RESULT: FAIL more than two mutants waived")
         return 1
+
+    # A row listed as equivalent goes first, and its proof follows its test in the same
+    # worker. The rest start from the longest test down.
+    seconds = durations()
+    order = sorted(rows, key=lambda row: (row["id"] not in equivalent,
+                                          -seconds.get(row["test"], 0)))
+
+    def run_and_prove(row):
+        verdict = run_one(row, build)
+        if verdict == "survived" and row["id"] in equivalent:
+            return verdict, prove(row, build)
+        return verdict, None
+
     with ThreadPoolExecutor(jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, build), rows))
+        outcomes = dict(zip([row["id"] for row in order], pool.map(run_and_prove, order)))
+    verdicts = [outcomes[row["id"]][0] for row in rows]
     survivors = [row for row, v in zip(rows, verdicts) if v == "survived"]
-    claimed = [row for row in survivors if row["id"] in equivalent]
-    with ThreadPoolExecutor(jobs) as pool:
-        proofs = dict(zip([row["id"] for row in claimed],
-                          pool.map(lambda row: prove(row, build), claimed)))
+    proofs = {row["id"]: outcomes[row["id"]][1] for row in survivors
+              if outcomes[row["id"]][1] is not None}
     killed = 0
     bad = []
     report = []

@@ -22,9 +22,10 @@ TOP_SIM := $(TOP_SIM_small)
 # Model name, file list, extra Verilator flags. The chain models add the connection probes.
 define top_model_rule
 $$(TOP_SIM_$(1)): $$(TOP_TB) $$(TOP_TB_INC) $$(filter %.sv,$$(shell cat rtl/hfs_$(2).f 2>/dev/null)) rtl/hfs_$(2).f
-	@mkdir -p $$(TOP_OUT_$(1))
-	$$(VERILATOR) $$(VL_SIM_FLAGS) $(3) -Idv/top -f rtl/hfs_$(2).f $$(TOP_TB) --top-module tb_top \
-	  --timescale 1ps/1ps -Mdir $$(TOP_OUT_$(1))/obj -o sim
+	@echo "building the $(1) top-level model (log $$(TOP_OUT_$(1))/build.log)"
+	@+dv/bin/build_model $$(TOP_OUT_$(1)) tb_top "$$(vl_make)" $$(VERILATOR) $$(VL_SIM_FLAGS) $(3) \
+	  -Idv/top -f rtl/hfs_$(2).f $$(TOP_TB) --timescale 1ps/1ps || \
+	  { tail -n 30 $$(TOP_OUT_$(1))/build.log; exit 1; }
 endef
 $(eval $(call top_model_rule,small,small,))
 $(eval $(call top_model_rule,large,large,))
@@ -99,9 +100,14 @@ $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)
 # Further top-level test groups, each in its own file beside this one
 include $(sort $(filter-out dv/top/unit.mk,$(wildcard dv/top/*.mk)))
 
-# The models build as jobs of their own, and a top-level test starts only when they are
-# built, so no test slot sits waiting on a model lock while unit tests could run
+# The models build as jobs of their own, and a top-level test starts only when the model
+# that its build command names is built, so no test slot sits waiting on a model lock.
+# The small-build tests need not wait for the larger models either.
+TOP_MODELS := small large small_chain large_chain
 .PHONY: top-models
-top-models: $(TOP_SIM_small) $(TOP_SIM_large) $(TOP_SIM_small_chain) $(TOP_SIM_large_chain) \
-  $(TOP_EVAL) $(MODEL_TOOLS)
-$(patsubst %,$(BUILD)/results/%.res,$(filter top_%,$(TESTS))): | top-models
+top-models: $(foreach model,$(TOP_MODELS),$(TOP_SIM_$(model))) $(TOP_EVAL) $(MODEL_TOOLS)
+
+top_models_of = $(strip $(foreach model,$(TOP_MODELS),\
+  $(if $(findstring $(TOP_SIM_$(model)) ,$(TEST_BUILD_$(1)) ),$(TOP_SIM_$(model)))))
+$(foreach test,$(filter top_%,$(TESTS)),$(eval $(BUILD)/results/$(test).res: \
+  | $(or $(call top_models_of,$(test)),top-models) $(TOP_EVAL) $(MODEL_TOOLS)))
