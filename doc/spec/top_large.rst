@@ -115,7 +115,11 @@ the move log until ten moves have arrived, then ``MOVE_LEVEL`` must be 8,
 ``BOUNDARY_MOVE`` and ``MOVE_LOST`` set, and the moves read plus those lost
 must equal the moved frame events. ``top_irq_span`` (an echo at 300 symbols,
 -6 dB) must raise ``SPAN_WARN``, and ``top_irq_long_echo`` (an echo at 500
-symbols with the long-echo scan on) must raise ``LONG_ECHO``.
+symbols) must raise ``LONG_ECHO``. Both run with the long-echo scan on
+(``ACQ_LOSS.SCAN_ENABLE``), because the circular image of the echo at 300 lies
+at lag 45, inside the clean span, and only the scan sees either echo at its
+true delay. The echo at 500 lies past the far rank of the scan (which ends at
+lag 489 at FH420), so it is found by the third rank.
 
 ``top_snapshot`` and ``top_snapshot_large`` run with the chain probes
 (``+chain``), take one snapshot per antenna, run ``hfs_check chest`` on the
@@ -185,22 +189,27 @@ frame, about eight times slower than the small one.
 target                measured                                                     verdict
 ===================== ============================================================ ==========
 ``top_smoke_large``   lock at frame 5.4, 3 whole frames by frame 10.0              pass
+``top_bittrue_large`` every unit and connection of both antennas on 7 delivered    pass
+                      frames, no mismatch (317,548 FFT values of 28 transforms,
+                      5,253,393 connection and buffer values)
 ``top_stall_large``   0.9 frame: no drop, 1.6 frames: one drop (the large build    not
                       holds about 1.35 frames), run stopped before the 2.2-frame   finished
                       round
-``top_large_mrc``     20.95 dB against 24.02 dB combined and 23.35 dB for          fail
-                      antenna 0 alone in the double model (loss 3.07 dB)
-``top_registers``     CSI scale change first seen on frame F + 1 (mean CSI 66.0,   fail
-                      65.2, 134.4), 4 missed deadlines against 4 skipped
-                      updates, one-tap snapshot equal to the head's taps,
-                      ``SAT_COUNT`` 678 against 678 railed samples, 1,469
+``top_large_mrc``     23.82 dB against 24.02 dB combined and 23.35 dB for          pass
+                      antenna 0 alone in the double model (loss 0.198 dB)
+``top_registers``     CSI scale change first seen on frame F + 1 (mean CSI 66.0,   pass
+                      65.0, 136.0), 4 missed deadlines against 4 skipped
+                      updates, one-tap snapshot equal to the head's taps, one
+                      drop and one index gap after a 2.2-frame stall,
+                      ``SAT_COUNT`` 698 against 698 railed samples, 1,469
                       overflows at a fourfold ADC clock, flags 0x1C7F raised by
-                      their causes and cleared; two checks failed, see below
+                      their causes and cleared, relock at frame 30.36. The
+                      large build passes the same checks
 ``top_reset_values``  797 words equal to their reset values after power-on and     pass
                       after the core reset, one flush counted for each reset,
                       configuration kept through the ADC reset
-``top_irq_span``      ``SPAN_WARN`` not raised after 3 locked frames               fail
-``top_irq_long_echo`` ``LONG_ECHO`` not raised after 3 locked frames               fail
+``top_irq_span``      ``SPAN_WARN`` raised within 3 locked frames and cleared      pass
+``top_irq_long_echo`` ``LONG_ECHO`` raised within 3 locked frames and cleared      pass
 ``top_frontend``      AGC word 22 codes from the ideal 16 blocks after +20 dB and   fail
                       4.5 after -20 dB, then up to 34.3 codes off after -20 dB;
                       MER 18.71 dB with the impairments against 18.63 dB without
@@ -211,8 +220,11 @@ The MER of both ``top_frontend`` runs is about 3.7 dB below ``top_mer``.
 Both have the IQ correction on and a settle shift of 3, which ``top_mer``
 does not, so the IQ loop's own noise is the first suspect.
 
-The two failed checks of ``top_registers`` were in the testbench, and both
-are fixed but not yet re-run. ``DROP_COUNT`` was compared two frames after
-the stall, before the gap of the dropped frame showed in the index, and the
-acquisition probe compared the spacing of the last locked head before the
-loss of lock with the first one after the relock.
+Two checks of ``top_registers`` used to fail in the testbench.
+``DROP_COUNT`` was compared two frames after the stall, before the gap of the
+dropped frame showed in the index, and the acquisition probe compared the
+spacing of the last locked head before the loss of lock with the first one
+after the relock. The frame index counts frame events, and none is sent while
+the unit searches, so the first head after a relock carries the next index at
+any distance. The probe now starts a new row of locked heads on
+``lock_lost``.

@@ -9,7 +9,7 @@ CHANNEL_REF_TRUE := $(CHANNEL_REF) --channel true
 
 # Seeds of one test in parallel: name, seeds, generator flags, plusargs, double-model flags.
 # Each seed writes its own log, and top_eval reads every log before it measures the figures.
-channel_seeds = printf '%s\n' $(2) | xargs -P 3 -I@ sh -c '$(call top_run,$(1),\
+channel_seeds = printf '%s\n' $(2) | xargs -P $(NPROC) -I@ sh -c '$(call top_run,$(1),\
   $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(patsubst top_%,%,$(1)) +seed=@ $(4)) \
   >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; cd $(CURDIR) && $(MODEL_OUT)/hfs_ref \
   $(BUILD)/$(1)/seed@/gen $(5) >$(BUILD)/$(1)/seed@/ref.txt 2>$(BUILD)/$(1)/seed@/ref.log; true'
@@ -41,10 +41,12 @@ $(eval $(call hfs_cmd_test,top_switch,$(TOP_BUILD),\
     --snr 25 $(call channel_profile,switch),+until=36 +max_frames=40,$(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_switch switch 8 $(CHANNEL_SWITCH_SEEDS)))
 
+# The deep fades and the echo beyond G run with the frame-rate alias check on (two heads), since
+# their coarse estimates can land a frame rate off and the MER rule cannot see such a lock
 CHANNEL_FADE_ALL_SEEDS := 251 252
 $(eval $(call hfs_cmd_test,top_fade_all,$(TOP_BUILD),\
   $(call channel_seeds,top_fade_all,$(CHANNEL_FADE_ALL_SEEDS),--phases const --frames 40 \
-    --snr 25 $(call channel_profile,fade_all),+until=19 +frames=2 +max_frames=40,\
+    --snr 25 $(call channel_profile,fade_all),+until=19 +frames=2 +max_frames=40 +alias_heads=2,\
     $(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_fade_all none 0 $(CHANNEL_FADE_ALL_SEEDS)))
 
@@ -58,7 +60,8 @@ $(eval $(call hfs_cmd_test,top_echo_guard,$(TOP_BUILD),\
 
 $(eval $(call hfs_cmd_test,top_echo_beyond,$(TOP_BUILD),\
   $(call channel_seeds,top_echo_beyond,271,--phases const --frames 16 --snr 25 \
-    $(call channel_profile,echo_beyond),+frames=6 +max_frames=16 +scan=1,$(CHANNEL_REF)) && \
+    $(call channel_profile,echo_beyond),+frames=6 +max_frames=16 +scan=1 +alias_heads=2,\
+    $(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_echo_beyond none 0 271))
 
 # Rayleigh statistics at 10, 50 and 100 Hz, the true channel of the generator against its samples

@@ -91,7 +91,8 @@ $(eval $(call hfs_cmd_test,top_large_fade,$(TOP_BUILD_LARGE),\
   cd $(CURDIR) && $(call top_double,top_large_fade) && $(TOP_EVAL) fade $(BUILD)/top_large_fade 12))
 
 # Interrupt flags whose cause is in the stimulus: boundary moves from an uncorrected clock offset
-# with the log held, an echo beyond the clean span, and an echo beyond the head with the scan on
+# with the log held, an echo beyond the clean span and one beyond the guard. Only the long-echo
+# scan sees either echo at its true delay, so both run with it on.
 TOP_SPAN_PATHS := --paths 0:0:0,300:-6:0
 TOP_LONG_PATHS := --paths 0:0:0,500:-6:0
 $(eval $(call hfs_cmd_test,top_irq_moves,$(TOP_BUILD),\
@@ -100,7 +101,8 @@ $(eval $(call hfs_cmd_test,top_irq_moves,$(TOP_BUILD),\
 
 $(eval $(call hfs_cmd_test,top_irq_span,$(TOP_BUILD),\
   $(call top_run,top_irq_span,$(BUILD)/top_irq_span,$(TOP_AWGN) --frames 16 --seed 37 --snr 25 \
-    $(TOP_SPAN_PATHS),+test=channel_flag +seed=37 +max_frames=16 +flag=7 +flag_name=SPAN_WARN)))
+    $(TOP_SPAN_PATHS),+test=channel_flag +seed=37 +max_frames=16 +scan_enable=1 +flag=7 \
+    +flag_name=SPAN_WARN)))
 
 $(eval $(call hfs_cmd_test,top_irq_long_echo,$(TOP_BUILD),\
   $(call top_run,top_irq_long_echo,$(BUILD)/top_irq_long_echo,$(TOP_AWGN) --frames 16 --seed 38 --snr 25 \

@@ -621,8 +621,8 @@ module tb_top;
     poll_status();
     reg_read(HFS_DROP_COUNT_OFFSET, value);
     $fwrite(polls_file, "# drops %0d\n", value);
-    // A stream break discards frames without counting them as drops
-    if (stream_broken)
+    // A stream break or a loss of lock discards frames without counting them as drops
+    if (stream_broken || lock_count > 1)
       check(frame_gaps >= int'(value), $sformatf(
             "frame index gaps %0d below %0d counted drops", frame_gaps, value));
     else

@@ -57,18 +57,22 @@ task automatic channel_check_held(input string when);
         "%0d drops and %0d index gaps %s", drops, frame_gaps, when));
 endtask
 
-// Wider search windows and the long-echo scan, committed before lock
+// Wider search windows, the long-echo scan and the alias check, committed before lock
 task automatic channel_configure();
   int          backward;
   int          forward;
   int          scan;
+  int          alias_heads;
   int          polls;
+  logic        windows;
   logic [31:0] status;
   if (!$value$plusargs("scan=%d", scan)) scan = 0;
-  if ($value$plusargs("bsw=%d", backward) && $value$plusargs("fsw=%d", forward))
-    reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(backward) | 32'(forward << 16));
-  else if (scan == 0) return;
+  if (!$value$plusargs("alias_heads=%d", alias_heads)) alias_heads = 0;
+  windows = $value$plusargs("bsw=%d", backward) && $value$plusargs("fsw=%d", forward);
+  if (!windows && scan == 0 && alias_heads == 0) return;
+  if (windows) reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(backward) | 32'(forward << 16));
   if (scan != 0) reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8) | 32'(1 << 16));
+  if (alias_heads != 0) reg_write(HFS_ACQ_ALIAS_OFFSET, 32'(alias_heads));
   reg_write(HFS_COMMIT_OFFSET, 1);
   polls = 0;
   do begin
