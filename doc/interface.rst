@@ -153,7 +153,9 @@ Frames
 
 Frame k is the body that follows head k. It is delivered only when head k
 starts while the receiver is locked and the output is enabled (``OUT_CTRL``),
-and only after head k+1 has been received, because PN removal and the channel
+after the frame-rate alias check of the present lock has measured its
+``ACQ_ALIAS.HEADS`` heads (head k is then the next head or a later one), and
+only after head k+1 has been received, because PN removal and the channel
 estimate need both heads. Its first beat appears about 0.7 frame after the
 end of its body in the large build. Frames are delivered whole, in increasing
 frame-index order, and never interleave: after ``start`` the next 3,779 beats

@@ -1,9 +1,10 @@
 // Correlator request issue of hfs_acq.
 //
 // Before lock we offer frame-length runs of 24-lag windows from the first symbol of
-// the state. Once a head is confirmed we offer its tracking request, then its CIR
-// request, the two single-lag alias windows and the long-echo scan in that order. An
-// offered request is held until the correlator takes it or the state changes.
+// the state. Once a head is confirmed we offer its tracking request, two single-lag
+// alias windows, its CIR request and the long-echo scan in that order, and the head
+// whose confirmation completes the lock gets its alias windows right after the lock.
+// An offered request is held until the correlator takes it or the state changes.
 module hfs_acq_issue
   import hfs_pkg::*;
 #(
@@ -46,8 +47,11 @@ module hfs_acq_issue
     input  logic                             corr_req_ready,
     output REQ_T                             corr_req,
     output logic           [            2:0] alias_left,
-    output logic           [   HEAD_LEN_W:0] alias_head_len,
-    output logic           [     PN_LEN_W:0] alias_repeat_offset
+    output logic           [  SYM_IDX_W-1:0] alias_t0,
+    output logic           [     PN_LEN_W:0] alias_offset,
+    output logic                             alias_early,
+    output logic           [   HEAD_LEN_W:0] alias_early_span,
+    output logic           [   HEAD_LEN_W:0] alias_late_span
 );
 
   localparam int unsigned SEARCH_LAGS = CORR_LANES;
@@ -105,34 +109,76 @@ module hfs_acq_issue
     end
   end
 
-  // Offset of the base-sequence window that lies wholly in the present head, for the
-  // frame-rate alias measurement, registered once the table answer is in. A head is
-  // measured only when the second window still repeats 32 chips of the first.
+  // Frame-rate alias windows of the present head, registered once the table answer is
+  // in. The base-sequence window at t0 + b lies wholly in the head. The window L
+  // earlier repeats its first b chips, and the one L later its last G - L - b chips (at
+  // most L). We use the side with the longer repeat, when it has at least 32 chips. Its
+  // span is L plus the repeat, twice the distance between the centres of the repeated
+  // parts. Both sides would give reports of unequal spans, and hfs_trk scales the summed
+  // phase by the span of the last report only.
   localparam int unsigned ALIAS_MIN_REPEAT = 32;
 
-  logic              tbl_settled;
-  logic [PN_LEN_W:0] alias_offset;
-  logic              alias_fits;
-  logic              alias_ready;
+  logic [ HEAD_LEN_W:0] late_room;
+  logic [ HEAD_LEN_W:0] late_repeat;
+  logic [ HEAD_LEN_W:0] late_used;
+  logic                 early_longer;
+  logic                 alias_late;
+  logic                 tbl_settled;
+  logic                 alias_settled;
+  logic                 alias_settled_base;
+  logic                 alias_ready;
+
+  // From the lock until the first frame event the windows belong to the confirmed head,
+  // one frame before head_t0. Its table answer was read during confirmation, and the
+  // registers keep it while the table address already moves on to the next head.
+  logic                 confirm_head;
+
+  // The base window start is registered once more, so the request address takes one add
+  logic [SYM_IDX_W-1:0] alias_base;
+
+  // No late repeat at all when the base window starts beyond G - L
+  assign late_room = head_len - (HEAD_LEN_W + 1)'(seq_len);
+  assign late_repeat = ((HEAD_LEN_W + 1)'(base_offset) >= late_room) ? '0
+      : late_room - (HEAD_LEN_W + 1)'(base_offset);
+  assign late_used = (late_repeat > (HEAD_LEN_W + 1)'(seq_len)) ? (HEAD_LEN_W + 1)'(seq_len)
+      : late_repeat;
+  assign early_longer = (HEAD_LEN_W + 1)'(base_offset) > late_used;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_settled         <= 1'b0;
-      alias_offset        <= '0;
-      alias_repeat_offset <= '0;
-      alias_head_len      <= '0;
-      alias_fits          <= 1'b0;
+      tbl_settled        <= 1'b0;
+      alias_settled      <= 1'b0;
+      alias_settled_base <= 1'b0;
+      confirm_head       <= 1'b0;
+      alias_t0           <= '0;
+      alias_base         <= '0;
+      alias_offset       <= '0;
+      alias_early        <= 1'b0;
+      alias_late         <= 1'b0;
+      alias_early_span   <= '0;
+      alias_late_span    <= '0;
     end else begin
       tbl_settled <= tbl_valid;
-      alias_offset <= base_offset;
-      alias_repeat_offset <= base_offset + seq_len;
-      alias_head_len <= head_len - (HEAD_LEN_W + 1)'(base_offset);
-      alias_fits <= (HEAD_LEN_W + 1)'(base_offset) + (HEAD_LEN_W + 1)'(ALIAS_MIN_REPEAT)
-          <= head_len - (HEAD_LEN_W + 1)'(seq_len);
+      if (state_change) begin
+        confirm_head <= (state_next == HFS_ACQ_LOCKED);
+      end else if (frame_due) begin
+        confirm_head <= 1'b0;
+      end
+      alias_settled <= (confirm_head || (tbl_valid && tbl_settled)) && !frame_due && !state_change;
+      alias_settled_base <= alias_settled && !frame_due && !state_change;
+      alias_t0 <= confirm_head ? head_t0 - SYM_IDX_W'(frame_len) : head_t0;
+      alias_base <= alias_t0 + SYM_IDX_W'(alias_offset);
+      if (!confirm_head) begin
+        alias_offset     <= base_offset;
+        alias_early      <= early_longer && (base_offset >= (PN_LEN_W + 1)'(ALIAS_MIN_REPEAT));
+        alias_late       <= !early_longer && (late_used >= (HEAD_LEN_W + 1)'(ALIAS_MIN_REPEAT));
+        alias_early_span <= (HEAD_LEN_W + 1)'(seq_len) + (HEAD_LEN_W + 1)'(base_offset);
+        alias_late_span  <= (HEAD_LEN_W + 1)'(seq_len) + late_used;
+      end
     end
   end
 
-  assign alias_ready = tbl_valid && tbl_settled && alias_fits;
+  assign alias_ready = alias_settled_base && (confirm_head || (tbl_valid && tbl_settled));
 
   // Request issue
   issue_e                 issue_mode;
@@ -141,13 +187,24 @@ module hfs_acq_issue
   logic   [          3:0] issue_windows;
   logic                   issue_track;
   logic                   issue_cir;
+  logic                   issue_alias_early;
   logic                   issue_alias_head;
-  logic                   issue_alias_repeat;
+  logic                   issue_alias_late;
+  logic                   alias_pending;
+  logic                   pick_early;
+  logic                   pick_head;
+  logic                   pick_late;
   logic                   req_fire;
+
+  // Alias windows go out in symbol order, and a head with neither side usable skips all
+  assign alias_pending = issue_alias_early || issue_alias_head || issue_alias_late;
+  assign pick_early = issue_alias_early && alias_early;
+  assign pick_head = !pick_early && issue_alias_head && (alias_early || alias_late);
+  assign pick_late = !issue_alias_early && !issue_alias_head && issue_alias_late && alias_late;
 
   assign req_fire = corr_req_valid && corr_req_ready;
   assign echo_scan_ready = req_fire && (issue_mode == ISSUE_HEAD) && !issue_track && !issue_cir
-      && !issue_alias_head && !issue_alias_repeat;
+      && !alias_pending;
 
   // A request that waits for the correlator is held as it was offered, because a
   // commit or the next head may change its fields or its table answer underneath.
@@ -182,25 +239,32 @@ module hfs_acq_issue
           req_next.first     = head_t0 + SYM_IDX_W'(track_offset);
           req_next.lag_first = -LAG_W'(cfg.bsw);
           req_next.lags      = track_lags;
+        end else if (alias_pending) begin
+          // The alias windows go ahead of the CIR request, whose last block waits for
+          // samples past an early-side pair. Behind it the alias report would miss its
+          // update deadline in hfs_trk.
+          req_next.pass      = HFS_PASS_SEARCH;
+          req_next.first     = alias_base;
+          req_next.lag_first = '0;
+          req_next.lags      = LAG_W'(1);
+          if (pick_early) begin
+            req_next.first = alias_base - SYM_IDX_W'(seq_len);
+          end else if (pick_late) begin
+            req_next.first = alias_base + SYM_IDX_W'(seq_len);
+          end
         end else if (issue_cir) begin
           req_next.pass      = HFS_PASS_CIR;
           req_next.first     = head_t0 + SYM_IDX_W'(cir_offset);
           req_next.lag_first = -LAG_W'(cfg.margin);
           req_next.lags      = LAG_W'(seq_len);
-        end else if (issue_alias_head || issue_alias_repeat) begin
-          req_next.pass = HFS_PASS_SEARCH;
-          req_next.first     = head_t0 + SYM_IDX_W'(issue_alias_head ? alias_offset
-              : alias_repeat_offset);
-          req_next.lag_first = '0;
-          req_next.lags = LAG_W'(1);
         end else begin
           req_next.pass      = HFS_PASS_TRACK;
           req_next.first     = head_t0 + SYM_IDX_W'(track_offset);
           req_next.lag_first = echo_lag_first;
           req_next.lags      = echo_lags;
         end
-        req_next_valid = (issue_track || issue_cir
-            || ((issue_alias_head || issue_alias_repeat) && alias_ready)
+        req_next_valid = (issue_track || (!alias_pending && issue_cir)
+            || (alias_pending && alias_ready && (pick_early || pick_head || pick_late))
             || (echo_scan_valid && (issue_mode == ISSUE_HEAD))) && !state_change && tbl_valid;
       end
       default: begin
@@ -226,15 +290,16 @@ module hfs_acq_issue
   // Issue state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_mode         <= ISSUE_NONE;
-      issue_first        <= '0;
-      issue_track        <= 1'b0;
-      issue_cir          <= 1'b0;
-      issue_alias_head   <= 1'b0;
-      issue_alias_repeat <= 1'b0;
-      alias_left         <= '0;
-      issue_left         <= '0;
-      issue_windows      <= '0;
+      issue_mode        <= ISSUE_NONE;
+      issue_first       <= '0;
+      issue_track       <= 1'b0;
+      issue_cir         <= 1'b0;
+      issue_alias_early <= 1'b0;
+      issue_alias_head  <= 1'b0;
+      issue_alias_late  <= 1'b0;
+      alias_left        <= '0;
+      issue_left        <= '0;
+      issue_windows     <= '0;
     end else begin
       // Request handshakes
       if (req_fire) begin
@@ -251,13 +316,15 @@ module hfs_acq_issue
           issue_first <= issue_first + SYM_IDX_W'(corr_req.lags);
         end else if (issue_track) begin
           issue_track <= 1'b0;
-        end else if (issue_cir) begin
-          issue_cir <= 1'b0;
-        end else if (issue_alias_head) begin
+        end else if (pick_early) begin
+          issue_alias_early <= 1'b0;
+        end else if (pick_head) begin
           issue_alias_head <= 1'b0;
           alias_left       <= alias_left - 1'b1;
-        end else begin
-          issue_alias_repeat <= 1'b0;
+        end else if (pick_late) begin
+          issue_alias_late <= 1'b0;
+        end else if (issue_cir) begin
+          issue_cir <= 1'b0;
         end
       end
 
@@ -282,15 +349,23 @@ module hfs_acq_issue
             issue_track <= 1'b1;
             issue_cir   <= 1'b1;
             if (alias_left != '0) begin
-              issue_alias_head   <= 1'b1;
-              issue_alias_repeat <= 1'b1;
+              issue_alias_early <= 1'b1;
+              issue_alias_head  <= 1'b1;
+              issue_alias_late  <= 1'b1;
             end
           end
-          // A head whose base window is not wholly inside it cannot measure the alias
-          if (issue_alias_head && !issue_track && !issue_cir && tbl_valid && tbl_settled
-              && !alias_fits) begin
-            issue_alias_head   <= 1'b0;
-            issue_alias_repeat <= 1'b0;
+
+          // Sides that repeat too few chips are dropped once the table answer is in
+          if (alias_ready && !frame_due) begin
+            if (!alias_early) begin
+              issue_alias_early <= 1'b0;
+            end
+            if (!alias_late) begin
+              issue_alias_late <= 1'b0;
+            end
+            if (!alias_early && !alias_late) begin
+              issue_alias_head <= 1'b0;
+            end
           end
         end
 
@@ -300,14 +375,15 @@ module hfs_acq_issue
 
       // Entry into the next state, or a restart of the present one
       if (state_change) begin
-        issue_track        <= 1'b0;
-        issue_cir          <= 1'b0;
-        issue_alias_head   <= 1'b0;
-        issue_alias_repeat <= 1'b0;
-        issue_left         <= frame_len;
-        issue_windows      <= '0;
-        issue_first        <= start_idx;
-        issue_mode         <= ISSUE_NONE;
+        issue_track       <= 1'b0;
+        issue_cir         <= 1'b0;
+        issue_alias_early <= 1'b0;
+        issue_alias_head  <= 1'b0;
+        issue_alias_late  <= 1'b0;
+        issue_left        <= frame_len;
+        issue_windows     <= '0;
+        issue_first       <= start_idx;
+        issue_mode        <= ISSUE_NONE;
         case (state_next)
           HFS_ACQ_COARSE1, HFS_ACQ_COARSE2: begin
             issue_mode <= ISSUE_WINDOWS;
@@ -324,6 +400,11 @@ module hfs_acq_issue
           HFS_ACQ_LOCKED: begin
             issue_mode <= ISSUE_HEAD;
             alias_left <= cfg.alias_heads;
+            if (cfg.alias_heads != '0) begin
+              issue_alias_early <= 1'b1;
+              issue_alias_head  <= 1'b1;
+              issue_alias_late  <= 1'b1;
+            end
           end
           default: begin
           end

@@ -4,8 +4,9 @@
 // per head and let it slew by one symbol when the earliest path stays early or late
 // for the hysteresis count. The frame timer raises one frame event per locked head,
 // or one unlocked discard event on a mode commit, and the MER reports decide a false
-// lock. Every search window with a peak and every confirmed or locked head that is
-// hit also gives hfs_trk one peak report.
+// lock. Events stay unlocked, so nothing is delivered, until the frame-rate alias check
+// of the lock has sent its last report. Every search window with a peak and every
+// confirmed or locked head that is hit also gives hfs_trk one peak report.
 module hfs_acq_lock
   import hfs_pkg::*;
 #(
@@ -66,8 +67,11 @@ module hfs_acq_lock
     input  logic                                alias_beat,
     input  hfs_acc_t         [CFG.antennas-1:0] beat_value,
     input  logic             [             2:0] alias_left,
-    input  logic             [    HEAD_LEN_W:0] alias_head_len,
-    input  logic             [      PN_LEN_W:0] alias_repeat_offset,
+    input  logic             [   SYM_IDX_W-1:0] alias_t0,
+    input  logic             [      PN_LEN_W:0] alias_offset,
+    input  logic                                alias_early,
+    input  logic             [    HEAD_LEN_W:0] alias_early_span,
+    input  logic             [    HEAD_LEN_W:0] alias_late_span,
     output logic             [             3:0] confirms,
     output logic             [     COUNT_W-1:0] misses,
     output logic                                false_lock_hit,
@@ -177,6 +181,7 @@ module hfs_acq_lock
   logic        [ PHASE_IDX_W-1:0] next_phase;
   logic signed [         AVG_W:0] level_step;
   logic                           discard_pending;
+  logic                           alias_done;
 
   assign hysteresis = (cfg.switch_frames == '0) ? 4'd1 : cfg.switch_frames;
 
@@ -245,7 +250,7 @@ module hfs_acq_lock
 
       if (stream_break) begin
         discard_pending <= 1'b1;
-      end else if (frame_due) begin
+      end else if (frame_due && alias_done) begin
         discard_pending <= 1'b0;
       end
 
@@ -368,10 +373,10 @@ module hfs_acq_lock
         frame_event.frame <= frame_index;
         frame_event.phase <= next_phase;
         frame_event.mode <= cfg.mode;
-        frame_event.locked <= 1'b1;
+        frame_event.locked <= alias_done;
         frame_event.move <= (move_reported > 0) ? HFS_MOVE_LATE
             : (move_reported < 0) ? HFS_MOVE_EARLY : HFS_MOVE_NONE;
-        frame_event.discard <= discard_pending;
+        frame_event.discard <= discard_pending && alias_done;
       end
 
       // The restart of a mode commit flushes, so this never meets a locked event
@@ -388,19 +393,40 @@ module hfs_acq_lock
   end
 
   // Peak reports
-  logic                    report_held;
-  logic                    alias_held;
-  hfs_acc_t [     ANT-1:0] alias_head_value;
-  logic     [ENERGY_W-1:0] last_peak_r2;
-  logic     [ENERGY_W-1:0] last_energy;
+  logic                     report_held;
+  logic     [          1:0] alias_beats;
+  hfs_acc_t [      ANT-1:0] alias_prev_value;
+  hfs_acc_t [      ANT-1:0] alias_value;
+  logic     [ ENERGY_W-1:0] last_peak_r2;
+  logic     [ ENERGY_W-1:0] last_energy;
+
+  // The alias report waits until the place of the late window, t0 + b + 2L - 1, has been
+  // received, even for an early pair. Sent at once, its update could be presented while
+  // the tracking update of the same head still waits in the NCO, and the NCO holds one.
+  logic                     alias_wait;
+  logic                     alias_due;
+  logic     [ PN_LEN_W+1:0] alias_reach;
+  logic     [SYM_IDX_W-1:0] alias_due_idx;
+  logic     [SYM_IDX_W-1:0] alias_lead;
+
+  assign alias_lead = latest - alias_due_idx;
+
+  always_ff @(posedge clk) begin
+    alias_reach   <= (PN_LEN_W + 2)'(alias_offset) + (PN_LEN_W + 2)'({seq_len, 1'b0}) - 1'b1;
+    alias_due_idx <= alias_t0 + SYM_IDX_W'(alias_reach);
+    alias_due     <= !alias_lead[SYM_IDX_W-1];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_valid       <= 1'b0;
       peak             <= '0;
       report_held      <= 1'b0;
-      alias_held       <= 1'b0;
-      alias_head_value <= '0;
+      alias_beats      <= '0;
+      alias_done       <= 1'b0;
+      alias_wait       <= 1'b0;
+      alias_prev_value <= '0;
+      alias_value      <= '0;
       last_peak_r2     <= '0;
       last_energy      <= '0;
     end else begin
@@ -430,15 +456,27 @@ module hfs_acq_lock
         end
 
         HFS_ACQ_LOCKED: begin
-          if (alias_beat && !alias_held) begin
-            alias_held       <= 1'b1;
-            alias_head_value <= beat_value;
+          if (frame_due) begin
+            alias_beats <= '0;
           end else if (alias_beat) begin
-            alias_held <= 1'b0;
-            send_alias_report();
+            alias_beats <= alias_beats + 1'b1;
+            if (alias_beats == '0) begin
+              alias_prev_value <= beat_value;
+            end else begin
+              alias_value <= beat_value;
+              alias_wait  <= 1'b1;
+            end
           end
+
+          // A tracking report in the same cycle goes first
           if (window_close && head_hit) begin
             send_track_report(prev_hit);
+          end else if (alias_wait && alias_due) begin
+            alias_wait <= 1'b0;
+            send_alias_report();
+            if (alias_left == '0) begin
+              alias_done <= 1'b1;
+            end
           end
         end
 
@@ -448,7 +486,9 @@ module hfs_acq_lock
 
       if (state_change) begin
         report_held <= 1'b0;
-        alias_held  <= 1'b0;
+        alias_beats <= '0;
+        alias_wait  <= 1'b0;
+        alias_done  <= (cfg.alias_heads == '0);
       end
     end
   end
@@ -480,13 +520,13 @@ module hfs_acq_lock
     peak.alias_last <= (alias_left == '0);
     peak.pair       <= (alias_left == cfg.alias_heads - 1'b1);
     peak.frame_len  <= frame_len;
-    peak.head_len   <= alias_head_len;
-    peak.pos        <= head_t0;
-    peak.pos_next   <= head_t0;
-    peak.last_idx   <= head_t0 + SYM_IDX_W'(alias_repeat_offset) + SYM_IDX_W'(seq_len) - 1'b1;
+    peak.head_len   <= alias_early ? alias_early_span : alias_late_span;
+    peak.pos        <= alias_t0;
+    peak.pos_next   <= alias_t0;
+    peak.last_idx   <= alias_due_idx;
     for (int a = 0; a < ANT; a++) begin
-      peak.value[a]      <= beat_value[a];
-      peak.value_next[a] <= alias_head_value[a];
+      peak.value[a]      <= alias_value[a];
+      peak.value_next[a] <= alias_prev_value[a];
     end
   endtask
 
@@ -502,12 +542,14 @@ module hfs_acq_lock
     if (state == HFS_ACQ_CONFIRM) begin
       peak.pos      <= origin + SYM_IDX_W'($signed(best_lag));
       peak.pos_next <= origin + SYM_IDX_W'($signed(best_lag));
-      peak.early    <= '0;
+      peak.early    <= best_early;
       peak.on_time  <= best_power;
-      peak.late     <= '0;
+      peak.late     <= best_late;
       for (int a = 0; a < ANT; a++) begin
-        peak.value[a]      <= best_value[a];
-        peak.value_next[a] <= best_value[a];
+        peak.value[a]       <= best_value[a];
+        peak.value_next[a]  <= best_value[a];
+        peak.value_early[a] <= best_early_value[a];
+        peak.value_late[a]  <= best_late_value[a];
       end
     end else begin
       peak.pos      <= origin + SYM_IDX_W'($signed(ref_lag));
@@ -545,10 +587,12 @@ module hfs_acq_lock
   ))
   else $error("hfs_acq false lock outside the locked state");
 
-  a_discard_unlocked :
+  a_held_before_alias :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_valid && !frame_event.locked |-> frame_event.discard)
-  else $error("hfs_acq unlocked frame event without discard");
+      frame_valid && !frame_event.locked && !frame_event.discard |-> $past(
+      (state == HFS_ACQ_LOCKED) && !alias_done
+  ))
+  else $error("hfs_acq unlocked frame event without discard after the alias check");
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
 // Window and tracking-window peaks of hfs_acq.
 //
 // Sliding windows (coarse and search beats) keep their strongest candidate
-// with its neighbours' powers. Tracking windows keep the strongest lag, the
-// earliest path and the values around the reference lag. The close pulse
-// comes two cycles after the last beat, so that the decisions in hfs_acq
-// find their operands registered.
+// with its neighbours' powers. Tracking windows keep the strongest lag with
+// its neighbours, the earliest path and the values around the reference lag.
+// The close pulse comes two cycles after the last beat, so that the decisions
+// in hfs_acq find their operands registered.
 module hfs_acq_peak
   import hfs_pkg::*;
 #(
@@ -158,6 +158,11 @@ module hfs_acq_peak
           window_beats <= window_beats + 1'b1;
         end
       end else if (track_beat) begin
+        if (late_wanted) begin
+          best_late       <= beat_power;
+          best_late_value <= beat_value;
+          late_wanted     <= 1'b0;
+        end
         if (stronger) begin
           best_found       <= 1'b1;
           best_power       <= beat_power;
@@ -166,7 +171,14 @@ module hfs_acq_peak
           best_energy      <= beat.energy;
           best_eta         <= beat_eta;
           best_significant <= significant;
+          best_early       <= previous_valid ? last_power : '0;
+          best_early_value <= previous_valid ? last_value : '0;
+          best_late        <= '0;
+          best_late_value  <= '0;
+          late_wanted      <= !beat.last;
         end
+        last_power <= beat_power;
+        last_value <= beat_value;
 
         if (!earliest_found && previous_peak) begin
           earliest_found <= 1'b1;

@@ -5,7 +5,9 @@
 // every window close compares the peak with the one a frame earlier, counts the
 // windows towards the search timeout and counts the failed identification attempts.
 // A coarse angle close to the wrap limit sets a pending wrap step, which is sent in
-// place of a coarse pass when the search next times out.
+// place of a coarse pass when the search next times out. A coarse window whose peak
+// does not stand out of its own mean power restarts the stage, so no correction is
+// ever measured on noise.
 module hfs_acq_search
   import hfs_pkg::*;
 #(
@@ -32,6 +34,8 @@ module hfs_acq_search
     input  logic             [   SYM_IDX_W-1:0] latest,
     input  logic             [   SYM_IDX_W-1:0] window_start,
     input  logic             [     DELAY_W-1:0] corr_delay,
+    input  logic                                beat_valid,
+    input  logic             [PEAK_POWER_W-1:0] beat_power,
     input  logic                                trk_done,
     input  logic                                trk_skipped,
     input  logic signed      [     ANGLE_W-1:0] trk_angle,
@@ -50,6 +54,7 @@ module hfs_acq_search
     output logic             [             3:0] ident_tries,
     output logic             [       AVG_W-1:0] peak_level,
     output logic                                peak_level_valid,
+    output logic                                coarse_quiet,
     output logic                                coarse_valid,
     output hfs_coarse_meas_t                    coarse,
     output logic                                ident_retry,
@@ -70,6 +75,27 @@ module hfs_acq_search
   logic        [             3:0] windows_done;
   logic                           trk_wait;
   logic                           wrap_down;
+
+  // Power sum of the coarse window. The peak must reach 1/256 of the sum, which is about
+  // 16 times the mean beat at F = 4200. Noise alone passes once in about 3,000 windows,
+  // and a peak at 0 dB SNR stands near 64 times the mean.
+  localparam int unsigned QUIET_SHIFT = 8;
+  localparam int unsigned WINDOW_SUM_W = PEAK_POWER_W + FRAME_W;
+
+  logic [WINDOW_SUM_W-1:0] window_sum;
+  logic                    window_loud;
+
+  assign window_loud = (WINDOW_SUM_W'(best_power) << QUIET_SHIFT) >= window_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_sum <= '0;
+    end else if (state_change || window_close) begin
+      window_sum <= '0;
+    end else if (beat_valid) begin
+      window_sum <= window_sum + WINDOW_SUM_W'(beat_power);
+    end
+  end
 
   assign paired  = !rotating && best_found && prev_found && (pair_error >= -2) && (pair_error <= 2);
   assign timeout = (search_windows + 1'b1 >= timeout_windows) && !paired && !ident_lookup;
@@ -103,6 +129,7 @@ module hfs_acq_search
     if (!rst_n) begin
       coarse           <= '0;
       coarse_valid     <= 1'b0;
+      coarse_quiet     <= 1'b0;
       peak_level       <= '0;
       peak_level_valid <= 1'b0;
       prev_pos         <= '0;
@@ -120,12 +147,16 @@ module hfs_acq_search
       ident_fail       <= 1'b0;
     end else begin
       coarse_valid <= 1'b0;
+      coarse_quiet <= 1'b0;
       ident_retry  <= 1'b0;
       ident_fail   <= 1'b0;
 
       case (state)
         HFS_ACQ_COARSE1, HFS_ACQ_COARSE2: begin
-          if (window_close && !trk_wait) begin
+          if (window_close && !trk_wait && !state_change && !window_loud) begin
+            coarse_quiet <= 1'b1;
+            trk_wait     <= 1'b1;
+          end else if (window_close && !trk_wait) begin
             sum_re       <= sum_re + window_re;
             sum_im       <= sum_im + window_im;
             windows_done <= windows_done + 1'b1;

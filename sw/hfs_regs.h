@@ -329,7 +329,7 @@
 #define HFS_ACQ_LOSS_SCAN_ENABLE_SHIFT 16u
 #define HFS_ACQ_LOSS_SCAN_ENABLE_MASK 0x00010000u
 
-/* Number of locked heads measured by the frame-rate alias check (0 turns it off). */
+/* Number of locked heads measured by the frame-rate alias check (0 turns it off). No frame of a lock is delivered before the check has measured them. */
 #define HFS_ACQ_ALIAS_OFFSET 0x026Cu
 #define HFS_ACQ_ALIAS_RESET 0x00000000u
 #define HFS_ACQ_ALIAS_HEADS_SHIFT 0u

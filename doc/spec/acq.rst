@@ -127,6 +127,24 @@ correction applies, or at ``n + 1`` when the stage is entered from settle or
 restarted. If ``hfs_trk`` reports the correction as skipped the stage runs
 again from ``n + 1``.
 
+A window whose peak does not stand out of the noise is not used. With ``S``
+the sum of ``P`` over every beat of the window, the window is quiet when
+
+::
+
+  P0 * 256 < S
+
+where ``P0`` is the power of its strongest beat. That is about 16 times the
+mean beat at FH420 (18 at FH945). Noise alone passes about once in 3,000
+windows, while a true D-product peak stands near ``L / 4`` times the mean at 0
+dB SNR. A quiet window restarts the stage from ``n + 1`` with ``C`` cleared and
+nothing sent to ``hfs_trk``. We need this after a deep fade: the coarse stages
+run again when the lock is lost for good, and a correction measured on noise
+would move the carrier NCO anywhere within the D=10 range, pass after pass
+(``make test-top_fade_all`` walked it to -755 kHz this way). With the rule, a
+relock starts from the carrier word that the loops held at the loss, and only
+a measurement on a real head can move it.
+
 After stage 1 the angle ``theta1`` (16 bits, units of 2^-16 cycle of the
 D-product phase) is compared with the wrap. It lies near the wrap when
 ``|theta1| >= 32768 - wrap_dist[15:0]``. In that case a second candidate is
@@ -252,15 +270,24 @@ the next predicted head, the path level restarts at ``Pm = P(ls)`` of the
 last confirmation and the reference path is ``lr = ls - le``. A miss returns
 to code search with the timeout count kept.
 
+Every confirmed head sends a peak report like a locked head, measured at the
+strongest lag: ``pos = t + pre_len + ls``, ``on_time = P(ls)``, ``early`` and
+``late`` the powers at ``ls - 1`` and ``ls + 1``, and ``value_early``,
+``value`` and ``value_late`` the values there (0 for a neighbour outside the
+window). ``hfs_trk`` therefore corrects the timing drift of the confirmation
+frame before the first locked frame.
+
 Locked
 ------
 
 For each head ``k`` at ``t0`` the frame event is raised one cycle after the
-beat of symbol ``t0 - 1``, which is well before the beat of ``t0``. Then two
+beat of symbol ``t0 - 1``, which is well before the beat of ``t0``. Then these
 requests go out, in this order:
 
 * TRACK at ``first = t0 + pre_len``, ``lag_first = -bsw``,
   ``lags = bsw + fsw + 1``, with the head's state,
+* the two alias windows while the frame-rate alias check measures
+  (Frame-rate alias),
 * CIR at ``first = t0 + pre_len + post_len - margin``, ``lag_first =
   -margin``, ``lags = L``, with the head's state and ``frame`` set to the
   event's frame index (this one is for ``hfs_chest``).
@@ -388,9 +415,9 @@ SETTLE      ``settle_syms`` symbols received               COARSE1, or
                                                            SEARCH with
                                                            bypass
 COARSE1     correction applied                             COARSE2
-COARSE1     correction skipped                             COARSE1
+COARSE1     correction skipped, or quiet window            COARSE1
 COARSE2     correction applied                             SEARCH
-COARSE2     correction skipped                             COARSE2
+COARSE2     correction skipped, or quiet window            COARSE2
 SEARCH      paired peak (one-entry table)                  CONFIRM
 SEARCH      unique slip (rotating heads)                   CONFIRM
 SEARCH      failed lookup (rotating heads)                 IDENT
@@ -439,35 +466,80 @@ equal for ``0 <= i < G - L``.
 
 No extra correlator mode is needed for it. With ``b = (L - s) mod L`` for
 the head's shift ``s``, the base-sequence window at ``t0 + b`` lies wholly in
-the head, and the window ``L`` later still repeats at least 32 of its chips,
-when ``b + 32 <= G - L``. For each of the first ``alias_heads`` locked heads
-that meet this (0 turns the measurement off, and other heads are skipped
-without counting), after the CIR request, the unit issues two SEARCH
-requests of one lag each, at ``first = t0 + b`` and ``first = t0 + b + L``.
-The first gives ``R0``, a full window on the head, and the second ``RL``,
-whose first ``G - L - b`` products repeat the first chips of ``R0`` and whose
-rest is body data. These two beats go to ``hfs_trk`` as an alias report
-(``alias_pair`` set, ``value = RL``, ``value_next = R0``, ``pair`` set on the
-first measured head, ``alias_last`` on the last, ``frame_len = F``,
-``head_len = G - b``, ``pos = pos_next = t0`` and
-``last_idx = t0 + b + 2 L - 1``). The phase of ``sum_a conj(R0_a) RL_a`` is
-``2 pi f T (G - b) / 2``, because the head parts of the two windows are
-centred ``(G - b) / 2`` symbols apart (210 at FH420 for ``b = 0``), which is
-unambiguous up to 18 kHz. The requests wait until the shift of the head's
-entry has been read, one cycle after the TRACK request may go.
-``hfs_trk`` sums it over the reports and corrects only the whole multiples
-of the frame rate, which the fine loop cannot see (see the tracking section).
-With about 270 Hz of error per head at 20 dB and four heads, a wrong
-multiple is negligible at 20 dB and needs a 3.3 sigma error at 0 dB.
+the head. The window ``L`` earlier repeats its first ``b`` chips, and the
+window ``L`` later repeats its last ``r = min(G - L - b, L)`` chips (0 when
+``b >= G - L``), the rest of each being body data. We use the side with the
+longer repeat, the late one on a tie, when that repeat is at least 32 chips.
+The check measures ``alias_heads`` heads (0 turns it off), starting with the
+head whose confirmation completed the lock and going on with the locked
+heads. A head whose longer side is too short is skipped without counting.
+For each measured head the unit issues two SEARCH requests of one lag each:
+
+============ ===================== ===================== ===========
+side         first window          second window         span ``S``
+============ ===================== ===================== ===========
+early        ``t0 + b - L``        ``t0 + b``            ``L + b``
+late         ``t0 + b``            ``t0 + b + L``        ``L + r``
+============ ===================== ===================== ===========
+
+A locked head issues them between its TRACK and CIR requests, once the
+shift of its entry has been read. They go ahead of the CIR request because
+its last block waits for samples well past the end of an early-side pair,
+and behind it the report came too late for its own update (``make
+test-acq_rotate`` lost its correction to the deadline this way). The
+confirmed head issues them as soon as the lock is entered, with ``t0`` one frame before the first
+locked head and the table answer read during confirmation, because the flush
+of that transition would drop requests queued behind the confirmation window.
+The two beats go to ``hfs_trk`` as one alias report (``alias_pair`` set,
+``value`` the second beat, ``value_next`` the first, ``head_len = S``,
+``frame_len = F``, ``pos = pos_next = t0``, ``last_idx = t0 + b + 2L - 1``
+on either side, ``pair`` set on the first report of the check and
+``alias_last`` on the last). Every report is sent only once symbol
+``t0 + b + 2L - 1`` has been received, even for an early pair whose beats are
+ready sooner. Sent at once, its update could be presented while the tracking
+update of the same head still waits in the carrier NCO, which holds one
+update, and with the end of its own window as ``last_idx`` it missed its
+deadline at ``apply_offset = 32`` (``make test-top_rotating``, seed 201). The phase of ``sum_a conj(value_next_a)
+value_a`` is ``2 pi f T S / 2``, because the repeated parts of the two
+windows are centred ``S / 2`` symbols apart (210 at FH420 for ``b = 0``),
+which is unambiguous up to 18 kHz. ``hfs_trk`` sums the reports and corrects
+only the whole multiples of the frame rate, which the fine loop cannot see
+(see the tracking section).
+
+The error of one report falls with its repeat roughly as
+``sqrt(L - r) / (r (L + r))``, because the body chips of the partial window
+act as noise of full power. A head with ``b = 0`` reads about 270 Hz RMS at
+20 dB, and by that rule a late side of 40 chips reads near 2 kHz. With the
+late side alone, a table whose heads mostly have ``b`` above 100
+(``make test-top_table_ambiguous``) moved a right lock 1,800 Hz off after
+four heads. With the longer side every head at FH420 repeats at least 83
+chips (217 at FH945). Using both sides of a head would add little and does
+harm, because ``hfs_trk`` turns the summed phase into a multiple of the frame
+rate with the span of the last report alone. Spans then differ by up to a
+factor of 1.5, and a 1,755 Hz alias was read as two frame rates in
+``make test-acq_rotate``. With one side the spans of a check lie within 25%
+of each other at FH420 (30% at FH945), which still rounds a single frame
+rate correctly.
 
 With rotating heads the coarse stages need this measurement more than with a
 one-entry table of shift 0. When the base window of a coarse stage reaches
 past the head into the body (``b`` above ``G - L - D``), the body products
 can move the D=50 estimate by more than 900 Hz even at 20 dB (1,439 Hz in
 ``make test-acq_rotate``). A lock that the measurement misses is left by the
-MER rule (False lock). Note that frame events are locked from the first head
-after the confirmation, so the frames of heads before the correction applies
-still carry the alias offset and are delivered.
+MER rule (False lock).
+
+Frames wait for the check. While ``alias_heads`` is not 0, the frame events
+of a lock carry ``locked`` and ``discard`` clear until the report with
+``alias_last`` has been sent, so ``hfs_sched`` starts no frame from them and
+nothing is delivered. They still take frame indices, and their heads are
+tracked, reported and sent to ``hfs_chest`` as usual. The first delivered
+event is that of the head after the last measured one, which starts well after
+the correction applies (``t0 + b + 2L - 1 + apply_offset`` is far below
+``t0 + F``). A stream break that is still to be reported waits for the first
+delivered event. Because the confirmed head counts, ``alias_heads = 1``
+holds nothing back and ``alias_heads = 2`` holds the first locked event of
+every lock. The relock after a loss is checked again, because a relock from
+the coarse stages can land on an alias as easily as the first lock.
 
 Reset
 -----
@@ -550,7 +622,19 @@ acq_false_lock     200 kHz, 0 dB, ``alias_heads =     first lock a multiple of 1
 acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event, one loss,
                    commit after lock                  relock without the coarse stages, no
                                                       frame index taken by the discard
+acq_alias_sides    200 kHz, the 16-entry table of     lock held, alias windows on the
+                   ``top_table_ambiguous``,           longer side of every head
+                   ``alias_heads = 4``
+acq_deep_fade      200 kHz, one entry, 16 heads at    lock lost, quiet coarse windows
+                   -60 dB after lock                  restart their stage, relock within 12
+                                                      frames of the fade end, carrier NCO
+                                                      inside 250 kHz throughout
 ================== ================================== =======================================
+
+With ``alias_heads`` above 0 every test also checks that no delivered frame
+event carries a residual beyond the fine range and that each lock holds
+its first events back, and the checker follows the alias requests and
+reports and the ``locked`` bit of every event of the first lock bit-true.
 
 Test vectors
 ------------
@@ -562,7 +646,8 @@ search_timeout confirm_count bsw fsw switch_margin switch_frames path_thr
 thr_floor thr_avg_shift loss_count reacq_limit phase_count alias_heads`` (all
 unsigned),
 constant during a run. ``frame.txt`` holds one record per frame event: ``t0 frame phase locked move discard``, where
-``move`` is -1, 0 or 1. ``acq_trace.txt`` holds one record per state change:
+``move`` is -1, 0 or 1. An event of a lock that waits for the alias check has
+``locked`` and ``discard`` both 0. ``acq_trace.txt`` holds one record per state change:
 ``idx state``, where ``idx`` is the latest symbol index and ``state`` the
 ``hfs_acq_state_e`` value entered.
 

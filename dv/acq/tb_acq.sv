@@ -458,11 +458,11 @@ module tb_acq;
     int fd;
     fd = $fopen("acq_cfg.txt", "w");
     $fwrite(fd, "# bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift");
-    $fdisplay(fd, " loss_count coarse_avg search_eta search_adapt_shift phase_count");
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", acq_cfg.bsw, acq_cfg.fsw,
+    $fdisplay(fd, " loss_count coarse_avg search_eta search_adapt_shift phase_count alias_heads");
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", acq_cfg.bsw, acq_cfg.fsw,
               acq_cfg.switch_margin, acq_cfg.switch_frames, acq_cfg.path_thr, acq_cfg.thr_floor,
               acq_cfg.thr_avg_shift, acq_cfg.loss_count, acq_cfg.coarse_avg, acq_cfg.search_eta,
-              acq_cfg.search_adapt_shift, acq_cfg.phase_count);
+              acq_cfg.search_adapt_shift, acq_cfg.phase_count, acq_cfg.alias_heads);
     $fclose(fd);
     fd = $fopen("cfg.txt", "w");
     $fdisplay(fd, "# degree pre_len post_len pn_taps pn_base margin antennas");
@@ -527,6 +527,10 @@ module tb_acq;
   int             frame_len;
   int             mer_pending         [$];
   real            mer_residual        [$];
+  real            worst_carrier;
+  longint         lost_at;
+  longint         relock_at;
+  int             fade_end;
 
   // A reset of the unit starts the frame index again at 0
   always @(negedge rst_n) next_frame_index = 0;
@@ -577,7 +581,16 @@ module tb_acq;
         last_state = acq_status.state;
       end
 
-      if (lock_lost) lock_losses++;
+      if (lock_lost) begin
+        lock_losses++;
+        if (lost_at < 0) lost_at = sym_index;
+      end
+      if (lock_gained && (lost_at >= 0) && (relock_at < 0)) relock_at = sym_index;
+      if ((real'(carrier_freq) * HALF_RATE / 4294967296.0 > worst_carrier)
+          || (-real'(carrier_freq) * HALF_RATE / 4294967296.0 > worst_carrier)) begin
+        worst_carrier = ((carrier_freq < 0) ? -real'(carrier_freq) : real'(carrier_freq))
+            * HALF_RATE / 4294967296.0;
+      end
       if (false_lock) begin
         false_locks++;
         $display("symbol %0d: false lock dropped, residual %.1f Hz", sym_index, residual_now());
@@ -594,7 +607,9 @@ module tb_acq;
           $display("CHECK FAILED: frame event index %0d, expected %0d", frame_event.frame,
                    next_frame_index);
         end
-        if (frame_event.locked) next_frame_index = int'(frame_event.frame) + 1;
+        if (frame_event.locked || !frame_event.discard) begin
+          next_frame_index = int'(frame_event.frame) + 1;
+        end
         record.t0                = longint'(frame_event.t0);
         record.frame             = int'(frame_event.frame);
         record.phase             = int'(frame_event.phase);
@@ -769,8 +784,12 @@ module tb_acq;
     mode_discards       = 0;
     commits             = 0;
     coarse_after_commit = 0;
+    worst_carrier       = 0.0;
+    lost_at             = -1;
+    relock_at           = -1;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "rotate";
+    if (!$value$plusargs("fade_end=%d", fade_end)) fade_end = 0;
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     if (!$value$plusargs("frames=%d", max_frames)) max_frames = 20;
     if (!$value$plusargs("commit_at=%d", commit_at)) commit_at = -1;
@@ -822,6 +841,8 @@ module tb_acq;
     int  last_before_commit;
     int  first_after_commit;
     int  false_seen;
+    int  held_events;
+    int  alias_delivered;
     real offset;
     int  phase;
 
@@ -838,10 +859,18 @@ module tb_acq;
     last_before_commit = -1;
     first_after_commit = -1;
     false_seen         = 0;
+    held_events        = 0;
+    alias_delivered    = 0;
+    // Events of a lock are delivered (locked) or held for the alias check (neither flag)
     foreach (events[i]) begin
       if (events[i].discard) discards++;
       if (events[i].discard && !events[i].locked) unlocked_discards++;
-      if (!events[i].locked) continue;
+      if (events[i].discard && !events[i].locked) continue;
+      if (!events[i].locked) held_events++;
+      if (events[i].locked && (events[i].residual > 900.0 || events[i].residual < -900.0)) begin
+        alias_delivered++;
+        $display("event %0d: delivered with residual %.1f Hz", i, events[i].residual);
+      end
       locked_events++;
       if (first_locked < 0) first_locked = i;
       nearest_head(events[i].t0, offset, phase);
@@ -853,7 +882,8 @@ module tb_acq;
         wrong_phase++;
         $display("event %0d: phase %0d, head carries %0d", i, events[i].phase, phase);
       end
-      if ((i > 0) && events[i-1].locked && (events[i].phase == 0) && (events[i-1].phase != 0)) begin
+      if ((i > 0) && !events[i-1].discard && (events[i].phase == 0) && (events[i-1].phase != 0))
+      begin
         wraps++;
       end
       if (events[i].residual > 900.0 || events[i].residual < -900.0) false_seen++;
@@ -869,6 +899,7 @@ module tb_acq;
              (first_locked >= 0) ? real'(events[first_locked].t0) / real'(frame_len) : -1.0);
     $display("ident retries %0d, ident failures %0d, false locks %0d, mode discards %0d",
              ident_retries, ident_fails, false_locks, mode_discards);
+    $display("held events %0d, largest carrier NCO offset %.0f Hz", held_events, worst_carrier);
 
     check(!corr_overrun, "correlator ring never overrun");
     check(late_updates == 0, "no NCO update arrived after its symbol");
@@ -877,6 +908,19 @@ module tb_acq;
     check((locked_events > 0) && (events[$].residual < 900.0) && (events[$].residual > -900.0),
           "carrier residual of the last frame event inside the fine range");
     expected_checks = 5;
+
+    // Frames wait for the alias check, so none leaves with the frame-rate alias. The
+    // confirmed head is measured first, so a lock holds back one event fewer than the
+    // check measures.
+    if (acq_cfg.alias_heads != 0) begin
+      check(alias_delivered == 0, "no delivered frame event carries a frame-rate alias");
+      expected_checks += 1;
+    end
+    if (acq_cfg.alias_heads >= 2) begin
+      check(held_events >= int'(acq_cfg.alias_heads) - 1,
+            "frames held until the alias check decided");
+      expected_checks += 1;
+    end
 
     if (mode == "rotate") begin
       check(locked_events >= 9, "locked for at least nine frame events");
@@ -903,6 +947,16 @@ module tb_acq;
       check(false_lock_gained >= 1 && relocked_events >= 3, "locked again after the drop");
       check(bad_after_relock == 0, "no frame event after the relock carries the wrong offset");
       expected_checks += 5;
+    end else if (mode == "alias") begin
+      check(locked_events >= 12, "locked for at least twelve frame events");
+      check(lock_losses == 0 && false_locks == 0, "the lock held");
+      expected_checks += 2;
+    end else if (mode == "fade") begin
+      check(lock_losses >= 1, "the deep fade dropped the lock");
+      check((relock_at >= 0) && (relock_at < longint'(fade_end + 12) * longint'(frame_len)),
+            "locked again within 12 frames of the fade end");
+      check(worst_carrier < 250000.0, "carrier NCO stayed inside 250 kHz");
+      expected_checks += 3;
     end else if (mode == "mode_commit") begin
       check(commits == 1 && last_before_commit >= 0, "mode commit issued while locked");
       check(unlocked_discards == 1 && discards == 1 && mode_discards == 1,

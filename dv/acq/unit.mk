@@ -42,3 +42,20 @@ $(eval $(call hfs_sim_test,acq_mode_commit,tb_acq,$(ACQ_SOURCES),,\
   +mode=mode_commit +frames=20 +commit_at=50000 +alias_heads=2,\
   $(call acq_gen,acq_mode_commit,--frames 21 --seed 54 --cfo 50000 --phases rotate --phase-count 8),\
   $(call acq_checks,acq_mode_commit),$(ACQ_TOOLS)))
+
+# Every head of this table measures the alias with a long repeat on one side of its base
+# window, where the late side alone would repeat as few as 40 chips.
+$(eval $(call hfs_sim_test,acq_alias_sides,tb_acq,$(ACQ_SOURCES),,\
+  +mode=alias +frames=26 +ident_retries=6 +search_timeout=8 +alias_heads=4,\
+  $(call acq_gen,acq_alias_sides,--frames 27 --seed 43 --cfo 200000 \
+    --phase-file dv/tests/cases/phases_fh420_ambiguous.txt),\
+  $(call acq_checks,acq_alias_sides),$(ACQ_TOOLS)))
+
+# Sixteen heads at -60 dB after lock: the coarse stages run on noise more than once, and
+# they must not apply what they measure there, so the relock starts from the held
+# carrier word.
+$(eval $(call hfs_sim_test,acq_deep_fade,tb_acq,$(ACQ_SOURCES),,\
+  +mode=fade +frames=40 +fade_end=26 +alias_heads=2,\
+  $(call acq_gen,acq_deep_fade,--frames 41 --seed 55 --cfo 200000 --phases const \
+    --schedule all=10:0/10.02:-60/25.98:-60/26:0),\
+  $(call acq_checks,acq_deep_fade),$(ACQ_TOOLS)))

@@ -7,11 +7,16 @@
 #define WINDOW_MAX 8192
 #define NO_PATH (1 << 20)
 
-enum { PASS_TRACK = 2, PASS_CIR = 3, STATE_LOCKED = 6 };
+enum { PASS_SEARCH = 1, PASS_TRACK = 2, PASS_CIR = 3, STATE_LOCKED = 6 };
+
+// Alias windows repeat at least this many chips; a coarse peak must reach 1/256 of its
+// window's power sum
+#define ALIAS_MIN_REPEAT 32
+#define QUIET_SHIFT 8
 
 typedef struct {
   int bsw, fsw, switch_margin, switch_frames, path_thr, thr_floor, thr_avg_shift, loss_count;
-  int coarse_avg, search_eta, search_adapt_shift, phase_count;
+  int coarse_avg, search_eta, search_adapt_shift, phase_count, alias_heads;
 } acq_cfg_t;
 
 // Phase table and the slip map that hfs_regs derives from it
@@ -154,6 +159,88 @@ static void compare_report(hfs_report_t *report, const acq_files_t *in, long row
   }
 }
 
+// Alias check progress over the heads of one lock
+typedef struct {
+  int left;
+  long row, reports;
+} alias_state_t;
+
+// Alias windows on the longer side of the base window at t0 + b, and their report.
+// Returns -1 when a window is missing.
+static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_state_t *alias,
+                            uint32_t t0, int phase, long from) {
+  int len = in->len, frame_len = in->frame_len;
+  int head_len = frame_len - HFS_BODY_LEN;
+  int shift = in->table->shift[in->cfg->phase_count > 1 ? phase : 0];
+  int b = shift == 0 ? 0 : len - shift;
+  int late_repeat = head_len - len - b;
+  if (late_repeat > len) late_repeat = len;
+  // Only the side with the longer repeat is used
+  int early = b > late_repeat && b >= ALIAS_MIN_REPEAT;
+  int late = b <= late_repeat && late_repeat >= ALIAS_MIN_REPEAT;
+  int spans[2] = {len + b, len + late_repeat};
+  uint32_t first[3];
+  int count = 0;
+  if (early) first[count++] = t0 + (uint32_t)(b - len);
+  if (early || late) first[count++] = t0 + (uint32_t)b;
+  if (late) first[count++] = t0 + (uint32_t)(b + len);
+  if (count == 0) return 0;
+  static window_t beat[3];
+  for (int k = 0; k < count; k++) {
+    long r = from;
+    while (r < in->req->records &&
+           !(hfs_vec_at(in->req, r, in->qf[1]) == PASS_SEARCH &&
+             hfs_vec_at(in->req, r, in->qf[4]) == 1 &&
+             (uint32_t)hfs_vec_at(in->req, r, in->qf[2]) == first[k]))
+      r++;
+    beat[k].lags = 1;
+    beat[k].lag_first = 0;
+    if (r >= in->req->records ||
+        load_window(in->rsp, in->rf, in->antennas, hfs_vec_at(in->req, r, in->qf[0]), &beat[k]))
+      return -1;
+    from = r + 1;
+  }
+  alias->left--;
+  for (int k = 1; k < count; k++) {
+    alias->row = next_report(in, alias->row, 3);
+    if (alias->row >= in->trk->records) {
+      hfs_error(report, "head at %u: no alias report %d", t0, k);
+      return 0;
+    }
+    int64_t want[15] = {(uint32_t)(t0 + (uint32_t)(b + 2 * len - 1)),
+                        alias->reports == 0,
+                        t0,
+                        t0,
+                        frame_len,
+                        early && k == 1 ? spans[0] : spans[1],
+                        alias->left == 0 && k == count - 1};
+    for (int a = 0; a < 2; a++) {
+      int ok = a < in->antennas;
+      want[7 + 2 * a] = ok ? beat[k].re[0][a] : 0;
+      want[8 + 2 * a] = ok ? beat[k].im[0][a] : 0;
+      want[11 + 2 * a] = ok ? beat[k - 1].re[0][a] : 0;
+      want[12 + 2 * a] = ok ? beat[k - 1].im[0][a] : 0;
+    }
+    static const int field[15] = {2, 3, 4, 5, 6, 8, 10, 11, 12, 13, 14, 15, 16, 17, 18};
+    static const char *name[15] = {"last_idx", "pair", "pos",  "pos_next", "frame_len",
+                                   "head_len", "last", "re0",  "im0",      "re1",
+                                   "im1",      "nre0", "nim0", "nre1",     "nim1"};
+    for (int n = 0; n < 15; n++) {
+      int64_t seen = hfs_vec_at(in->trk, alias->row, in->tf[field[n]]);
+      if (n == 0 || n == 2 || n == 3) seen = (uint32_t)seen;
+      report->compared++;
+      if (seen != want[n]) {
+        char what[48];
+        snprintf(what, sizeof what, "alias report %s", name[n]);
+        hfs_mismatch(report, alias->row, what, want[n], seen);
+      }
+    }
+    alias->reports++;
+    alias->row++;
+  }
+  return 1;
+}
+
 // Coarse windows into coarse measurements, search windows into peak reports, up to lock_req
 static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock_req, long *coarse,
                           long *search) {
@@ -221,8 +308,18 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
 
     if (pass == 0) {
       int best = 0;
-      for (int i = 1; i < w.lags; i++)
+      int64_t sum = w.power[0];
+      for (int i = 1; i < w.lags; i++) {
+        sum += w.power[i];
         if (w.power[i] > w.power[best]) best = i;
+      }
+      // A quiet window restarts the stage without a measurement
+      if ((w.power[best] << QUIET_SHIFT) < sum) {
+        windows = 0;
+        cr = ci = 0;
+        q += per_window;
+        continue;
+      }
       for (int a = 0; a < in->antennas; a++) {
         cr = (int32_t)(cr + w.re[best][a]);
         ci = (int32_t)(ci + w.im[best][a]);
@@ -331,13 +428,13 @@ int hfs_check_acq(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "acq");
   hfs_vec_t cfgv, acfg, req, rsp, frames, trk;
-  int cf[7], af[12], qf[8], rf[10], ff[6], tf[27];
+  int cf[7], af[13], qf[8], rf[10], ff[6], tf[27];
   if (hfs_load(&report, &cfgv, dir, "cfg.txt",
                "degree pre_len post_len pn_taps pn_base margin antennas",
                cf) ||
       hfs_load(&report, &acfg, dir, "acq_cfg.txt",
                "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count "
-               "coarse_avg search_eta search_adapt_shift phase_count",
+               "coarse_avg search_eta search_adapt_shift phase_count alias_heads",
                af))
     return hfs_report_finish(&report);
   int antennas = (int)hfs_vec_at(&cfgv, 0, cf[6]);
@@ -363,10 +460,11 @@ int hfs_check_acq(const char *dir) {
   int margin = (int)hfs_vec_at(&cfgv, 0, cf[5]);
   int len = (1 << (degree == 8 ? 8 : 9)) - 1;
   int frame_len = pre + len + post + HFS_BODY_LEN;
-  int64_t v[12];
-  for (int k = 0; k < 12; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
-  acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2], (int)v[3],  (int)v[4],  (int)v[5],
-                   (int)v[6], (int)v[7], (int)v[8], (int)v[9], (int)v[10], (int)v[11]};
+  int64_t v[13];
+  for (int k = 0; k < 13; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
+  acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2],  (int)v[3],  (int)v[4],
+                   (int)v[5], (int)v[6], (int)v[7],  (int)v[8],  (int)v[9],
+                   (int)v[10], (int)v[11], (int)v[12]};
 
   // Rotating heads need the phase table the run used
   static phase_table_t table;
@@ -395,9 +493,10 @@ int hfs_check_acq(const char *dir) {
   int loss_needed = cfg.loss_count > 0 ? cfg.loss_count : 1;
 
   // Path level from the last confirmation
+  // Events of a lock are delivered (locked) or held for the alias check (neither flag)
   long first_locked = -1;
   for (long r = 0; r < frames.records && first_locked < 0; r++)
-    if (hfs_vec_at(&frames, r, ff[3])) first_locked = r;
+    if (hfs_vec_at(&frames, r, ff[3]) || !hfs_vec_at(&frames, r, ff[5])) first_locked = r;
   if (first_locked < 0) {
     acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
     long coarse_checked = 0, search_checked = 0;
@@ -427,8 +526,58 @@ int hfs_check_acq(const char *dir) {
     return hfs_report_finish(&report);
   }
   int64_t pm = 0;
+  int strongest = 0;
   for (int i = 0; i < w.lags; i++)
-    if (w.power[i] > pm) pm = w.power[i];
+    if (w.power[i] > pm) {
+      pm = w.power[i];
+      strongest = i;
+    }
+
+  // Report of the last confirmation: the strongest lag and its two neighbours
+  {
+    uint32_t origin = (uint32_t)hfs_vec_at(&req, confirm, qf[2]);
+    uint32_t end = origin + (uint32_t)(cfg.fsw + len - 1);
+    long row = 0;
+    while (row < trk.records && !(hfs_vec_at(&trk, row, tf[1]) == 2 &&
+                                  (uint32_t)hfs_vec_at(&trk, row, tf[2]) == end))
+      row++;
+    if (row >= trk.records) {
+      hfs_error(&report, "no peak report for the confirmation ending at %u", end);
+    } else {
+      int ls = w.lag_first + strongest;
+      int64_t want[22] = {1,
+                          (uint32_t)(origin + (uint32_t)ls),
+                          (uint32_t)(origin + (uint32_t)ls),
+                          at_lag(&w, w.power, ls - 1),
+                          w.power[strongest],
+                          at_lag(&w, w.power, ls + 1)};
+      for (int a = 0; a < 2; a++) {
+        int lag[4] = {ls, ls, ls - 1, ls + 1};
+        for (int n = 0; n < 4; n++) {
+          int i = lag[n] - w.lag_first;
+          int ok = a < antennas && i >= 0 && i < w.lags;
+          want[6 + 4 * n + 2 * a] = ok ? w.re[i][a] : 0;
+          want[7 + 4 * n + 2 * a] = ok ? w.im[i][a] : 0;
+        }
+      }
+      static const int field[22] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15,
+                                    16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26};
+      static const char *name[22] = {"pair", "pos",  "pos_next", "early", "on_time", "late",
+                                     "re0",  "im0",  "re1",      "im1",   "nre0",    "nim0",
+                                     "nre1", "nim1", "ere0",     "eim0",  "ere1",    "eim1",
+                                     "lre0", "lim0", "lre1",     "lim1"};
+      for (int k = 0; k < 22; k++) {
+        int64_t seen = hfs_vec_at(&trk, row, tf[field[k]]);
+        if (k == 1 || k == 2) seen = (uint32_t)seen;
+        report.compared++;
+        if (seen != want[k]) {
+          char what[48];
+          snprintf(what, sizeof what, "confirmation report %s", name[k]);
+          hfs_mismatch(&report, row, what, want[k], seen);
+        }
+      }
+    }
+  }
 
   // The reference lag at lock rests on the search peak level, so it is read from the first report
   int lr = 0, anchor = 0, early_run = 0, late_run = 0, switch_run = 0, misses = 0;
@@ -444,9 +593,25 @@ int hfs_check_acq(const char *dir) {
 
   // Locked heads in order
   long trk_row = 0, heads = 0, reports = 0;
+  alias_state_t alias = {cfg.alias_heads, 0, 0};
+  int alias_done = cfg.alias_heads == 0;
+
+  // The head whose confirmation completed the lock is measured first, one frame earlier
+  if (alias.left > 0) {
+    int first_phase = (int)hfs_vec_at(&frames, first_locked, ff[2]);
+    int confirm_phase = (first_phase + table.count - 1) % table.count;
+    uint32_t confirm_t0 = t0 - (uint32_t)frame_len;
+    if (check_alias_head(&report, &files, &alias, confirm_t0, confirm_phase, confirm) < 0)
+      hfs_error(&report, "confirmed head at %u: alias windows missing", confirm_t0);
+    if (alias.left == 0) alias_done = 1;
+  }
   for (long e = first_locked; e < frames.records; e++) {
-    if (!hfs_vec_at(&frames, e, ff[3])) break;
+    if (!hfs_vec_at(&frames, e, ff[3]) && hfs_vec_at(&frames, e, ff[5])) break;
     t0 = (uint32_t)hfs_vec_at(&frames, e, ff[0]);
+    report.compared++;
+    if (hfs_vec_at(&frames, e, ff[3]) != alias_done)
+      hfs_mismatch(&report, e, "event locked (delivered after the alias check)", alias_done,
+                   hfs_vec_at(&frames, e, ff[3]));
     track = find_track(&req, qf, t0 + (uint32_t)pre, track < 0 ? 0 : track);
     if (track < 0) {
       if (e + 1 < frames.records) hfs_error(&report, "head at %u has no TRACK request", t0);
@@ -468,6 +633,17 @@ int hfs_check_acq(const char *dir) {
     if (w.lags > WINDOW_MAX || load_window(&rsp, rf, antennas, hfs_vec_at(&req, track, qf[0]), &w))
       break;
     heads++;
+
+    // Frame-rate alias windows of this head
+    if (alias.left > 0) {
+      int status = check_alias_head(&report, &files, &alias, t0, phase, track);
+      if (status < 0) {
+        if (e + 1 < frames.records)
+          hfs_error(&report, "head at %u: alias windows missing", t0);
+        break;
+      }
+      if (alias.left == 0) alias_done = 1;
+    }
 
     // Strongest lag and earliest path, a path being a significant local peak
     int ls = w.lag_first, le = NO_PATH;
@@ -555,7 +731,8 @@ int hfs_check_acq(const char *dir) {
 
     // Next event spacing
     if (misses >= loss_needed) break;
-    if (e + 1 < frames.records && hfs_vec_at(&frames, e + 1, ff[3])) {
+    if (e + 1 < frames.records &&
+        (hfs_vec_at(&frames, e + 1, ff[3]) || !hfs_vec_at(&frames, e + 1, ff[5]))) {
       uint32_t t0_next = (uint32_t)hfs_vec_at(&frames, e + 1, ff[0]);
       report.compared += 2;
       if ((int32_t)(t0_next - t0 - (uint32_t)frame_len) != move)
@@ -565,8 +742,9 @@ int hfs_check_acq(const char *dir) {
         hfs_mismatch(&report, e + 1, "move", move, hfs_vec_at(&frames, e + 1, ff[4]));
     }
   }
-  printf("acq: %ld coarse measurements, %ld search peaks, %ld locked heads, %ld locked reports\n",
-         coarse_checked, search_checked, heads, reports);
+  printf("acq: %ld coarse measurements, %ld search peaks, %ld locked heads, %ld locked reports, "
+         "%ld alias reports\n",
+         coarse_checked, search_checked, heads, reports, alias.reports);
   if (heads == 0) hfs_error(&report, "no locked head could be checked");
   return hfs_report_finish(&report);
 }
