@@ -153,34 +153,40 @@ small build, from random initial state with assertions on. A frame is
 213,333 core cycles, and "frames" in a figure are counted from the release of
 the core reset. Every test also runs the monitors above.
 
-=================== ============================================ ============================
-target              stimulus                                     pass figure
-=================== ============================================ ============================
-``top_smoke``       seed 21, 25 dB, no offsets                   lock, 3 whole frames
-``top_bittrue``     seed 22, 25 dB, 100 kHz, 50 ppm, probes on   0 mismatches in every unit
-                                                                 and connection
-``top_mer``         seed 23, 25 dB, 64QAM, AWGN                  loss at most 0.25 dB over
-                                                                 8 locked frames
-``top_acq``         seeds 101 to 120, 20 dB, 200 kHz, 50 ppm     first valid frame within 12
-                                                                 frames in 19 of 20 seeds
-``top_cfo``         seed 24, 20 dB, 200 kHz, 50 ppm              at most 3 Hz RMS over the
-                                                                 first 16 locked frames
-``top_mer_scoS_tT`` seeds 41 to 49, 25 dB, SCO S of 0, 50 and    loss at most 0.25 dB over
-                    100 ppm, sampling offset T of 0, 0.25 and    8 locked frames, each case
-                    0.5 symbol (nine targets)
-``top_stall``       seed 25, 25 dB, equalizer probe on           0.9 frame: no drop, 2.2
-                                                                 frames: drops, all gaps
-                                                                 counted
-``top_reset_adc``   seed 26, 25 dB                               every check listed below
-``top_reset_core``  seed 27, 25 dB                               every check listed below
-=================== ============================================ ============================
+==================== ============================================ ============================
+target               stimulus                                     pass figure
+==================== ============================================ ============================
+``top_smoke``        seed 21, 25 dB, no offsets                   lock, 3 whole frames
+``top_bittrue``      seed 22, 25 dB, 100 kHz, 50 ppm, probes on   0 mismatches in every unit
+                                                                  and connection
+``top_bittrue_echo`` seed 261, 25 dB, echo at 300 symbols,        0 mismatches in every unit
+                     -6 dB, long-echo scan on, probes on          and connection
+``top_mer``          seed 23, 25 dB, 64QAM, AWGN                  loss at most 0.25 dB over
+                                                                  8 locked frames
+``top_acq``          seeds 101 to 120, 20 dB, 200 kHz, 50 ppm     first valid frame within 12
+                                                                  frames in 19 of 20 seeds
+``top_cfo``          seed 24, 20 dB, 200 kHz, 50 ppm              at most 3 Hz RMS over the
+                                                                  first 16 locked frames
+``top_mer_scoS_tT``  seeds 41 to 49, 25 dB, SCO S of 0, 50 and    loss at most 0.25 dB over
+                     100 ppm, sampling offset T of 0, 0.25 and    8 locked frames, each case
+                     0.5 symbol (nine targets)
+``top_stall``        seed 25, 25 dB, equalizer probe on           0.9 frame: no drop, 2.2
+                                                                  frames: drops, all gaps
+                                                                  counted
+``top_reset_adc``    seed 26, 25 dB                               every check listed below
+``top_reset_core``   seed 27, 25 dB                               every check listed below
+==================== ============================================ ============================
 
 ``top_smoke`` programs and commits the block, reads the configuration back,
 and waits for lock and three whole frames.
 
 ``top_bittrue`` runs like the smoke test, with every probe on, until seven
 frames are delivered, and then runs the unit checkers on the recorded files
-(see below).
+(see below). ``top_bittrue_echo`` runs the same checkers on the FH420 channel
+of ``top_echo_guard`` (a -6 dB echo at 300 symbols, past the clean span) with
+the long-echo scan on, until eight frames are delivered. There the true delays
+published by the scan reach the channel estimate and the PN removal, so the
+far slots are compared bit for bit on the running chain.
 
 ``top_mer`` takes the first 8 delivered frames, which are all locked frames,
 and compares their MER against ``hfs_ref`` on the same generated frames, run
@@ -283,14 +289,16 @@ checker         files                 compared
 ``corr``        ``corr/``             every correlator beat
 ``acq``         ``acq/``              coarse measurements, peak reports, moves and frame events
 ``trk``         ``trk/``              every carrier and timing update and every skip
-``chest``       ``chest/``            every tap and ``cir_done`` beat
+``chest``       ``chest/``            every tap and ``cir_done`` beat, with the far-slot
+                                      measurement beats in ``chest_far.txt``
 ``pnr``         ``pnr/``              every store row of every job
 ``fft``         ``fft/``              every word and exponent of body and channel transforms
 ``eq``          ``eq/``               every output word, CSI and MER response
 ``stream``      ``sched/``, ``eq/``   every accepted beat: i, q, CSI and exponent, TUSER phase
                                       and start, and TLAST, against the equalizer job of the
                                       frame that TUSER names
-``links``       ``links/``            every record at both ends of every connection
+``links``       ``links/``            every record at both ends of every connection, and the
+                                      buffers between units (see below)
 =============== ===================== ==========================================================
 
 Each checker prints the number of values it compared. An empty or missing
@@ -331,9 +339,24 @@ with the simulation time and the value in hexadecimal. Transfers are recorded
 when they are accepted, read data ``JOB_RD_LAT`` or ``TAP_RD_LAT`` cycles after
 the read, and configuration, status, table ports and handshake levels when
 they change. The checker names the producer and the consumers of every
-connection, so a missing probe fails as well. The FIFO words are compared
+connection, so a missing probe fails as well. In ``dv/top/top_binds.sv`` each end
+is one line, for example ``HFS_LINK(sched, fft_req, fft_req_valid && fft_req_ready,
+fft_req)`` names the unit, the connection, the strobe and the value. The macros
+``HFS_LINK_READ`` (read data after a latency), ``HFS_LINK_LEVEL`` (recorded on
+change) and ``HFS_LINK_CORE`` (the ``hfs_top`` end on the core clock) cover the
+other kinds. The FIFO words are compared
 between ``fe0/fe_pop.txt`` and ``rsmp/rsmp_in.txt``, and the run must contain
 both kinds of transform.
+
+The frame store and the channel buffer sit between units, so no connection
+probe sees what one unit leaves there for the next. ``hfs_check links``
+therefore also follows the data through them. Every store row that a PN-removal
+job wrote or read must equal the input word of the body transform of that
+frame and antenna (row ``a + m`` is input word a), and the equalizer must read
+the output words and exponents of the body and channel transforms of its frame
+and every antenna. The FFT probe names the frame and antenna of each job in
+``fft/fft_frames.txt`` for this. Rows that PN removal never touches, most of
+the body, come straight from the writer and are not compared here.
 
 Rotating heads and head-mode commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,8 +465,8 @@ Multipath, fading and echoes
 
 These tests live in ``dv/top/channel.mk`` and ``dv/top/tb_top_channel.svh``.
 Their channels are generator options kept in ``dv/tests/cases/channel``, one
-profile a file, and every seed of a test runs as its own simulation, three at
-a time. ``top_eval channel`` first requires each seed's own ``RESULT: PASS``
+profile a file, and every seed of a test runs as its own simulation, ``NPROC``
+at a time. ``top_eval channel`` first requires each seed's own ``RESULT: PASS``
 and every locked carrier estimate (``top_cfo.txt``) within 450 Hz of the
 stimulus, so that a lock one frame rate (1,800 Hz) off fails. It then
 measures the figures of the test on that seed. All runs are FH420
@@ -480,7 +503,10 @@ about one frame in thirty. The general checks of every
 run also apply, among them that locked heads are spaced by exactly their move
 and that the move log read over APB holds every move. ``top_multipath`` and
 the echo tests turn the long-echo scan on (``ACQ_LOSS.SCAN_ENABLE``) with a
-second commit before lock.
+second commit before lock. ``top_fade_all`` and ``top_echo_beyond`` also turn
+the frame-rate alias check on (``ACQ_ALIAS`` 2 heads) in that commit, since
+their coarse estimates can land one frame rate off, and the MER rule cannot
+see such a lock.
 
 ======================= ====================================== =================================
 target                  stimulus                               pass figure
@@ -543,8 +569,8 @@ quarter frame behind the generator's, which start at the first head.
 Results of the channel tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The machine was heavily loaded while these ran, at one to two minutes a
-frame, so not every seed could be run. Each row names the seeds it covers.
+Each row names the seeds it covers. ``model_fading`` was not run again with
+the rest.
 
 ======================= ================================================ ==========
 target                  measured                                         verdict
@@ -553,31 +579,54 @@ target                  measured                                         verdict
                         50 and 100 Hz, KS distance at most 0.0105, six
                         paths 50.46 and 52.43 dB, three paths at 100 Hz
                         16.28 dB estimated against 16.32 dB true
-``top_multipath``       seeds 211 to 213: 20.17, 20.40 and 19.64 dB      fail
-                        against 21.08, 21.03 and 21.21 dB, loss 0.92,
-                        0.63 and 1.57 dB, lock held, CFO within 208 Hz
-``top_switch``          seed 241: 8 early moves, all 8 in the log in     pass
-                        order, switch at head 32 against 31 expected
-                        (the pre-echo passes the main path at head 27),
-                        lock held, CFO within 108 Hz
-``top_fade_all``        seed 251: lock held through the common fade and  fail
-                        the three-head fade and lost in the eight-head
-                        fade, no second lock by frame 40 (the carrier
-                        NCO walks to -755 kHz in the coarse stages), and
-                        locked 1,800 Hz off from the start
+``top_multipath``       seeds 211 to 213: 21.02, 20.94 and 21.03 dB      pass
+                        against 21.08, 21.03 and 21.21 dB, loss 0.062,
+                        0.089 and 0.177 dB, lock held, carrier within
+                        14 Hz
+``top_fading``          seeds 221 to 223: lock held, no frame lost,      fail
+                        13.44, 13.55 and 12.80 dB against 14.34, 14.86
+                        and 13.66 dB, loss 0.895, 1.310 and 0.864 dB
+``top_prepath_fade``    seeds 231 and 232: the boundary slews exactly    pass
+                        10 symbols late and returns to 0, lock held,
+                        18.66 and 18.68 dB against 18.75 dB, loss 0.092
+                        and 0.071 dB
+``top_switch``          seeds 241 and 242: 8 early moves, all 8 in the   pass
+                        log in order, switch at head 32 against 31
+                        expected (the pre-echo passes the main path at
+                        head 27), lock held, carrier within 7 Hz
+``top_fade_all``        seeds 251 and 252 with the alias check: lock     fail
+                        held through the common fade and the three-head
+                        fade and lost in the eight-head fade. Seed 251
+                        has not locked again by frame 40, and seed 252
+                        locks again at frame 38.34, too late to deliver
+                        a frame before the stimulus ends
 ``top_echo_guard``      seeds 261 (FH420) and 262 (FH945): span warning  fail
-                        raised, long-echo flag clear, lock held, 6.03
-                        and 6.35 dB against 22.44 and 21.96 dB with the
-                        true channel, loss 16.41 and 15.61 dB
-``top_echo_beyond``     seed 271: long-echo flag from the third locked   fail
-                        head, ``irq`` high, 6 frames, lock held, but
-                        locked 1,798 Hz off
-``top_fading``          not run to the end in the time available
-``top_prepath_fade``    seed 231: the boundary slews exactly 10 symbols  fail
-                        late (10 moves) and returns to 0 (10 moves),
-                        lock held, CFO within 27 Hz, 18.39 dB against
-                        18.75 dB over 30 frames, loss 0.36 dB
+                        raised, long-echo flag clear, lock held, 10.81
+                        and 9.03 dB against 22.44 and 21.96 dB with the
+                        true channel, loss 11.63 and 12.93 dB
+``top_echo_beyond``     seed 271 with the alias check: long-echo flag    pass
+                        and ``irq`` raised, 6 frames, lock held, carrier
+                        within 22 Hz
 ======================= ================================================ ==========
+
+The fading loss comes from the fine carrier loop. It measures the phase
+change of the reference path from head to head, so in a Rayleigh fade it
+follows that path's own phase, and its word swings by a few hundred hertz
+(up to 386 Hz in these runs) while the stimulus has no offset at all. The
+double model keeps the generator's carrier, as its section says. We checked
+this by feeding the carrier updates and the AGC words that one run of seed
+221 recorded (``+probe +chain``) into the double model, which then gave the
+RTL's MER frame by frame, within 0.02 dB over the 50 frames. On the same
+run the per-block AGC of that time gained 0.3 dB, because it followed the
+fade's amplitude within the frame. The steadier AGC that fixed the static
+cases no longer does, which is why the figures above are worse than that
+run's 0.55, 1.02 and 0.71 dB.
+
+In ``top_echo_guard`` the far taps now carry the echo at its true delay, but
+the noise variance of the channel estimate reads about 50 times too high.
+With an echo past ``L - m`` the off-window lags hold the echo's previous body
+and its partial head, so the floor there is no longer noise, and the MMSE
+equalizer leans too far toward zero.
 
 Measured results
 ----------------
@@ -587,43 +636,48 @@ about 80,000 core cycles a second on a loaded machine, about 2.7 s per frame.
 ``top_acq`` was run with ``NPROC=2``, which changes only how many seeds run
 at a time.
 
-=================== ============================================ ==========
-target              measured                                     verdict
-=================== ============================================ ==========
-``top_smoke``       lock at frame 5.4, 3 whole frames by 9.7     pass
-``top_bittrue``     every unit and connection on 7 delivered     pass
-                    frames, no mismatch (counts below)
-``top_mer``         22.32 dB against 24.69 dB, loss 2.37 dB      fail
-``top_acq``         20 of 20 seeds, from 7.05 to 7.99 frames     pass
-``top_cfo``         5.64 Hz RMS, worst 19.0 Hz (first locked     fail
-                    frame)
-``top_stall``       0.9 and 1.6 frames: no drop, 2.2 frames: one pass
-                    drop and one index gap, 64,260 streamed
-                    carriers equal to the equalizer's words
-``top_reset_adc``   lock again 5.7 frames after the reset, two   pass
-                    more whole frames 9.0 frames after it
-``top_reset_core``  lock again 5.7 frames after the reset, two   pass
-                    more whole frames 9.0 frames after it
-=================== ============================================ ==========
+==================== ============================================ ==========
+target               measured                                     verdict
+==================== ============================================ ==========
+``top_smoke``        lock at frame 5.4, 3 whole frames by 9.7     pass
+``top_bittrue``      every unit and connection on 7 delivered     pass
+                     frames, no mismatch (counts below)
+``top_bittrue_echo`` every unit and connection on 8 delivered     pass
+                     frames with the echo at 300 symbols, no
+                     mismatch. The scan published delay 300, the
+                     far slot took 8 measurements and 7 heads
+                     sent the echo as a tap at 300.
+``top_mer``          22.32 dB against 24.69 dB, loss 2.37 dB      fail
+``top_acq``          20 of 20 seeds, from 7.05 to 7.99 frames     pass
+``top_cfo``          5.64 Hz RMS, worst 19.0 Hz (first locked     fail
+                     frame)
+``top_stall``        0.9 and 1.6 frames: no drop, 2.2 frames: one pass
+                     drop and one index gap, 64,260 streamed
+                     carriers equal to the equalizer's words
+``top_reset_adc``    lock again 5.7 frames after the reset, two   pass
+                     more whole frames 9.0 frames after it
+``top_reset_core``   lock again 5.7 frames after the reset, two   pass
+                     more whole frames 9.0 frames after it
+==================== ============================================ ==========
 
 The values that ``top_bittrue`` compared, per checker, were these:
 
 =============== ========== ==========================================================
 checker         values     of
 =============== ========== ==========================================================
-``top_fe``      693,404    231,136 ADC cycles (x(0) on the first edge, first popped
+``top_fe``      692,429    230,811 ADC cycles (x(0) on the first edge, first popped
                            word z(6))
-``rsmp``        862,105    half and symbol samples
+``rsmp``        860,890    half and symbol samples
 ``corr``        156,552    correlator beats
-``acq``         251        coarse measurements, peak reports and frame events
+``acq``         281        coarse measurements, peak reports and frame events
 ``trk``         23         carrier and timing updates of 13 measurements
-``chest``       500        tap and ``cir_done`` beats of the CIR passes
-``pnr``         56,490     store rows of 7 jobs
+``chest``       270        tap and ``cir_done`` beats of the CIR passes
+``pnr``         66,304     store rows of 7 jobs
 ``fft``         158,774    words and exponents of 7 body and 7 channel transforms
 ``eq``          79,408     words, CSI and MER of 7 jobs
 ``stream``      185,220    26,460 beats of 7 frames
-``links``       3,374,537  records at both ends of 56 connections and 231,126 FIFO
-                           words
+``links``       3,428,694  records at both ends of 57 connections, 230,801 FIFO
+                           words, 1,792 store rows and 26,460 equalizer inputs
 =============== ========== ==========================================================
 
 The head tests were run three at a time on a machine shared with other runs,
@@ -642,8 +696,9 @@ target                  measured                                     verdict
                         phases. FH420 seed 202: first valid frame
                         at 10.74 frames, 4 frames with their phases.
                         The other 37 seeds were not run.
-``top_fh945``           MER 24.21 dB against 24.46 dB, loss 0.246 dB pass for
-                        (limit 0.25). The CFO half was not run.      the MER
+``top_fh945``           MER 24.37 dB against 24.46 dB, loss 0.091 dB pass
+                        (limit 0.25), residual carrier 2.87 Hz RMS,
+                        worst 11.2 Hz, over 16 locked frames
 ``top_table_one``       first frame at 7.65 frames, 7 frames with    pass
                         phase 0 at 11.7 to 19.7 dB
 ``top_table_wrap``      first frame at 7.76 frames, 9 frames with    pass
@@ -654,11 +709,9 @@ target                  measured                                     verdict
                         and 2 counted discards, first frame of the
                         new run 4.54, 4.40 and 6.40 frames after the
                         commit, 36 frames all with their phases
-``top_table_ambiguous`` first frame at 9.65 frames, 9 frames with    fail
-                        their phases (8 to 15, 0), frames 0 to 2 at
-                        19.3 to 19.6 dB, then the alias check moves
-                        the lock 1,800 Hz off and frames 3 to 8 come
-                        at -2.9 dB
+``top_table_ambiguous`` first valid frame at 10.63 frames, 8 frames  pass
+                        delivered and checked, none with a wrong
+                        phase, none unmatched, out of order or late
 ``top_false_lock``      lock at 3.36 frames, 1,800.0 Hz off, never   fail
                         dropped in 26 frames (MER estimate 16.6 to
                         16.9 dB against the 12 dB threshold)
