@@ -615,7 +615,16 @@ static int write_chest_fixture(const char *dir, int corrupt) {
   FILE *f = fopen(path, "w");
   if (!f) return 1;
   fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-             "antennas cir_taps span_echo\n0 7 8 82 83 %d 2 64 2 0 0 0 2 64 0\n", margin);
+             "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
+             "delay3\n0 7 8 82 83 %d 2 64 2 0 0 0 2 64 0 0 0 0 0 0 0 0 0\n",
+          margin);
+  fclose(f);
+
+  // No far slot in use
+  snprintf(path, sizeof path, "%s/chest_far.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq lag re0 im0 re1 im1\n");
   fclose(f);
 
   // Correlator beats
