@@ -36,7 +36,9 @@ port                  dir   meaning
 The request is taken when ``req_valid`` and ``req_ready`` are both high and
 ``req_ready`` is high only while the unit is idle. The job reads and writes
 its store from the cycle after acceptance up to the cycle before
-``rsp_valid``.
+``rsp_valid``. The fields of ``rsp`` change only in the cycle
+of ``rsp_valid`` and hold until the next response, so a consumer may sample
+them late.
 
 Store layout and notation
 -------------------------

@@ -161,6 +161,9 @@ module tb_pnr;
 
   always @(posedge clk) if (rst_n && rsp_valid) responses++;
 
+  // Response fields hold between completion pulses
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid |-> $stable(rsp));
+
   task automatic reset_mid_job();
     @(negedge clk);
     req_valid = 1'b1;
