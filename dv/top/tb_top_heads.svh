@@ -25,6 +25,7 @@ int                               heads_wraps;
 logic                             heads_have_last;
 logic           [PHASE_IDX_W-1:0] heads_last_phase;
 logic           [FRAME_IDX_W-1:0] heads_last_index;
+int                               heads_alias_held;
 hfs_axis_user_t                   heads_user;
 
 // Table wraps seen on the stream
@@ -92,6 +93,7 @@ task automatic heads_setup();
   int          retries;
   int          alias_heads;
   if (!$value$plusargs("alias_heads=%d", alias_heads)) alias_heads = 2;
+  heads_alias_held = alias_heads > 1 ? alias_heads - 1 : 0;
   reg_read(HFS_TABLE_STATUS_OFFSET, value);
   retries = int'(value[8:0]) + 1 > 4 ? int'(value[8:0]) + 1 : 4;
   if (retries > 15) retries = 15;
@@ -176,6 +178,7 @@ task automatic heads_mode_change(output string figure);
   logic            [31:0] discards;
   int                     gaps;
   int                     locks;
+  int                     held;
   int                     delivered;
   longint                 lead;
   longint unsigned        commit_cycle;
@@ -232,15 +235,19 @@ task automatic heads_mode_change(output string figure);
     drops = value - drops;
     reg_read(HFS_MODE_DISCARD_COUNT_OFFSET, value);
     discards = value - discards;
-    $display("TOP: segment %0d: %0d index gaps, %0d drops, %0d discards", s, frame_gaps - gaps,
-             drops, discards);
+    // The first events of every lock wait for the alias check and take indices
+    held     = (lock_count - locks) * heads_alias_held;
+    $display(
+        "TOP: segment %0d: %0d index gaps, %0d drops, %0d discards, %0d held by the alias check",
+        s, frame_gaps - gaps, drops, discards, held);
     check(discards >= 1, $sformatf("the commit of segment %0d discarded nothing", s));
-    check(frame_gaps - gaps == int'(drops + discards), $sformatf(
-          "segment %0d: %0d frames missing, %0d drops and %0d discards counted",
+    check(frame_gaps - gaps == int'(drops + discards) + held, $sformatf(
+          "segment %0d: %0d frames missing, %0d drops, %0d discards and %0d held counted",
           s,
           frame_gaps - gaps,
           drops,
-          discards
+          discards,
+          held
           ));
   end
   figure = $sformatf(
