@@ -400,14 +400,19 @@ Accuracy, head phases, channels and the large build
      - Frames locked before the alias check has measured its heads are
        delivered 1,800 Hz off (FH420, seed 201, frame 0 at -3.2 dB).
      - serious
-     - Open. Hold the output until the programmed alias measurements are done.
-     - top_rotating (known failure)
+     - Frame events of a new lock carry neither the locked nor the discard bit
+       until the alias check has sent its last report, so no frame starts
+       before it. The confirming head is measured first.
+     - acq_rotate, acq_alias_sides, top_rotating
    * - DR-47
      - With an ambiguous phase table the alias check moved a correct lock 1,800
        Hz off after the fourth locked head.
      - serious
-     - Open.
-     - top_table_ambiguous (known failure)
+     - The check took only the window one sequence length after the base
+       window, which repeats as few as 32 chips of a head with a large offset.
+       Each head now uses the early or late side, whichever repeats more (at
+       least 83 chips at FH420).
+     - acq_alias_sides, top_table_ambiguous
    * - DR-48
      - The phase-table banks and derived tables sat in flops behind 256- and
        511-way multiplexers, and hfs_regs took 19,044 um2.
@@ -457,23 +462,29 @@ Accuracy, head phases, channels and the large build
      - Taps of an echo between L - m and G keep their aliased delay (an echo at
        300 appears at 45 with 0.39 of its amplitude).
      - serious
-     - Open. The scan publishes the true delays, but the channel estimate, PN
-       removal and frame store do not use them yet.
-     - top_echo_guard (known failure)
+     - Four far slots per antenna average a one-lag linear correlation at each
+       published delay and send the tap at its true delay in place of its
+       circular image. PN removal reads both heads' taps first and reaches the
+       latest of them.
+     - chest_small, chest_large, chest_fh945, echo_fh420_250, echo_fh420_400,
+       echo_fh945_800, pnr_fh420, pnr_fh945, top_bittrue_echo
    * - DR-56
      - After a long common fade the first coarse stage applies a correction
        measured on noise, and the carrier NCO walks one D = 10 period off, so
        the block does not reacquire.
      - serious
-     - Open. Skip a coarse correction measured on noise.
-     - top_fade_all (known failure)
+     - A coarse window whose peak is below 1/256 of its power sum restarts the
+       stage and sends nothing, so a relock starts from the carrier word held
+       at the loss. The relock after an eight-head fade is still slower than a
+       cold start (open).
+     - acq_deep_fade, top_fade_all (known failure)
    * - DR-57
      - With the alias check at its reset value of 0, two of seven channel seeds
        locked 1,800 Hz off with no offset in the stimulus.
      - serious
-     - Open. The channel tests check every locked estimate against the
-       stimulus.
-     - top_echo_beyond, top_fade_all (known failures)
+     - The channel tests program two alias heads, as a user of the block
+       must, and check every locked estimate against the stimulus.
+     - top_echo_beyond, top_fade_all
    * - DR-58
      - The top level compared only the resampler, the FFT and the equalizer
        with the model.
@@ -491,21 +502,27 @@ Accuracy, head phases, channels and the large build
      - Two antennas on their own channels at 25 and 15 dB combine 2.4 dB below
        the better antenna alone at the top level.
      - serious
-     - Open. The equalizer is bit-true in its own test, so the cause lies
-       upstream.
-     - top_large_mrc (known failure)
+     - The equalizer matched the double-precision MMSE of its own recorded
+       inputs. The loss came from the loops at the first locked frame and from
+       the AGC ripple inside each frame (DR-67).
+     - top_large_mrc, top_mer_large
    * - DR-61
      - The AGC word drifts 34.3 codes from the ideal code after a -20 dB tuner
        step.
      - minor
-     - Open.
-     - top_frontend (known failure)
+     - The straight-line log2 of the detector read up to 0.26 dB low in
+       mid-octave. A 64-entry correction table fixes it (DR-67 covers the
+       wander).
+     - fe_agc, fe_bittrue, top_frontend, top_frontend_large
    * - DR-62
      - The span warning and long-echo interrupts are not raised in the top-
        level interrupt tests.
      - serious
-     - Open.
-     - top_irq_span, top_irq_long_echo (known failures)
+     - The span test ran with the scan off, and the echo's circular image lies
+       inside the clean span, so the test now enables the scan. The echo at
+       500 fell in a band the scan did not cover (490 to 744 at FH420), so a
+       third scan rank was added.
+     - top_irq_span, top_irq_long_echo, echo_fh420_500
    * - DR-63
      - The configuration, the commit pulse, the MER input and the coarse result
        reached the correlator flush in one cycle, 242 ps short.
@@ -524,3 +541,101 @@ Accuracy, head phases, channels and the large build
      - moderate
      - The double model can equalize with the true channel of the run.
      - model_fading, top_echo_guard
+   * - DR-66
+     - A job accepted in the response cycle of the previous FFT job took its
+       first-pass headroom from that job's last write, so pass 2 shifted one
+       bit too far (8,568 values on the large build).
+     - serious
+     - The bound pipeline is flushed at every pass start.
+     - fft_job, top_bittrue_large
+   * - DR-67
+     - The AGC changed its word 50 to 60 times per frame, a ripple 37 to 45 dB
+       below the carriers inside the body and a level step against the two-
+       head channel estimate.
+     - moderate
+     - After acquiring, the loop settles for 16 blocks and then takes one step
+       per 16 blocks from their mean error. A 3 dB error still reacquires at
+       once.
+     - fe_agc, fe_bittrue, top_frontend, top_mer_large, top_large_mrc,
+       top_multipath
+   * - DR-68
+     - The carrier pair that spans the previous carrier update measured a
+       time-weighted mix of the old and new word, so up to 40% of the coarse
+       residual came back after lock.
+     - serious
+     - The pair phase puts back the share of the word in force before the
+       latest update.
+     - trk_dpll, top_mer_scoS_tT, top_fh945
+   * - DR-69
+     - The confirmation head carried no timing measurement, so the timing loop
+       settled only in the third locked frame.
+     - serious
+     - The tracking windows keep the powers of the lags next to the strongest
+       one, and the confirmation report carries them.
+     - acq_rotate, top_mer_scoS_tT
+   * - DR-70
+     - A timing step moved the sampling instant without turning the derotation
+       phase, which a carrier offset turns into a phase step.
+     - moderate
+     - Every timing step also turns the carrier NCO phase by the offset times
+       the step.
+     - rsmp_tone, top_cfo
+   * - DR-71
+     - At 100 ppm the timing integral is still about 15% short at lock,
+       because the drift between a measured head and its update is not stepped
+       away.
+     - moderate
+     - Open. A deadbeat integral gain fixed 0 ppm and half a symbol but made
+       100 ppm worse, because the step clip sits at half a symbol.
+     - top_mer_sco100_t00, top_mer_sco100_t25, top_mer_sco100_t50,
+       top_mer_sco50_t00 (known failures)
+   * - DR-72
+     - In fading the fine carrier loop follows the Rayleigh phase of its
+       reference path, and its word swings by up to 386 Hz with no offset.
+     - serious
+     - Open.
+     - top_fading (known failure)
+   * - DR-73
+     - An echo past L - m fills the off-window lags with its previous body and
+       partial head, so the noise variance reads about 50 times too high and
+       MMSE shrinks the carriers.
+     - serious
+     - Open. The far taps are right, but the noise estimate must leave out the
+       far echo's interference.
+     - top_echo_guard (known failure)
+   * - DR-74
+     - The frame-rate alias report of a head could miss its deadline behind
+       the CIR pass, and a second carrier update then arrived while one was
+       pending in the NCO.
+     - serious
+     - The alias windows are issued ahead of the CIR, and each report is sent
+       once the last symbol of its window has been received.
+     - acq_alias_sides, top_rotating
+   * - DR-75
+     - The frame store and channel buffer between units were not compared on
+       the running chain, and neither were the far slots of a long echo.
+     - moderate
+     - The link checker compares the store rows with the body transform inputs
+       and the transform outputs with the equalizer inputs, and a chain run
+       with a -6 dB echo at 300 symbols compares the far slots.
+     - top_bittrue, top_bittrue_large, top_bittrue_echo
+   * - DR-76
+     - The acquisition probe compared the spacing of locked heads across a
+       loss of lock, although a relock may continue the frame index at any
+       distance.
+     - minor
+     - Testbench fix. A loss of lock starts a new row of locked heads.
+     - top_registers, top_registers_large
+   * - DR-77
+     - With 64 taps in both heads and an echo at 800 at FH945, PN removal
+       takes 34,907 cycles against its 33,000-cycle budget.
+     - moderate
+     - Open. Overlap the block writes with the next block's taps.
+     - pnr_fh945_full (known failure)
+   * - DR-78
+     - FH945 seed 240 of the rotating-head test: the carrier and timing loops
+       run away after lock (residual 404 to 1,205 Hz, timing errors up to 0.49
+       symbol).
+     - serious
+     - Open.
+     - top_rotating (known failure)

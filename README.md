@@ -53,7 +53,11 @@ prints `N passed, N failed`, `make elab` reads each build into Yosys and fails
 on an unintended latch, a combinational loop, or an undriven or multiply
 driven net, and `make mutants` runs the planted faults of
 `dv/mutants/mutants.tsv` against their tests. One test runs alone with
-`make test-<name>`. The tools are Verilator 5, slang, Yosys with read_slang,
+`make test-<name>`. Unit tests with the same testbench and sources share one
+Verilator model, `make test` starts the top-level models first and then the
+tests from the longest down, and every test log ends its steps with their
+times (`$(BUILD)/results/times.txt` lists them, slowest first). `.ci/run`
+runs lint and elaboration beside the tests. The tools are Verilator 5, slang, Yosys with read_slang,
 SymbiYosys, Verible, gcc and Python 3 with NumPy and PyYAML.
 
 ## Features
@@ -62,7 +66,9 @@ This section lists only what is built and tested. Both builds lint, elaborate
 and come from one RTL tree through the configuration struct.
 
 - Front end per antenna in the ADC domain: programmable DC removal, digital AGC
-  loop with acquire and track modes and a dB-linear 12-bit gain word, ADC
+  loop with acquire, settle and track modes (one step per 16 blocks while
+  tracking, so the gain holds still inside a frame), a corrected log2
+  detector and a dB-linear 12-bit gain word, ADC
   saturation count, blind LMS IQ gain and phase correction, and a gray-pointer
   FIFO into the core that is flushed by a reset of either side and marks the
   stream break.
@@ -79,21 +85,29 @@ and come from one RTL tree through the configuration struct.
   heads (fractional slip with the drift removed, slip-map lookup with retries,
   own-phase confirmation), locked tracking with search windows, a boundary
   that follows the earliest path, loss of lock and re-acquisition, frame-rate
-  alias resolution, a false-lock exit on a low MER estimate, and head-mode
-  commits that discard the frames in flight and restart code search.
+  alias resolution with frame delivery held until it has measured its heads,
+  a false-lock exit on a low MER estimate, coarse windows that restart on
+  noise so a relock starts from the held carrier word, and head-mode commits
+  that discard the frames in flight and restart code search.
 - Long-echo scan (`ACQ_LOSS.SCAN_ENABLE`): paired linear correlations over the
-  circular lag range, one chunk per locked head, which raise the span warning
-  and the long-echo flag with their interrupts and publish the true delays of
-  paths beyond L - m.
+  circular lag range and, at L = 255, a third rank reaching 744 symbols, one
+  chunk per locked head. It raises the span warning and the long-echo flag with
+  their interrupts, publishes the true delays of up to four paths beyond
+  L - m, and measures each of them every head with a one-lag correlation.
 - Tracking: fine offset into a first-order DPLL and a PI timing loop, both
   running from the first code-search peaks at full gain until they settle,
   with a first alignment-only timing step, updates that carry their symbol
-  index, and a sticky deadline error.
+  index, and a sticky deadline error. The fine offset removes the share of a
+  carrier update that falls inside its measurement, the confirmation head
+  carries early and late values, and every timing step turns the carrier
+  phase with it.
 - Channel estimate: bias from the retained taps, phase-aligned and
   boundary-re-indexed averaging, noise floor, threshold and streaming top-N
-  selection, noise variance and the span warning.
-- PN removal in four lanes over the full lag range at both body ends, with
-  overlap-add.
+  selection, noise variance and the span warning, and four far slots per
+  antenna that send a long echo's tap at its true delay in place of its
+  circular image.
+- PN removal in four lanes at both body ends, with overlap-add, reaching the
+  latest tap of either head (up to the guard).
 - 3780-point FFT (4x3x3x3x5x7, Winograd kernels) with 16-bit block floating
   point and 18-bit twiddles, for bodies and channel responses.
 - MMSE equalizer with noise-weighted maximal-ratio combining, Newton-Raphson
@@ -137,29 +151,35 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
-| First valid frame, 200 kHz, 50 ppm, 20 dB | within 12 frames in 19 of 20 seeds | 20 of 20, 7.05 to 7.99 frames (20 of 20 on the large build) | `make test-top_acq` |
-| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.190 dB (24.50 against 24.69 dB); 0.301 dB on the large build (fails) | `make test-top_mer` |
-| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol | at most 0.25 dB | 0.219 dB at 0 ppm and 0 symbol; 0.345 to 9.4 dB in the other eight cases (fail) | `make test-top_mer_scoS_tT` |
-| MER loss, FH945 | at most 0.25 dB | 0.246 dB | `make test-top_fh945` |
-| MER loss, static three paths | at most 0.25 dB | 0.531, 0.247 and 0.288 dB over three seeds (fails) | `make test-top_multipath` |
-| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.575 Hz (worst 8.24 Hz); 2.651 Hz on the large build; 3.97 Hz at FH945 (fails) | `make test-top_cfo` |
-| Every unit bit-true on the running chain, 16 frames, 100 kHz, 50 ppm | no mismatch | no mismatch over 11 checkers and 56 connections (small build); the FFT checker differs on the large build (fails) | `make test-top_bittrue` |
-| Head-mode commits while locked | relock within 12 frames, discards counted | passes: discards equal the missing frames and every new-mode frame carries the generator's phase | `make test-top_mode_change` |
+| First valid frame, 200 kHz, 50 ppm, 20 dB | within 12 frames in 19 of 20 seeds | 20 of 20 (20 of 20 on the large build) | `make test-top_acq`, `make test-top_acq_large` |
+| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.072 dB (24.61 against 24.69 dB); 0.159 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
+| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol | at most 0.25 dB | 0.117 to 0.183 dB in four cases (0 ppm at 0 and 0.25, 50 ppm at 0.25 and 0.5); 0.271 to 0.538 dB in the other five (fail) | `make test-top_mer_scoS_tT` |
+| MER loss, FH945 | at most 0.25 dB | 0.078 dB | `make test-top_fh945` |
+| MER loss, static three paths | at most 0.25 dB | 0.062, 0.089 and 0.177 dB over three seeds | `make test-top_multipath` |
+| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.092 and 0.071 dB over 30 frames | `make test-top_prepath_fade` |
+| MER loss, three paths at 100 Hz Doppler, 50 frames | at most 0.25 dB | 0.864 to 1.310 dB, lock held and no frame lost (fails) | `make test-top_fading` |
+| MER loss, -6 dB echo at 300 symbols (FH420) and 800 (FH945) | at most 0.25 dB | 11.63 and 12.92 dB (fails) | `make test-top_echo_guard` |
+| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.031 Hz (worst 5.64 Hz); 1.702 Hz on the large build; 2.277 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
+| Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, 57 connections and the frame-store and equalizer buffers, on both builds and with a -6 dB echo at 300 symbols | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo` |
+| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, no wrong frame in 111; FH945 20 of 20, but seed 240 delivers 6 wrong frames (fails) | `make test-top_rotating` |
+| Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
+| Head-mode commits while locked | relock within 12 frames, discards counted | relock after 5.51, 5.39 and 7.39 frames; every missing frame counted as a discard or as held by the alias check | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
-| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.47 dB against 23.35 dB for the better antenna alone; loss 0.544 dB (fails) | `make test-top_large_mrc` |
+| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.83 dB against 23.35 dB for the better antenna alone; loss 0.184 dB | `make test-top_large_mrc` |
+| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps | MER within 0.25 dB of the clean run, gain word within 32 codes | 19.233 against 19.250 dB (19.939 against 19.935 dB on the large build) | `make test-top_frontend`, `make test-top_frontend_large` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
 | First locked head, 8-entry rotating table, 200 kHz, 20 dB | | 5.29 frames | `make test-acq_rotate` |
 | Timing detector S-curve and noise at 10 and 20 dB, unit level | slope 1, noise as the formula | slope 1.004, 0.0031 and 0.0097 symbol | `make test-trk_ted` |
 | Correlator search occupancy at L = 511 | about 44% | 41.5% | `make test-acq_fh945` |
-| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 6,402 and 12,448 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
+| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,956 and 13,189 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
 | Two antennas at 25 and 15 dB, equalizer alone | at least the better antenna | 25.36 dB against 24.94 dB | `make test-eq_large` |
 | Output stall with nothing lost, small build | 0.9 frame | 0.9 and 1.6 frames, none lost | `make test-top_stall` |
 | Fading statistics at 10, 50 and 100 Hz (J0 within 0.03, Rayleigh KS within 0.02) | | 0.0098, 0.0040, 0.0027, KS 0.0105 | `make test-model_fading` |
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Register block area, ASAP7 before placement | | 11,772 um2 (19,044 before the tables moved to RAMs) | `make synth-hfs_regs` |
-| Planted faults | every survivor proved, waived (at most 2) or listed | 24 of 28 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived | `make mutants` |
+| Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 25 of 31 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived; M31 and M33 survive and are listed (miss) | `make mutants` |
 
 ## Known issues
 
@@ -169,130 +189,114 @@ Failing tests, kept in the suite and listed with their figures in
 - `trk_ted`: timing detector bias 0.144 symbol with a second path at 1.5
   symbols, -6 dB (limit 0.02); the symbol-spaced early-late detector reads the
   echo skirt.
-- `top_multipath`: MER 0.531, 0.247 and 0.288 dB below the double-precision
-  model over 8 frames of three static paths at 25 dB, seeds 211 to 213 (limit
-  0.25 dB).
-- `top_large_mrc`: combined MER 23.47 dB with antennas at 25 and 15 dB on
-  their own two-path channels, above the better antenna alone (23.35 dB in the
-  double model), but 0.544 dB below the combined double-precision model (24.02
-  dB, limit 0.25 dB).
-- `top_fade_all`: seed 251: no second lock within 12 frames after an eight-
-  head deep fade (the coarse stages walk the carrier NCO to -755 kHz), and the
-  first lock is 1,800 Hz off; seed 252: one locked head spaced unlike its move
-  after the relock.
-- `top_echo_guard`: MER 16.25 dB (FH420, echo at 300) and 15.56 dB (FH945,
+- `top_fade_all`: lock holds through the common and the three-head fade and is
+  lost in the eight-head fade, but seed 251 has not locked again by frame 40
+  (12.5 frames after the signal returns) and seed 252 locks again only at
+  frame 38.34, so neither delivers a frame after the relock (a cold start
+  locks at frame 5.36).
+- `top_echo_guard`: MER 11.63 dB (FH420, echo at 300) and 12.92 dB (FH945,
   echo at 800) below the double model with the true channel (limit 0.25 dB);
-  the taps of such an echo still come from the circular CIR.
-- `top_echo_beyond`: long-echo flag and irq raised and frames keep coming, but
-  seed 271 locks 1,863 Hz off (limit 450 Hz).
+  the far taps now carry the echo at its true delay, but the noise variance of
+  the channel estimate reads about 50 times too high, because with an echo
+  past L - m the off-window lags hold the echo's previous body and partial
+  head.
 - `top_false_lock`: a lock exactly one frame rate (1,800 Hz) off is never
   dropped by the MER rule: the body lands one carrier off with clean
   decisions, so the MER register reads 16.8 dB at 20 dB SNR against the 12 dB
   threshold.
-- `top_rotating`: first valid frame within 12 frames in 19 of 20 seeds (FH420,
-  225 entries) and 20 of 20 (FH945, 200 entries), but 6 of 130 and 7 of 141
-  delivered frames carry the 1,800 Hz alias because they were locked before
-  the alias check measured its heads (every delivered frame must match).
-- `top_prepath_fade`: MER 0.287 dB (seed 231) and 0.223 dB (seed 232) below
-  the double-precision model over 30 frames (limit 0.25 dB); the boundary
-  slews 10 symbols late and back and lock holds as required.
+- `top_rotating`: FH945 seed 240: the carrier and timing loops run away after
+  lock (residual 404 to 1,205 Hz over five frames, timing errors up to 0.49
+  symbol), so its 6 delivered frames match nothing (6 of 122 FH945 frames
+  wrong); the first valid frame comes within 12 frames in 19 of 20 FH420
+  seeds, with none of 111 frames wrong, and in 20 of 20 FH945 seeds, and no
+  frame is delivered before the frame-rate alias check.
 - `top_fading`: three paths at 100 Hz Doppler, 25 dB, 50 frames: lock held and
-  no frame lost, but MER 0.553, 1.023 and 0.706 dB below the double-precision
-  model, seeds 221 to 223 (limit 0.25 dB).
-- `top_mer_sco100_t50`: MER 9.005 dB below the double model at 100 ppm and
-  half a symbol (limit 0.25 dB); the loops settle only in the third locked
-  frame, because the confirmation head carries no timing measurement and
-  timing steps before lock shift the carrier phase.
-- `top_frontend`: after a -20 dB tuner step the gain word settles 34 codes
-  above the ideal (2,649 against 2,614.7, limit 32 codes from 16 blocks on);
-  MER after settling 18.83 dB against 18.75 dB unimpaired, within 0.25 dB.
-- `top_mer_sco0_t25`: MER 0.345 dB below the double model at 0 ppm and a
-  quarter symbol (limit 0.25 dB); the frames range around the double model's
-  MER with the timing within 0.01 symbol, so the cause is not isolated.
-- `top_registers`: one check fails: after a loss and relock one locked head is
-  spaced unlike its boundary move in the acquisition probe (every register,
-  counter, interrupt and commit check passes).
-- `top_irq_span`: SPAN_WARN not raised in 3 locked frames with a -6 dB echo at
-  300 symbols, margin 20, FH420 (beyond the clean span of 235 symbols).
-- `top_irq_long_echo`: LONG_ECHO not raised in 3 locked frames with a -6 dB
-  echo at 500 symbols and the long-echo scan on.
-- `top_mer_sco0_t50`: MER 0.631 dB below the double model at 0 ppm and half a
-  symbol (limit 0.25 dB); the frames range around the double model's MER with
-  the timing within 0.01 symbol, so the cause is not isolated.
-- `top_mer_sco50_t00`: MER 4.676 dB below the double model at 50 ppm and 0
-  symbol (limit 0.25 dB); the loops settle only in the third locked frame,
-  because the confirmation head carries no timing measurement and timing steps
-  before lock shift the carrier phase.
-- `top_mer_sco50_t25`: MER 3.035 dB below the double model at 50 ppm and a
-  quarter symbol (limit 0.25 dB); the loops settle only in the third locked
-  frame, because the confirmation head carries no timing measurement and
-  timing steps before lock shift the carrier phase.
-- `top_table_ambiguous`: identification gives the right phases, but after the
-  4th locked head the alias check moves a right lock 1,800 Hz off (residual
-  44, 18, 3, -2, then 1,795 Hz), and frames 3 to 8 are delivered at -2.9 dB.
-- `top_mer_sco50_t50`: MER 3.307 dB below the double model at 50 ppm and half
-  a symbol (limit 0.25 dB); the loops settle only in the third locked frame,
-  because the confirmation head carries no timing measurement and timing steps
-  before lock shift the carrier phase.
-- `top_mer_sco100_t00`: MER 8.993 dB below the double model at 100 ppm and 0
-  symbol (limit 0.25 dB); the loops settle only in the third locked frame,
-  because the confirmation head carries no timing measurement and timing steps
-  before lock shift the carrier phase.
-- `top_mer_sco100_t25`: MER 9.406 dB below the double model at 100 ppm and a
-  quarter symbol (limit 0.25 dB); the loops settle only in the third locked
-  frame, because the confirmation head carries no timing measurement and
-  timing steps before lock shift the carrier phase.
-- `top_fh945`: MER 0.246 dB below the double-precision model (limit 0.25 dB)
-  passes, but the residual carrier offset is 3.97 Hz RMS over 16 locked frames
-  (worst 13.5 Hz, limit 3 Hz).
-- `top_mer_large`: MER 0.301 dB below the double-precision model at 25 dB on
-  the large build (27.42 against 27.72 dB, limit 0.25 dB).
-- `top_bittrue_large`: on the large build the FFT checker finds 8,568 of
-  317,548 recorded values different from the model (every other unit and
-  connection matches); the two-antenna FFT recording or job order is not yet
-  isolated.
-- `top_frontend_large`: as top_frontend on the large build: the gain word
-  settles at 2,648 against the ideal 2,612.2 after a -20 dB step (limit 32
-  codes); MER within 0.25 dB of the unimpaired run.
-- `top_registers_large`: as top_registers on the large build: one locked head
-  after a relock is spaced unlike its boundary move in the acquisition probe.
+  no frame lost, but MER 0.895, 1.310 and 0.864 dB below the double-precision
+  model, seeds 221 to 223 (limit 0.25 dB). The fine carrier loop follows the
+  Rayleigh phase of the reference path (the carrier word swings by up to 386
+  Hz with no offset), which the double model at the generator's carrier does
+  not do; replaying the recorded carrier and AGC words in the double model
+  reproduced an earlier run of seed 221 within 0.02 dB, on which the per-block
+  AGC had gained 0.3 dB.
+- `top_mer_sco100_t50`: MER 0.538 dB below the double model at 100 ppm and
+  half a symbol (limit 0.25 dB); the timing integral is still about 15 % short
+  at lock at 100 ppm (the drift between a measured head and its update is not
+  stepped away) and the first two locked frames lose most of it.
+- `top_mer_sco0_t50`: MER 0.271 dB below the double model at 0 ppm and half a
+  symbol (limit 0.25 dB); the clipped first timing step leaves an offset that
+  the second measurement takes for drift, and the locked loop removes it over
+  three frames.
+- `top_mer_sco50_t00`: MER 0.334 dB below the double model at 50 ppm and 0
+  symbol (limit 0.25 dB); the timing integral is short at lock as at 100 ppm,
+  and the other 50 ppm cells pass (0.168 and 0.117 dB).
+- `top_mer_sco100_t00`: MER 0.483 dB below the double model at 100 ppm and 0
+  symbol (limit 0.25 dB); the timing integral is still about 15 % short at
+  lock at 100 ppm (the drift between a measured head and its update is not
+  stepped away) and the first two locked frames lose most of it.
+- `top_mer_sco100_t25`: MER 0.533 dB below the double model at 100 ppm and a
+  quarter symbol (limit 0.25 dB); the timing integral is still about 15 %
+  short at lock at 100 ppm (the drift between a measured head and its update
+  is not stepped away) and the first two locked frames lose most of it.
+- `pnr_fh945_full`: 64 nonzero taps in both heads and an echo at 800 at FH945:
+  PN removal takes 34,907 cycles against the 33,000 budget, because both
+  passes lengthen to 820 rows and every block still streams its taps between
+  separate reads and writes.
 
 Not built yet:
 
-- True delays of long echoes in the channel estimate, PN removal and the frame
-  store. The scan publishes them, but an echo between L - m and G keeps its
-  aliased circular tap (`top_echo_guard`). The scan covers the lags from -m to
-  2L - m - 1, not the whole +/-G.
+- A noise estimate that leaves out the interference of an echo past L - m.
+  The far taps carry such an echo at its true delay with the right gain, but
+  the noise variance reads about 50 times too high, so the MMSE weights shrink
+  the carriers (`top_echo_guard`). The first one or two delivered frames of a
+  lock still use the circular image, because the scan publishes after lock.
+- A carrier loop that does not follow the Rayleigh phase of its reference path
+  in fading (`top_fading`), and a timing integral that has settled at lock at
+  100 ppm (`top_mer_sco100_*`).
 - The half-symbol early-late timing detector on the two-samples-per-symbol
-  stream (`trk_ted`), early and late values in the confirmation report, and a
-  carrier phase step with each timing step (the `top_mer_sco` cases).
-- Holding the output until the frame-rate alias check has measured its heads
-  (`top_rotating`), and a false-lock test that sees a lock exactly one frame
-  rate off (`top_false_lock`).
+  stream (`trk_ted`).
+- A false-lock rule that sees a lock exactly one frame rate off with the alias
+  check switched off (`top_false_lock`). Keeping the alias measurement running
+  on every locked head is the planned rule.
 - Coverage measurement, and `make pnr` (placement, routing and the gate-level
-  X check). `make synth-hfs_top` ran in both builds for over four hours from the start of the session and was still in technology mapping at landing, so the whole block has not been timed.
+  X check). `make synth-hfs_top` ran in both builds for over four hours and was
+  still in technology mapping when it was stopped, so the whole block has not
+  been timed.
 
 Weaknesses found and left:
 
+- Planted faults M31 and M33 survive their tests and are listed in
+  `dv/mutants/surviving.txt`. M31 reads one phase-table entry past the end
+  only for a count above 256, which the count rule already rejects. M33 breaks
+  the saturating arm of the equalizer's output scaling, which no equalizer job
+  reaches (an output shift of 16 or more). M05 and M08 left the table because
+  their lines were rewritten, and M19 does not build, so 31 of the 34 rows
+  count.
+- `hfs_trk` drops a peak report that arrives while its engine is busy, and it
+  scales a summed alias phase by the span of the last report only.
+- The alias windows sit at the boundary rather than at the reference path, so
+  with a strong pre-echo they measure the weaker path.
+- A path found by the third scan rank whose image in the far rank passes the
+  path test is also published as a far path.
+- At FH945 an echo within m - 11 symbols of G spills partly beyond the last
+  frame-store row, and that part is not folded back.
+- `top_bittrue_echo` runs on the small build only, and the buffer check of the
+  chain does not cover the body rows written into the frame store directly.
 - The matched filter takes a sample every 25 cycles against one every 25.40,
   a margin of 1.6%. Bunching far beyond the tested model could fill the FIFOs.
 - The Farrow interpolator's own error reaches about 43 dB at the band edge
   against its 45 dB share (a NumPy calculation, not a test).
-- The noise variance comes from the off-window lags of one head and varies by
-  about 15 to 20% from frame to frame.
 - A single noise tap beyond G - L - m raises the span warning on a clean
-  three-path channel (two of three seeds), because the flag is defined per
-  retained tap.
-- With more than eight passing lags in one scan chunk the weakest are dropped,
-  and an image of a dropped path can be taken for a far path.
-- `hfs_acq` keeps 302 ps of setup slack before placement, just above the
-  300 ps the team keeps for wire load and skew, and the registers' high-fanout
-  nets are unbuffered before placement (hold slack 1.4 ps in `hfs_regs`).
-- The slip indices of `hfs_regs` fill exactly 4,096 bits and stay in flops.
+  three-path channel, because the flag is defined per retained tap.
+- `hfs_acq` keeps exactly 300 ps of setup slack before placement, the margin
+  the team keeps for wire load and skew, and the registers' high-fanout nets
+  are unbuffered before placement (hold slack 1.4 ps in `hfs_regs`).
 - Several testbenches repeat their clock, reset and correlator-model code
-  (`dv/acq`, `dv/sync`, `dv/echo`), and the connection probes of `top_binds.sv`
-  repeat one bind shape for each of 113 connections.
-- CI is slower than the 30 minutes asked of it: `make test` took 39 minutes
-  on this 8-core machine with a fresh build folder, while two synthesis runs held
-  two of its cores, and the top-level models alone take about 8 minutes to
-  compile. `make mutants` and the lint and elaboration steps come on top.
+  (`dv/acq`, `dv/sync`, `dv/echo`), and the two scheduler proof harnesses
+  share their instantiation code. In the RTL the long-echo scan keeps two
+  copies of its sorted slot list (near and far rank), and the far slots of
+  the channel estimate repeat the lane's beat scaling.
+- CI is slower than the 30 minutes asked of it. On a clean clone `make test`
+  took about 32 minutes on this 8-core machine while other runs shared it
+  (137 tests passing); the top-level models take about 9 minutes each to
+  compile, most of it in the testbench's inlined tasks. `make mutants` and the
+  lint and elaboration steps come on top.
