@@ -99,14 +99,14 @@ with negative setup slack.
 ========= ======= ========== ========== ======= ========= ======================== ========================================================================================
 unit      cells   area (um2) setup (ps) failing hold (ps) arrays in flops or logic macros
 ========= ======= ========== ========== ======= ========= ======================== ========================================================================================
-hfs_fe    17,163  2,223      1412.3     0       30.8      1 RAM (400 bits)         none
-hfs_rsmp  160,301 21,378     677.5      0       30.8      23 RAM (6128 bits)       none
+hfs_fe    17,445  2,261      1412.3     0       30.8      1 RAM (400 bits)         none
+hfs_rsmp  161,201 21,523     678.2      0       30.8      23 RAM (6128 bits)       none
 hfs_corr  122,516 22,000     881.4      0       2.1       11 RAM (9218 bits)       2 x fakeram7_2048x39
 hfs_acq   45,335  6,215      301.9      0       35.7      9 RAM (1332 bits)        none
-hfs_trk   34,523  4,669      390.9      0       30.8      3 RAM (2560 bits)        none
-hfs_chest 135,006 23,726     776.6      0       13.0      none                     2 x fakeram7_2048x39
-hfs_pnr   21,558  2,604      740.8      0       30.8      none                     none
-hfs_fft   64,648  9,179      986.6      0       30.8      30 ROM (24320 bits)      none
+hfs_trk   36,874  5,030      436.7      0       30.8      3 RAM (2560 bits)        none
+hfs_chest 157,234 26,514     668.2      0       13.1      none                     2 x fakeram7_2048x39
+hfs_pnr   21,921  2,648      787.6      0       30.8      none                     none
+hfs_fft   64,217  9,138      968.5      0       30.8      30 ROM (24320 bits)      none
 hfs_eq    60,820  7,715      548.2      0       30.8      1 ROM (960 bits)         none
 hfs_sched 27,506  61,357     1074.0     0       2.1       1 RAM (296 bits)         6 x fakeram7_2048x39, 76 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
 hfs_regs  69,598  11,772     530.7      0       1.4       3 RAM (7248 bits)        4 x fakeram7_256x32, 2 x fakeregfile_128x64
@@ -116,21 +116,21 @@ hfs_top   stopped
 The worst setup path of each unit runs between these points (flop names
 without the cell suffix):
 
-========= ===================================== ======================================
-unit      startpoint                            endpoint
-========= ===================================== ======================================
-hfs_fe    u_fifo.rbin[1]                        fifo_rdata[24]
-hfs_rsmp  u_mf.acc_q[304]                       u_mf.acc_q[341]
-hfs_corr  lane_energy[2]                        u_lanes.lane_energy[10][39]
-hfs_acq   sym_valid                             corr_flush                            
-hfs_trk   tnco_nominal[0]                       tnco_upd[94]
-hfs_chest g_lane[0].u_lane.u_floor.avg_floor[6] g_lane[0].u_lane.u_floor.threshold[24]
-hfs_pnr   block_row[4]                          mem[10]
-hfs_fft   u_kernel5.s2_2[32]                    u_kernel5.p5_3[32]
-hfs_eq    cfg[3]                                u_mer.level_value[73]
-hfs_sched u_taps.u_taps (macro output)          tap_rd_data[46]
-hfs_regs  paddr[6]                              shadow_q[1456]
-========= ===================================== ======================================
+========= ======================================= ======================================
+unit      startpoint                              endpoint
+========= ======================================= ======================================
+hfs_fe    u_fifo.rbin[1]                          fifo_rdata[24]
+hfs_rsmp  u_mf.acc_q[229]                         u_mf.acc_q[263]
+hfs_corr  lane_energy[2]                          u_lanes.lane_energy[10][39]
+hfs_acq   sym_valid                               corr_flush
+hfs_trk   tnco_nominal[0]                         tnco_upd[94]
+hfs_chest g_lane[1].u_lane.u_topn.entry_valid[1]  cir_done[8]
+hfs_pnr   start_pass                              mem[42]
+hfs_fft   u_kernel7.s17_3[31]                     u_kernel7.p8_4[34]
+hfs_eq    cfg[3]                                  u_mer.level_value[73]
+hfs_sched u_taps.u_taps (macro output)            tap_rd_data[46]
+hfs_regs  paddr[6]                                shadow_q[1456]
+========= ======================================= ======================================
 
 ``hfs_acq`` first missed setup by 264 ps on a path from its configuration port
 to ``corr_req.first``, which ran through the sum ``pre_len + post_len - margin``

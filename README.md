@@ -295,8 +295,8 @@ Weaknesses found and left:
   share their instantiation code. In the RTL the long-echo scan keeps two
   copies of its sorted slot list (near and far rank), and the far slots of
   the channel estimate repeat the lane's beat scaling.
-- CI is slower than the 30 minutes asked of it. On a clean clone `make test`
-  took about 32 minutes on this 8-core machine while other runs shared it
-  (137 tests passing); the top-level models take about 9 minutes each to
-  compile, most of it in the testbench's inlined tasks. `make mutants` and the
-  lint and elaboration steps come on top.
+- CI is slower than the 30 minutes asked of it. On a clean clone `.ci/run`
+  (lint, test, elaboration and mutants) took 1,953 s on this 8-core machine,
+  with 139 tests passing and the 12 listed failures, while a synthesis run
+  shared the machine for part of it. The top-level models take about 9
+  minutes each to compile, most of it in the testbench's inlined tasks.
