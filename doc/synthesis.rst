@@ -102,7 +102,7 @@ unit      cells   area (um2) setup (ps) failing hold (ps) arrays in flops or log
 hfs_fe    17,445  2,261      1412.3     0       30.8      1 RAM (400 bits)         none
 hfs_rsmp  161,201 21,523     678.2      0       30.8      23 RAM (6128 bits)       none
 hfs_corr  122,516 22,000     881.4      0       2.1       11 RAM (9218 bits)       2 x fakeram7_2048x39
-hfs_acq   45,335  6,215      301.9      0       35.7      9 RAM (1332 bits)        none
+hfs_acq   49,575  6,790      300.0      0       35.6      9 RAM (1332 bits)        none
 hfs_trk   36,874  5,030      436.7      0       30.8      3 RAM (2560 bits)        none
 hfs_chest 157,234 26,514     668.2      0       13.1      none                     2 x fakeram7_2048x39
 hfs_pnr   21,921  2,648      787.6      0       30.8      none                     none
@@ -113,6 +113,9 @@ hfs_regs  69,598  11,772     530.7      0       1.4       3 RAM (7248 bits)     
 hfs_top   stopped
 ========= ======= ========== ========== ======= ========= ======================== ========================================================================================
 
+The ``hfs_acq`` row was taken before its last two edits (a registered
+due-index compare in ``hfs_acq_lock``), which were not synthesized again.
+
 The worst setup path of each unit runs between these points (flop names
 without the cell suffix):
 
@@ -122,7 +125,7 @@ unit      startpoint                              endpoint
 hfs_fe    u_fifo.rbin[1]                          fifo_rdata[24]
 hfs_rsmp  u_mf.acc_q[229]                         u_mf.acc_q[263]
 hfs_corr  lane_energy[2]                          u_lanes.lane_energy[10][39]
-hfs_acq   sym_valid                               corr_flush
+hfs_acq   cfg[77]                                 u_issue.issue_first[31]
 hfs_trk   tnco_nominal[0]                         tnco_upd[94]
 hfs_chest g_lane[1].u_lane.u_topn.entry_valid[1]  cir_done[8]
 hfs_pnr   start_pass                              mem[42]
