@@ -1,10 +1,12 @@
 // Sign-correlator bank with its sample ring.
 //
-// Every symbol is written into a per-antenna ring, and each request is served
-// in blocks of 24 lags: the sequencer reads the block's samples in index
-// order, one per cycle, and hfs_corr_lanes adds each with the sign of its
-// chip into 24 accumulators. The coarse pass forms the delayed product
-// conj(x(n)) x(n+D) on the way, using a 64-entry delay line.
+// Every symbol is written into a per-antenna ring together with the off-time
+// sample half a symbol before it, and each request is served in blocks of 24
+// lags: the sequencer reads the block's samples in index order, one per cycle,
+// and hfs_corr_lanes adds each with the sign of its chip into 24 accumulators,
+// and the off-time samples into 24 more for the half-symbol values. The coarse
+// pass forms the delayed product conj(x(n)) x(n+D) on the way, using a
+// 64-entry delay line.
 module hfs_corr
   import hfs_pkg::*;
 #(
@@ -18,6 +20,8 @@ module hfs_corr
     input  logic                             sym_valid,
     input  hfs_sym_meta_t                    sym_meta,
     input  hfs_cplx_t     [CFG.antennas-1:0] sym,
+    input  logic                             off_valid,
+    input  hfs_cplx_t     [CFG.antennas-1:0] off,
     input  logic                             flush,
     input  logic                             req_valid,
     output logic                             req_ready,
@@ -116,8 +120,18 @@ module hfs_corr
   end
 
   // Ring write side
-  logic [SYM_IDX_W-1:0] newest;
-  logic                 have_data;
+  logic      [SYM_IDX_W-1:0] newest;
+  logic                      have_data;
+  hfs_cplx_t [      ANT-1:0] off_held;
+
+  // A symbol and an off-time sample in the same cycle: the symbol takes the older one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_held <= '0;
+    end else if (off_valid) begin
+      off_held <= off;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,19 +391,20 @@ module hfs_corr
   tag_t                    tag5;
   logic      [DELAY_W-1:0] delay_wptr;
   hfs_cplx_t [    ANT-1:0] ring_rdata;
+  hfs_cplx_t [    ANT-1:0] ring_rdata_off;
   hfs_cplx_t [    ANT-1:0] delay_rdata;
 
   for (genvar a = 0; a < ANT; a++) begin : g_ring
     hfs_ram_sp #(
         .DEPTH(RING_DEPTH),
-        .WIDTH(2 * IQ_W)
+        .WIDTH(4 * IQ_W)
     ) u_ring (
         .clk  (clk),
         .en   (sym_valid || read_issue),
         .we   (sym_valid),
         .addr (sym_valid ? RING_AW'(sym_meta.idx) : read_addr),
-        .wdata(sym[a]),
-        .rdata(ring_rdata[a])
+        .wdata({off_held[a], sym[a]}),
+        .rdata({ring_rdata_off[a], ring_rdata[a]})
     );
 
     hfs_ram_1r1w #(
@@ -445,6 +460,10 @@ module hfs_corr
   hfs_cplx_t   [            ANT-1:0] sample2;
   hfs_cplx_t   [            ANT-1:0] sample3;
   hfs_cplx_t   [            ANT-1:0] sample4;
+  hfs_cplx_t   [            ANT-1:0] half2;
+  hfs_cplx_t   [            ANT-1:0] half3;
+  hfs_cplx_t   [            ANT-1:0] half4;
+  hfs_cplx_t   [            ANT-1:0] lane_half;
   logic signed [       SQUARE_W-1:0] prod_rr     [ANT];
   logic signed [       SQUARE_W-1:0] prod_ii     [ANT];
   logic signed [       SQUARE_W-1:0] prod_ri     [ANT];
@@ -468,10 +487,12 @@ module hfs_corr
     always_ff @(posedge clk) begin
       if (tag1.valid) begin
         sample2[a] <= ring_rdata[a];
+        half2[a]   <= ring_rdata_off[a];
       end
 
       if (tag2.valid) begin
         sample3[a]   <= sample2[a];
+        half3[a]     <= half2[a];
         prod_rr[a]   <= delay_rdata[a].re * sample2[a].re;
         prod_ii[a]   <= delay_rdata[a].im * sample2[a].im;
         prod_ri[a]   <= delay_rdata[a].re * sample2[a].im;
@@ -482,6 +503,7 @@ module hfs_corr
 
       if (tag3.valid) begin
         sample4[a]     <= sample3[a];
+        half4[a]       <= half3[a];
         product4[a].re <= saturate16(sum_re >>> 14);
         product4[a].im <= saturate16(sum_im >>> 14);
         energy4[a]     <= (SQUARE_W + 1)'(square_re[a]) + (SQUARE_W + 1)'(square_im[a]);
@@ -489,6 +511,7 @@ module hfs_corr
 
       if (tag4.valid) begin
         lane_sample[a] <= tag4.coarse ? product4[a] : sample4[a];
+        lane_half[a]   <= half4[a];
       end
     end
   end
@@ -530,6 +553,7 @@ module hfs_corr
       .in_chip    (tag5.chip),
       .in_last    (tag5.valid && tag5.last),
       .in_sample  (lane_sample),
+      .in_half    (lane_half),
       .in_energy  (lane_energy),
       .block_pass (block_info.pass),
       .block_lag  (block_info.lag_first),

@@ -2,9 +2,10 @@
 //
 // Lane k takes the sample of step t with the chip of step t - k, so one chip
 // shift register feeds all 24 lanes. A lane starts at its own first step and
-// stops after L steps. When the last sample of a block arrives the lanes are
-// copied into a shadow set, which leaves as one beat per cycle while the next
-// block accumulates.
+// stops after L steps. Every lane keeps a second sum of the off-time samples
+// with the same chips, the correlation half a symbol earlier. When the last
+// sample of a block arrives the lanes are copied into a shadow set, which
+// leaves as one beat per cycle while the next block accumulates.
 module hfs_corr_lanes
   import hfs_pkg::*;
 #(
@@ -23,6 +24,7 @@ module hfs_corr_lanes
     input  logic                              in_chip,
     input  logic                              in_last,
     input  hfs_cplx_t   [   CFG.antennas-1:0] in_sample,
+    input  hfs_cplx_t   [   CFG.antennas-1:0] in_half,
     input  logic        [SAMPLE_ENERGY_W-1:0] in_energy,
     input  hfs_pass_e                         block_pass,
     input  logic signed [          LAG_W-1:0] block_lag,
@@ -89,6 +91,8 @@ module hfs_corr_lanes
   // Lanes
   sum_t                     lane_sum        [LANES] [ANT];
   sum_t                     lane_next       [LANES] [ANT];
+  sum_t                     half_sum        [LANES] [ANT];
+  sum_t                     half_next       [LANES] [ANT];
   logic [LANE_ENERGY_W-1:0] lane_energy     [LANES];
   logic [LANE_ENERGY_W-1:0] lane_energy_next[LANES];
 
@@ -96,15 +100,22 @@ module hfs_corr_lanes
     always_comb begin
       for (int a = 0; a < ANT; a++) begin
         sum_t term;
-        term.re = lane_chip[k] ? -SUM_W'(in_sample[a].re) : SUM_W'(in_sample[a].re);
-        term.im = lane_chip[k] ? -SUM_W'(in_sample[a].im) : SUM_W'(in_sample[a].im);
+        sum_t half_term;
+        term.re      = lane_chip[k] ? -SUM_W'(in_sample[a].re) : SUM_W'(in_sample[a].re);
+        term.im      = lane_chip[k] ? -SUM_W'(in_sample[a].im) : SUM_W'(in_sample[a].im);
+        half_term.re = lane_chip[k] ? -SUM_W'(in_half[a].re) : SUM_W'(in_half[a].re);
+        half_term.im = lane_chip[k] ? -SUM_W'(in_half[a].im) : SUM_W'(in_half[a].im);
         if (!lane_live[k]) begin
           lane_next[k][a] = lane_sum[k][a];
+          half_next[k][a] = half_sum[k][a];
         end else if (lane_start[k]) begin
           lane_next[k][a] = term;
+          half_next[k][a] = half_term;
         end else begin
           lane_next[k][a].re = lane_sum[k][a].re + term.re;
           lane_next[k][a].im = lane_sum[k][a].im + term.im;
+          half_next[k][a].re = half_sum[k][a].re + half_term.re;
+          half_next[k][a].im = half_sum[k][a].im + half_term.im;
         end
       end
 
@@ -120,6 +131,7 @@ module hfs_corr_lanes
     always_ff @(posedge clk) begin
       if (in_valid) begin
         lane_sum[k]    <= lane_next[k];
+        half_sum[k]    <= half_next[k];
         lane_energy[k] <= lane_energy_next[k];
       end
     end
@@ -127,6 +139,7 @@ module hfs_corr_lanes
 
   // Shadow set
   sum_t                            shadow_sum   [LANES] [ANT];
+  sum_t                            shadow_half  [LANES] [ANT];
   logic        [LANE_ENERGY_W-1:0] shadow_energy[LANES];
   hfs_pass_e                       shadow_pass;
   logic signed [        LAG_W-1:0] shadow_lag;
@@ -142,6 +155,7 @@ module hfs_corr_lanes
   always_ff @(posedge clk) begin
     if (in_valid && in_last) begin
       shadow_sum    <= lane_next;
+      shadow_half   <= half_next;
       shadow_energy <= lane_energy_next;
       shadow_pass   <= block_pass;
       shadow_lag    <= block_lag;
@@ -185,6 +199,10 @@ module hfs_corr_lanes
       rsp.last  <= shadow_end && emit_final;
       if ((shadow_pass == HFS_PASS_SEARCH) || (shadow_pass == HFS_PASS_TRACK)) begin
         rsp.energy <= saturate_energy(shadow_energy[emit_index]);
+        for (int a = 0; a < ANT; a++) begin
+          rsp.half[a].re <= saturate_value(shadow_half[emit_index][a].re);
+          rsp.half[a].im <= saturate_value(shadow_half[emit_index][a].im);
+        end
       end
       for (int a = 0; a < ANT; a++) begin
         rsp_value[a].re <= saturate_value(shadow_sum[emit_index][a].re);

@@ -183,6 +183,7 @@ package hfs_pkg;
     logic [ENERGY_W-1:0] energy;
     logic [FRAME_IDX_W-1:0] frame;
     logic last;
+    hfs_acc_t [MAX_ANTENNAS-1:0] half;
   } hfs_corr_rsp_t;
 
   // Measurements from acquisition to the tracking loops

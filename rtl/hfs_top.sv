@@ -163,6 +163,10 @@ module hfs_top
   logic                                 trk_deadline_miss;
   logic                                 trk_deadline_error;
 
+  logic                                 off_valid;
+
+  assign off_valid = half_valid && !half_on_time;
+
   hfs_corr #(
       .CFG(CFG)
   ) u_corr (
@@ -172,6 +176,8 @@ module hfs_top
       .sym_valid(sym_valid),
       .sym_meta (sym_meta),
       .sym      (sym_iq),
+      .off_valid(off_valid),
+      .off      (half_iq),
       .flush    (corr_flush),
       .req_valid(corr_req_valid),
       .req_ready(corr_req_ready),

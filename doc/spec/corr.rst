@@ -5,7 +5,10 @@ Correlator (hfs_corr)
 symbols of every antenna in a sample ring and correlates them against a
 reference chip sequence in blocks of 24 lags, one ring read per cycle, each
 sample added with the sign of its chip into 24 complex accumulators per
-antenna. Four kinds of pass share the bank: the coarse pass on the delayed
+antenna. Every ring entry also holds the off-time sample of the 2-sps stream
+that lies half a symbol before its symbol, and a second set of 24
+accumulators sums those with the same chips. This gives the correlation half
+a symbol before every lag at no extra cycle, which the timing detector uses. Four kinds of pass share the bank: the coarse pass on the delayed
 product, the sliding code search, the tracking window and the circular CIR.
 ``hfs_acq`` issues every request. The responses go to ``hfs_acq``, and the
 CIR responses also go to ``hfs_chest``.
@@ -21,12 +24,15 @@ port                      dir   meaning
 ``sym_valid``             in    symbol beat, as in the symbol stream convention
 ``sym_meta``              in    ``hfs_sym_meta_t`` of the beat
 ``sym``                   in    ``hfs_cplx_t [CFG.antennas-1:0]``
+``off_valid``             in    off-time beat of the 2-sps stream
+``off``                   in    ``hfs_cplx_t [CFG.antennas-1:0]``, off-time sample
 ``flush``                 in    drop the pass in progress and the queued request
 ``req_valid``             in    request valid
 ``req_ready``             out   request accepted when both are high
 ``req``                   in    ``REQ_T`` (``hfs_corr_req_t``)
 ``rsp_valid``             out   one beat per lag
-``rsp``                   out   ``RSP_T`` (``hfs_corr_rsp_t``)
+``rsp``                   out   ``RSP_T`` (``hfs_corr_rsp_t``), with ``H`` per antenna
+                                in ``half``
 ``rsp_value``             out   ``hfs_acc_t [CFG.antennas-1:0]``, value per antenna
 ``busy``                  out   the sequencer works on a request (occupancy)
 ``overrun``               out   sticky: a block started on overwritten samples
@@ -37,7 +43,12 @@ Notation
 
 ``L = 2^degree - 1`` is the sequence length and ``G = pre_len + L +
 post_len`` the head length. ``x_a(n)`` is the symbol with index ``n`` of
-antenna ``a``, as 16-bit signed ``re`` and ``im``. ``m(i)`` is the chip bit
+antenna ``a``, as 16-bit signed ``re`` and ``im``. ``x_a(n - 1/2)`` is the
+last ``off`` sample that arrived before symbol ``n`` was written, or 0 if none
+has arrived since reset. In ``hfs_top`` the off-time beats are the odd
+samples of the resampler's 2-sps stream, so ``x_a(n - 1/2)`` is half sample
+``h = 2n - 1``. An off-time beat in the same cycle as a symbol belongs to the
+next symbol. ``m(i)`` is the chip bit
 sequence that the head-chip generator produces from ``pn_base`` with
 ``pn_taps`` (see the leaves section), taken modulo ``L``, so that head chip i
 of a head whose phase-table state has shift ``s`` is ``m(i + s)``. The chip
@@ -68,6 +79,18 @@ CIR        ``S_a(l) = sum_j c_sigma(q + j) x_a(first + ((j + l) mod L))``,
 ``sigma`` is ``req.state``, the phase-table state of the head. COARSE and
 SEARCH always use the base sequence and ignore ``req.state``.
 
+SEARCH and TRACK beats also carry the half-symbol value ``H_a(l)``, the same
+sum with every symbol replaced by the off-time sample before it:
+
+::
+
+  SEARCH   H_a(l) = sum_j c(j) x_a(first + l + j - 1/2)
+  TRACK    H_a(l) = sum_j c_sigma(pre_len + j) x_a(first + l + j - 1/2)
+
+``H_a(l)`` is the correlation at lag ``l - 1/2``, so ``H_a(l)`` and
+``H_a(l + 1)`` are the values half a symbol before and after lag ``l``. It is
+0 for COARSE and CIR beats.
+
 The coarse pass correlates the delayed product, formed per antenna and symbol
 as
 
@@ -81,7 +104,7 @@ where ``D`` is ``req.delay`` (1 to 63), ``>>`` is an arithmetic shift and
 ``sat16`` clips to -32768 and 32767. With the input near 4,096 rms the
 product keeps about ten bits, which is plenty for a phase.
 
-Every response value is the sum saturated to 24 bits:
+Every response value, ``H`` included, is the sum saturated to 24 bits:
 ``re = min(max(sum_re, -2^23), 2^23 - 1)``, likewise ``im``. The sum itself is
 formed exactly in 26 bits, so saturation is the only loss.
 
@@ -333,6 +356,10 @@ block adds five cycles to set up and test its newest sample. Before the first
 block of a TRACK, CIR or COARSE request the reference generator is advanced
 by ``pre_len``, ``q`` or ``D`` chips, one chip per cycle.
 
+A ring entry is written once per symbol and holds the symbol with the
+off-time sample before it (64 bits per antenna). The half-symbol values
+therefore cost no read or write cycle and never wait for a sample.
+
 There is no backpressure on responses. The requester keeps its requests
 ahead of the ring, which holds ``RING_DEPTH = 2048`` symbols per antenna: when
 a block starts, its oldest sample must be no more than 2,016 symbols older
@@ -367,8 +394,9 @@ a first line starting with ``#`` that names the fields.
 ``degree pre_len post_len pn_taps pn_base margin antennas``.
 
 ``sym.txt`` holds one record per symbol delivered to the unit:
-``idx brk re0 im0`` and, with two antennas, ``re1 im1``. ``idx`` is the
-unsigned 32-bit symbol index.
+``idx brk re0 im0`` and, with two antennas, ``re1 im1``, followed by the
+off-time sample ``x(idx - 1/2)`` as ``hre0 him0`` and, with two antennas,
+``hre1 him1``. ``idx`` is the unsigned 32-bit symbol index.
 
 ``corr_req.txt`` holds one record per accepted request:
 ``seq pass first lag_first lags delay state frame flushed``, where ``seq``
@@ -381,9 +409,12 @@ its last beat, and such a request has only a prefix of its beats in
 
 ``corr_rsp.txt`` holds one record per response beat:
 ``seq pass lag frame last energy re0 im0`` and, with two antennas,
-``re1 im1``. ``seq`` is the number of the request the beat belongs to, and
+``re1 im1``, followed by ``half`` as ``hre0 him0`` and, with two antennas,
+``hre1 him1``. ``seq`` is the number of the request the beat belongs to, and
 the values are the signed 24-bit components.
 
 A checker recomputes every beat from ``cfg.txt``, ``sym.txt`` and
 ``corr_req.txt`` and compares it with ``corr_rsp.txt``. It is run as
-``hfs_check corr <dir>``.
+``hfs_check corr <dir>``. The half-symbol columns are compared wherever both
+files carry them. A run that records them in one file only fails, and a run
+that records them in neither says so in its log.

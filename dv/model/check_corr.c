@@ -10,13 +10,17 @@
 
 enum { PASS_COARSE, PASS_SEARCH, PASS_TRACK, PASS_CIR };
 
+// Every symbol n carries the off-time sample x(n - 1/2) when the run recorded it
 typedef struct {
   uint32_t first;
   uint32_t size;
   int antennas;
+  int has_half;
   uint8_t *present;
   int32_t *re[2];
   int32_t *im[2];
+  int32_t *half_re[2];
+  int32_t *half_im[2];
 } symbols_t;
 
 static int symbol_at(const symbols_t *sym, uint32_t index, int antenna, int32_t *re, int32_t *im) {
@@ -26,6 +30,16 @@ static int symbol_at(const symbols_t *sym, uint32_t index, int antenna, int32_t 
   *im = sym->im[antenna][offset];
   return 0;
 }
+
+static int half_at(const symbols_t *sym, uint32_t index, int antenna, int32_t *re, int32_t *im) {
+  uint32_t offset = index - sym->first;
+  if (!sym->has_half || offset >= sym->size || !sym->present[offset]) return -1;
+  *re = sym->half_re[antenna][offset];
+  *im = sym->half_im[antenna][offset];
+  return 0;
+}
+
+static int is_16bit(int64_t v) { return v >= -32768 && v <= 32767; }
 
 static int load_symbols(hfs_report_t *report, const char *dir, int antennas, symbols_t *sym) {
   hfs_vec_t vec;
@@ -40,6 +54,16 @@ static int load_symbols(hfs_report_t *report, const char *dir, int antennas, sym
 
   memset(sym, 0, sizeof *sym);
   sym->antennas = antennas;
+  int half_field[4];
+  sym->has_half = 1;
+  for (int a = 0; a < antennas; a++) {
+    char name[8];
+    snprintf(name, sizeof name, "hre%d", a);
+    half_field[2 * a] = hfs_vec_find(&vec, name);
+    snprintf(name, sizeof name, "him%d", a);
+    half_field[2 * a + 1] = hfs_vec_find(&vec, name);
+    if (half_field[2 * a] < 0 || half_field[2 * a + 1] < 0) sym->has_half = 0;
+  }
   sym->first = (uint32_t)hfs_vec_at(&vec, 0, field[0]);
   uint32_t last = 0;
   for (long r = 0; r < vec.records; r++) {
@@ -57,6 +81,8 @@ static int load_symbols(hfs_report_t *report, const char *dir, int antennas, sym
   for (int a = 0; a < antennas; a++) {
     sym->re[a] = calloc(sym->size, sizeof(int32_t));
     sym->im[a] = calloc(sym->size, sizeof(int32_t));
+    sym->half_re[a] = calloc(sym->size, sizeof(int32_t));
+    sym->half_im[a] = calloc(sym->size, sizeof(int32_t));
   }
   for (long r = 0; r < vec.records; r++) {
     uint32_t offset = (uint32_t)hfs_vec_at(&vec, r, field[0]) - sym->first;
@@ -65,14 +91,17 @@ static int load_symbols(hfs_report_t *report, const char *dir, int antennas, sym
     for (int a = 0; a < antennas; a++) {
       int64_t re = hfs_vec_at(&vec, r, field[2 + 2 * a]);
       int64_t im = hfs_vec_at(&vec, r, field[3 + 2 * a]);
-      if (re < -32768 || re > 32767 || im < -32768 || im > 32767) {
-        hfs_error(report, "sym.txt record %ld: symbol (%lld, %lld) is not 16-bit signed", r,
-                  (long long)re, (long long)im);
+      int64_t hre = sym->has_half ? hfs_vec_at(&vec, r, half_field[2 * a]) : 0;
+      int64_t him = sym->has_half ? hfs_vec_at(&vec, r, half_field[2 * a + 1]) : 0;
+      if (!is_16bit(re) || !is_16bit(im) || !is_16bit(hre) || !is_16bit(him)) {
+        hfs_error(report, "sym.txt record %ld: a sample is not 16-bit signed", r);
         hfs_vec_free(&vec);
         return -1;
       }
       sym->re[a][offset] = (int32_t)re;
       sym->im[a][offset] = (int32_t)im;
+      sym->half_re[a][offset] = (int32_t)hre;
+      sym->half_im[a][offset] = (int32_t)him;
     }
   }
   hfs_vec_free(&vec);
@@ -100,6 +129,8 @@ static int delayed_product(const symbols_t *sym, uint32_t n, int delay, int ante
 typedef struct {
   int64_t re[2];
   int64_t im[2];
+  int64_t half_re[2];
+  int64_t half_im[2];
   int64_t energy;
 } beat_t;
 
@@ -110,9 +141,9 @@ static int expected_beat(const symbols_t *sym, const hfs_pn_t *pn, int pass, uin
   int q = pn->pre_len + pn->post_len - margin;
   memset(beat, 0, sizeof *beat);
   for (int a = 0; a < sym->antennas; a++) {
-    int64_t sr = 0, si = 0;
+    int64_t sr = 0, si = 0, hr = 0, hi = 0;
     for (int j = 0; j < len; j++) {
-      int32_t xr, xi;
+      int32_t xr, xi, yr, yi;
       int chip;
       uint32_t n = first + (uint32_t)lag + (uint32_t)j;
       if (pass == PASS_COARSE) {
@@ -131,11 +162,19 @@ static int expected_beat(const symbols_t *sym, const hfs_pn_t *pn, int pass, uin
       }
       sr += chip * xr;
       si += chip * xi;
-      if (pass == PASS_SEARCH || pass == PASS_TRACK)
+      if (pass == PASS_SEARCH || pass == PASS_TRACK) {
         beat->energy += (int64_t)xr * xr + (int64_t)xi * xi;
+        if (sym->has_half) {
+          if (half_at(sym, n, a, &yr, &yi)) return -1;
+          hr += chip * yr;
+          hi += chip * yi;
+        }
+      }
     }
     beat->re[a] = sat24(sr);
     beat->im[a] = sat24(si);
+    beat->half_re[a] = sat24(hr);
+    beat->half_im[a] = sat24(hi);
   }
   if (beat->energy > ENERGY_MAX) beat->energy = ENERGY_MAX;
   return 0;
@@ -180,6 +219,23 @@ int hfs_check_corr(const char *dir) {
                qf) != 0 ||
       hfs_load(&report, &rsp, dir, "corr_rsp.txt", rsp_names, rf) != 0)
     return hfs_report_finish(&report);
+
+  // Half-symbol values are checked wherever the run recorded them, and both files must agree
+  int hf[4], rsp_half = 1;
+  for (int a = 0; a < antennas; a++) {
+    char name[8];
+    snprintf(name, sizeof name, "hre%d", a);
+    hf[2 * a] = hfs_vec_find(&rsp, name);
+    snprintf(name, sizeof name, "him%d", a);
+    hf[2 * a + 1] = hfs_vec_find(&rsp, name);
+    if (hf[2 * a] < 0 || hf[2 * a + 1] < 0) rsp_half = 0;
+  }
+  if (rsp_half != sym.has_half) {
+    hfs_error(&report, "half-symbol values recorded in %s but not in %s",
+              rsp_half ? "corr_rsp.txt" : "sym.txt", rsp_half ? "sym.txt" : "corr_rsp.txt");
+    return hfs_report_finish(&report);
+  }
+  if (!rsp_half) printf("  half-symbol values not recorded in this run, not checked\n");
 
   // Beats in request order
   long beat_index = 0;
@@ -253,6 +309,14 @@ int hfs_check_corr(const char *dir) {
         snprintf(what, sizeof what, "im%d", a);
         if (hfs_vec_at(&rsp, b, rf[7 + 2 * a]) != want.im[a])
           hfs_mismatch(&report, b, what, want.im[a], hfs_vec_at(&rsp, b, rf[7 + 2 * a]));
+        if (!rsp_half) continue;
+        report.compared += 2;
+        snprintf(what, sizeof what, "hre%d", a);
+        if (hfs_vec_at(&rsp, b, hf[2 * a]) != want.half_re[a])
+          hfs_mismatch(&report, b, what, want.half_re[a], hfs_vec_at(&rsp, b, hf[2 * a]));
+        snprintf(what, sizeof what, "him%d", a);
+        if (hfs_vec_at(&rsp, b, hf[2 * a + 1]) != want.half_im[a])
+          hfs_mismatch(&report, b, what, want.half_im[a], hfs_vec_at(&rsp, b, hf[2 * a + 1]));
       }
     }
   }
