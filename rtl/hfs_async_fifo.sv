@@ -197,8 +197,11 @@ module hfs_async_fifo #(
   assign rvalid = rrun && (rgray != wgray_r);
   assign pop    = rvalid && rready;
   assign head   = mem[rbin[AW-1:0]];
-  assign rdata  = head.data;
-  assign rbrk   = head.brk;
+
+  // The array has no reset, so the read port is zero while nothing is valid.
+  // Otherwise an entry not yet written reaches the port after reset.
+  assign rdata  = rvalid ? head.data : '0;
+  assign rbrk   = rvalid && head.brk;
 
   always_ff @(posedge rclk or negedge rrst_n) begin
     if (!rrst_n) begin
