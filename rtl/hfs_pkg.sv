@@ -72,7 +72,9 @@ package hfs_pkg;
   localparam int unsigned NOISE_W = 24;
 
   // Buffers
-  localparam int unsigned STORE_ROWS = 4736;
+  // Body, the longest head and the largest margin the commit allows (pre_len + post_len), so
+  // the whole spill of an echo at G is kept
+  localparam int unsigned STORE_ROWS = BODY_LEN + 2 * HEAD_MAX_LEN - PN_MAX_LEN;
   localparam int unsigned MEM_AW = 13;
   localparam int unsigned MEM_DW = 32;
   localparam int unsigned JOB_RD_LAT = 2;

@@ -4,8 +4,9 @@
 // body end first. Then head k's come off the rows at the body start, and in the
 // same pass every spill row is folded onto the row 3,780 away, which leaves
 // the body cyclic. Each pass runs in blocks of four rows, one lane per row,
-// with the head's taps streamed through all four lanes. Both passes reach as
-// far as the latest tap of either head, so an echo past L - m is covered too.
+// with the head's taps streamed through all four lanes back to back, while the
+// store port reads the rows of the block in the taps and writes the results of
+// the block before it. Both passes reach as far as the latest tap of either head.
 module hfs_pnr
   import hfs_pkg::*;
 #(
@@ -47,19 +48,26 @@ module hfs_pnr
   localparam int unsigned ACC_W = 24;
   localparam int unsigned WRAP = BODY_LEN;
   localparam int unsigned REACH_MAX = STORE_ROWS - BODY_LEN;
+  localparam int unsigned BEAT_W = TAP_IDX_W + 1;
+
+  // Store port plan of a block period, in beats from the block's first tap.
+  // The reads of a block start once the block before has been finished from
+  // its words, and its writes follow the reads, so the period must cover both.
+  localparam int unsigned READ_FIRST = 3;
+  localparam int unsigned ROUND_BEAT = 4;
+  localparam int unsigned FINISH_BEAT = 5;
+  localparam int unsigned END_READS = LANES;
+  localparam int unsigned START_READS = 2 * LANES;
 
   typedef logic signed [ROW_W-1:0] row_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [BEAT_W-1:0] beat_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
-    ST_TABLE,
-    ST_REACH,
-    ST_CHIPS,
-    ST_READ,
-    ST_TAPS,
-    ST_DRAIN,
-    ST_WRITE,
+    ST_SETUP,
+    ST_PASS,
+    ST_GAP,
     ST_DONE
   } state_e;
 
@@ -100,16 +108,18 @@ module hfs_pnr
 
   // Phase-table states, read one after the other. Each index is held until its
   // answer arrives, so the table may answer up to TBL_RD_LAT cycles late.
-  localparam int unsigned TABLE_STEP_W = $clog2(2 * TBL_RD_LAT + 2);
+  localparam int unsigned TABLE_STEP_W = $clog2(2 * TBL_RD_LAT + 3);
   localparam logic [TABLE_STEP_W-1:0] NEXT_READY = TABLE_STEP_W'(TBL_RD_LAT);
   localparam logic [TABLE_STEP_W-1:0] THIS_READY = TABLE_STEP_W'(2 * TBL_RD_LAT + 1);
 
   logic [TABLE_STEP_W-1:0] table_step;
+  logic                    table_done;
 
   assign tbl_rd.index = (table_step > NEXT_READY) ? phase_this_q : phase_next_q;
+  assign table_done   = table_step > THIS_READY;
 
   always_ff @(posedge clk) begin
-    if (state == ST_TABLE) begin
+    if (state == ST_SETUP) begin
       if (table_step == THIS_READY) begin
         state_this <= tbl_rsp.state;
       end
@@ -119,20 +129,25 @@ module hfs_pnr
     end
   end
 
-  // Chip buffer of the head in use
+  // Chips of both heads: head k+1 first, for the end pass, then head k into
+  // its own buffer while the end pass runs
   logic                    chips_start;
+  logic                    chips_for_this;
   logic                    chips_valid;
   logic                    chips_bit;
   logic                    chips_last;
+  logic                    chips_next_done;
+  logic                    chips_this_done;
   logic [  HEAD_LEN_W-1:0] chips_index;
-  logic [HEAD_MAX_LEN-1:0] chips;
+  logic [HEAD_MAX_LEN-1:0] chips_next;
+  logic [HEAD_MAX_LEN-1:0] chips_this;
 
   hfs_chipgen u_chips (
       .clk       (clk),
       .rst_n     (rst_n),
       .degree    (degree_q),
       .taps      (pn_taps_q),
-      .init_state(start_pass ? state_this : state_next),
+      .init_state(chips_for_this ? state_this : state_next),
       .head_len  (head_len),
       .start     (chips_start),
       .valid     (chips_valid),
@@ -143,27 +158,58 @@ module hfs_pnr
   );
 
   always_ff @(posedge clk) begin
-    if (chips_valid) begin
-      chips[chips_index] <= chips_bit;
+    if (chips_valid && chips_for_this) begin
+      chips_this[chips_index] <= chips_bit;
+    end
+    if (chips_valid && !chips_for_this) begin
+      chips_next[chips_index] <= chips_bit;
     end
   end
 
-  // Reach of the passes: the latest tap of either head, so that echoes past L - m are
-  // removed and folded back as far as their spill goes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chips_start     <= 1'b0;
+      chips_for_this  <= 1'b0;
+      chips_next_done <= 1'b0;
+      chips_this_done <= 1'b0;
+    end else begin
+      chips_start <= 1'b0;
+      if (req_valid && req_ready) begin
+        chips_for_this  <= 1'b0;
+        chips_next_done <= 1'b0;
+        chips_this_done <= 1'b0;
+      end else if (state == ST_SETUP && table_step == NEXT_READY) begin
+        chips_start <= 1'b1;
+      end else if (chips_valid && chips_last && !chips_for_this) begin
+        chips_start     <= 1'b1;
+        chips_for_this  <= 1'b1;
+        chips_next_done <= 1'b1;
+      end else if (chips_valid && chips_last) begin
+        chips_this_done <= 1'b1;
+      end
+    end
+  end
+
+  // Reach of the passes: the latest tap of either head, so that echoes past L - m
+  // are removed and folded back as far as their spill goes
+  localparam int unsigned REACH_READS = 2 * TAPS;
+
   logic [TAP_IDX_W+1:0] reach_count;
+  logic                 reach_done;
   logic [ TAP_RD_LAT:0] reach_pipe;
   row_t                 reach_pos;
   row_t                 reach;
   row_t                 reach_need;
 
   assign reach_need = reach_pos + row_t'(margin_q);
+  assign reach_done = int'(reach_count) == REACH_READS + TAP_RD_LAT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reach_pipe <= '0;
     end else begin
       reach_pipe <= {
-        reach_pipe[TAP_RD_LAT-1:0], (state == ST_REACH) && (int'(reach_count) < 2 * TAPS)
+        reach_pipe[TAP_RD_LAT-1:0], (state == ST_SETUP) && (int'(reach_count) < REACH_READS)
       };
     end
   end
@@ -177,7 +223,7 @@ module hfs_pnr
   assign tap_nonzero = (tap_rd_data.pos != '0) || (tap_rd_data.value != '0);
 
   always_ff @(posedge clk) begin
-    if (state == ST_TABLE) begin
+    if (req_valid && req_ready) begin
       reach_pos   <= '0;
       reach_index <= '0;
       last_this   <= '0;
@@ -195,57 +241,84 @@ module hfs_pnr
     end
   end
 
-  // Rows of the pass and of the block
-  row_t               block_row;
-  row_t               pass_end;
-  row_t               offset;
-  logic [        3:0] read_count;
-  logic [TAP_IDX_W:0] tap_count;
-  logic [        2:0] drain_count;
-  logic [        1:0] write_lane;
+  // Block periods: the taps of the head, and never fewer beats than the port needs
+  beat_t taps_end;
+  beat_t taps_start;
+  beat_t period_end;
+  beat_t period_start;
+
+  assign taps_end = beat_t'(last_next) + 1'b1;
+  assign taps_start = beat_t'(last_this) + 1'b1;
+  assign period_end   = (taps_end > beat_t'(END_READS + LANES)) ? taps_end
+                      : beat_t'(END_READS + LANES);
+  assign period_start = (taps_start > beat_t'(START_READS + LANES)) ? taps_start
+                      : beat_t'(START_READS + LANES);
+
+  // Pass sequencing. A block that has run its taps becomes the previous block,
+  // which is rounded, finished and written during the next period; the last
+  // block of a pass gets a closing period with no taps and no reads.
+  row_t        block_row;
+  row_t        prev_row;
+  row_t        pass_end;
+  row_t        offset;
+  beat_t       beat;
+  beat_t       period;
+  beat_t       taps_pass;
+  beat_t       reads_pass;
+  logic        block_real;
+  logic        have_prev;
+  logic        closing_done;
+  logic        write_active;
+  logic  [1:0] write_lane;
+  row_t        write_base;
 
   // Start pass: j = r + G - m - p. End pass: j = r - (3780 + m) - p.
   assign offset = start_pass ? row_t'(head_len) - row_t'(margin_q) : -row_t'(WRAP) - row_t'(margin_q);
+  assign reads_pass = start_pass ? beat_t'(START_READS) : beat_t'(END_READS);
+  assign closing_done = !block_real && beat == beat_t'(READ_FIRST + LANES - 1) + reads_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state       <= ST_IDLE;
       start_pass  <= 1'b0;
       table_step  <= '0;
-      chips_start <= 1'b0;
       block_row   <= '0;
+      prev_row    <= '0;
       pass_end    <= '0;
       reach       <= '0;
       reach_count <= '0;
-      read_count  <= '0;
-      tap_count   <= '0;
-      drain_count <= '0;
-      write_lane  <= '0;
+      beat        <= '0;
+      period      <= '0;
+      taps_pass   <= '0;
+      block_real  <= 1'b0;
+      have_prev   <= 1'b0;
       rsp_valid   <= 1'b0;
     end else begin
-      chips_start <= 1'b0;
-      rsp_valid   <= 1'b0;
+      rsp_valid <= 1'b0;
       unique case (state)
         ST_IDLE: begin
           if (req_valid) begin
-            state      <= ST_TABLE;
-            table_step <= '0;
-            start_pass <= 1'b0;
-          end
-        end
-        ST_TABLE: begin
-          table_step <= table_step + 1'b1;
-          if (table_step == THIS_READY) begin
-            state       <= ST_REACH;
+            state       <= ST_SETUP;
+            table_step  <= '0;
             reach_count <= '0;
+            start_pass  <= 1'b0;
           end
         end
-        ST_REACH: begin
-          reach_count <= reach_count + 1'b1;
-          if (int'(reach_count) == 2 * TAPS + TAP_RD_LAT) begin
-            state       <= ST_CHIPS;
-            chips_start <= 1'b1;
-            block_row   <= row_t'(WRAP - 1);
+        ST_SETUP: begin
+          if (!table_done) begin
+            table_step <= table_step + 1'b1;
+          end
+          if (!reach_done) begin
+            reach_count <= reach_count + 1'b1;
+          end
+          if (table_done && reach_done && chips_next_done) begin
+            state      <= ST_PASS;
+            block_row  <= row_t'(WRAP - 1);
+            beat       <= '0;
+            block_real <= 1'b1;
+            have_prev  <= 1'b0;
+            period     <= period_end;
+            taps_pass  <= taps_end;
             if (reach_need > row_t'(REACH_MAX)) begin
               reach    <= row_t'(REACH_MAX);
               pass_end <= row_t'(STORE_ROWS);
@@ -258,49 +331,33 @@ module hfs_pnr
             end
           end
         end
-        ST_CHIPS: begin
-          if (chips_valid && chips_last) begin
-            state      <= ST_READ;
-            read_count <= '0;
-          end
-        end
-        ST_READ: begin
-          read_count <= read_count + 4'd1;
-          if (read_count == (start_pass ? 4'd7 : 4'd3)) begin
-            state     <= ST_TAPS;
-            tap_count <= '0;
-          end
-        end
-        ST_TAPS: begin
-          tap_count <= tap_count + 1'b1;
-          if (TAP_IDX_W'(tap_count) == (start_pass ? last_this : last_next)) begin
-            state       <= ST_DRAIN;
-            drain_count <= '0;
-          end
-        end
-        ST_DRAIN: begin
-          drain_count <= drain_count + 3'd1;
-          if (drain_count == 3'd5) begin
-            state      <= ST_WRITE;
-            write_lane <= '0;
-          end
-        end
-        ST_WRITE: begin
-          write_lane <= write_lane + 2'd1;
-          if (write_lane == 2'(LANES - 1)) begin
+        ST_PASS: begin
+          beat <= beat + 1'b1;
+          if (block_real && beat == period - 1'b1) begin
+            beat      <= '0;
+            have_prev <= 1'b1;
+            prev_row  <= block_row;
             if (block_row + row_t'(LANES) < pass_end) begin
-              state      <= ST_READ;
-              block_row  <= block_row + row_t'(LANES);
-              read_count <= '0;
-            end else if (!start_pass) begin
-              state       <= ST_CHIPS;
-              start_pass  <= 1'b1;
-              chips_start <= 1'b1;
-              block_row   <= '0;
-              pass_end    <= reach;
+              block_row <= block_row + row_t'(LANES);
             end else begin
-              state <= ST_DONE;
+              block_real <= 1'b0;
             end
+          end
+          if (closing_done) begin
+            state <= start_pass ? ST_DONE : ST_GAP;
+          end
+        end
+        ST_GAP: begin
+          if (chips_this_done) begin
+            state      <= ST_PASS;
+            start_pass <= 1'b1;
+            block_row  <= '0;
+            pass_end   <= reach;
+            beat       <= '0;
+            block_real <= 1'b1;
+            have_prev  <= 1'b0;
+            period     <= period_start;
+            taps_pass  <= taps_start;
           end
         end
         ST_DONE: begin
@@ -319,11 +376,9 @@ module hfs_pnr
     end
   end
 
-  // Lane rows and their memory words
-  row_t      [LANES-1:0] lane_row;
-  logic      [LANES-1:0] lane_active;
-  hfs_cplx_t [LANES-1:0] own_word;
-  hfs_cplx_t [LANES-1:0] partner_word;
+  // Lane rows of the block in the reads
+  row_t [LANES-1:0] lane_row;
+  logic [LANES-1:0] lane_active;
 
   for (genvar l = 0; l < LANES; l++) begin : g_row
     assign lane_row[l]    = block_row + row_t'(l);
@@ -331,16 +386,22 @@ module hfs_pnr
   end
 
   // Reads: own row, and in the start pass the partner row 3,780 further on
-  logic [           1:0]      read_lane;
-  logic                       read_partner;
-  logic                       read_issue;
-  logic [JOB_RD_LAT-1:0]      data_valid;
-  logic [JOB_RD_LAT-1:0][1:0] data_lane;
-  logic [JOB_RD_LAT-1:0]      data_partner;
+  beat_t                           read_step;
+  logic      [           1:0]      read_lane;
+  logic                            read_partner;
+  logic                            read_issue;
+  logic      [JOB_RD_LAT-1:0]      data_valid;
+  logic      [JOB_RD_LAT-1:0][1:0] data_lane;
+  logic      [JOB_RD_LAT-1:0]      data_partner;
 
-  assign read_lane    = start_pass ? read_count[2:1] : read_count[1:0];
-  assign read_partner = start_pass && read_count[0];
-  assign read_issue   = (state == ST_READ) && lane_active[read_lane];
+  hfs_cplx_t [     LANES-1:0]      own_word;
+  hfs_cplx_t [     LANES-1:0]      partner_word;
+
+  assign read_step = beat - beat_t'(READ_FIRST);
+  assign read_lane = start_pass ? read_step[2:1] : read_step[1:0];
+  assign read_partner = start_pass && read_step[0];
+  assign read_issue   = (state == ST_PASS) && block_real && beat >= beat_t'(READ_FIRST)
+                      && read_step < reads_pass && lane_active[read_lane];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,14 +423,21 @@ module hfs_pnr
     end
   end
 
-  // Taps: read, place in the chip buffer, accumulate
+  // Taps: read, place in the chip buffer, accumulate. The block row travels
+  // with each tap, because the last taps of a block are placed after the next
+  // period has begun.
+  logic                                         tap_issue;
   logic        [TAP_RD_LAT-1:0]                 tap_valid_pipe;
+  logic        [TAP_RD_LAT-1:0]                 tap_first_pipe;
+  row_t        [TAP_RD_LAT-1:0]                 tap_row_pipe;
   logic                                         place_valid;
+  logic                                         place_first;
   logic signed [     CIR_W-1:0]                 place_re;
   logic signed [     CIR_W-1:0]                 place_im;
   logic        [     LANES-1:0]                 place_hit;
   logic        [     LANES-1:0][HEAD_LEN_W-1:0] place_index;
   logic                                         add_valid;
+  logic                                         add_first;
   logic        [     LANES-1:0]                 add_hit;
   logic        [     LANES-1:0]                 add_negate;
   logic signed [     CIR_W-1:0]                 add_re;
@@ -377,10 +445,11 @@ module hfs_pnr
   acc_t        [     LANES-1:0]                 acc_re;
   acc_t        [     LANES-1:0]                 acc_im;
 
-  assign tap_rd_valid = (state == ST_TAPS) || ((state == ST_REACH) && (int'(reach_count) < 2 * TAPS));
-  assign tap_rd.next = (state == ST_REACH) ? (int'(reach_count) < TAPS) : !start_pass;
+  assign tap_issue = (state == ST_PASS) && block_real && beat < taps_pass;
+  assign tap_rd_valid = tap_issue || ((state == ST_SETUP) && (int'(reach_count) < REACH_READS));
+  assign tap_rd.next = (state == ST_SETUP) ? (int'(reach_count) < TAPS) : !start_pass;
   assign tap_rd.antenna = antenna_q;
-  assign tap_rd.index = (state != ST_REACH) ? TAP_IDX_W'(tap_count)
+  assign tap_rd.index = (state != ST_SETUP) ? TAP_IDX_W'(beat)
       : (int'(reach_count) < TAPS) ? TAP_IDX_W'(reach_count)
       : TAP_IDX_W'(reach_count - (TAP_IDX_W + 2)'(TAPS));
 
@@ -390,43 +459,58 @@ module hfs_pnr
       place_valid    <= 1'b0;
       add_valid      <= 1'b0;
     end else begin
-      tap_valid_pipe <= {tap_valid_pipe[TAP_RD_LAT-2:0], (state == ST_TAPS)};
+      tap_valid_pipe <= {tap_valid_pipe[TAP_RD_LAT-2:0], tap_issue};
       place_valid    <= tap_valid_pipe[TAP_RD_LAT-1];
       add_valid      <= place_valid;
     end
   end
 
+  always_ff @(posedge clk) begin
+    tap_first_pipe <= {tap_first_pipe[TAP_RD_LAT-2:0], beat == '0};
+    tap_row_pipe   <= {tap_row_pipe[TAP_RD_LAT-2:0], block_row};
+  end
+
   // Chip index of the tap in every lane
   always_ff @(posedge clk) begin
-    place_re <= tap_rd_data.value.re;
-    place_im <= tap_rd_data.value.im;
+    place_first <= tap_first_pipe[TAP_RD_LAT-1];
+    place_re    <= tap_rd_data.value.re;
+    place_im    <= tap_rd_data.value.im;
     for (int l = 0; l < LANES; l++) begin
+      row_t row;
       row_t chip_index;
-      chip_index = lane_row[l] + offset - row_t'(tap_rd_data.pos);
-      place_hit[l]   <= lane_active[l] && chip_index >= 0 && chip_index < row_t'(head_len);
+      row        = tap_row_pipe[TAP_RD_LAT-1] + row_t'(l);
+      chip_index = row + offset - row_t'(tap_rd_data.pos);
+      place_hit[l]   <= row < pass_end && chip_index >= 0 && chip_index < row_t'(head_len);
       place_index[l] <= HEAD_LEN_W'(chip_index);
     end
   end
 
   // Chip value: bit 0 is +1, so the tap adds, bit 1 subtracts
   always_ff @(posedge clk) begin
-    add_re <= place_re;
-    add_im <= place_im;
+    add_first <= place_first;
+    add_re    <= place_re;
+    add_im    <= place_im;
     for (int l = 0; l < LANES; l++) begin
       add_hit[l]    <= place_hit[l];
-      add_negate[l] <= chips[place_index[l]];
+      add_negate[l] <= start_pass ? chips_this[place_index[l]] : chips_next[place_index[l]];
     end
   end
 
+  // The first tap of a block starts its sum afresh, in the cycle the sum of
+  // the block before is taken for rounding
   always_ff @(posedge clk) begin
-    if (state == ST_READ) begin
-      acc_re <= '0;
-      acc_im <= '0;
-    end else if (add_valid) begin
+    if (add_valid) begin
       for (int l = 0; l < LANES; l++) begin
+        acc_t base_re;
+        acc_t base_im;
+        base_re = add_first ? '0 : acc_re[l];
+        base_im = add_first ? '0 : acc_im[l];
         if (add_hit[l]) begin
-          acc_re[l] <= add_negate[l] ? acc_re[l] - acc_t'(add_re) : acc_re[l] + acc_t'(add_re);
-          acc_im[l] <= add_negate[l] ? acc_im[l] - acc_t'(add_im) : acc_im[l] + acc_t'(add_im);
+          acc_re[l] <= add_negate[l] ? base_re - acc_t'(add_re) : base_re + acc_t'(add_re);
+          acc_im[l] <= add_negate[l] ? base_im - acc_t'(add_im) : base_im + acc_t'(add_im);
+        end else begin
+          acc_re[l] <= base_re;
+          acc_im[l] <= base_im;
         end
       end
     end
@@ -436,6 +520,11 @@ module hfs_pnr
   acc_t      [LANES-1:0] rounded_re;
   acc_t      [LANES-1:0] rounded_im;
   hfs_cplx_t [LANES-1:0] result;
+  logic                  round_now;
+  logic                  finish_now;
+
+  assign round_now  = (state == ST_PASS) && have_prev && beat == beat_t'(ROUND_BEAT);
+  assign finish_now = (state == ST_PASS) && have_prev && beat == beat_t'(FINISH_BEAT);
 
   function automatic logic signed [IQ_W-1:0] finish(input logic signed [IQ_W-1:0] own,
                                                     input logic signed [IQ_W-1:0] partner,
@@ -451,13 +540,14 @@ module hfs_pnr
   endfunction
 
   always_ff @(posedge clk) begin
-    if (state == ST_DRAIN && drain_count == 3'd4) begin
+    if (round_now) begin
       for (int l = 0; l < LANES; l++) begin
         rounded_re[l] <= (acc_re[l] + acc_t'(2)) >>> 2;
         rounded_im[l] <= (acc_im[l] + acc_t'(2)) >>> 2;
       end
     end
-    if (state == ST_DRAIN && drain_count == 3'd5) begin
+    if (finish_now) begin
+      write_base <= prev_row;
       for (int l = 0; l < LANES; l++) begin
         result[l].re <= finish(own_word[l].re, partner_word[l].re, rounded_re[l], start_pass);
         result[l].im <= finish(own_word[l].im, partner_word[l].im, rounded_im[l], start_pass);
@@ -465,15 +555,34 @@ module hfs_pnr
     end
   end
 
-  // Writes
+  // Writes of the previous block follow the reads of this one and may run
+  // into the first beats of the next period
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_active <= 1'b0;
+      write_lane   <= '0;
+    end else if (state == ST_PASS && have_prev && !write_active
+                 && beat == beat_t'(READ_FIRST - 1) + reads_pass) begin
+      write_active <= 1'b1;
+      write_lane   <= '0;
+    end else if (write_active) begin
+      write_lane <= write_lane + 2'd1;
+      if (write_lane == 2'(LANES - 1)) begin
+        write_active <= 1'b0;
+      end
+    end
+  end
+
   hfs_cplx_t              write_word;
+  row_t                   write_lane_row;
   logic      [MEM_AW-1:0] write_row;
   logic                   write_issue;
 
-  assign write_issue = (state == ST_WRITE) && lane_active[write_lane];
+  assign write_lane_row = write_base + row_t'(write_lane);
+  assign write_issue = write_active && write_lane_row < pass_end;
   assign write_word = result[write_lane];
-  assign write_row     = MEM_AW'((start_pass && lane_row[write_lane] < row_t'(margin_q))
-                       ? lane_row[write_lane] + row_t'(WRAP) : lane_row[write_lane]);
+  assign write_row      = MEM_AW'((start_pass && write_lane_row < row_t'(margin_q))
+                        ? write_lane_row + row_t'(WRAP) : write_lane_row);
 
   // Memory port
   always_comb begin
@@ -503,8 +612,19 @@ module hfs_pnr
   a_no_port_access_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !mem.en && !tap_rd_valid);
 
+  a_one_port_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_issue && write_issue));
+
+  a_writes_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) write_active |-> state == ST_PASS);
+
   a_chips_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_TAPS |-> !chips_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ST_PASS && !start_pass |-> chips_next_done);
+
+  a_start_chips_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ST_PASS && start_pass |-> chips_this_done && !chips_valid);
 `endif
 
 endmodule

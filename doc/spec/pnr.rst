@@ -76,9 +76,10 @@ A job runs these steps in order:
      P = max over both heads of p_t
      R = min(max(L, m + P), STORE_ROWS - 3780)
 
-   where ``STORE_ROWS - 3780 = 956``. It also notes, per head, the last index
+   where ``STORE_ROWS - 3780 = 1379``. It also notes, per head, the last index
    whose tap has a nonzero position or value.
-3. It generates head k+1's G chips into the chip buffer.
+3. It generates head k+1's G chips into its chip buffer, alongside step 2,
+   and head k's into a second buffer while the end pass runs.
 4. End pass, rows ``r = 3779`` to ``3780 + R - 1`` (R + 1 rows): with every
    tap t of head k+1 (index 0 to ``CFG.cir_taps - 1``, position ``p_t``,
    value ``v_t``),
@@ -88,8 +89,7 @@ A job runs these steps in order:
      acc(r) = sum over t with 0 <= r - E - p_t < G of s_(k+1)(r - E - p_t) v_t
      y(r)  <- sat16(y(r) - rnd(acc(r), 2))
 
-5. It generates head k's G chips into the chip buffer.
-6. Start pass, rows ``r = 0`` to ``R - 1``: with head k's taps and the
+5. Start pass, rows ``r = 0`` to ``R - 1``: with head k's taps and the
    partner row ``p = r + 3780`` as the end pass left it,
 
    ::
@@ -109,8 +109,10 @@ With every tap inside the lag range, P is at most ``L - m`` and R is L. A
 tap past ``L - m`` comes from the far slots of the channel estimate (an echo
 inside the guard, see the channel estimation section) and lengthens both
 passes to cover it. For example, at FH420 with m = 20 and an echo at 300, R
-is 320. At FH945 an echo closer than ``m - 11`` to G spills past row 4,735,
-and that part of its spill is not folded back.
+is 320. The store holds every row that an echo at G can reach with any
+margin the commit accepts (at most ``pre_len + post_len``), so the clip to
+``STORE_ROWS - 3780`` only matters for a tap past G. At FH945 with m = 434
+and an echo at 945, R is 1,379 and the passes reach row 5,158.
 
 Why this is the cyclic body
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -131,29 +133,40 @@ Throughput
 ----------
 
 The passes work on blocks of four consecutive rows, one lane per row, and the
-last block of a pass has fewer active lanes. A block reads its rows (and in
-the start pass its partner rows), then streams the head's taps up to its last
-nonzero one through all four lanes, one tap per cycle, then writes its rows.
-The tap reads take ``2 N + 3`` cycles and chip generation takes G cycles per
-head. A block takes n + 14 cycles in the end pass and n + 18 in the start
-pass, for n taps streamed, with ``N = CFG.cir_taps`` taps at most.
+last block of a pass has fewer active lanes. The head's taps up to its last
+nonzero one (n of them, at most ``N = CFG.cir_taps``) are streamed through
+all four lanes, one tap per cycle, and the blocks follow each other without a
+gap. While block b takes its taps, the store port reads block b's rows (and
+in the start pass its partner rows) and writes the results of block b-1,
+which was rounded and finished at the start of the period. A block period is
+therefore n cycles, but never less than the port needs, which is 8 cycles in
+the end pass and 12 in the start pass. A pass of B blocks takes
+``B max(n, 8)`` or ``B max(n, 12)`` cycles plus 11 or 15 cycles for its last
+block. The table reads, the ``2 N + 3`` tap reads for the reach and head
+k+1's chips (G cycles) run side by side before the end pass, and head k's
+chips are generated during the end pass.
 
-================================== ======== ========== ================
-case (``make`` target)             mode     cycles     budget
-================================== ======== ========== ================
-3 taps (``test-pnr_fh420``)        FH420    3,411      16,000
-3 taps, echo at 300                FH420    4,036      16,000
-64 taps (``test-pnr_fh420_full``)  FH420    11,219     16,000
-64 taps, echo at 300               FH420    13,857     16,000
-3 taps (``test-pnr_fh945``)        FH945    6,893      33,000
-3 taps, echo at 800                FH945    9,836      33,000
-64 taps (``test-pnr_fh945_full``)  FH945    22,509     33,000
-64 taps, echo at 800               FH945    34,907     33,000
-================================== ======== ========== ================
+================================================ ======== ========== ================
+case (``make`` target)                           mode     cycles     budget
+================================================ ======== ========== ================
+3 taps (``test-pnr_fh420``)                      FH420    1,733      16,000
+3 taps, echo at 300                              FH420    2,061      16,000
+64 taps (``test-pnr_fh420_full``)                FH420    8,645      16,000
+64 taps, echo at 300                             FH420    10,757     16,000
+3 taps (``test-pnr_fh945``)                      FH945    3,538      33,000
+3 taps, echo at 800                              FH945    5,086      33,000
+64 taps (``test-pnr_fh945_full``)                FH945    17,362     33,000
+64 taps, echo at 800                             FH945    27,282     33,000
+3 taps, echo at 945, m = 40                      FH945    5,918      33,000
+(``test-pnr_fh945_guard``)
+64 taps, echo at 945, m = 40                     FH945    32,594     33,000
+(``test-pnr_fh945_guard_full``)
+================================================ ======== ========== ================
 
-The last case is over its budget: with every tap slot in use and an echo
-near G at FH945, a job needs about 20% more than a head with taps inside the
-lag range.
+Each symbol of margin adds about 32 cycles to a job with a full tap list and
+an echo at G, because both passes grow by a quarter block. Such a job keeps
+within the 33,000-cycle budget for margins up to about 50, and the last case
+is the longest that the tests run.
 
 Reset
 -----

@@ -50,7 +50,7 @@ channel buffers and scratch are ``{im[31:16], re[15:0]}``.
 =============== ====================== ============ =================================
 buffer          count                  rows x bits  owners, in the order of use
 =============== ====================== ============ =================================
-frame store     2 per antenna          4,736 x 32   writer, PN removal, body FFT, eq
+frame store     2 per antenna          5,159 x 32   writer, PN removal, body FFT, eq
 channel buffer  1 per antenna          3,780 x 32   channel load, channel FFT, eq
 FFT scratch     1                      3,780 x 32   FFT (every transform)
 output buffer   1                      3,780 x 40   eq, output stage
@@ -108,7 +108,9 @@ symbol with index ``t0_k + G - m + r`` (modulo 2^32), for r from 0 to
 hold the pre-echo margin, rows m to m + 3,779 the body, and the rest the spill
 of delays up to G into head k+1, which PN removal folds back as far as the
 taps of the frame reach. For FH420 with m = 20 this is 4,220 rows, and
-for FH945 with m = 11 exactly 4,736. The margin must be less than G, so that
+for FH945 with m = 20 it is 4,745. ``STORE_ROWS`` is 5,159, the body plus the
+longest head (945) and the largest margin the commit accepts (434), so the
+clip never takes a row of a legal frame. The margin must be less than G, so that
 the first row comes after the event. Frame k is written into store ``k mod 2``
 of every antenna, where k is the event's ``frame`` field. The last rows of
 frame k and the first rows of frame k+1 come from the same symbols, which are

@@ -4,7 +4,7 @@
 
 #include "hfs_check.h"
 
-#define ROWS_MAX 4736
+#define ROWS_MAX (HFS_BODY_LEN + 2 * HFS_HEAD_MAX_LEN - 511)
 #define TAPS_MAX 64
 
 static int64_t sat16(int64_t v) { return v > 32767 ? 32767 : v < -32768 ? -32768 : v; }

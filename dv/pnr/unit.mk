@@ -11,3 +11,11 @@ $(eval $(call hfs_sim_test,pnr_fh420_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GT
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh420_full,$(BUILD)/model/hfs_check))
 $(eval $(call hfs_sim_test,pnr_fh945_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=9 -GFULL=1,,,\
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_full,$(BUILD)/model/hfs_check))
+
+# An echo at G with a margin of 40: its spill ends in the last rows the store must hold
+$(eval $(call hfs_sim_test,pnr_fh945_guard,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,\
+  -GTAPS=64 -GDEGREE=9 -GFAR_DELAY=945 -GMARGIN=40,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_guard,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,pnr_fh945_guard_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,\
+  -GTAPS=64 -GDEGREE=9 -GFULL=1 -GFAR_DELAY=945 -GMARGIN=40,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_guard_full,$(BUILD)/model/hfs_check))
