@@ -45,3 +45,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Top-level logic alone, with the units as black boxes (make synth-hfs_top)
+HFS_BLACKBOX_UNITS ?=
+ifneq ($(strip $(HFS_BLACKBOX_UNITS)),)
+export HFS_BLACKBOX_UNITS
+export SYNTH_CANONICALIZE_TCL = $(HFS_ROOT)/syn/unit_blackboxes.tcl
+endif

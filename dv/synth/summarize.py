@@ -75,8 +75,10 @@ def unit_result(root, unit):
     cells, area = read_stat(stat)
     arrays = read_memories(memories)
     fields = read_timing(timing)
-    fields["cells"] = cells
-    fields["area"] = area
+    # The timing run counts the cells of the linked design, which for
+    # hfs_top includes every unit behind its black boxes.
+    fields["cells"] = int(fields.get("cells", cells))
+    fields["area"] = float(fields.get("area", area))
     fields["rams"] = arrays["ram"]
     fields["roms"] = arrays["rom"]
     fields["unconstrained"] = read_unconstrained(check)
@@ -84,13 +86,21 @@ def unit_result(root, unit):
     return fields
 
 
+CHECKS = (("setup", "WC"), ("setup_bc", "BC"), ("hold", "BC"), ("hold_wc", "WC"))
+
+
 def slack_value(text):
     return None if text == "none" else float(text)
 
 
 def main():
-    root = Path(sys.argv[1])
-    units = sys.argv[2:]
+    arguments = sys.argv[1:]
+    output = "summary.txt"
+    if arguments[:1] == ["--output"]:
+        output = arguments[1]
+        arguments = arguments[2:]
+    root = Path(arguments[0])
+    units = arguments[1:]
     rows = []
     paths = []
     failures = []
@@ -104,40 +114,42 @@ def main():
             continue
 
         setup = slack_value(fields["setup_slack"])
-        hold = slack_value(fields["hold_slack"])
         if setup is None:
             failures.append(f"{unit}: no constrained setup path")
-        elif setup < 0:
-            failures.append(
-                f"{unit}: setup slack {setup:.1f} ps at "
-                f"{fields.get('setup_violations', '?')} endpoints"
-            )
-        if hold is not None and hold < 0:
-            failures.append(
-                f"{unit}: hold slack {hold:.1f} ps at "
-                f"{fields.get('hold_violations', '?')} endpoints"
-            )
+        for check, corner in CHECKS:
+            slack = slack_value(fields.get(f"{check}_slack", "none"))
+            if slack is not None and slack < 0:
+                failures.append(
+                    f"{unit}: {check.split('_')[0]} slack {slack:.1f} ps at {corner} at "
+                    f"{fields.get(check + '_violations', '?')} endpoints"
+                )
         if fields["unconstrained"] > 0:
             failures.append(f"{unit}: {fields['unconstrained']} unconstrained endpoints")
+        unexpected = int(fields.get("crossings_unexpected", 0))
+        if unexpected > 0:
+            failures.append(f"{unit}: {unexpected} clock domain crossings outside a synchronizer")
 
         rows.append(
             f"{unit:<10} {fields['cells']:>8} {fields['area']:>10.1f} "
             f"{fields['setup_slack']:>9} {fields.get('setup_violations', '-'):>6} "
-            f"{fields['hold_slack']:>8} {fields['minutes']:>5.1f} {fields['rams']:>15} "
-            f"{fields['roms']:>15}  {fields['macros']}"
+            f"{fields.get('setup_bc_slack', '-'):>9} {fields['hold_slack']:>8} "
+            f"{fields.get('hold_wc_slack', '-'):>8} {fields['minutes']:>5.1f} "
+            f"{fields['rams']:>15} {fields['roms']:>15}  {fields['macros']}"
         )
         if setup is not None:
             paths.append(f"{unit}: {fields['setup_start']} -> {fields['setup_end']}")
 
     header = (
-        f"{'unit':<10} {'cells':>8} {'area_um2':>10} {'setup_ps':>9} {'fail':>6} "
-        f"{'hold_ps':>8} {'min':>5} {'flop_rams':>15} {'roms':>15}  macros"
+        f"{'unit':<10} {'cells':>8} {'area_um2':>10} {'setup_wc':>9} {'fail':>6} "
+        f"{'setup_bc':>9} {'hold_bc':>8} {'hold_wc':>8} {'min':>5} {'flop_rams':>15} "
+        f"{'roms':>15}  macros"
     )
     lines = [
-        "Synthesis on ASAP7, setup at the slow corner (WC), hold at the fast corner (BC),",
+        "Synthesis on ASAP7, setup and hold at the slow (WC) and fast (BC) corners,",
         "before placement with ideal clocks and no wire load. Slack in ps, fail counts the",
-        "endpoints with negative setup slack, min is the synthesis time in minutes and",
-        "flop_rams and roms count the arrays built from flops and from logic (with bits).",
+        "endpoints with negative setup slack at WC, min is the synthesis time in minutes",
+        "and flop_rams and roms count the arrays built from flops and from logic (with",
+        "bits). The hfs_top row covers the whole block, timed over the unit netlists.",
         "",
         header,
         "-" * len(header),
@@ -153,7 +165,7 @@ def main():
         lines += ["All units synthesized and met timing.", ""]
 
     summary = "\n".join(lines)
-    (root / "summary.txt").write_text(summary)
+    (root / output).write_text(summary)
     print(summary)
     if failures:
         print(f"make synth: {len(failures)} failures", file=sys.stderr)

@@ -1,0 +1,60 @@
+# Timing and power of a routed unit at both corners, run by openroad inside the flow's environment
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set report_dir $::env(HFS_PNR_DIR)
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "no extracted parasitics in $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+proc pin_name {pin} {
+  if {$pin eq "NULL" || $pin eq ""} {
+    return "-"
+  }
+  return [get_full_name $pin]
+}
+
+check_setup -verbose > $report_dir/check_setup.rpt
+
+# Recovery and removal of the now buffered resets are timed with the data pins
+set results [open $report_dir/pnr_timing.txt w]
+puts $results "unit $::env(DESIGN_NAME)"
+foreach scene {WC BC} {
+  set corner [string tolower $scene]
+  foreach {check delay} {setup max hold min} {
+    report_checks -path_delay $delay -scenes $scene -group_path_count 10 -sort_by_slack \
+      -fields {fanout capacitance slew} -digits 1 > $report_dir/${check}_$corner.rpt
+    set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
+      -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts $results "${check}_${corner}_slack none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set failing [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 100000 \
+      -endpoint_path_count 1 -slack_max -0.0001]
+    puts $results "${check}_${corner}_slack [format %.1f [get_property $path slack]]"
+    puts $results "${check}_${corner}_start [pin_name [get_property $path startpoint]]"
+    puts $results "${check}_${corner}_end [pin_name [get_property $path endpoint]]"
+    puts $results "${check}_${corner}_violations [llength $failing]"
+  }
+  report_power -scene $scene > $report_dir/power_$corner.rpt
+}
+# Signal nets with more than one pin and no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $results "unrouted_nets $unrouted"
+puts $results "complete yes"
+close $results

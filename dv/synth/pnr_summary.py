@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Collect the layout reports of each unit into pnr_summary.txt."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CHECKS = ("setup_wc", "setup_bc", "hold_wc", "hold_bc")
+
+
+def flow_dir(root, unit, kind):
+    return root / unit / kind / "asap7" / unit / "base"
+
+
+def read_fields(path):
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        fields[key] = value.strip()
+    if fields.get("complete") != "yes":
+        raise ValueError(f"{path}: incomplete")
+    return fields
+
+
+def read_metric(path, key):
+    metrics = json.loads(path.read_text())
+    if key not in metrics:
+        raise ValueError(f"{path}: no {key}")
+    return metrics[key]
+
+
+def read_power(path):
+    found = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", path.read_text(), re.MULTILINE)
+    if not found:
+        raise ValueError(f"{path}: no total power")
+    return float(found.group(4))
+
+
+def read_unconstrained(path):
+    found = re.search(r"There (?:are|is) (\d+) unconstrained endpoints?", path.read_text())
+    return int(found.group(1)) if found else 0
+
+
+def unit_result(root, unit):
+    logs = flow_dir(root, unit, "logs")
+    timing = root / unit / "pnr_timing.txt"
+    for path in (timing, logs / "5_2_route.json", logs / "6_report.json"):
+        if not path.is_file():
+            raise ValueError(f"{path} is missing")
+    fields = read_fields(timing)
+    for check in CHECKS:
+        if f"{check}_slack" not in fields:
+            raise ValueError(f"{timing}: no {check} slack")
+    report = logs / "6_report.json"
+    fields["drc"] = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    fields["cells"] = int(read_metric(report, "finish__design__instance__count__stdcell"))
+    fields["cell_area"] = float(read_metric(report, "finish__design__instance__area__stdcell"))
+    fields["macros"] = int(read_metric(report, "finish__design__instance__count__macros"))
+    fields["macro_area"] = float(read_metric(report, "finish__design__instance__area__macros"))
+    fields["utilization"] = 100 * float(read_metric(report, "finish__design__instance__utilization"))
+    fields["power_wc"] = read_power(root / unit / "power_wc.rpt")
+    fields["power_bc"] = read_power(root / unit / "power_bc.rpt")
+    fields["unconstrained"] = read_unconstrained(root / unit / "check_setup.rpt")
+    return fields
+
+
+def main():
+    root = Path(sys.argv[1])
+    units = sys.argv[2:]
+    rows = []
+    failures = []
+    header = (
+        f"{'unit':<14} {'setup_wc':>9} {'setup_bc':>9} {'hold_wc':>8} {'hold_bc':>8} "
+        f"{'drc':>5} {'unrouted':>8} {'cells':>7} {'cell_um2':>9} {'macros':>6} "
+        f"{'macro_um2':>10} {'util_%':>6} {'mW_wc':>7} {'mW_bc':>7}"
+    )
+    for unit in units:
+        try:
+            fields = unit_result(root, unit)
+        except (OSError, ValueError, json.JSONDecodeError) as error:
+            rows.append(f"{unit:<14} failed: {error}")
+            failures.append(f"{unit}: {error}")
+            continue
+        for check in CHECKS:
+            slack = fields[f"{check}_slack"]
+            if slack == "none":
+                failures.append(f"{unit}: no constrained {check} path")
+            elif float(slack) < 0:
+                failures.append(
+                    f"{unit}: {check} slack {slack} ps at {fields[check + '_violations']} "
+                    f"endpoints, worst {fields[check + '_start']} -> {fields[check + '_end']}"
+                )
+        if fields["drc"] > 0:
+            failures.append(f"{unit}: {fields['drc']} DRC violations after routing")
+        if int(fields["unrouted_nets"]) > 0:
+            failures.append(f"{unit}: {fields['unrouted_nets']} nets not routed")
+        if fields["unconstrained"] > 0:
+            failures.append(f"{unit}: {fields['unconstrained']} unconstrained endpoints")
+        rows.append(
+            f"{unit:<14} {fields['setup_wc_slack']:>9} {fields['setup_bc_slack']:>9} "
+            f"{fields['hold_wc_slack']:>8} {fields['hold_bc_slack']:>8} {fields['drc']:>5} "
+            f"{fields['unrouted_nets']:>8} {fields['cells']:>7} {fields['cell_area']:>9.1f} "
+            f"{fields['macros']:>6} {fields['macro_area']:>10.1f} {fields['utilization']:>6.1f} "
+            f"{1000 * fields['power_wc']:>7.2f} {1000 * fields['power_bc']:>7.2f}"
+        )
+
+    lines = [
+        "Layout on ASAP7 by the stock flow, timed after routing with extracted parasitics",
+        "and propagated clocks. Slack in ps at the slow (WC) and fast (BC) corners, drc is",
+        "the router's violation count, and power is the total at each corner in mW.",
+        "",
+        header,
+        "-" * len(header),
+        *rows,
+        "",
+    ]
+    lines += ["Failures:", *failures, ""] if failures else ["Every unit met its checks.", ""]
+    summary = "\n".join(lines)
+    (root / "pnr_summary.txt").write_text(summary)
+    print(summary)
+    if failures:
+        print(f"make pnr: {len(failures)} failures", file=sys.stderr)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
