@@ -388,6 +388,37 @@ static long quantize(double v, int bits, long *saturated) {
   return q;
 }
 
+// Noise-free received sample of one antenna at symbol time t, carrier offset included
+typedef struct {
+  const options_t *opt;
+  const cplx *tx;
+  long tx_len;
+  const hfs_pulse_t *pulse;
+  cplx (*gain)[MAX_PATHS];
+  hfs_fading_t (*fade)[MAX_PATHS];
+  double carrier_phase;
+  int frame_len;
+} channel_t;
+
+static cplx channel_at(const channel_t *ch, int a, double t) {
+  const options_t *opt = ch->opt;
+  double seconds = t / HFS_SYMBOL_RATE;
+  double frame = (t - opt->lead) / ch->frame_len;
+  double ca = 2.0 * HFS_PI * opt->cfo * seconds + ch->carrier_phase;
+  cplx y = 0;
+  for (int p = 0; p < opt->paths[a]; p++) {
+    double tp = t - opt->delay[a][p];
+    long first = (long)ceil(tp - opt->span);
+    long last = (long)floor(tp + opt->span);
+    if (first < 0) first = 0;
+    if (last > ch->tx_len - 1) last = ch->tx_len - 1;
+    cplx acc = 0;
+    for (long n = first; n <= last; n++) acc += ch->tx[n] * hfs_pulse_at(ch->pulse, tp - (double)n);
+    y += path_gain(opt, ch->gain[a][p], &ch->fade[a][p], a, p, seconds, frame) * acc;
+  }
+  return y * (cos(ca) + I * sin(ca));
+}
+
 int main(int argc, char **argv) {
   options_t opt;
   hfs_pn_t pn;
@@ -488,33 +519,43 @@ int main(int argc, char **argv) {
   for (int a = 0; a < opt.antennas; a++) fprintf(out, " re%d im%d", a, a);
   fprintf(out, "\n");
 
-  long saturated = 0;
+  // At the symbol rate, half.txt holds the off-time sample half a step before each on-time one,
+  // with noise from a stream of its own, so that sym.txt does not depend on it
+  FILE *half = NULL;
+  hfs_rng_t rng_half;
+  if (opt.sym_rate) {
+    half = open_out(opt.out, "half.txt");
+    fprintf(half, "#");
+    for (int a = 0; a < opt.antennas; a++) fprintf(half, " hre%d him%d", a, a);
+    fprintf(half, "\n");
+    hfs_rng_seed(&rng_half, (opt.seed * 4 + 3) ^ 0x48414c4600000000ull);
+  }
+
+  channel_t link = {&opt, tx, tx_len, &pulse, gain, fade, carrier_phase, frame_len};
+  long saturated = 0, half_saturated = 0;
   for (long m = 0; m < samples; m++) {
     double t = opt.timing + m * step;
-    double seconds = t / HFS_SYMBOL_RATE;
-    double frame = (t - opt.lead) / frame_len;
-    double ca = 2.0 * HFS_PI * opt.cfo * seconds + carrier_phase;
-    cplx rotation = cos(ca) + I * sin(ca);
     for (int a = 0; a < opt.antennas; a++) {
-      cplx y = 0;
-      for (int p = 0; p < opt.paths[a]; p++) {
-        double tp = t - opt.delay[a][p];
-        long first = (long)ceil(tp - opt.span);
-        long last = (long)floor(tp + opt.span);
-        if (first < 0) first = 0;
-        if (last > tx_len - 1) last = tx_len - 1;
-        cplx acc = 0;
-        for (long n = first; n <= last; n++) acc += tx[n] * hfs_pulse_at(&pulse, tp - (double)n);
-        y += path_gain(&opt, gain[a][p], &fade[a][p], a, p, seconds, frame) * acc;
-      }
-      y = y * rotation + noise_sd[a] * (hfs_rng_gauss(&rng_noise) + I * hfs_rng_gauss(&rng_noise));
+      cplx y = channel_at(&link, a, t) +
+               noise_sd[a] * (hfs_rng_gauss(&rng_noise) + I * hfs_rng_gauss(&rng_noise));
       long re = quantize(creal(y) * opt.rms, opt.bits, &saturated);
       long im = quantize(cimag(y) * opt.rms, opt.bits, &saturated);
       fprintf(out, "%s%ld %ld", a ? " " : "", re, im);
     }
     fprintf(out, "\n");
+    if (!half) continue;
+    for (int a = 0; a < opt.antennas; a++) {
+      cplx y = channel_at(&link, a, t - step / 2.0) +
+               noise_sd[a] * (hfs_rng_gauss(&rng_half) + I * hfs_rng_gauss(&rng_half));
+      long re = quantize(creal(y) * opt.rms, opt.bits, &half_saturated);
+      long im = quantize(cimag(y) * opt.rms, opt.bits, &half_saturated);
+      fprintf(half, "%s%ld %ld", a ? " " : "", re, im);
+    }
+    fprintf(half, "\n");
   }
   fclose(out);
+  if (half) fclose(half);
+  if (half_saturated) fprintf(stderr, "hfs_gen: %ld off-time values saturated\n", half_saturated);
 
   // Configuration files
   FILE *config = open_out(opt.out, "config.txt");

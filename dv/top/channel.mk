@@ -7,10 +7,11 @@ channel_profile = $(shell grep -v '^\#' $(CHANNEL_CASES)/$(1).txt)
 CHANNEL_REF := --margin 20 --taps 32 --threshold 8 --avg-shift 0 --first-frame 1
 CHANNEL_REF_TRUE := $(CHANNEL_REF) --channel true
 
-# Seeds of one test in parallel: name, seeds, generator flags, plusargs, double-model flags.
-# Each seed writes its own log, and top_eval reads every log before it measures the figures.
+# Seeds of one test in parallel: name, seeds, generator flags, plusargs, double-model flags,
+# and the testbench scenario when it is not the name without its prefix. Each seed writes its
+# own log, and top_eval reads every log before it measures the figures.
 channel_seeds = printf '%s\n' $(2) | xargs -P $(NPROC) -I@ sh -c '$(call top_run,$(1),\
-  $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(patsubst top_%,%,$(1)) +seed=@ $(4)) \
+  $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(or $(6),$(patsubst top_%,%,$(1))) +seed=@ $(4)) \
   >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; cd $(CURDIR) && $(MODEL_OUT)/hfs_ref \
   $(BUILD)/$(1)/seed@/gen $(5) >$(BUILD)/$(1)/seed@/ref.txt 2>$(BUILD)/$(1)/seed@/ref.log; true'
 
@@ -21,12 +22,20 @@ $(eval $(call hfs_cmd_test,top_multipath,$(TOP_BUILD),\
     $(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_multipath mer 8 $(CHANNEL_MULTIPATH_SEEDS)))
 
+# Three seeds at 100 Hz Doppler and one each at 10 and 50 Hz, all at once
 CHANNEL_FADING_SEEDS := 221 222 223
+CHANNEL_FADING_SLOW := 224
+CHANNEL_FADING_MEDIUM := 225
+CHANNEL_FADING_RUN := --phases const --frames 66 --snr 25 $(call channel_profile,three_path)
 $(eval $(call hfs_cmd_test,top_fading,$(TOP_BUILD),\
-  $(call channel_seeds,top_fading,$(CHANNEL_FADING_SEEDS),--phases const --frames 66 \
-    --snr 25 --doppler 100 $(call channel_profile,three_path),+frames=50 +max_frames=66,\
-    $(CHANNEL_REF)) && \
-  $(TOP_EVAL) channel $(BUILD)/top_fading mer 50 $(CHANNEL_FADING_SEEDS)))
+  { $(call channel_seeds,top_fading,$(CHANNEL_FADING_SEEDS),$(CHANNEL_FADING_RUN) --doppler 100,\
+      +frames=50 +max_frames=66,$(CHANNEL_REF)) & \
+    $(call channel_seeds,top_fading,$(CHANNEL_FADING_SLOW),$(CHANNEL_FADING_RUN) --doppler 10,\
+      +frames=50 +max_frames=66,$(CHANNEL_REF)) & \
+    $(call channel_seeds,top_fading,$(CHANNEL_FADING_MEDIUM),$(CHANNEL_FADING_RUN) --doppler 50,\
+      +frames=50 +max_frames=66,$(CHANNEL_REF)) & wait; } && \
+  $(TOP_EVAL) channel $(BUILD)/top_fading mer 50 $(CHANNEL_FADING_SEEDS) $(CHANNEL_FADING_SLOW) \
+    $(CHANNEL_FADING_MEDIUM)))
 
 CHANNEL_PREPATH_SEEDS := 231 232
 $(eval $(call hfs_cmd_test,top_prepath_fade,$(TOP_BUILD),\
@@ -43,11 +52,13 @@ $(eval $(call hfs_cmd_test,top_switch,$(TOP_BUILD),\
 
 # The deep fades and the echo beyond G run with the frame-rate alias check on (two heads), since
 # their coarse estimates can land a frame rate off and the MER rule cannot see such a lock
+# The signal returns at frame 27.52 of the schedule, and the first valid frame after it must
+# follow within 12 frames. The run goes on past that, so a late relock still shows its figure.
 CHANNEL_FADE_ALL_SEEDS := 251 252
 $(eval $(call hfs_cmd_test,top_fade_all,$(TOP_BUILD),\
-  $(call channel_seeds,top_fade_all,$(CHANNEL_FADE_ALL_SEEDS),--phases const --frames 40 \
-    --snr 25 $(call channel_profile,fade_all),+until=19 +frames=2 +max_frames=40 +alias_heads=2,\
-    $(CHANNEL_REF)) && \
+  $(call channel_seeds,top_fade_all,$(CHANNEL_FADE_ALL_SEEDS),--phases const --frames 44 \
+    --snr 25 $(call channel_profile,fade_all),+until=19 +frames=2 +max_frames=44 +alias_heads=2 \
+    +return=27.52,$(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_fade_all none 0 $(CHANNEL_FADE_ALL_SEEDS)))
 
 # FH420 with an echo at 300 (seed 261) and FH945 with an echo at 800 (seed 262), side by side
@@ -63,6 +74,54 @@ $(eval $(call hfs_cmd_test,top_echo_beyond,$(TOP_BUILD),\
     $(call channel_profile,echo_beyond),+frames=6 +max_frames=16 +scan=1 +alias_heads=2,\
     $(CHANNEL_REF)) && \
   $(TOP_EVAL) channel $(BUILD)/top_echo_beyond none 0 271))
+
+# Fifty frames of AWGN at 25 dB: the MER limit over every delivered frame, and one lock that
+# holds throughout
+$(eval $(call hfs_cmd_test,top_mer_long,$(TOP_BUILD),\
+  $(call channel_seeds,top_mer_long,28,$(TOP_AWGN) --frames 66 --snr 25,\
+    +frames=50 +max_frames=66,$(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_mer_long every 50 28))
+
+# A pre-echo 6 dB above the main path, acquired from 200 kHz with the alias check on
+$(eval $(call hfs_cmd_test,top_prepath_strong,$(TOP_BUILD),\
+  $(call channel_seeds,top_prepath_strong,291,--phases const --frames 22 --snr 25 --cfo 200000 \
+    $(call channel_profile,prepath_strong),+frames=8 +max_frames=22 +alias_heads=2 +scan=1,\
+    $(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_prepath_strong every 8 291))
+
+# One -6 dB echo per run past the clean span: name, seed, head mode, delay, frame limit.
+# The double model uses the true channel, and every delivered frame counts.
+define channel_echo_case
+$$(eval $$(call hfs_cmd_test,$(1),$$(TOP_BUILD),\
+  $$(call channel_seeds,$(1),$(2),--phases const --frames 22 --snr 25 --head $(3) \
+    --paths 0:0:0$$(comma)$(4):-6:45,+frames=8 +max_frames=$(5) +scan=1,\
+    $$(CHANNEL_REF_TRUE),echo_sweep) && \
+  $$(TOP_EVAL) channel $$(BUILD)/$(1) every 8 $(2)))
+CHANNEL_ECHO_TESTS += $(1)
+endef
+
+comma := ,
+CHANNEL_ECHO_TESTS :=
+$(eval $(call channel_echo_case,top_echo_fh420_170,281,420,170,22))
+$(eval $(call channel_echo_case,top_echo_fh420_250,282,420,250,22))
+$(eval $(call channel_echo_case,top_echo_fh420_350,283,420,350,22))
+$(eval $(call channel_echo_case,top_echo_fh420_410,284,420,410,22))
+$(eval $(call channel_echo_case,top_echo_fh945_450,285,945,450,25))
+$(eval $(call channel_echo_case,top_echo_fh945_600,286,945,600,25))
+$(eval $(call channel_echo_case,top_echo_fh945_900,287,945,900,25))
+
+# Span warning: none over fifty frames of the static three paths, and a path past the clean
+# span flagged by the second locked head
+$(eval $(call hfs_cmd_test,top_span_clean,$(TOP_BUILD),\
+  $(call channel_seeds,top_span_clean,301,--phases const --frames 66 --snr 25 \
+    $(call channel_profile,three_path),+frames=50 +max_frames=66 +scan=1,$(CHANNEL_REF)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_span_clean none 0 301))
+
+$(eval $(call hfs_cmd_test,top_span_beyond,$(TOP_BUILD),\
+  $(call channel_seeds,top_span_beyond,302,--phases const --frames 22 --snr 25 \
+    $(call channel_profile,span_beyond),+frames=8 +max_frames=22 +scan=1 +span_heads=2,\
+    $(CHANNEL_REF_TRUE)) && \
+  $(TOP_EVAL) channel $(BUILD)/top_span_beyond none 0 302))
 
 # Rayleigh statistics at 10, 50 and 100 Hz, the true channel of the generator against its samples
 # on six paths, and the estimated and true channels within 0.3 dB of each other on three integer
@@ -89,5 +148,6 @@ $(eval $(call hfs_cmd_test,model_fading,ls $(MODEL_TOOLS),\
   $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_DIR)/six945 --channel true --mer-min 45))
 
 CHANNEL_TESTS := top_multipath top_fading top_prepath_fade top_switch top_fade_all top_echo_guard \
-  top_echo_beyond model_fading
+  top_echo_beyond model_fading top_mer_long top_prepath_strong top_span_clean top_span_beyond \
+  $(CHANNEL_ECHO_TESTS)
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(CHANNEL_TESTS))): $(MODEL_TOOLS)

@@ -9,23 +9,36 @@ HEADS_JOBS ?= $(NPROC)
 # Twenty seeds per mode, each with its own head position, sampling phase and first table index
 HEADS_SEEDS_420 := $(shell seq 201 220)
 HEADS_SEEDS_945 := $(shell seq 221 240)
-HEADS_PLACE := --lead \$$$$((1000 + @ * 397 % 4200)) --timing 0.\$$$$((@ % 10))
-HEADS_FIRST_420 := --phase-first \$$$$((@ * 53 % 225))
-HEADS_FIRST_945 := --phase-first \$$$$((@ * 53 % 200))
 HEADS_ROT := $(abspath $(BUILD))/top_rotating
+
+# Both modes in one pool of jobs: seeds, table size and frame limit per mode
+heads_rotating = { printf 'fh420 %s\n' $(2); printf 'fh945 %s\n' $(3); } | \
+  xargs -P $(HEADS_JOBS) -L 1 sh -c 'if [ \$$$$0 = fh420 ]; then set -- \$$$$1 420 225 14; \
+    else set -- \$$$$1 945 200 16; fi; seed=\$$$$1; \
+    $(call top_run,$(1),$(abspath $(BUILD))/$(1)/fh\$$$$2/seed\$$$$seed,--head \$$$$2 \
+      --phase-file $(HEADS_CASES)/phases_fh\$$$$2_\$$$$3.txt --phase-first \$$$$((seed * 53 % \$$$$3)) \
+      --frames 14 --seed \$$$$seed $(HEADS_OFFSETS) --lead \$$$$((1000 + seed * 397 % 4200)) \
+      --timing 0.\$$$$((seed % 10)),+test=rotating +seed=\$$$$seed +frames=1 +max_frames=\$$$$4) \
+      >$(abspath $(BUILD))/$(1)/fh\$$$$2/seed\$$$$seed.log 2>&1; true'
 
 $(eval $(call hfs_cmd_test,top_rotating,$(TOP_BUILD),\
   mkdir -p $(HEADS_ROT)/fh420 $(HEADS_ROT)/fh945 && \
-  printf '%s\n' $(HEADS_SEEDS_420) | xargs -P $(HEADS_JOBS) -I@ sh -c '$(call top_run,top_rotating,\
-    $(HEADS_ROT)/fh420/seed@,--head 420 --phase-file $(HEADS_CASES)/phases_fh420_225.txt \
-    $(HEADS_FIRST_420) --frames 14 --seed @ $(HEADS_OFFSETS) $(HEADS_PLACE),\
-    +test=rotating +seed=@ +frames=1 +max_frames=14) >$(HEADS_ROT)/fh420/seed@.log 2>&1; true' && \
-  printf '%s\n' $(HEADS_SEEDS_945) | xargs -P $(HEADS_JOBS) -I@ sh -c '$(call top_run,top_rotating,\
-    $(HEADS_ROT)/fh945/seed@,--head 945 --phase-file $(HEADS_CASES)/phases_fh945_200.txt \
-    $(HEADS_FIRST_945) --frames 14 --seed @ $(HEADS_OFFSETS) $(HEADS_PLACE),\
-    +test=rotating +seed=@ +frames=1 +max_frames=16) >$(HEADS_ROT)/fh945/seed@.log 2>&1; true' && \
+  $(call heads_rotating,top_rotating,$(HEADS_SEEDS_420),$(HEADS_SEEDS_945)) && \
   $(TOP_EVAL) rotating top_rotating_fh420 $(HEADS_ROT)/fh420 $(HEADS_SEEDS_420); \
   $(TOP_EVAL) rotating top_rotating_fh945 $(HEADS_ROT)/fh945 $(HEADS_SEEDS_945)))
+
+# Forty fresh seeds per mode, run on request and not by make test
+HEADS_LONG_420 := $(shell seq 401 440)
+HEADS_LONG_945 := $(shell seq 441 480)
+HEADS_ROT_LONG := $(abspath $(BUILD))/top_rotating_long
+$(eval $(call hfs_cmd_test,top_rotating_long,$(TOP_BUILD),\
+  mkdir -p $(HEADS_ROT_LONG)/fh420 $(HEADS_ROT_LONG)/fh945 && \
+  $(call heads_rotating,top_rotating_long,$(HEADS_LONG_420),$(HEADS_LONG_945)) && \
+  $(TOP_EVAL) rotating top_rotating_long_fh420 $(HEADS_ROT_LONG)/fh420 $(HEADS_LONG_420); \
+  $(TOP_EVAL) rotating top_rotating_long_fh945 $(HEADS_ROT_LONG)/fh945 $(HEADS_LONG_945)))
+
+TESTS := $(filter-out top_rotating_long,$(TESTS))
+$(BUILD)/results/top_rotating_long.res: $(MODEL_TOOLS) | $(TOP_SIM_small) $(TOP_EVAL)
 
 # MER and residual CFO at FH945, the two runs side by side
 HEADS_945 := $(abspath $(BUILD))/top_fh945

@@ -89,22 +89,11 @@ module tb_top;
   int              kp_shift;
   int              ki_shift;
 
-  // Check bookkeeping
-  int              checks;
-  int              failures;
   longint unsigned cycle;
   longint unsigned core_reset_cycle;
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 20) $display("TOP-CHECK FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
   // Clocks with an asynchronous phase between them
-  int adc_half = ADC_HALF;
+  int              adc_half = ADC_HALF;
 
   initial begin
     clk_core = 1'b0;
@@ -119,7 +108,10 @@ module tb_top;
     forever #(adc_half) clk_adc = ~clk_adc;
   end
 
-  always @(posedge clk_core) cycle <= cycle + 1;
+  always @(posedge clk_core) begin
+    cycle <= cycle + 1;
+    score::cycle = cycle;
+  end
 
   // Tuner and ADC
   int     stim_file = 0;
@@ -215,12 +207,12 @@ module tb_top;
         agc_age[a]++;
         if (!agc_loop_on || !rst_core_n) agc_age[a] = 1 << 20;
         if (agc_gain[a] != agc_previous[a]) begin
-          check(agc_age[a] >= 256, $sformatf(
-                "AGC word %0d of antenna %0d changed %0d ADC cycles after the last change",
-                agc_gain[a],
-                a,
-                agc_age[a]
-                ));
+          score::check(agc_age[a] >= 256, $sformatf(
+                       "AGC word %0d of antenna %0d changed %0d ADC cycles after the last change",
+                       agc_gain[a],
+                       a,
+                       agc_age[a]
+                       ));
           agc_age[a] = 0;
           agc_changes[a]++;
         end
@@ -229,34 +221,71 @@ module tb_top;
     end
   end
 
-  // APB master
+  // APB master. Every thread posts its transfer to the one bus process below and waits for
+  // it, so the bus sequence is compiled once rather than inlined at each of the many call
+  // sites, which dominated the build time of the model.
+  logic               apb_post_write;
+  logic               apb_post_checked;
+  logic        [15:0] apb_post_addr;
+  logic        [31:0] apb_post_wdata;
+  logic        [31:0] apb_done_rdata;
+  logic               apb_done_error;
+  int unsigned        apb_posted = 0;
+  int unsigned        apb_served = 0;
+
+  // Only one thread uses the bus at a time, because the main thread waits while polling runs.
+  // A checked transfer must not answer PSLVERR.
+  task automatic apb_transfer(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                              input logic checked);
+    apb_post_write   = write;
+    apb_post_addr    = addr;
+    apb_post_wdata   = wdata;
+    apb_post_checked = checked;
+    apb_posted++;
+    wait (apb_served == apb_posted);
+  endtask
+
   task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
-    // The bus is driven with blocking writes on the falling edge. Nonblocking writes here
-    // would be copied to every inlined call site, which made the model several times slower.
-    int waits;
-    @(posedge clk_core);
-    @(negedge clk_core);
-    paddr   = addr;
-    pwrite  = write;
-    pwdata  = wdata;
-    pstrb   = 4'hF;
-    psel    = 1'b1;
-    penable = 1'b0;
-    @(negedge clk_core);
-    penable = 1'b1;
-    waits   = 0;
-    do begin
-      @(posedge clk_core);
-      waits++;
-    end while (!pready && waits < 64);
-    check(pready, $sformatf("APB transfer at 0x%04h never completed", addr));
-    rdata = prdata;
-    error = pslverr;
-    @(negedge clk_core);
-    psel    = 1'b0;
-    penable = 1'b0;
+    apb_transfer(write, addr, wdata, 1'b0);
+    rdata = apb_done_rdata;
+    error = apb_done_error;
   endtask
+
+  // The bus is driven with blocking writes on the falling edge
+  initial begin
+    int waits;
+    forever begin
+      wait (apb_posted != apb_served);
+      @(posedge clk_core);
+      @(negedge clk_core);
+      paddr   = apb_post_addr;
+      pwrite  = apb_post_write;
+      pwdata  = apb_post_wdata;
+      pstrb   = 4'hF;
+      psel    = 1'b1;
+      penable = 1'b0;
+      @(negedge clk_core);
+      penable = 1'b1;
+      waits   = 0;
+      do begin
+        @(posedge clk_core);
+        waits++;
+      end while (!pready && waits < 64);
+      score::check(pready, $sformatf("APB transfer at 0x%04h never completed", apb_post_addr));
+      apb_done_rdata = prdata;
+      apb_done_error = pslverr;
+      if (apb_post_checked && apb_post_write)
+        score::check(!pslverr, $sformatf(
+                     "write of 0x%08h to 0x%04h answered PSLVERR", apb_post_wdata, apb_post_addr));
+      if (apb_post_checked && !apb_post_write)
+        score::check(!pslverr, $sformatf("read of 0x%04h answered PSLVERR", apb_post_addr));
+      @(negedge clk_core);
+      psel    = 1'b0;
+      penable = 1'b0;
+      apb_served++;
+    end
+  end
 
   // Read whose setup phase is the cycle that follows the current falling edge
   task automatic apb_read_now(input logic [15:0] addr, output logic [31:0] rdata,
@@ -274,7 +303,7 @@ module tb_top;
       @(posedge clk_core);
       waits++;
     end while (!pready && waits < 64);
-    check(pready, "first APB read after a reset never completed");
+    score::check(pready, "first APB read after a reset never completed");
     rdata = prdata;
     error = pslverr;
     psel    <= 1'b0;
@@ -285,21 +314,13 @@ module tb_top;
   logic [31:0] written[int];
 
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] value);
-    logic [31:0] unused;
-    logic        error;
-    int          where;
-    where = int'(addr);
-    apb_access(1'b1, addr, value, unused, error);
-    check(!error, $sformatf("write of 0x%08h to 0x%04h answered PSLVERR", value, where));
-    if (where != int'(HFS_COMMIT_OFFSET)) written[where] = value;
+    apb_transfer(1'b1, addr, value, 1'b1);
+    if (addr != HFS_COMMIT_OFFSET) written[int'(addr)] = value;
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] value);
-    logic error;
-    int   where;
-    where = int'(addr);
-    apb_access(1'b0, addr, '0, value, error);
-    check(!error, $sformatf("read of 0x%04h answered PSLVERR", where));
+    apb_transfer(1'b0, addr, '0, 1'b1);
+    value = apb_done_rdata;
   endtask
 
   // Matched filter: SRRC, roll-off 0.05, two samples per symbol, 129 taps, unit DC gain in Q1.15
@@ -356,7 +377,7 @@ module tb_top;
     int    shift;
     string line;
     file = $fopen({gen_dir, "/config.txt"}, "r");
-    check(file != 0, {"no generator configuration in ", gen_dir});
+    score::check(file != 0, {"no generator configuration in ", gen_dir});
     if (file == 0) return;
     got = $fgets(line, file);
     got = $fscanf(
@@ -413,16 +434,17 @@ module tb_top;
       reg_read(HFS_COMMIT_STATUS_OFFSET, status);
       polls++;
     end while (status[0] && polls < 2000);
-    check(!status[0], "commit still busy after 2000 polls");
-    check(!status[8], $sformatf("commit rejected, status 0x%08h", status));
-    check(status[2], $sformatf("derived tables not valid after the commit, status 0x%08h", status));
+    score::check(!status[0], "commit still busy after 2000 polls");
+    score::check(!status[8], $sformatf("commit rejected, status 0x%08h", status));
+    score::check(status[2], $sformatf(
+                 "derived tables not valid after the commit, status 0x%08h", status));
     agc_loop_on = 1'b1;
 
     // Shadow set and refilled staging bank read back what was written
     foreach (written[where]) begin
       reg_read(16'(where), status);
-      check(status == written[where], $sformatf(
-            "register 0x%04h reads 0x%08h, written 0x%08h", where, status, written[where]));
+      score::check(status == written[where], $sformatf(
+                   "register 0x%04h reads 0x%08h, written 0x%08h", where, status, written[where]));
     end
   endtask
 
@@ -471,7 +493,7 @@ module tb_top;
     beat_csi      = beat.csi;
     beat_exponent = beat.exponent;
     if (!rst_core_n) begin
-      if (m_axis_tvalid) check(1'b0, "TVALID high in core reset");
+      if (m_axis_tvalid) score::check(1'b0, "TVALID high in core reset");
       if (in_frame) begin
         frames_cut++;
         $display("TOP: frame %0d cut by the core reset after %0d carriers", frame_user.frame,
@@ -483,14 +505,14 @@ module tb_top;
     end else begin
       // A beat offered and not taken stays unchanged
       if (held_valid)
-        check(m_axis_tvalid && {m_axis_tlast, m_axis_tuser, m_axis_tdata} == held_beat,
-              "stream beat changed or withdrawn before it was taken");
+        score::check(m_axis_tvalid && {m_axis_tlast, m_axis_tuser, m_axis_tdata} == held_beat,
+                     "stream beat changed or withdrawn before it was taken");
       held_valid = m_axis_tvalid && !m_axis_tready;
       held_beat  = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
 
       if (m_axis_tvalid && m_axis_tready) begin
         if (!in_frame) begin
-          check(user.start, "first beat of a frame without start");
+          score::check(user.start, "first beat of a frame without start");
           in_frame          = 1'b1;
           carrier           = 0;
           frame_user        = user;
@@ -499,13 +521,13 @@ module tb_top;
           if (first_frame_cycle == 0) first_frame_cycle = cycle;
         end else begin
           carrier++;
-          check(!user.start, $sformatf(
-                "start inside frame %0d at carrier %0d", frame_user.frame, carrier));
-          check(user.frame == frame_user.frame && user.phase == frame_user.phase,
-                "frame index or phase changed inside a frame");
+          score::check(!user.start, $sformatf(
+                       "start inside frame %0d at carrier %0d", frame_user.frame, carrier));
+          score::check(user.frame == frame_user.frame && user.phase == frame_user.phase,
+                       "frame index or phase changed inside a frame");
         end
-        check(m_axis_tlast == (carrier == CARRIERS - 1), $sformatf(
-              "TLAST %0d at carrier %0d", m_axis_tlast, carrier));
+        score::check(m_axis_tlast == (carrier == CARRIERS - 1), $sformatf(
+                     "TLAST %0d at carrier %0d", m_axis_tlast, carrier));
         csi_sum += longint'(beat_csi);
         $fwrite(carriers_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, carrier, beat_i,
                 beat_q, beat_csi, beat_exponent);
@@ -535,6 +557,7 @@ module tb_top;
   logic [31:0] acq_state;
   logic        was_locked;
   int          lock_count;
+  int          lock_exits;
 
   task automatic poll_status();
     logic [31:0] value;
@@ -547,6 +570,11 @@ module tb_top;
     reg_read(HFS_MOVE_LEVEL_OFFSET, level);
     $fwrite(polls_file, "%0d %0d %0d %0d %0d\n", cycle, acq_state[2:0], $signed(cfo), drops,
             level[3:0]);
+    if (acq_state[2:0] != ACQ_LOCKED && was_locked) begin
+      lock_exits++;
+      $display("TOP: lock left at cycle %0d (frame %.2f), state %0d", cycle,
+               real'(cycle - core_reset_cycle) / FRAME_CYCLES, acq_state[2:0]);
+    end
     if (acq_state[2:0] == ACQ_LOCKED && !was_locked) begin
       lock_count++;
       $display("TOP: locked at cycle %0d (frame %.2f)", cycle,
@@ -555,15 +583,15 @@ module tb_top;
     was_locked = acq_state[2:0] == ACQ_LOCKED;
     for (int n = 0; n < (move_log_hold ? 0 : int'(level[3:0])); n++) begin
       reg_read(HFS_MOVE_LOG_OFFSET, value);
-      check(value[31], "move log entry without VALID while MOVE_LEVEL counted it");
-      check(value[17:16] == 2'd1 || value[17:16] == 2'd2, $sformatf(
-            "move log direction %0d", value[17:16]));
+      score::check(value[31], "move log entry without VALID while MOVE_LEVEL counted it");
+      score::check(value[17:16] == 2'd1 || value[17:16] == 2'd2, $sformatf(
+                   "move log direction %0d", value[17:16]));
       $fwrite(moves_file, "%0d %0d %0d\n", cycle, value[15:0], value[17:16]);
       moves_logged++;
     end
   endtask
 
-  task automatic serve(input longint unsigned cycles);
+  task automatic serve_cycles(input longint unsigned cycles);
     longint unsigned        stop_cycle;
     logic            [31:0] cfo;
     logic            [31:0] sco;
@@ -583,6 +611,25 @@ module tb_top;
       end
     end
   endtask
+
+  // Polling runs in a process of its own for the same reason as the bus
+  longint unsigned serve_length;
+  int unsigned     serve_posted = 0;
+  int unsigned     serve_served = 0;
+
+  task automatic serve(input longint unsigned cycles);
+    serve_length = cycles;
+    serve_posted++;
+    wait (serve_served == serve_posted);
+  endtask
+
+  initial begin
+    forever begin
+      wait (serve_posted != serve_served);
+      serve_cycles(serve_length);
+      serve_served++;
+    end
+  end
 
   task automatic wait_frames(input int count);
     int target;
@@ -605,7 +652,7 @@ module tb_top;
     core_reset_cycle = cycle;
     repeat (4) @(posedge clk_core);
     reg_read(HFS_ID_OFFSET, value);
-    check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
+    score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
     if (test_name == "reset_values") begin
       large_load_resets();
       large_check_resets("after power-on reset", 1'b0);
@@ -623,23 +670,23 @@ module tb_top;
     $fwrite(polls_file, "# drops %0d\n", value);
     // A stream break or a loss of lock discards frames without counting them as drops
     if (stream_broken || lock_count > 1)
-      check(frame_gaps >= int'(value), $sformatf(
-            "frame index gaps %0d below %0d counted drops", frame_gaps, value));
+      score::check(frame_gaps >= int'(value), $sformatf(
+                   "frame index gaps %0d below %0d counted drops", frame_gaps, value));
     else
-      check(frame_gaps == int'(value), $sformatf(
-            "frame index gaps %0d against %0d counted drops", frame_gaps, value));
-    check(spacing_errors == 0, $sformatf("%0d locked heads spaced unlike their move", spacing_errors
-          ));
-    check(moves_logged + moves_lost == int'(moves_seen), $sformatf(
-          "%0d boundary moves logged and %0d lost, %0d frame events moved",
-          moves_logged,
-          moves_lost,
-          moves_seen
-          ));
+      score::check(frame_gaps == int'(value), $sformatf(
+                   "frame index gaps %0d against %0d counted drops", frame_gaps, value));
+    score::check(spacing_errors == 0, $sformatf(
+                 "%0d locked heads spaced unlike their move", spacing_errors));
+    score::check(moves_logged + moves_lost == int'(moves_seen), $sformatf(
+                 "%0d boundary moves logged and %0d lost, %0d frame events moved",
+                 moves_logged,
+                 moves_lost,
+                 moves_seen
+                 ));
     reg_read(HFS_IRQ_STATUS_OFFSET, value);
-    check(!value[13] || moves_lost > 0, "boundary-move log lost an entry");
-    check(irq == |value[13:0], $sformatf(
-          "irq %0d with IRQ_STATUS 0x%04h, every flag enabled", irq, value[13:0]));
+    score::check(!value[13] || moves_lost > 0, "boundary-move log lost an entry");
+    score::check(irq == |value[13:0], $sformatf(
+                 "irq %0d with IRQ_STATUS 0x%04h, every flag enabled", irq, value[13:0]));
     $display("TOP: %s frames delivered %0d, cut %0d, gaps %0d, moves %0d, locks %0d, clipped %0d",
              test_name, frames_delivered, frames_cut, frame_gaps, moves_logged, lock_count,
              clipped);
@@ -651,8 +698,12 @@ module tb_top;
     $fclose(polls_file);
     $fclose(moves_file);
     $fclose(cfo_file);
-    if (failures == 0 && checks > 0) $display("RESULT: PASS %s (%0d checks)", test_name, checks);
-    else $display("RESULT: FAIL %s: %0d of %0d checks failed", test_name, failures, checks);
+    if (score::failures == 0 && score::checks > 0)
+      $display("RESULT: PASS %s (%0d checks)", test_name, score::checks);
+    else
+      $display(
+          "RESULT: FAIL %s: %0d of %0d checks failed", test_name, score::failures, score::checks
+      );
     $finish;
   endtask
 
@@ -685,8 +736,8 @@ module tb_top;
       penable <= 1'b1;
       repeat (30) begin
         @(posedge clk_core);
-        check(!pready, "PREADY high in core reset");
-        check(!m_axis_tvalid, "TVALID high in core reset");
+        score::check(!pready, "PREADY high in core reset");
+        score::check(!m_axis_tvalid, "TVALID high in core reset");
       end
       psel    <= 1'b0;
       penable <= 1'b0;
@@ -696,12 +747,12 @@ module tb_top;
       rst_core_n       = 1'b1;
       core_reset_cycle = cycle;
       apb_read_now(HFS_ID_OFFSET, value, error);
-      check(value == ID_VALUE && !error, $sformatf(
-            "first read after core reset gave 0x%08h, error %0d", value, error));
+      score::check(value == ID_VALUE && !error, $sformatf(
+                   "first read after core reset gave 0x%08h, error %0d", value, error));
       reg_read(HFS_COMMIT_STATUS_OFFSET, value);
-      check(value == 0, $sformatf("COMMIT_STATUS 0x%08h after core reset", value));
+      score::check(value == 0, $sformatf("COMMIT_STATUS 0x%08h after core reset", value));
       reg_read(HFS_FRAME_COUNT_OFFSET, value);
-      check(value == 0, $sformatf("FRAME_COUNT %0d after core reset", value));
+      score::check(value == 0, $sformatf("FRAME_COUNT %0d after core reset", value));
       was_locked = 1'b0;
       program_config();
     end else begin
@@ -715,7 +766,8 @@ module tb_top;
       reset_cycle   = cycle;
       repeat (3) @(posedge clk_adc);
       for (int a = 0; a < A; a++)
-      check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]));
+      score::check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]
+                   ));
       repeat (60) @(posedge clk_adc);
       @(negedge clk_adc);
       rst_adc_n = 1'b1;
@@ -723,21 +775,85 @@ module tb_top;
       // First access right after the reset ends
       @(negedge clk_core);
       apb_read_now(HFS_ID_OFFSET, value, error);
-      check(value == ID_VALUE && !error, $sformatf(
-            "first read after ADC reset gave 0x%08h, error %0d", value, error));
+      score::check(value == ID_VALUE && !error, $sformatf(
+                   "first read after ADC reset gave 0x%08h, error %0d", value, error));
       serve(FRAME_CYCLES / 4);
       reg_read(HFS_FLUSH_COUNT_OFFSET, value);
-      check(int'(value) == flushes + 1, $sformatf(
-            "flush count %0d after one ADC reset from %0d", value, flushes));
+      score::check(int'(value) == flushes + 1, $sformatf(
+                   "flush count %0d after one ADC reset from %0d", value, flushes));
       reg_read(HFS_ACQ_STATE_OFFSET, value);
-      check(value[2:0] != ACQ_LOCKED, "still locked a quarter frame after the ADC reset");
-      check(frames_delivered <= delivered + 1, "more than the frame in output followed the break");
+      score::check(value[2:0] != ACQ_LOCKED, "still locked a quarter frame after the ADC reset");
+      score::check(frames_delivered <= delivered + 1,
+                   "more than the frame in output followed the break");
     end
   endtask
 
   `include "tb_top_heads.svh"
   `include "tb_top_large.svh"
   `include "tb_top_channel.svh"
+
+  // The longer scenarios run in processes of their own, each started by the main thread
+  // after the bring-up. Verilator copies every task into the process that calls it, and one
+  // process holding them all took most of the build time of the model.
+  logic  scenario_started = 1'b0;
+  logic  scenario_finished = 1'b0;
+  string scenario_figure;
+
+  initial begin
+    wait (scenario_started);
+    if (test_name == "rotating" || test_name == "mode_change" || test_name == "false_lock") begin
+      heads_scenario(scenario_figure);
+      scenario_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (scenario_started);
+    if (test_name == "reset_values") begin
+      large_reset_values(scenario_figure);
+      scenario_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (scenario_started);
+    if (test_name == "registers") begin
+      large_registers(scenario_figure);
+      scenario_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (scenario_started);
+    if (test_name == "frontend") begin
+      large_frontend(scenario_figure);
+      scenario_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (scenario_started);
+    case (test_name)
+      "moves": large_moves(scenario_figure);
+      "snapshot": large_snapshot_test(scenario_figure);
+      "channel_flag": large_channel_flag(scenario_figure);
+      default: ;
+    endcase
+    if (test_name == "moves" || test_name == "snapshot" || test_name == "channel_flag")
+      scenario_finished = 1'b1;
+  end
+
+  initial begin
+    wait (scenario_started);
+    case (test_name)
+      "multipath", "fading", "echo_guard", "prepath_fade", "switch", "fade_all", "echo_beyond",
+          "echo_sweep", "mer_long", "prepath_strong", "span_clean", "span_beyond": begin
+        channel_test(scenario_figure);
+        scenario_finished = 1'b1;
+      end
+      default: ;
+    endcase
+  end
 
   initial begin
     string        figure;
@@ -770,8 +886,6 @@ module tb_top;
     adc_quiet           = 1'b0;
     void'($urandom(seed));
 
-    checks            = 0;
-    failures          = 0;
     cycle             = 0;
     stim_samples      = 0;
     clipped           = 0;
@@ -787,6 +901,7 @@ module tb_top;
     move_log_hold     = 1'b0;
     locked_seen       = 0;
     lock_count        = 0;
+    lock_exits        = 0;
     was_locked        = 1'b0;
     core_reset_cycle  = 0;
     stim_done         = 1'b0;
@@ -817,7 +932,7 @@ module tb_top;
 
     read_generator();
     stim_file = $fopen({gen_dir, "/adc.txt"}, "r");
-    check(stim_file != 0, {"no ADC stimulus in ", gen_dir});
+    score::check(stim_file != 0, {"no ADC stimulus in ", gen_dir});
     if (stim_file != 0) void'($fgets(figure, stim_file));
     figure = "";
     bring_up();
@@ -825,9 +940,9 @@ module tb_top;
     case (test_name)
       "smoke", "bittrue", "mer", "cfo": begin
         wait_frames(frames_wanted);
-        check(lock_count > 0, "lock never reached");
-        check(frames_delivered >= frames_wanted, $sformatf(
-              "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+        score::check(lock_count > 0, "lock never reached");
+        score::check(frames_delivered >= frames_wanted, $sformatf(
+                     "%0d of %0d frames delivered", frames_delivered, frames_wanted));
         if (test_name == "bittrue")
           figure = $sformatf(
               "top_bittrue: %0d frames delivered with the probes on", frames_delivered
@@ -864,9 +979,10 @@ module tb_top;
           reg_read(HFS_DROP_COUNT_OFFSET, value);
           $display("top_stall: stall of %.1f frames dropped %0d frames", stall_frames,
                    int'(value) - drops_before);
-          if (round == 0) check(int'(value) == drops_before, "a stall of 0.9 frame dropped frames");
+          if (round == 0)
+            score::check(int'(value) == drops_before, "a stall of 0.9 frame dropped frames");
           if (round == 2)
-            check(int'(value) > drops_before, "a stall of 2.2 frames dropped nothing");
+            score::check(int'(value) > drops_before, "a stall of 2.2 frames dropped nothing");
         end
 
         // A drop shows in the index only once the frame after it is delivered
@@ -879,23 +995,22 @@ module tb_top;
         wait_frames(2);
         reset_mid_traffic(test_name == "reset_core");
         wait_frames(2);
-        check(frames_delivered >= 4, "no frames delivered again after the reset");
+        score::check(frames_delivered >= 4, "no frames delivered again after the reset");
         figure = $sformatf(
             "top_%s: two whole frames again %.2f frames after the reset",
             test_name,
             real'(cycle - reset_cycle) / FRAME_CYCLES
         );
       end
-      "rotating", "mode_change", "false_lock": heads_scenario(figure);
-      "reset_values": large_reset_values(figure);
-      "registers": large_registers(figure);
-      "frontend": large_frontend(figure);
-      "moves": large_moves(figure);
-      "snapshot": large_snapshot_test(figure);
-      "channel_flag": large_channel_flag(figure);
-      "multipath", "fading", "echo_guard", "prepath_fade", "switch", "fade_all", "echo_beyond":
-      channel_test(figure);
-      default: check(1'b0, {"unknown test ", test_name});
+      "rotating", "mode_change", "false_lock", "reset_values", "registers", "frontend", "moves",
+          "snapshot", "channel_flag", "multipath", "fading", "echo_guard", "prepath_fade",
+          "switch", "fade_all", "echo_beyond", "echo_sweep", "mer_long", "prepath_strong",
+          "span_clean", "span_beyond": begin
+        scenario_started = 1'b1;
+        wait (scenario_finished);
+        figure = scenario_figure;
+      end
+      default: score::check(1'b0, {"unknown test ", test_name});
     endcase
     finish_test(figure);
   end

@@ -6,6 +6,7 @@ localparam int CHANNEL_LONG_ECHO = 8;
 
 int channel_file;
 int unsigned channel_heads;
+int unsigned channel_span_head;
 logic [31:0] channel_flags;
 logic [31:0] channel_losses;
 
@@ -17,6 +18,7 @@ task automatic channel_poll();
   reg_read(CHANNEL_LOSS_COUNT_OFFSET, channel_losses);
   reg_read(HFS_IRQ_STATUS_OFFSET, flags);
   channel_flags |= flags;
+  if (flags[CHANNEL_SPAN_WARN] && channel_span_head == 0) channel_span_head = channel_heads;
   $fwrite(channel_file, "%0d %0d %0d %0d %0d %0d %0d\n", cycle, channel_heads, state[2:0],
           $signed(state[26:16]), channel_losses, flags[13:0], irq);
 endtask
@@ -31,6 +33,18 @@ task automatic channel_serve();
     channel_heads = locked_events;
     channel_poll();
   end
+endtask
+
+// Symbols of the generator's lead-in before its first frame
+task automatic channel_lead(output int value);
+  int    file;
+  string key;
+  value = 0;
+  file  = $fopen({gen_dir, "/params.txt"}, "r");
+  score::check(file != 0, {"no generator parameters in ", gen_dir});
+  if (file == 0) return;
+  while ($fscanf(file, " %s", key) == 1) if (key == "lead") void'($fscanf(file, " %d", value));
+  $fclose(file);
 endtask
 
 // Until a time in frames since the core reset
@@ -48,13 +62,17 @@ endtask
 // Lock taken once and held, nothing dropped
 task automatic channel_check_held(input string when);
   logic [31:0] drops;
+  logic [31:0] false_locks;
   channel_poll();
   reg_read(HFS_DROP_COUNT_OFFSET, drops);
-  check(lock_count == 1, $sformatf("%0d locks %s", lock_count, when));
-  check(channel_losses == 0, $sformatf("LOSS_COUNT %0d %s", channel_losses, when));
-  check(was_locked, {"not locked ", when});
-  check(drops == 0 && frame_gaps == 0, $sformatf(
-        "%0d drops and %0d index gaps %s", drops, frame_gaps, when));
+  reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, false_locks);
+  score::check(lock_count == 1, $sformatf("%0d locks %s", lock_count, when));
+  score::check(lock_exits == 0, $sformatf("lock left %0d times %s", lock_exits, when));
+  score::check(channel_losses == 0, $sformatf("LOSS_COUNT %0d %s", channel_losses, when));
+  score::check(false_locks == 0, $sformatf("FALSE_LOCK_COUNT %0d %s", false_locks, when));
+  score::check(was_locked, {"not locked ", when});
+  score::check(drops == 0 && frame_gaps == 0, $sformatf(
+               "%0d drops and %0d index gaps %s", drops, frame_gaps, when));
 endtask
 
 // Wider search windows, the long-echo scan and the alias check, committed before lock
@@ -79,31 +97,47 @@ task automatic channel_configure();
     reg_read(HFS_COMMIT_STATUS_OFFSET, status);
     polls++;
   end while (status[0] && polls < 2000);
-  check(!status[0] && !status[8], $sformatf("second commit ended with status 0x%08h", status));
+  score::check(!status[0] && !status[8], $sformatf("second commit ended with status 0x%08h", status
+               ));
 endtask
 
 task automatic channel_test(output string figure);
   int              stop_frame;
+  int              span_heads;
+  real             return_frame;
+  int              lead;
+  longint          return_sample;
+  longint unsigned return_cycle;
+  longint unsigned first_valid;
   int              delivered;
   longint unsigned relock_cycle;
   if (!$value$plusargs("until=%d", stop_frame)) stop_frame = 0;
-  channel_file   = $fopen("top_channel.txt", "w");
-  channel_heads  = 0;
-  channel_flags  = '0;
-  channel_losses = '0;
+  channel_file      = $fopen("top_channel.txt", "w");
+  channel_heads     = 0;
+  channel_flags     = '0;
+  channel_losses    = '0;
+  channel_span_head = 0;
   $fwrite(channel_file, "# cycle heads state main_path losses flags irq\n");
   channel_configure();
 
   case (test_name)
     // Static paths, Rayleigh fading and echoes inside the guard
-    "multipath", "fading", "echo_guard": begin
+    "multipath", "fading", "echo_guard", "echo_sweep", "mer_long", "prepath_strong", "span_clean":
+    begin
       channel_frames(frames_wanted);
-      check(frames_delivered >= frames_wanted, $sformatf(
-            "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+      score::check(frames_delivered >= frames_wanted, $sformatf(
+                   "%0d of %0d frames delivered", frames_delivered, frames_wanted));
       channel_check_held("over the run");
-      check(!channel_flags[CHANNEL_LONG_ECHO], "long-echo flag raised with every path inside G");
-      if (test_name == "echo_guard")
-        check(channel_flags[CHANNEL_SPAN_WARN], "span warning never raised past the clean span");
+      score::check(!channel_flags[CHANNEL_LONG_ECHO],
+                   "long-echo flag raised with every path inside G");
+      if (test_name == "echo_guard" || test_name == "echo_sweep")
+        score::check(channel_flags[CHANNEL_SPAN_WARN],
+                     "span warning never raised past the clean span");
+      if (test_name == "span_clean")
+        score::check(!channel_flags[CHANNEL_SPAN_WARN], $sformatf(
+                     "span warning raised at locked head %0d with every path inside the clean span",
+                     channel_span_head
+                     ));
       figure = $sformatf(
           "top_%s: %0d frames delivered, lock held, %0d boundary moves",
           test_name,
@@ -125,38 +159,91 @@ task automatic channel_test(output string figure);
       );
     end
 
-    // A common fade and a short deep fade keep lock, a long one loses it
+    // A common fade and a short deep fade keep lock, a long one loses it. After the signal
+    // returns, the first valid frame must follow within 12 frames, as from a reset.
     "fade_all": begin
+      if (!$value$plusargs("return=%f", return_frame)) return_frame = 0.0;
+      channel_lead(lead);
+      return_sample = longint'((real'(lead) + return_frame * real'(heads_frame_symbols())) *
+                               ADC_PER_SYMBOL);
       channel_until(real'(stop_frame));
       channel_check_held("after the common fade and the short deep fade");
-      while (lock_count < 2 && !channel_expired()) channel_serve();
-      relock_cycle = cycle;
-      delivered    = frames_delivered;
-      channel_frames(frames_wanted);
+      return_cycle = 0;
+      relock_cycle = 0;
+      first_valid  = 0;
+      delivered    = 0;
+      while (!channel_expired() && (relock_cycle == 0 || frames_delivered - delivered <
+                                    frames_wanted)) begin
+        channel_serve();
+        if (return_cycle == 0 && stim_samples >= return_sample) return_cycle = cycle;
+        if (relock_cycle == 0 && lock_count >= 2) begin
+          relock_cycle = cycle;
+          delivered    = frames_delivered;
+        end
+        if (relock_cycle != 0 && first_valid == 0 && frames_delivered > delivered)
+          first_valid = frame_first_cycle;
+      end
       channel_poll();
-      check(channel_losses >= 1, "lock never lost in the long deep fade");
-      check(lock_count >= 2, $sformatf("%0d locks, no reacquisition", lock_count));
-      check(was_locked, "not locked again at the end");
-      check(frames_delivered - delivered >= frames_wanted, $sformatf(
-            "%0d frames delivered after the reacquisition", frames_delivered - delivered));
+      score::check(return_frame > 0.0 && return_cycle != 0,
+                   "the signal's return was never reached");
+      score::check(channel_losses >= 1, "lock never lost in the long deep fade");
+      score::check(lock_count >= 2, $sformatf("%0d locks, no reacquisition", lock_count));
+      score::check(was_locked, "not locked again at the end");
+      score::check(relock_cycle != 0 && frames_delivered - delivered >= frames_wanted, $sformatf(
+                   "%0d frames delivered after the reacquisition", frames_delivered - delivered));
+      score::check(
+          first_valid != 0 && first_valid >= return_cycle &&
+            first_valid - return_cycle <= 12 * FRAME_CYCLES,
+          $sformatf(
+          "first valid frame after the return %.2f frames after it (limit 12)",
+          first_valid == 0 ? -1.0 : real'(first_valid - return_cycle) / FRAME_CYCLES
+          ));
       if (lock_count < 2)
-        figure = $sformatf("top_fade_all: %0d losses and no second lock", channel_losses);
+        figure = $sformatf(
+            "top_fade_all: %0d losses and no second lock by frame %.2f, signal back at frame %.2f",
+            channel_losses,
+            real'(cycle - core_reset_cycle) / FRAME_CYCLES,
+            real'(return_cycle - core_reset_cycle) / FRAME_CYCLES
+        );
       else
         figure = $sformatf(
-            "top_fade_all: lock held through the short fade, %0d losses, relocked at frame %.2f",
+            "top_fade_all: %0d losses, relocked at frame %.2f, first valid frame %.2f frames after the signal's return at frame %.2f (limit 12)",
             channel_losses,
-            real'(relock_cycle - core_reset_cycle) / FRAME_CYCLES
+            real'(relock_cycle - core_reset_cycle) / FRAME_CYCLES,
+            first_valid == 0 ? -1.0 : real'(first_valid - return_cycle) / FRAME_CYCLES,
+            real'(return_cycle - core_reset_cycle) / FRAME_CYCLES
         );
+    end
+
+    // A path past the clean span is flagged within the stated number of locked heads
+    "span_beyond": begin
+      if (!$value$plusargs("span_heads=%d", span_heads)) span_heads = 2;
+      channel_frames(frames_wanted);
+      channel_check_held("with a path past the clean span");
+      score::check(channel_flags[CHANNEL_SPAN_WARN],
+                   "span warning never raised past the clean span");
+      score::check(
+          channel_span_head != 0 && channel_span_head <= span_heads, $sformatf(
+          "span warning first seen after locked head %0d, limit %0d", channel_span_head, span_heads
+          ));
+      score::check(!channel_flags[CHANNEL_LONG_ECHO],
+                   "long-echo flag raised with every path inside G");
+      figure = $sformatf(
+          "top_span_beyond: span warning after locked head %0d (limit %0d), %0d frames delivered",
+          channel_span_head,
+          span_heads,
+          frames_delivered
+      );
     end
 
     // A path past G is flagged and frames keep coming
     "echo_beyond": begin
       channel_frames(frames_wanted);
       channel_check_held("with an echo past G");
-      check(frames_delivered >= frames_wanted, $sformatf(
-            "%0d of %0d frames delivered", frames_delivered, frames_wanted));
-      check(channel_flags[CHANNEL_LONG_ECHO], "long-echo flag never raised");
-      check(irq, "irq low with the long-echo flag enabled");
+      score::check(frames_delivered >= frames_wanted, $sformatf(
+                   "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+      score::check(channel_flags[CHANNEL_LONG_ECHO], "long-echo flag never raised");
+      score::check(irq, "irq low with the long-echo flag enabled");
       figure = $sformatf(
           "top_echo_beyond: long-echo flag %0d, %0d frames delivered",
           channel_flags[CHANNEL_LONG_ECHO],
@@ -164,7 +251,7 @@ task automatic channel_test(output string figure);
       );
     end
 
-    default: check(1'b0, {"unknown channel test ", test_name});
+    default: score::check(1'b0, {"unknown channel test ", test_name});
   endcase
   $fclose(channel_file);
 endtask

@@ -69,8 +69,8 @@ task automatic heads_commit(input string what, output logic [31:0] status);
     reg_read(HFS_COMMIT_STATUS_OFFSET, status);
     polls++;
   end while (status[0] && polls < 2000);
-  check(!status[0], {what, ": commit still busy after 2000 polls"});
-  check(!status[8], $sformatf("%s: commit rejected, status 0x%08h", what, status));
+  score::check(!status[0], {what, ": commit still busy after 2000 polls"});
+  score::check(!status[8], $sformatf("%s: commit rejected, status 0x%08h", what, status));
 endtask
 
 // Head mode and table of another generator run into the shadow set and staging bank
@@ -117,12 +117,12 @@ task automatic heads_rotating(output string figure);
            first_frame_cycle == 0 ? -1 : longint'(first_frame_cycle - core_reset_cycle));
 
   while (!stim_done && cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES) serve(4096);
-  check(lock_count > 0, "lock never reached");
-  check(frames_delivered >= frames_wanted, $sformatf(
-        "%0d of %0d frames delivered", frames_delivered, frames_wanted));
+  score::check(lock_count > 0, "lock never reached");
+  score::check(frames_delivered >= frames_wanted, $sformatf(
+               "%0d of %0d frames delivered", frames_delivered, frames_wanted));
   if ($value$plusargs("wraps=%d", wraps_wanted))
-    check(heads_wraps >= wraps_wanted, $sformatf(
-          "%0d table wraps on the stream, %0d wanted", heads_wraps, wraps_wanted));
+    score::check(heads_wraps >= wraps_wanted, $sformatf(
+                 "%0d table wraps on the stream, %0d wanted", heads_wraps, wraps_wanted));
   figure = $sformatf(
       "top_rotating: seed %0d, %0d-entry table, first valid frame after %.3f frames, %0d delivered, %0d wraps",
       seed,
@@ -144,27 +144,29 @@ task automatic heads_quiet_commit();
   reg_read(HFS_LOSS_COUNT_OFFSET, losses);
   reg_read(HFS_DROP_COUNT_OFFSET, drops);
   gaps = frame_gaps;
-  check(was_locked, "not locked before the non-mode commit");
+  score::check(was_locked, "not locked before the non-mode commit");
   reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(40 << 8));
   reg_write(HFS_ACQ_LOSS_OFFSET, 32'(5) | 32'(2 << 8));
   heads_commit("non-mode commit", value);
-  check(value[2], "derived tables invalid after a non-mode commit");
+  score::check(value[2], "derived tables invalid after a non-mode commit");
   heads_mark(2);
 
   target = frames_delivered + 3;
   while (frames_delivered < target && cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
     begin
     serve(4096);
-    check(was_locked, $sformatf("lock lost after the non-mode commit (state %0d)", acq_state[2:0]));
+    score::check(was_locked, $sformatf(
+                 "lock lost after the non-mode commit (state %0d)", acq_state[2:0]));
   end
-  check(frames_delivered >= target, "fewer than 3 frames after the non-mode commit");
+  score::check(frames_delivered >= target, "fewer than 3 frames after the non-mode commit");
   reg_read(HFS_LOSS_COUNT_OFFSET, value);
-  check(value == losses, $sformatf("LOSS_COUNT %0d to %0d over the non-mode commit", losses, value
-        ));
+  score::check(value == losses, $sformatf(
+               "LOSS_COUNT %0d to %0d over the non-mode commit", losses, value));
   reg_read(HFS_DROP_COUNT_OFFSET, value);
-  check(value == drops, $sformatf("DROP_COUNT %0d to %0d over the non-mode commit", drops, value));
-  check(frame_gaps == gaps, $sformatf(
-        "frame index gaps %0d to %0d over the non-mode commit", gaps, frame_gaps));
+  score::check(value == drops, $sformatf(
+               "DROP_COUNT %0d to %0d over the non-mode commit", drops, value));
+  score::check(frame_gaps == gaps, $sformatf(
+               "frame index gaps %0d to %0d over the non-mode commit", gaps, frame_gaps));
 endtask
 
 // Mode commits at the seams between generator runs, half a frame ahead of each seam
@@ -184,7 +186,7 @@ task automatic heads_mode_change(output string figure);
   longint unsigned        commit_cycle;
   string                  relocks;
   file = $fopen({gen_dir, "/seams.txt"}, "r");
-  check(file != 0, {"no seams.txt in ", gen_dir});
+  score::check(file != 0, {"no seams.txt in ", gen_dir});
   if (file == 0) return;
   segments = 0;
   while (segments < MAX_SEGMENTS && $fscanf(
@@ -192,7 +194,7 @@ task automatic heads_mode_change(output string figure);
   ) == 2)
     segments++;
   $fclose(file);
-  check(segments >= 2, "fewer than two stimulus segments");
+  score::check(segments >= 2, "fewer than two stimulus segments");
   stream_broken = 1'b1;
   relocks       = "";
   heads_setup();
@@ -205,7 +207,7 @@ task automatic heads_mode_change(output string figure);
     while (stim_samples < seam[s-1] - lead &&
              cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
     serve(4096);
-    check(was_locked, $sformatf("not locked before the commit of segment %0d", s));
+    score::check(was_locked, $sformatf("not locked before the commit of segment %0d", s));
     reg_read(HFS_DROP_COUNT_OFFSET, drops);
     reg_read(HFS_MODE_DISCARD_COUNT_OFFSET, discards);
     gaps  = frame_gaps;
@@ -225,9 +227,9 @@ task automatic heads_mode_change(output string figure);
       serve(4096);
       if (delivered < 0 && lock_count > locks) delivered = frames_delivered;
     end
-    check(lock_count > locks, $sformatf("no relock after the commit of segment %0d", s));
-    check(delivered >= 0 && frames_delivered >= delivered + 3, $sformatf(
-          "fewer than 3 frames after the relock in segment %0d", s));
+    score::check(lock_count > locks, $sformatf("no relock after the commit of segment %0d", s));
+    score::check(delivered >= 0 && frames_delivered >= delivered + 3, $sformatf(
+                 "fewer than 3 frames after the relock in segment %0d", s));
     relocks = {relocks, $sformatf(" %.2f", real'(cycle - commit_cycle) / heads_frame_cycles())};
 
     // Every frame missing on the stream was dropped or discarded by the commit
@@ -240,15 +242,15 @@ task automatic heads_mode_change(output string figure);
     $display(
         "TOP: segment %0d: %0d index gaps, %0d drops, %0d discards, %0d held by the alias check",
         s, frame_gaps - gaps, drops, discards, held);
-    check(discards >= 1, $sformatf("the commit of segment %0d discarded nothing", s));
-    check(frame_gaps - gaps == int'(drops + discards) + held, $sformatf(
-          "segment %0d: %0d frames missing, %0d drops, %0d discards and %0d held counted",
-          s,
-          frame_gaps - gaps,
-          drops,
-          discards,
-          held
-          ));
+    score::check(discards >= 1, $sformatf("the commit of segment %0d discarded nothing", s));
+    score::check(frame_gaps - gaps == int'(drops + discards) + held, $sformatf(
+                 "segment %0d: %0d frames missing, %0d drops, %0d discards and %0d held counted",
+                 s,
+                 frame_gaps - gaps,
+                 drops,
+                 discards,
+                 held
+                 ));
   end
   figure = $sformatf(
       "top_mode_change: %0d mode commits, frames from commit to three new frames:%s",
@@ -288,12 +290,12 @@ task automatic heads_false_lock(output string figure);
   reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, false_locks);
 
   while (lock_count == 0 && cycle - core_reset_cycle <= limit) serve(4096);
-  check(lock_count == 1, "no lock with the NCO held");
+  score::check(lock_count == 1, "no lock with the NCO held");
   reg_read(HFS_TRK_CFO_OFFSET, value);
   residual = heads_residual_hz(cfo_hz, value);
   $display("TOP: held lock at cycle %0d, residual %.1f Hz", cycle, residual);
-  check(residual < -FRAME_RATE_HZ + 200.0 && residual > -FRAME_RATE_HZ - 200.0, $sformatf(
-        "held lock %.1f Hz off, not one frame rate", residual));
+  score::check(residual < -FRAME_RATE_HZ + 200.0 && residual > -FRAME_RATE_HZ - 200.0, $sformatf(
+               "held lock %.1f Hz off, not one frame rate", residual));
 
   // Release the hold and the bypass while locked, with the alias check still off
   reg_write(HFS_ACQ_COARSE_OFFSET, 32'(0) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
@@ -310,17 +312,17 @@ task automatic heads_false_lock(output string figure);
                real'(value[15:0]) * MER_DB_PER_LSB, real'(cycle - core_reset_cycle) / FRAME_CYCLES);
     end
   end
-  check(!was_locked, "the false lock was never dropped");
+  score::check(!was_locked, "the false lock was never dropped");
   heads_mark(3);
   $display("TOP: false lock dropped at cycle %0d (frame %.2f)", cycle,
            real'(cycle - core_reset_cycle) / FRAME_CYCLES);
   reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, value);
-  check(value == false_locks + 1, $sformatf(
-        "FALSE_LOCKS %0d to %0d over the drop", false_locks, value));
+  score::check(value == false_locks + 1, $sformatf(
+               "FALSE_LOCKS %0d to %0d over the drop", false_locks, value));
   reg_read(HFS_IRQ_STATUS_OFFSET, value);
-  check((value & HFS_IRQ_FALSE_LOCK) != 0, $sformatf(
-        "IRQ_STATUS 0x%08h without FALSE_LOCK after the drop", value));
-  check(irq, "irq low with FALSE_LOCK set and enabled");
+  score::check((value & HFS_IRQ_FALSE_LOCK) != 0, $sformatf(
+               "IRQ_STATUS 0x%08h without FALSE_LOCK after the drop", value));
+  score::check(irq, "irq low with FALSE_LOCK set and enabled");
   reg_write(HFS_IRQ_STATUS_OFFSET, HFS_IRQ_FALSE_LOCK);
 
   coarse_seen = 1'b0;
@@ -330,8 +332,8 @@ task automatic heads_false_lock(output string figure);
     if (acq_state[2:0] == 3'(HFS_ACQ_COARSE1) || acq_state[2:0] == 3'(HFS_ACQ_COARSE2))
       coarse_seen = 1'b1;
   end
-  check(coarse_seen, "no coarse stage between the drop and the relock");
-  check(lock_count > locks, "no relock after the false lock");
+  score::check(coarse_seen, "no coarse stage between the drop and the relock");
+  score::check(lock_count > locks, "no relock after the false lock");
   heads_mark(4);
 
   // Every locked estimate after the relock sits within a fraction of the frame rate
@@ -343,11 +345,11 @@ task automatic heads_false_lock(output string figure);
       reg_read(HFS_TRK_CFO_OFFSET, value);
       residual = heads_residual_hz(cfo_hz, value);
       if (residual > worst || -residual > worst) worst = residual < 0 ? -residual : residual;
-      check(residual < FRAME_RATE_HZ / 4 && residual > -FRAME_RATE_HZ / 4, $sformatf(
-            "residual %.1f Hz after the relock", residual));
+      score::check(residual < FRAME_RATE_HZ / 4 && residual > -FRAME_RATE_HZ / 4, $sformatf(
+                   "residual %.1f Hz after the relock", residual));
     end
   end
-  check(frames_delivered >= target, "fewer than 3 frames after the relock");
+  score::check(frames_delivered >= target, "fewer than 3 frames after the relock");
   figure = $sformatf(
       "top_false_lock: dropped at frame %.2f, worst residual %.1f Hz after the relock",
       real'(cycle - core_reset_cycle) / FRAME_CYCLES,
@@ -364,7 +366,7 @@ task automatic heads_scenario(output string figure);
     "rotating": heads_rotating(figure);
     "mode_change": heads_mode_change(figure);
     "false_lock": heads_false_lock(figure);
-    default: check(1'b0, {"unknown test ", test_name});
+    default: score::check(1'b0, {"unknown test ", test_name});
   endcase
   $fclose(heads_marks_file);
 endtask

@@ -6,7 +6,7 @@ task automatic large_refused_write(input logic [15:0] addr, input logic [31:0] v
   logic [31:0] unused;
   logic        error;
   apb_access(1'b1, addr, value, unused, error);
-  check(error, {what, " was not refused while the commit was busy"});
+  score::check(error, {what, " was not refused while the commit was busy"});
 endtask
 
 task automatic large_wait_idle(input int limit, output int polls);
@@ -17,13 +17,13 @@ task automatic large_wait_idle(input int limit, output int polls);
     polls++;
     if (status[0] && polls % 16 == 0) serve(2048);
   end while (status[0] && polls < limit);
-  check(!status[0], "commit still busy");
+  score::check(!status[0], "commit still busy");
 endtask
 
 task automatic large_irq_flag(input int bit_index, input string name);
   logic [31:0] value;
   reg_read(HFS_IRQ_STATUS_OFFSET, value);
-  check(value[bit_index], {name, " not raised by its cause"});
+  score::check(value[bit_index], {name, " not raised by its cause"});
   reg_write(HFS_IRQ_STATUS_OFFSET, 32'(1) << bit_index);
   reg_read(HFS_IRQ_STATUS_OFFSET, value);
   $display("TOP: %s checked and cleared", name);
@@ -35,7 +35,7 @@ task automatic large_irq_cleared(input int bit_index, input string name);
   logic [31:0] value;
   reg_write(HFS_IRQ_STATUS_OFFSET, 32'(1) << bit_index);
   reg_read(HFS_IRQ_STATUS_OFFSET, value);
-  check(!value[bit_index], {name, " still set after its write-one-to-clear"});
+  score::check(!value[bit_index], {name, " still set after its write-one-to-clear"});
 endtask
 
 logic [13:0] irq_seen;
@@ -55,7 +55,7 @@ task automatic large_load_resets();
   string line;
   if (!$value$plusargs("resets=%s", path)) path = "reset_values.txt";
   file = $fopen(path, "r");
-  check(file != 0, {"no reset values in ", path});
+  score::check(file != 0, {"no reset values in ", path});
   if (file == 0) return;
   got = $fgets(line, file);
   while (!$feof(
@@ -68,7 +68,7 @@ task automatic large_load_resets();
     reset_name.push_back(name);
   end
   $fclose(file);
-  check(reset_offset.size() > 700, $sformatf("%0d reset values read", reset_offset.size()));
+  score::check(reset_offset.size() > 700, $sformatf("%0d reset values read", reset_offset.size()));
 endtask
 
 // A core reset flushes the FIFO, so the flush it causes is counted once the ADC side answers
@@ -87,8 +87,9 @@ task automatic large_check_resets(input string when, input bit adc_live);
     reg_read(16'(reset_offset[n]), value);
     if (value != 32'(reset_value[n])) begin
       mismatches++;
-      check(1'b0, $sformatf(
-            "%s: %s reads 0x%08h, reset value 0x%08h", when, reset_name[n], value, reset_value[n]));
+      score::check(
+          1'b0, $sformatf(
+          "%s: %s reads 0x%08h, reset value 0x%08h", when, reset_name[n], value, reset_value[n]));
     end
   end
   $display("TOP: %s: %0d registers read, %0d differ from their reset values", when,
@@ -105,11 +106,11 @@ task automatic large_check_fe_status(input string when);
     reg_read(HFS_FE_GAIN_OFFSET + 16'(8 * a), gain);
     reg_read(HFS_FE_LEVEL_OFFSET + 16'(8 * a), level);
     if (a < A)
-      check(gain[11:0] == previous || gain[11:0] == agc_gain[a], $sformatf(
-            "%s: FE_GAIN %0d reads %0d, tuner word %0d", when, a, gain, agc_gain[a]));
+      score::check(gain[11:0] == previous || gain[11:0] == agc_gain[a], $sformatf(
+                   "%s: FE_GAIN %0d reads %0d, tuner word %0d", when, a, gain, agc_gain[a]));
     else
-      check(gain == 0 && level == 0, $sformatf(
-            "%s: antenna %0d not built reads %0h %0h", when, a, gain, level));
+      score::check(gain == 0 && level == 0, $sformatf(
+                   "%s: antenna %0d not built reads %0h %0h", when, a, gain, level));
   end
 endtask
 
@@ -118,7 +119,7 @@ task automatic large_reset_values(output string figure);
   logic        error;
   int          flushes;
   wait_frames(2);
-  check(lock_count > 0, "no lock before the core reset");
+  score::check(lock_count > 0, "no lock before the core reset");
 
   // Core reset alone while the ADC side keeps running
   @(negedge clk_core);
@@ -133,15 +134,15 @@ task automatic large_reset_values(output string figure);
   large_check_resets("after core reset", 1'b1);
   large_check_fe_status("after core reset");
   reg_read(HFS_FLUSH_COUNT_OFFSET, value);
-  check(value == 1, $sformatf("FLUSH_COUNT %0d after the flush of one core reset", value));
+  score::check(value == 1, $sformatf("FLUSH_COUNT %0d after the flush of one core reset", value));
   reg_read(HFS_IRQ_STATUS_OFFSET, value);
-  check(value == 32'(1 << 4), $sformatf("IRQ_STATUS 0x%08h after the flush of one core reset", value
-        ));
+  score::check(value == 32'(1 << 4), $sformatf(
+               "IRQ_STATUS 0x%08h after the flush of one core reset", value));
   reg_read(HFS_FLUSH_COUNT_OFFSET, value);
   flushes = int'(value);
   program_config();
   wait_frames(2);
-  check(lock_count > 1, "no lock after the core reset");
+  score::check(lock_count > 1, "no lock after the core reset");
 
   // ADC reset alone: the configuration stays, the ADC-side status restarts
   @(negedge clk_adc);
@@ -149,30 +150,31 @@ task automatic large_reset_values(output string figure);
   stream_broken = 1'b1;
   repeat (20) @(posedge clk_adc);
   for (int a = 0; a < A; a++)
-    check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]));
+    score::check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]
+                 ));
   @(negedge clk_adc);
   rst_adc_n = 1'b1;
   repeat (40) @(posedge clk_core);
   foreach (written[where]) begin
     reg_read(16'(where), value);
-    check(
+    score::check(
         value == written[where], $sformatf(
         "after ADC reset register 0x%04h reads 0x%08h, written 0x%08h", where, value, written[where]
         ));
   end
   for (int a = 0; a < A; a++) begin
     reg_read(HFS_FE_LEVEL_OFFSET + 16'(8 * a), value);
-    check(int'(value[15:0]) <= int'(railed[a]), $sformatf(
-          "after ADC reset SAT_COUNT %0d of antenna %0d above the %0d railed samples",
-          value[15:0],
-          a,
-          railed[a]
-          ));
+    score::check(int'(value[15:0]) <= int'(railed[a]), $sformatf(
+                 "after ADC reset SAT_COUNT %0d of antenna %0d above the %0d railed samples",
+                 value[15:0],
+                 a,
+                 railed[a]
+                 ));
   end
   large_check_fe_status("after ADC reset");
   reg_read(HFS_FLUSH_COUNT_OFFSET, value);
-  check(int'(value) == flushes + 1, $sformatf(
-        "FLUSH_COUNT %0d after one ADC reset from %0d", value, flushes));
+  score::check(int'(value) == flushes + 1, $sformatf(
+               "FLUSH_COUNT %0d after one ADC reset from %0d", value, flushes));
   wait_frames(2);
   figure = $sformatf(
       "top_reset_values: %0d registers read after power-on and core reset, frames again after the ADC reset",
@@ -194,8 +196,8 @@ task automatic large_frame_count(input int base, input string when);
     @(posedge clk_core);
   repeat (20) @(posedge clk_core);
   reg_read(HFS_FRAME_COUNT_OFFSET, value);
-  check(int'(value) == frames_delivered - base, $sformatf(
-        "%s: FRAME_COUNT %0d, %0d frames delivered", when, value, frames_delivered - base));
+  score::check(int'(value) == frames_delivered - base, $sformatf(
+               "%s: FRAME_COUNT %0d, %0d frames delivered", when, value, frames_delivered - base));
 endtask
 
 // CIR snapshot of every antenna against the tap beats of its head
@@ -215,18 +217,19 @@ task automatic large_snapshot();
       reg_read(HFS_SNAP_STATUS_OFFSET, status);
       polls++;
     end while (!status[2] && polls < 200);
-    check(status[2], $sformatf("snapshot of antenna %0d never done, status 0x%08h", a, status));
+    score::check(status[2], $sformatf("snapshot of antenna %0d never done, status 0x%08h", a, status
+                 ));
     key   = int'(status[31:16]) * 2 + a;
     count = int'(status[10:4]);
-    check(tap_count.exists(key) && tap_count[key] == count, $sformatf(
-          "snapshot of frame %0d antenna %0d holds %0d taps, the head had %0d",
-          status[31:16],
-          a,
-          count,
-          tap_count.exists(
-              key
-          ) ? tap_count[key] : -1
-          ));
+    score::check(tap_count.exists(key) && tap_count[key] == count, $sformatf(
+                 "snapshot of frame %0d antenna %0d holds %0d taps, the head had %0d",
+                 status[31:16],
+                 a,
+                 count,
+                 tap_count.exists(
+                     key
+                 ) ? tap_count[key] : -1
+                 ));
     for (int k = 0; k < CFG.cir_taps; k++) begin
       logic [31:0] pos;
       logic [31:0] re;
@@ -252,27 +255,27 @@ task automatic large_snapshot();
             )
         );
       if (k >= count)
-        check(pos == 0 && re == 0 && im == 0, $sformatf(
-              "snapshot entry %0d above the count %0d not zero", k, count));
+        score::check(pos == 0 && re == 0 && im == 0, $sformatf(
+                     "snapshot entry %0d above the count %0d not zero", k, count));
       else if (tap_count.exists(key))
-        check(int'($signed(pos[10:0])) == tap_pos[key][k] && int'($signed(re[17:0]
-              )) == tap_re[key][k] && int'($signed(im[17:0])) == tap_im[key][k], $sformatf(
-              "snapshot tap %0d of antenna %0d reads %0d %0d %0d, the head had %0d %0d %0d",
-              k,
-              a,
-              $signed(
-                  pos[10:0]
-              ),
-              $signed(
-                  re[17:0]
-              ),
-              $signed(
-                  im[17:0]
-              ),
-              tap_pos[key][k],
-              tap_re[key][k],
-              tap_im[key][k]
-              ));
+        score::check(int'($signed(pos[10:0])) == tap_pos[key][k] && int'($signed(re[17:0]
+                     )) == tap_re[key][k] && int'($signed(im[17:0])) == tap_im[key][k], $sformatf(
+                     "snapshot tap %0d of antenna %0d reads %0d %0d %0d, the head had %0d %0d %0d",
+                     k,
+                     a,
+                     $signed(
+                         pos[10:0]
+                     ),
+                     $signed(
+                         re[17:0]
+                     ),
+                     $signed(
+                         im[17:0]
+                     ),
+                     tap_pos[key][k],
+                     tap_re[key][k],
+                     tap_im[key][k]
+                     ));
     end
     $display("TOP: snapshot of frame %0d antenna %0d, %0d taps", status[31:16], a, count);
     large_irq_flag(12, "SNAP_DONE");
@@ -304,7 +307,7 @@ task automatic large_registers(output string figure);
 
   // Lock and clear every flag raised during the bring-up
   wait_frames(2);
-  check(lock_count > 0, "lock never reached");
+  score::check(lock_count > 0, "lock never reached");
   large_irq_flag(0, "LOCK_GAINED");
   large_irq_flag(10, "COMMIT_DONE");
   large_irq_flag(2, "FRAME_DONE");
@@ -320,21 +323,22 @@ task automatic large_registers(output string figure);
   large_refused_write(HFS_PHASE_STAGE_OFFSET, 32'(phase_state[0]), "staging write");
   large_refused_write(HFS_COMMIT_OFFSET, 1, "second commit request");
   reg_read(HFS_COMMIT_STATUS_OFFSET, status);
-  check(status[0] && (status[1] || int'(commits) > previous), $sformatf(
-        "COMMIT_STATUS 0x%08h while the commit waits for its boundary", status));
+  score::check(status[0] && (status[1] || int'(commits) > previous), $sformatf(
+               "COMMIT_STATUS 0x%08h while the commit waits for its boundary", status));
   large_wait_idle(4000, polls);
-  check(int'(commits) == previous + 1, $sformatf(
-        "%0d commits for one request", int'(commits) - previous));
-  check(commit_at_boundary && commit_locked && !commit_mode, $sformatf(
-        "locked commit applied %0d cycles after the request, boundary %0d, locked %0d, mode %0d",
-        commit_cycle - request_cycle,
-        commit_at_boundary,
-        commit_locked,
-        commit_mode
-        ));
+  score::check(int'(commits) == previous + 1, $sformatf(
+               "%0d commits for one request", int'(commits) - previous));
+  score::check(commit_at_boundary && commit_locked && !commit_mode, $sformatf(
+               "locked commit applied %0d cycles after the request, boundary %0d, locked %0d, mode %0d",
+               commit_cycle - request_cycle,
+               commit_at_boundary,
+               commit_locked,
+               commit_mode
+               ));
   frame = commit_frame;
   reg_read(HFS_EQ_CTRL_OFFSET, value);
-  check(value == (32'(2) | 32'(64 << 8)), $sformatf("EQ_CTRL 0x%08h after a refused write", value));
+  score::check(value == (32'(2) | 32'(64 << 8)), $sformatf(
+               "EQ_CTRL 0x%08h after a refused write", value));
   written[int'(HFS_EQ_CTRL_OFFSET)] = value;
   large_irq_flag(10, "COMMIT_DONE");
   large_irq_cleared(10, "COMMIT_DONE");
@@ -349,22 +353,25 @@ task automatic large_registers(output string figure);
   csi_new    = large_csi(frame + 1);
   $display("TOP: CSI scale 32 to 64 at the boundary of frame %0d: mean CSI %.1f, %.1f, %.1f",
            frame, csi_before, csi_old, csi_new);
-  check(csi_before > 0 && csi_old > 0 && csi_new > 0, "frames around the commit not delivered");
-  check(csi_old < 1.2 * csi_before && csi_old > 0.8 * csi_before, $sformatf(
-        "frame %0d of the boundary already changed its CSI", frame));
-  check(csi_new > 1.6 * csi_old, $sformatf("frame %0d after the boundary kept its CSI", frame + 1));
+  score::check(csi_before > 0 && csi_old > 0 && csi_new > 0,
+               "frames around the commit not delivered");
+  score::check(csi_old < 1.2 * csi_before && csi_old > 0.8 * csi_before, $sformatf(
+               "frame %0d of the boundary already changed its CSI", frame));
+  score::check(csi_new > 1.6 * csi_old, $sformatf(
+               "frame %0d after the boundary kept its CSI", frame + 1));
   large_frame_count(base, "after the commit");
 
   // Updates due at their own symbol are all skipped and counted as missed deadlines
   owed   = int'(updates_owed);
   issued = int'(updates_issued);
   serve(FRAME_CYCLES);
-  check(int'(updates_owed) - owed > 0 && int'(updates_owed) - owed == int'(updates_issued) - issued,
-        $sformatf(
-        "%0d updates owed and %0d issued in a locked frame",
-        int'(updates_owed) - owed,
-        int'(updates_issued) - issued
-        ));
+  score::check(
+      int'(updates_owed) - owed > 0 && int'(updates_owed) - owed == int'(updates_issued) - issued,
+      $sformatf(
+      "%0d updates owed and %0d issued in a locked frame",
+      int'(updates_owed) - owed,
+      int'(updates_issued) - issued
+      ));
   reg_read(HFS_DEADLINE_COUNT_OFFSET, value);
   deadlines = int'(value);
   owed      = int'(updates_owed);
@@ -381,9 +388,9 @@ task automatic large_registers(output string figure);
   reg_read(HFS_DEADLINE_COUNT_OFFSET, value);
   count = (int'(updates_owed) - owed) - (int'(updates_issued) - issued) + int'(coarse_skips) - skips;
   $display("TOP: %0d deadline misses counted, %0d updates skipped", int'(value) - deadlines, count);
-  check(count > 0, "no update skipped with an apply offset of 0");
-  check(int'(value) - deadlines == count, $sformatf(
-        "DEADLINE_COUNT rose by %0d, %0d updates skipped", int'(value) - deadlines, count));
+  score::check(count > 0, "no update skipped with an apply offset of 0");
+  score::check(int'(value) - deadlines == count, $sformatf(
+               "DEADLINE_COUNT rose by %0d, %0d updates skipped", int'(value) - deadlines, count));
   large_irq_flag(6, "DEADLINE_MISS");
   large_irq_cleared(6, "DEADLINE_MISS");
   large_irq_flag(10, "COMMIT_DONE");
@@ -404,9 +411,9 @@ task automatic large_registers(output string figure);
   reg_read(HFS_DROP_COUNT_OFFSET, value);
   $display("TOP: stall of 2.2 frames dropped %0d frames, %0d index gaps", int'(value) - drops,
            frame_gaps);
-  check(int'(value) > drops, "a stall of 2.2 frames dropped nothing");
-  check(int'(value) == frame_gaps, $sformatf(
-        "DROP_COUNT %0d against %0d index gaps", value, frame_gaps));
+  score::check(int'(value) > drops, "a stall of 2.2 frames dropped nothing");
+  score::check(int'(value) == frame_gaps, $sformatf(
+               "DROP_COUNT %0d against %0d index gaps", value, frame_gaps));
   large_irq_flag(3, "FRAME_DROP");
   large_frame_count(base, "after the drops");
 
@@ -420,17 +427,17 @@ task automatic large_registers(output string figure);
     serve(8192);
     polls++;
   end while (acq_state[2:0] == ACQ_LOCKED && polls < 400);
-  check(acq_state[2:0] != ACQ_LOCKED, "lock kept without a signal");
+  score::check(acq_state[2:0] != ACQ_LOCKED, "lock kept without a signal");
   large_irq_flag(1, "LOCK_LOST");
   reg_read(HFS_LOSS_COUNT_OFFSET, value);
-  check(int'(value) == losses + 1, $sformatf("LOSS_COUNT %0d after one loss from %0d", value, losses
-        ));
+  score::check(int'(value) == losses + 1, $sformatf(
+               "LOSS_COUNT %0d after one loss from %0d", value, losses));
   previous = int'(commits);
   reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
   request_cycle = longint'(cycle);
   reg_write(HFS_COMMIT_OFFSET, 1);
   large_wait_idle(20, polls);
-  check(
+  score::check(
       int'(commits) == previous + 1 && !commit_at_boundary && !commit_locked &&
         commit_cycle - longint'(request_cycle) < 24,
       $sformatf(
@@ -446,14 +453,15 @@ task automatic large_registers(output string figure);
   reg_write(HFS_COMMIT_OFFSET, 1);
   large_wait_idle(20, polls);
   reg_read(HFS_COMMIT_STATUS_OFFSET, status);
-  check(status[8] && status[9], $sformatf("degree 5 commit not rejected, status 0x%08h", status));
+  score::check(status[8] && status[9], $sformatf(
+               "degree 5 commit not rejected, status 0x%08h", status));
   large_irq_flag(11, "CONFIG_ERROR");
   large_irq_cleared(11, "CONFIG_ERROR");
   reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
   reg_write(HFS_COMMIT_OFFSET, 1);
   large_wait_idle(20, polls);
   reg_read(HFS_COMMIT_STATUS_OFFSET, status);
-  check(!status[8], $sformatf("restored mode rejected, status 0x%08h", status));
+  score::check(!status[8], $sformatf("restored mode rejected, status 0x%08h", status));
   adc_quiet = 1'b0;
   while (acq_state[2:0] != ACQ_LOCKED && cycle - core_reset_cycle <= longint'(max_frames) *
          FRAME_CYCLES)
@@ -475,20 +483,20 @@ task automatic large_registers(output string figure);
   rst_adc_n = 1'b1;
   serve(FRAME_CYCLES / 8);
   reg_read(HFS_FLUSH_COUNT_OFFSET, value);
-  check(int'(value) == previous + 1, $sformatf(
-        "FLUSH_COUNT %0d after one ADC reset from %0d", value, previous));
+  score::check(int'(value) == previous + 1, $sformatf(
+               "FLUSH_COUNT %0d after one ADC reset from %0d", value, previous));
   large_irq_flag(4, "FIFO_FLUSH");
 
   // An ADC clock four times too fast fills the FIFO
   reg_read(HFS_OVERFLOW_COUNT_OFFSET, value);
-  check(value == 0, $sformatf("OVERFLOW_COUNT %0d at the nominal clock", value));
+  score::check(value == 0, $sformatf("OVERFLOW_COUNT %0d at the nominal clock", value));
   adc_half = ADC_HALF / 4;
   repeat (2000) @(posedge clk_adc);
   adc_half = ADC_HALF;
   repeat (100) @(posedge clk_adc);
   reg_read(HFS_OVERFLOW_COUNT_OFFSET, value);
   $display("TOP: %0d samples lost to overflow with a fourfold ADC clock", value);
-  check(value > 0, "no overflow counted with a fourfold ADC clock");
+  score::check(value > 0, "no overflow counted with a fourfold ADC clock");
   large_irq_flag(5, "FIFO_OVERFLOW");
   large_irq_cleared(2, "FRAME_DONE");
   figure = $sformatf("top_registers: interrupt flags raised and cleared 0x%04h", irq_seen);
@@ -519,13 +527,13 @@ task automatic large_level_step(input real step_db);
     ideal = large_agc_ideal(a);
     $display("TOP: antenna %0d gain word %0d 16 blocks after the step, ideal %.1f", a, agc_gain[a],
              ideal);
-    check(real'(agc_gain[a]) > ideal - 32.0 && real'(agc_gain[a]) < ideal + 32.0, $sformatf(
-          "antenna %0d gain word %0d 16 blocks after a %.0f dB step, ideal %.1f",
-          a,
-          agc_gain[a],
-          step_db,
-          ideal
-          ));
+    score::check(real'(agc_gain[a]) > ideal - 32.0 && real'(agc_gain[a]) < ideal + 32.0, $sformatf(
+                 "antenna %0d gain word %0d 16 blocks after a %.0f dB step, ideal %.1f",
+                 a,
+                 agc_gain[a],
+                 step_db,
+                 ideal
+                 ));
   end
   worst = 0.0;
   repeat (64) begin
@@ -534,8 +542,9 @@ task automatic large_level_step(input real step_db);
       ideal = large_agc_ideal(a);
       if (real'(agc_gain[a]) - ideal > worst) worst = real'(agc_gain[a]) - ideal;
       if (ideal - real'(agc_gain[a]) > worst) worst = ideal - real'(agc_gain[a]);
-      check(real'(agc_gain[a]) > ideal - 32.0 && real'(agc_gain[a]) < ideal + 32.0, $sformatf(
-            "antenna %0d gain word %0d left the ideal %.1f after settling", a, agc_gain[a], ideal));
+      score::check(
+          real'(agc_gain[a]) > ideal - 32.0 && real'(agc_gain[a]) < ideal + 32.0, $sformatf(
+          "antenna %0d gain word %0d left the ideal %.1f after settling", a, agc_gain[a], ideal));
     end
   end
   $display("TOP: gain word within %.1f codes of the ideal over the next 64 blocks", worst);
@@ -550,8 +559,8 @@ task automatic large_check_saturation();
     reg_read(HFS_FE_LEVEL_OFFSET + 16'(8 * a), value);
     $display("TOP: antenna %0d saturation count %0d, railed samples %0d", a, value[15:0],
              railed[a]);
-    check(longint'(value[15:0]) == railed[a] % 65536, $sformatf(
-          "SAT_COUNT %0d of antenna %0d, %0d railed samples", value[15:0], a, railed[a]));
+    score::check(longint'(value[15:0]) == railed[a] % 65536, $sformatf(
+                 "SAT_COUNT %0d of antenna %0d, %0d railed samples", value[15:0], a, railed[a]));
   end
   adc_quiet = 1'b0;
 endtask
@@ -578,7 +587,7 @@ task automatic large_frontend(output string figure);
 
   // The frame in output at the settling cycle started before it, so one more is taken
   wait_frames(wanted + 1);
-  check(frames_delivered >= wanted, $sformatf("%0d frames delivered", frames_delivered));
+  score::check(frames_delivered >= wanted, $sformatf("%0d frames delivered", frames_delivered));
 
   file = $fopen("top_settled.txt", "w");
   $fwrite(file, "# cycle\n%0d\n", settled);
@@ -598,7 +607,7 @@ task automatic large_moves(output string figure);
   logic [31:0] value;
   int          first;
   wait_frames(1);
-  check(lock_count > 0, "lock never reached");
+  score::check(lock_count > 0, "lock never reached");
   reg_write(HFS_IRQ_STATUS_OFFSET, 32'(1 << 9) | 32'(1 << 13));
   move_log_hold = 1'b1;
   poll_status();
@@ -606,10 +615,10 @@ task automatic large_moves(output string figure);
   while (int'(moves_seen) < first + 10 && cycle - core_reset_cycle <= longint'(max_frames) *
          FRAME_CYCLES)
     serve(4096);
-  check(int'(moves_seen) >= first + 10, $sformatf(
-        "%0d boundary moves while the log was held", int'(moves_seen) - first));
+  score::check(int'(moves_seen) >= first + 10, $sformatf(
+               "%0d boundary moves while the log was held", int'(moves_seen) - first));
   reg_read(HFS_MOVE_LEVEL_OFFSET, value);
-  check(value[3:0] == 8, $sformatf("MOVE_LEVEL %0d with the log held", value[3:0]));
+  score::check(value[3:0] == 8, $sformatf("MOVE_LEVEL %0d with the log held", value[3:0]));
   moves_lost = int'(moves_seen) - moves_logged - int'(value[3:0]);
   $display("TOP: %0d moves while the log was held, %0d lost", int'(moves_seen) - first, moves_lost);
   large_irq_flag(9, "BOUNDARY_MOVE");
@@ -628,7 +637,7 @@ task automatic large_channel_flag(output string figure);
   if (!$value$plusargs("flag=%d", flag)) flag = 7;
   if (!$value$plusargs("flag_name=%s", name)) name = "SPAN_WARN";
   wait_frames(3);
-  check(lock_count > 0, "lock never reached");
+  score::check(lock_count > 0, "lock never reached");
   large_irq_flag(flag, name);
   large_irq_cleared(flag, name);
   figure = $sformatf("top_irq: %s raised by the channel and cleared", name);
@@ -636,7 +645,7 @@ endtask
 
 task automatic large_snapshot_test(output string figure);
   wait_frames(1);
-  check(lock_count > 0, "lock never reached");
+  score::check(lock_count > 0, "lock never reached");
   large_snapshot();
   figure = "top_snapshot: snapshot of every antenna read over APB";
 endtask

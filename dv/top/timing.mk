@@ -21,5 +21,6 @@ $(eval $(call top_mer_case,top_mer_sco50_t50,46,50,0.5))
 $(eval $(call top_mer_case,top_mer_sco100_t00,47,100,0))
 $(eval $(call top_mer_case,top_mer_sco100_t25,48,100,0.25))
 $(eval $(call top_mer_case,top_mer_sco100_t50,49,100,0.5))
+$(eval $(call top_mer_case,top_mer_scom100_t50,50,-100,0.5))
 
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TIMING_TESTS))): $(MODEL_TOOLS)

@@ -453,10 +453,10 @@ static int eval_rotating(const char *name, const char *dir, int seeds, char **na
     delivered += res.delivered;
     if (loaded && cycles >= 0 && frames <= 12.0 && passed && !errors) within++;
   }
-  printf("%s: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20), %d of %d "
+  printf("%s: first valid frame within 12 frames in %d of %d seeds (limit 95%%, %d), %d of %d "
          "delivered frames wrong\n",
-         name, within, seeds, bad_frames, delivered);
-  return verdict(seeds == 20 && within >= 19 && bad_frames == 0, name);
+         name, within, seeds, (19 * seeds + 19) / 20, bad_frames, delivered);
+  return verdict(seeds >= 20 && 20 * within >= 19 * seeds && bad_frames == 0, name);
 }
 
 // Summed MER of delivered frames mapped to generated frames, optionally only those that
@@ -635,6 +635,71 @@ static int channel_mer(const char *run, int wanted, double *loss) {
   return *loss <= 0.25;
 }
 
+// Every delivered frame: it must match the generated frame its index points to, and the MER
+// over all of them is held against the double model on the same frames
+static int channel_every(const char *run, int wanted) {
+  char gen[960];
+  hfs_vec_t carriers, sent, ref;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt"))
+    return 0;
+  if (delivered_frames(&carriers, &got) < wanted) {
+    printf("%s: %d frames delivered, %d needed\n", run, got.count, wanted);
+    return 0;
+  }
+  int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
+  double signal = 0, error = 0, ref_error = 0;
+  int ref_frames = 0, misplaced = 0;
+  for (int n = 0; n < got.count; n++) {
+    int g = base + (int)(uint16_t)(got.index[n] - got.index[0]);
+    if (g >= frames_sent) {
+      printf("%s: delivered frame %d beyond the stimulus\n", run, got.index[n]);
+      return 0;
+    }
+    int best = -1;
+    double best_mer = -1e9, s, e;
+    for (int k = 0; k < frames_sent; k++) {
+      frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, k, &s, &e);
+      double mer = 10.0 * log10(s / (e > 0 ? e : 1e-30));
+      if (mer > best_mer) {
+        best_mer = mer;
+        best = k;
+      }
+    }
+    if (best != g) {
+      printf("frame %d: index points to generated frame %d, carriers match frame %d\n",
+             got.index[n], g, best);
+      misplaced++;
+    }
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    signal += s;
+    error += e;
+    double frame_ref = 0;
+    int covered = 0;
+    for (long r = 0; r < ref.records; r++)
+      if (hfs_vec_at(&ref, r, 0) == g) {
+        frame_ref = hfs_vec_at(&ref, r, 1) / 1000.0;
+        ref_error += pow(10.0, -frame_ref / 10.0);
+        ref_frames++;
+        covered++;
+      }
+    printf("frame %d (generated %d): MER %.3f dB, double model %.3f dB\n", got.index[n], g,
+           10.0 * log10(s / e), covered ? frame_ref : 0.0);
+  }
+  if (ref_frames != got.count) {
+    printf("%s: the double model covers %d of the %d delivered frames\n", run, ref_frames,
+           got.count);
+    return 0;
+  }
+  double mer = 10.0 * log10(signal / error), ref_mer = -10.0 * log10(ref_error / ref_frames);
+  printf("%s: MER %.3f dB, double model %.3f dB, loss %.3f dB over all %d delivered frames "
+         "(limit 0.25), %d at a wrong index\n",
+         run, mer, ref_mer, ref_mer - mer, got.count, misplaced);
+  return ref_mer - mer <= 0.25 && misplaced == 0;
+}
+
 // Boundary displacement since lock, in symbols, from the frame events
 typedef struct {
   int count;
@@ -796,6 +861,7 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     ok = channel_cfo(run) && ok;
     double loss = 0;
     if (strcmp(kind, "mer") == 0) ok = channel_mer(run, wanted, &loss) && ok;
+    if (strcmp(kind, "every") == 0) ok = channel_every(run, wanted) && ok;
     if (strcmp(kind, "prepath") == 0) ok = channel_prepath(run, wanted) && ok;
     if (strcmp(kind, "switch") == 0) ok = channel_switch(run, wanted) && ok;
     printf("seed %s: %s\n", names[s], ok ? "passed" : "failed");
@@ -882,6 +948,6 @@ int main(int argc, char **argv) {
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
-                  "       channel DIR mer|prepath|switch|none N SEED...\n");
+                  "       channel DIR mer|every|prepath|switch|none N SEED...\n");
   return 2;
 }

@@ -33,6 +33,22 @@ package top_tb_pkg;
   int unsigned coarse_results = 0;
   int unsigned coarse_skips = 0;
 
+  // Check tally. Its method is compiled once, where a module task would be copied into every
+  // caller of the testbench's main thread.
+  class score;
+    static int checks = 0;
+    static int failures = 0;
+    static longint unsigned cycle = 0;
+
+    static function void check(input bit ok, input string what);
+      checks++;
+      if (!ok) begin
+        failures++;
+        if (failures <= 20) $display("TOP-CHECK FAIL at cycle %0d: %s", cycle, what);
+      end
+    endfunction
+  endclass
+
   // Register offsets, named as in the register header
   localparam logic [15:0] HFS_ID_OFFSET = 16'h0000;
   localparam logic [15:0] HFS_COMMIT_OFFSET = 16'h0008;
