@@ -258,105 +258,59 @@ module hfs_acq_echo
       .out_pass_adapt(power_adapt)
   );
 
-  // Near rank: the strongest passing lags, each kept with its partner lag
-  logic                               far_rank;
-  logic                               third_rank;
-  logic [      1:0]                   rank;
-  logic [SLOTS-1:0]                   slot_valid;
-  logic [SLOTS-1:0][       LAG_W-1:0] slot_partner;
-  logic [SLOTS-1:0][PEAK_POWER_W-1:0] slot_power;
-  logic [SLOTS-1:0]                   slot_stays;
-  logic [LAG_W-1:0]                   partner;
-  logic                               offer;
+  // Near rank, and at L = 255 the far rank for the third: the strongest passing lags
+  logic             far_rank;
+  logic             third_rank;
+  logic [      1:0] rank;
+  logic [LAG_W-1:0] partner;
+  logic             offer;
+  logic             far_offer;
+  logic [SLOTS-1:0] near_holds;
+  logic [SLOTS-1:0] far_holds;
 
   assign far_rank   = (rank == 2'd1);
   assign third_rank = (rank == 2'd2);
   assign offer      = power_valid && (rank == 2'd0) && power_pass;
+  assign far_offer  = power_valid && far_rank && power_pass && cycle_three_ranks;
   assign partner    = LAG_W'(WIDE_W'(power_rsp.lag) + cycle_len);
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_stays
-    assign slot_stays[s] = slot_valid[s] && (slot_power[s] >= power);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rank       <= '0;
-      slot_valid <= '0;
+      rank <= '0;
     end else if (clear || head_taken) begin
-      rank       <= '0;
-      slot_valid <= '0;
-    end else begin
-      if (power_valid && power_rsp.last) begin
-        rank <= rank + 2'd1;
-      end
-      if (offer) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (!slot_stays[s]) begin
-            slot_valid[s] <= (s == 0) ? 1'b1 : (slot_stays[s-1] || slot_valid[s-1]);
-          end
-        end
-      end
+      rank <= '0;
+    end else if (power_valid && power_rsp.last) begin
+      rank <= rank + 2'd1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (offer) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!slot_stays[s]) begin
-          if ((s == 0) || slot_stays[s-1]) begin
-            slot_power[s]   <= power;
-            slot_partner[s] <= partner;
-          end else begin
-            slot_power[s]   <= slot_power[s-1];
-            slot_partner[s] <= slot_partner[s-1];
-          end
-        end
-      end
-    end
-  end
+  hfs_acq_echo_rank #(
+      .SLOTS(SLOTS)
+  ) u_near_rank (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear || head_taken),
+      .offer      (offer),
+      .power      (power),
+      .partner    (partner),
+      .probe_lag  (LAG_W'(power_rsp.lag)),
+      .probe_power(power),
+      .holds      (near_holds)
+  );
 
-  // Far rank at L = 255: its passing lags are kept the same way for the third rank
-  logic [SLOTS-1:0]                   far_valid;
-  logic [SLOTS-1:0][       LAG_W-1:0] far_partner;
-  logic [SLOTS-1:0][PEAK_POWER_W-1:0] far_power;
-  logic [SLOTS-1:0]                   far_stays;
-  logic                               far_offer;
-
-  assign far_offer = power_valid && far_rank && power_pass && cycle_three_ranks;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_far_stays
-    assign far_stays[s] = far_valid[s] && (far_power[s] >= power);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      far_valid <= '0;
-    end else if (clear || head_taken) begin
-      far_valid <= '0;
-    end else if (far_offer) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!far_stays[s]) begin
-          far_valid[s] <= (s == 0) ? 1'b1 : (far_stays[s-1] || far_valid[s-1]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (far_offer) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (!far_stays[s]) begin
-          if ((s == 0) || far_stays[s-1]) begin
-            far_power[s]   <= power;
-            far_partner[s] <= partner;
-          end else begin
-            far_power[s]   <= far_power[s-1];
-            far_partner[s] <= far_partner[s-1];
-          end
-        end
-      end
-    end
-  end
+  hfs_acq_echo_rank #(
+      .SLOTS(SLOTS)
+  ) u_far_rank (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear || head_taken),
+      .offer      (far_offer),
+      .power      (power),
+      .partner    (partner),
+      .probe_lag  (LAG_W'(power_rsp.lag)),
+      .probe_power(power),
+      .holds      (far_holds)
+  );
 
   // Third rank: each beat against its far partner
   logic                    third_valid;
@@ -375,13 +329,10 @@ module hfs_acq_echo
   end
 
   always_ff @(posedge clk) begin
-    third_last <= power_rsp.last;
-    third_lag  <= power_rsp.lag;
-    third_pass <= power_pass;
-    for (int s = 0; s < SLOTS; s++) begin
-      third_far_holds[s] <= far_valid[s] && (far_partner[s] == LAG_W'(power_rsp.lag))
-          && (far_power[s] >= power);
-    end
+    third_last      <= power_rsp.last;
+    third_lag       <= power_rsp.lag;
+    third_pass      <= power_pass;
+    third_far_holds <= far_holds;
   end
 
   assign third_wins = third_valid && third_pass && (third_far_holds == '0);
@@ -402,13 +353,10 @@ module hfs_acq_echo
   end
 
   always_ff @(posedge clk) begin
-    pair_last <= power_rsp.last;
-    pair_lag  <= power_rsp.lag;
-    pair_pass <= power_pass;
-    for (int s = 0; s < SLOTS; s++) begin
-      pair_near_wins[s] <= slot_valid[s] && (slot_partner[s] == LAG_W'(power_rsp.lag))
-          && (slot_power[s] >= power);
-    end
+    pair_last      <= power_rsp.last;
+    pair_lag       <= power_rsp.lag;
+    pair_pass      <= power_pass;
+    pair_near_wins <= near_holds;
   end
 
   // Findings of the cycle

@@ -15,8 +15,9 @@ module hfs_chest
     input logic clk,
     input logic rst_n,
 
-    input hfs_chest_cfg_t                cfg,
-    input logic           [MARGIN_W-1:0] margin,
+    input hfs_chest_cfg_t                  cfg,
+    input logic           [  MARGIN_W-1:0] margin,
+    input logic           [PN_MAX_DEG-1:0] pn_taps,
 
     // Frame events
     input logic             frame_valid,
@@ -24,6 +25,10 @@ module hfs_chest
     input logic             long_echo,
     input logic             span_echo,
     input hfs_echo_far_t    far_paths,
+
+    // Chip state of every CIR request taken by the correlator
+    input logic                  cir_req_valid,
+    input logic [PN_MAX_DEG-1:0] cir_req_state,
 
     // Correlator beats
     input logic                        corr_rsp_valid,
@@ -45,11 +50,12 @@ module hfs_chest
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned ROTATE_CYCLES = ECHO_FAR_SLOTS + 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_WRITE,
-    ST_PROCESS,
+    ST_PHASE,
     ST_ROTATE,
+    ST_PROCESS,
     ST_START,
     ST_OUTPUT,
     ST_FAR,
@@ -72,6 +78,7 @@ module hfs_chest
   logic           [      ANTENNAS-1:0] lane_ready;
   logic           [      ANTENNAS-1:0] lane_idle;
   logic           [      ANTENNAS-1:0] lane_done;
+  logic           [      ANTENNAS-1:0] lane_phase_valid;
   logic           [      ANTENNAS-1:0] out_start;
   logic                                antenna;
   logic                                beat_valid;
@@ -140,6 +147,17 @@ module hfs_chest
     end
   end
 
+  // Chip state of the latest CIR request; the next one comes a frame later
+  logic [PN_MAX_DEG-1:0] cir_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cir_state <= '0;
+    end else if (cir_req_valid) begin
+      cir_state <= cir_req_state;
+    end
+  end
+
   // Pass control
 
   assign cir_beat = corr_rsp_valid && (corr_rsp.pass == HFS_PASS_CIR);
@@ -174,22 +192,27 @@ module hfs_chest
           ST_IDLE:  ;
           ST_WRITE: begin
             if (complete) begin
-              state       <= ST_PROCESS;
+              state       <= (far_kept != '0) ? ST_PHASE : ST_PROCESS;
               mode_used   <= mode_pass;
               margin_used <= margin_pass;
+              rotate_step <= '0;
             end
           end
-          ST_PROCESS: begin
-            if (&lane_ready) begin
-              state       <= (far_kept != '0) ? ST_ROTATE : ST_START;
-              antenna     <= 1'b0;
-              rotate_step <= '0;
+          ST_PHASE: begin
+            if (&lane_phase_valid) begin
+              state <= ST_ROTATE;
             end
           end
           ST_ROTATE: begin
             rotate_step <= rotate_step + 3'd1;
             if (rotate_step == 3'(ROTATE_CYCLES - 1)) begin
-              state <= ST_START;
+              state <= ST_PROCESS;
+            end
+          end
+          ST_PROCESS: begin
+            if (&lane_ready) begin
+              state   <= ST_START;
+              antenna <= 1'b0;
             end
           end
           ST_START: state <= ST_OUTPUT;
@@ -397,8 +420,13 @@ module hfs_chest
         .tap_limit  (lane_limit),
         .move       (move_sum),
         .restart    (restart),
+        .residual   ((send_now != '0) || span_echo),
+        .chip_taps  (pn_taps),
+        .chip_state (cir_state),
         .image_valid(image_valid),
         .image_index(image_index),
+        .far_ready  (state == ST_PROCESS),
+        .far_value  (far_value[a]),
         .beat_valid (beat_valid),
         .beat_index (beat_index),
         .beat_re    (beat_value[a].re),
@@ -415,6 +443,7 @@ module hfs_chest
         .tap_count  (lane_count[a]),
         .span_warn  (lane_span[a]),
         .idle       (lane_idle[a]),
+        .phase_valid(lane_phase_valid[a]),
         .phase_re   (lane_phase_re[a]),
         .phase_im   (lane_phase_im[a])
     );

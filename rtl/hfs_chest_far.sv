@@ -39,16 +39,6 @@ module hfs_chest_far
     return tap_t'(wide);
   endfunction
 
-  function automatic tap_t scale_beat(input logic signed [CORR_ACC_W-1:0] raw, input logic nine);
-    logic signed [CORR_ACC_W:0] rounded;
-    if (nine) begin
-      rounded = ((CORR_ACC_W + 1)'(raw) + (CORR_ACC_W + 1)'(64)) >>> 7;
-    end else begin
-      rounded = ((CORR_ACC_W + 1)'(raw) + (CORR_ACC_W + 1)'(32)) >>> 6;
-    end
-    return sat_tap(36'(rounded));
-  endfunction
-
   // rnd(fresh - old, shift)
   function automatic logic signed [CIR_W+1:0] update(input tap_t old, input tap_t fresh,
                                                      input logic [3:0] shift);
@@ -79,6 +69,17 @@ module hfs_chest_far
   tap_t                             slot_old_re;
   tap_t                             slot_old_im;
 
+  tap_t                             beat_tap_re;
+  tap_t                             beat_tap_im;
+
+  hfs_chest_scale u_scale (
+      .degree_nine(degree_nine),
+      .beat_re    (beat_re),
+      .beat_im    (beat_im),
+      .tap_re     (beat_tap_re),
+      .tap_im     (beat_tap_im)
+  );
+
   always_comb begin
     slot_old_re = '0;
     slot_old_im = '0;
@@ -104,8 +105,8 @@ module hfs_chest_far
     scaled_slot    <= beat_slot;
     scaled_average <= beat_average;
     scaled_shift   <= avg_shift;
-    scaled_re      <= scale_beat(beat_re, degree_nine);
-    scaled_im      <= scale_beat(beat_im, degree_nine);
+    scaled_re      <= beat_tap_re;
+    scaled_im      <= beat_tap_im;
     step_slot      <= scaled_slot;
     step_average   <= scaled_average;
     step_fresh_re  <= scaled_re;

@@ -1,11 +1,12 @@
 // One antenna of the channel estimate.
 //
-// The CIR beats of a head are scaled and written into the bank that does not
-// hold the average. We then correlate them with the previous average to find
-// the frame-to-frame phase, rotate and re-index the average onto the new head,
-// average, and write the result over the raw values. The noise floor of the
-// off-window lags sets the threshold for the top-N register, and the retained
-// taps leave with the m-sequence bias of their own sum added back.
+// The scaled CIR beats of a head go into the raw bank. We correlate them with
+// the previous average for the frame-to-frame phase, then rotate, re-index and
+// average into the other average bank. The off-window noise floor sets the
+// threshold of the top-N register, and the retained taps leave with the
+// m-sequence bias of their sum added back. When a path may reach past the clean
+// span, the noise variance comes from the last window samples instead, rebuilt
+// from the raw lags less the estimate.
 module hfs_chest_lane
   import hfs_pkg::*;
 #(
@@ -15,20 +16,27 @@ module hfs_chest_lane
     input logic rst_n,
 
     // Head setup, on the first beat
-    input logic                       setup,
-    input logic                       degree_nine,
-    input logic        [ AMBLE_W-1:0] pre_len,
-    input logic        [ AMBLE_W-1:0] post_len,
-    input logic        [MARGIN_W-1:0] margin,
-    input logic        [         3:0] avg_shift,
-    input logic        [         7:0] thr_factor,
-    input logic        [ TAP_IDX_W:0] tap_limit,
-    input logic signed [         3:0] move,
-    input logic                       restart,
+    input logic                         setup,
+    input logic                         degree_nine,
+    input logic        [   AMBLE_W-1:0] pre_len,
+    input logic        [   AMBLE_W-1:0] post_len,
+    input logic        [  MARGIN_W-1:0] margin,
+    input logic        [           3:0] avg_shift,
+    input logic        [           7:0] thr_factor,
+    input logic        [   TAP_IDX_W:0] tap_limit,
+    input logic signed [           3:0] move,
+    input logic                         restart,
+    input logic                         residual,
+    input logic        [PN_MAX_DEG-1:0] chip_taps,
+    input logic        [PN_MAX_DEG-1:0] chip_state,
 
     // Image lags of the far taps sent on this head, held through the head
     input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
     input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
+
+    // Far taps of this head, rotated once far_ready is set
+    input logic                          far_ready,
+    input hfs_cir_t [ECHO_FAR_SLOTS-1:0] far_value,
 
     // CIR beats
     input logic                         beat_valid,
@@ -51,16 +59,20 @@ module hfs_chest_lane
     output logic                     idle,
 
     // Phasor of the head, held until the next head finds its own
+    output logic               phase_valid,
     output logic signed [15:0] phase_re,
     output logic signed [15:0] phase_im
 );
 
-  localparam int unsigned ROWS = 1024;
+  localparam int unsigned ROWS = 2048;
   localparam int unsigned ROW_W = 2 * CIR_W;
   localparam int unsigned Z_W = 33;
   localparam int unsigned SUM_W = 24;
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned NORM_CYCLES = 26;
+  localparam int unsigned SAMPLES = 16;
+  localparam int unsigned RESID_W = 30;
+  localparam logic [1:0] RAW_BANK = 2'd2;
 
   typedef logic signed [CIR_W-1:0] tap_t;
   typedef logic signed [15:0] top_t;
@@ -75,22 +87,14 @@ module hfs_chest_lane
     ST_SELECT,
     ST_SUM,
     ST_BIAS,
+    ST_RESID,
+    ST_RESID_SUM,
     ST_WAIT,
     ST_OUT,
     ST_DONE
   } state_e;
 
   // Helpers
-  function automatic tap_t scale_beat(input logic signed [CORR_ACC_W-1:0] value, input logic nine);
-    logic signed [CORR_ACC_W:0] rounded;
-    if (nine) begin
-      rounded = ((CORR_ACC_W + 1)'(value) + (CORR_ACC_W + 1)'(64)) >>> 7;
-    end else begin
-      rounded = ((CORR_ACC_W + 1)'(value) + (CORR_ACC_W + 1)'(32)) >>> 6;
-    end
-    return sat_tap(32'(rounded));
-  endfunction
-
   function automatic tap_t sat_tap(input logic signed [31:0] value);
     if (value > 32'sd131071) begin
       return tap_t'(131071);
@@ -101,21 +105,26 @@ module hfs_chest_lane
   endfunction
 
   // Head constants
-  state_e                     state;
-  logic                       nine;
-  logic        [PN_LEN_W-1:0] length;
-  logic        [  PN_LEN_W:0] span_index;
-  logic        [  PN_LEN_W:0] noise_first;
-  logic        [  PN_LEN_W:0] noise_end;
-  logic        [         2:0] noise_shift;
-  logic                       noise_on;
-  logic        [         3:0] average_shift;
-  logic        [         7:0] threshold_factor;
-  logic        [ COUNT_W-1:0] limit;
-  logic signed [         3:0] move_used;
-  logic                       restart_used;
-  logic        [MARGIN_W-1:0] margin_used;
-  logic                       bank;
+  state_e                       state;
+  logic                         nine;
+  logic        [  PN_LEN_W-1:0] length;
+  logic        [    PN_LEN_W:0] span_index;
+  logic        [    PN_LEN_W:0] noise_first;
+  logic        [    PN_LEN_W:0] noise_end;
+  logic        [           2:0] noise_shift;
+  logic                         noise_on;
+  logic        [           3:0] average_shift;
+  logic        [           7:0] threshold_factor;
+  logic        [   COUNT_W-1:0] limit;
+  logic signed [           3:0] move_used;
+  logic                         restart_used;
+  logic        [  MARGIN_W-1:0] margin_used;
+  logic                         residual_used;
+  logic        [HEAD_LEN_W-1:0] chip_head_len;
+  logic        [HEAD_LEN_W-1:0] chip_first;
+  logic        [PN_MAX_DEG-1:0] chip_taps_used;
+  logic        [PN_MAX_DEG-1:0] chip_state_used;
+  logic                         bank;
 
   always_ff @(posedge clk) begin
     if (setup) begin
@@ -152,6 +161,12 @@ module hfs_chest_lane
       move_used        <= move;
       restart_used     <= restart;
       margin_used      <= margin;
+      // The last SAMPLES window samples need chips from G - L - SAMPLES + 1 on
+      residual_used    <= residual && (ambles >= (PN_LEN_W + 1)'(SAMPLES));
+      chip_taps_used   <= chip_taps;
+      chip_state_used  <= chip_state;
+      chip_head_len    <= HEAD_LEN_W'(ambles) + (degree_nine ? HEAD_LEN_W'(511) : HEAD_LEN_W'(255));
+      chip_first       <= HEAD_LEN_W'(ambles) - HEAD_LEN_W'(SAMPLES - 1);
     end
   end
 
@@ -162,6 +177,7 @@ module hfs_chest_lane
   logic                write_end;
   logic [PN_LEN_W-1:0] step_index;
   logic [PN_LEN_W-1:0] moved_index;
+  logic [PN_LEN_W-1:0] resid_index;
   logic [ COUNT_W-1:0] kept;
 
   assign step_index = step[PN_LEN_W-1:0];
@@ -258,8 +274,30 @@ module hfs_chest_lane
           end
         end
         ST_BIAS: begin
+          if (micro != 5'd7) begin
+            micro <= micro + 5'd1;
+          end else if (!residual_used) begin
+            state <= ST_WAIT;
+          end else if (far_ready) begin
+            state <= ST_RESID;
+            step  <= '0;
+            slot  <= '0;
+          end
+        end
+        ST_RESID: begin
+          slot <= slot + 2'd1;
+          if (slot == 2'd1) begin
+            slot <= '0;
+            step <= step + 1'b1;
+            if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(2)) begin
+              state <= ST_RESID_SUM;
+              micro <= '0;
+            end
+          end
+        end
+        ST_RESID_SUM: begin
           micro <= micro + 5'd1;
-          if (micro == 5'd7) begin
+          if (micro == 5'(SAMPLES + 4)) begin
             state <= ST_WAIT;
           end
         end
@@ -281,7 +319,7 @@ module hfs_chest_lane
     end
   end
 
-  // CIR average RAM: {im, re} in two banks of 512 rows
+  // CIR RAM: {im, re} in banks of 512 rows, two for the averages and one raw
   logic                    ram_en;
   logic                    ram_we;
   logic [$clog2(ROWS)-1:0] ram_addr;
@@ -313,8 +351,13 @@ module hfs_chest_lane
   tap_t                write_re;
   tap_t                write_im;
 
-  assign beat_tap_re = scale_beat(beat_re, nine);
-  assign beat_tap_im = scale_beat(beat_im, nine);
+  hfs_chest_scale u_scale (
+      .degree_nine(nine),
+      .beat_re    (beat_re),
+      .beat_im    (beat_im),
+      .tap_re     (beat_tap_re),
+      .tap_im     (beat_tap_im)
+  );
 
   // The last beat is written one cycle after it arrives, so the pass ends then
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,31 +394,35 @@ module hfs_chest_lane
       ST_WRITE: begin
         ram_en    = write_valid;
         ram_we    = 1'b1;
-        ram_addr  = {~bank, write_index};
+        ram_addr  = {RAW_BANK, write_index};
         ram_wdata = {write_im, write_re};
       end
       ST_ROTATE: begin
         ram_en   = step < (PN_LEN_W + 1)'(length);
-        ram_addr = (slot == 2'd0) ? {~bank, step_index} : {bank, moved_index};
+        ram_addr = (slot == 2'd0) ? {RAW_BANK, step_index} : {1'b0, bank, moved_index};
       end
       ST_COMBINE: begin
         if (slot == 2'd2) begin
           ram_en    = combine_write;
           ram_we    = 1'b1;
-          ram_addr  = {~bank, combine_index};
+          ram_addr  = {1'b0, ~bank, combine_index};
           ram_wdata = {combined_im, combined_re};
         end else begin
           ram_en   = step < (PN_LEN_W + 1)'(length);
-          ram_addr = (slot == 2'd0) ? {~bank, step_index} : {bank, moved_index};
+          ram_addr = (slot == 2'd0) ? {RAW_BANK, step_index} : {1'b0, bank, moved_index};
         end
       end
       ST_SELECT: begin
         ram_en   = step < (PN_LEN_W + 1)'(length);
-        ram_addr = {bank, step_index};
+        ram_addr = {1'b0, bank, step_index};
       end
       ST_SUM, ST_OUT: begin
         ram_en   = step < (PN_LEN_W + 1)'(kept);
-        ram_addr = {bank, entry_index[entry_pick]};
+        ram_addr = {1'b0, bank, entry_index[entry_pick]};
+      end
+      ST_RESID: begin
+        ram_en   = step < (PN_LEN_W + 1)'(length);
+        ram_addr = (slot == 2'd0) ? {RAW_BANK, resid_index} : {1'b0, bank, resid_index};
       end
       default: ;
     endcase
@@ -440,6 +487,16 @@ module hfs_chest_lane
       .w_re (w_re),
       .w_im (w_im)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_valid <= 1'b0;
+    end else if (setup) begin
+      phase_valid <= 1'b0;
+    end else if (state == ST_NORM && micro == 5'(NORM_CYCLES)) begin
+      phase_valid <= 1'b1;
+    end
+  end
 
   assign phase_re = w_re;
   assign phase_im = w_im;
@@ -602,6 +659,8 @@ module hfs_chest_lane
   logic        [        31:0] select_square_im;
   logic        [        31:0] select_power;
   logic                       select_image_3;
+  logic        [        31:0] span_threshold;
+  logic                       span_seen;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -626,6 +685,21 @@ module hfs_chest_lane
       select_square_valid <= select_diff_valid;
       select_offer <= select_square_valid && !select_image_3
           && (select_square_re + select_square_im > threshold);
+    end
+  end
+
+  // Only a lag well above the tap threshold counts past the clean span, because
+  // noise lags that just pass it would raise the warning on a clean channel
+  assign span_threshold = (threshold[31:30] != '0) ? 32'hffff_ffff : (threshold << 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_seen <= 1'b0;
+    end else if (setup) begin
+      span_seen <= 1'b0;
+    end else if (select_square_valid && ((PN_LEN_W + 1)'(select_index_3) > span_index)
+                 && (select_square_re + select_square_im > span_threshold)) begin
+      span_seen <= 1'b1;
     end
   end
 
@@ -705,27 +779,232 @@ module hfs_chest_lane
     end
   end
 
+  // Window residual. Lag i of the raw bank less the estimate adds into sample
+  // L - 1 - q of the window wherever chip G - 1 - q - i is 1, which inverts the
+  // circular correlation up to the sum Y of the estimate.
+  logic                         chip_start;
+  logic                         chip_valid;
+  logic                         chip_ready;
+  logic                         chip_bit;
+  logic                         chip_last;
+  logic        [HEAD_LEN_W-1:0] chip_index;
+  logic        [HEAD_LEN_W-1:0] chip_prefill_last;
+  logic                         chip_prefill;
+  logic        [   SAMPLES-1:0] chip_window;
+  logic        [  PN_LEN_W-1:0] resid_index_1;
+  logic        [  PN_LEN_W-1:0] resid_index_2;
+  logic        [  PN_LEN_W-1:0] resid_index_3;
+  logic                         resid_raw_valid;
+  logic                         resid_model_valid;
+  logic                         resid_diff_valid;
+  tap_t                         resid_raw_re;
+  tap_t                         resid_raw_im;
+  tap_t                         resid_raw_re_1;
+  tap_t                         resid_raw_im_1;
+  logic                         resid_kept_1;
+  logic                         resid_image_1;
+  hfs_cir_t                     resid_far_1;
+  tap_t                         resid_model_re;
+  tap_t                         resid_model_im;
+  logic signed [       CIR_W:0] resid_diff_re;
+  logic signed [       CIR_W:0] resid_diff_im;
+  tap_t                         resid_model_re_1;
+  tap_t                         resid_model_im_1;
+  logic signed [   RESID_W-1:0] resid_sum_re       [SAMPLES];
+  logic signed [   RESID_W-1:0] resid_sum_im       [SAMPLES];
+  logic signed [   RESID_W-1:0] resid_total_re;
+  logic signed [   RESID_W-1:0] resid_total_im;
+  logic                         resid_pick_valid;
+  logic signed [   RESID_W-1:0] resid_pick_re;
+  logic signed [   RESID_W-1:0] resid_pick_im;
+  logic                         resid_sample_valid;
+  logic                         resid_square_valid;
+  logic                         resid_power_valid;
+  tap_t                         resid_sample_re;
+  tap_t                         resid_sample_im;
+  logic        [          35:0] resid_square_re;
+  logic        [          35:0] resid_square_im;
+  logic        [          36:0] resid_power;
+  logic        [          39:0] resid_energy;
+  logic        [   NOISE_W-1:0] resid_noise;
+
+  assign resid_index = PN_LEN_W'((PN_LEN_W + 1)'(length) - (PN_LEN_W + 1)'(1) - step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_start <= 1'b0;
+    end else begin
+      chip_start <= setup && residual;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      chip_prefill_last <= HEAD_LEN_W'(pre_len) + HEAD_LEN_W'(post_len);
+    end
+  end
+
+  assign chip_prefill = chip_valid && (chip_index <= chip_prefill_last);
+  assign chip_ready = chip_prefill
+      || (resid_diff_valid && (resid_index_3 != '0) && (state == ST_RESID || state == ST_RESID_SUM));
+
+  hfs_chipgen u_chips (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .degree    (nine ? PN_DEG_W'(9) : PN_DEG_W'(8)),
+      .taps      (chip_taps_used),
+      .init_state(chip_state_used),
+      .head_len  (chip_head_len),
+      .start     (chip_start),
+      .valid     (chip_valid),
+      .ready     (chip_ready),
+      .chip      (chip_bit),
+      .index     (chip_index),
+      .last      (chip_last)
+  );
+
+  always_ff @(posedge clk) begin
+    if (chip_valid && chip_ready && (chip_index >= chip_first)) begin
+      chip_window <= {chip_window[SAMPLES-2:0], chip_bit};
+    end
+  end
+
+  // Two reads per lag, raw then average, in descending lag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resid_raw_valid   <= 1'b0;
+      resid_model_valid <= 1'b0;
+      resid_diff_valid  <= 1'b0;
+    end else begin
+      resid_raw_valid   <= (state == ST_RESID) && (slot == 2'd1) && step < (PN_LEN_W + 1)'(length);
+      resid_model_valid <= resid_raw_valid;
+      resid_diff_valid  <= resid_model_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == ST_RESID) && (slot == 2'd1)) begin
+      resid_raw_re  <= ram_re;
+      resid_raw_im  <= ram_im;
+      resid_index_1 <= resid_index;
+      resid_kept_1  <= 1'b0;
+      resid_image_1 <= 1'b0;
+      resid_far_1   <= '0;
+      for (int j = 0; j < TAPS; j++) begin
+        if (COUNT_W'(j) < kept && entry_index[j] == resid_index) begin
+          resid_kept_1 <= 1'b1;
+        end
+      end
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+        if (image_valid[j] && image_index[j] == resid_index) begin
+          resid_image_1 <= 1'b1;
+          resid_far_1   <= far_value[j];
+        end
+      end
+    end
+
+    // Estimate at this lag: the retained tap with its bias, or the far tap at its image
+    resid_index_2  <= resid_index_1;
+    resid_raw_re_1 <= resid_raw_re;
+    resid_raw_im_1 <= resid_raw_im;
+    if (resid_kept_1) begin
+      resid_model_re <= sat_tap(32'(ram_re) + 32'(bias_re));
+      resid_model_im <= sat_tap(32'(ram_im) + 32'(bias_im));
+    end else if (resid_image_1) begin
+      resid_model_re <= resid_far_1.re;
+      resid_model_im <= resid_far_1.im;
+    end else begin
+      resid_model_re <= '0;
+      resid_model_im <= '0;
+    end
+
+    resid_index_3    <= resid_index_2;
+    resid_diff_re    <= (CIR_W + 1)'(resid_raw_re_1) - (CIR_W + 1)'(resid_model_re);
+    resid_diff_im    <= (CIR_W + 1)'(resid_raw_im_1) - (CIR_W + 1)'(resid_model_im);
+    resid_model_re_1 <= resid_model_re;
+    resid_model_im_1 <= resid_model_im;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_BIAS) begin
+      resid_total_re <= '0;
+      resid_total_im <= '0;
+      for (int q = 0; q < SAMPLES; q++) begin
+        resid_sum_re[q] <= '0;
+        resid_sum_im[q] <= '0;
+      end
+    end else if (resid_diff_valid) begin
+      resid_total_re <= resid_total_re + RESID_W'(resid_model_re_1);
+      resid_total_im <= resid_total_im + RESID_W'(resid_model_im_1);
+      for (int q = 0; q < SAMPLES; q++) begin
+        if (chip_window[q]) begin
+          resid_sum_re[q] <= resid_sum_re[q] + RESID_W'(resid_diff_re);
+          resid_sum_im[q] <= resid_sum_im[q] + RESID_W'(resid_diff_im);
+        end
+      end
+    end
+  end
+
+  // Samples u = 2 s + Y, then the mean power of the SAMPLES of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resid_pick_valid   <= 1'b0;
+      resid_sample_valid <= 1'b0;
+      resid_square_valid <= 1'b0;
+      resid_power_valid  <= 1'b0;
+    end else begin
+      resid_pick_valid   <= (state == ST_RESID_SUM) && (micro < 5'(SAMPLES));
+      resid_sample_valid <= resid_pick_valid;
+      resid_square_valid <= resid_sample_valid;
+      resid_power_valid  <= resid_square_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [RESID_W+1:0] wide_re;
+    logic signed [RESID_W+1:0] wide_im;
+    resid_pick_re <= resid_sum_re[micro[3:0]];
+    resid_pick_im <= resid_sum_im[micro[3:0]];
+    wide_re = ((RESID_W + 2)'(resid_pick_re) <<< 1) + (RESID_W + 2)'(resid_total_re);
+    wide_im = ((RESID_W + 2)'(resid_pick_im) <<< 1) + (RESID_W + 2)'(resid_total_im);
+    resid_sample_re <= sat_tap(32'(wide_re));
+    resid_sample_im <= sat_tap(32'(wide_im));
+    resid_square_re <= 36'(36'(resid_sample_re) * 36'(resid_sample_re));
+    resid_square_im <= 36'(36'(resid_sample_im) * 36'(resid_sample_im));
+    resid_power     <= 37'(resid_square_re) + 37'(resid_square_im);
+    if (state == ST_BIAS) begin
+      resid_energy <= '0;
+    end else if (resid_power_valid) begin
+      resid_energy <= resid_energy + 40'(resid_power);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_RESID_SUM && micro == 5'(SAMPLES + 4)) begin
+      if ((resid_energy >> 12) > 40'(2 ** NOISE_W - 1)) begin
+        resid_noise <= '1;
+      end else if ((resid_energy >> 12) == '0) begin
+        resid_noise <= NOISE_W'(1);
+      end else begin
+        resid_noise <= NOISE_W'(resid_energy >> 12);
+      end
+    end
+  end
+
   // Output pass: one tap per cycle, then the done beat
   logic                 out_read_valid;
   logic [ PN_LEN_W-1:0] out_index_1;
   logic [TAP_IDX_W-1:0] out_count_1;
-  logic                 span_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_read_valid <= 1'b0;
       tap_valid      <= 1'b0;
       done_valid     <= 1'b0;
-      span_seen      <= 1'b0;
     end else begin
       out_read_valid <= (state == ST_OUT) && step < (PN_LEN_W + 1)'(kept);
       tap_valid      <= out_read_valid;
       done_valid     <= (state == ST_DONE);
-      if (state == ST_WAIT) begin
-        span_seen <= 1'b0;
-      end else if (out_read_valid && (PN_LEN_W + 1)'(out_index_1) > span_index) begin
-        span_seen <= 1'b1;
-      end
     end
   end
 
@@ -741,7 +1020,7 @@ module hfs_chest_lane
     end
   end
 
-  assign noise_var = noise_var_value;
+  assign noise_var = residual_used ? resid_noise : noise_var_value;
   assign tap_count = kept;
   assign span_warn = span_seen;
 
@@ -749,6 +1028,15 @@ module hfs_chest_lane
   a_beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_valid && state == ST_WRITE |-> beat_index < length);
+
+  a_last_chip_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chip_last && chip_ready |-> state == ST_RESID || state == ST_RESID_SUM);
+
+  a_window_primed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ST_RESID && step == '0 && slot == '0
+                   |-> chip_valid && chip_index == chip_prefill_last + 1'b1);
 
   a_taps_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) kept <= limit);

@@ -6,6 +6,7 @@ rtl/hfs_acq_issue.sv
 rtl/hfs_acq_lock.sv
 rtl/hfs_acq_search.sv
 rtl/hfs_acq_echo.sv
+rtl/hfs_acq_echo_rank.sv
 rtl/hfs_acq_ident.sv
 rtl/hfs_acq_metric.sv
 rtl/hfs_acq_peak.sv
@@ -14,6 +15,7 @@ rtl/hfs_chest.sv
 rtl/hfs_chest_floor.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
+rtl/hfs_chest_scale.sv
 rtl/hfs_chest_far.sv
 rtl/hfs_chest_topn.sv
 rtl/hfs_chipgen.sv

@@ -22,6 +22,9 @@ port                  dir   meaning
 ``clk``, ``rst_n``    in    core clock, asynchronous active-low reset
 ``cfg``               in    ``hfs_chest_cfg_t``: ``avg_shift``, ``thr_factor``, ``taps``
 ``margin``            in    ``acq.margin`` of the active configuration
+``pn_taps``           in    ``acq.pn_taps`` of the active configuration
+``cir_req_valid``     in    a CIR request was taken by the correlator
+``cir_req_state``     in    chip state of that request (head chip 0)
 ``frame_valid``       in    frame event pulse from ``hfs_acq``
 ``frame_event``       in    ``hfs_frame_event_t``
 ``long_echo``         in    long-echo flag of the scan in ``hfs_acq`` (level)
@@ -68,7 +71,10 @@ and adds up the ``move`` fields of every event since the previous completed
 CIR pass (``HFS_MOVE_EARLY`` counts -1, ``HFS_MOVE_LATE`` +1) into the
 re-index distance D, clipped to -4 to +4 after every event. On the first beat
 of a CIR pass it takes the mode, ``margin``, ``cfg`` and D for the whole
-head. An event in the same cycle as that beat counts for the next pass. The
+head. An event in the same cycle as that beat counts for the next pass.
+The unit also keeps ``cir_req_state`` of the last CIR request taken
+(``cir_req_valid``). The requests of two heads lie a frame apart, so that
+state belongs to the next CIR pass. The
 average is *restarted* on this head when any of these holds:
 
 * it is the first head after reset,
@@ -176,6 +182,58 @@ in sample units squared, divided by 16:
 
 because a raw tap carries ``L / (L + 1)^2`` of the sample noise power.
 
+Window residual
+~~~~~~~~~~~~~~~
+
+The off-window lags hold only noise while every path stays inside the clean
+span. An echo past the span brings part of the previous body into the CIR
+window, and that data spreads over every lag, so the raw floor takes it for
+noise. At FH420 a -6 dB echo at 300 symbols lifts the floor about 70 times
+above the noise at 25 dB SNR, and the MMSE weights then shrink every carrier.
+No lag escapes it, but the last window samples do: a path of delay p fills
+window sample n with its own head chips once ``n >= p - (G - L - m)``.
+
+When the head sends a far tap or ``span_echo`` is high on its first beat, and
+``pre_len + post_len >= 16``, ``noise_var`` comes from the last 16 window
+samples instead. We rebuild them from this head's raw lags less the estimate.
+With the estimate
+
+::
+
+  y(i) = h(i)   retained lag, the output value with the bias added
+  y(i) = f      image lag of a sent far slot, its rotated value
+  y(i) = 0      every other lag
+
+and ``c(k)`` the LFSR output bit of head chip k (bit 0 of the state, starting
+from ``cir_req_state`` and stepped k times with ``pn_taps``), the unit forms
+for q = 0 to 15
+
+::
+
+  s(q) = sum over i with c(G - 1 - q - i) = 1 of (x(i) - y(i))
+  Y    = sum over i of y(i)
+  u(q) = sat18(2 s(q) + Y)
+  noise_var = min(2^24 - 1, max(1, (sum_q ur(q)^2 + ui(q)^2) >> 12))
+
+``u(q)`` is window sample ``L - 1 - q`` less the estimate, in tap units, up
+to its sign. This works because the circular correlation with an m-sequence
+inverts by summing the lags whose chip takes the value that occurs once more
+than the other, and the chip polarity only flips the sign. ``Y`` puts back the
+m-sequence bias that this sum of the estimate leaves out.
+
+Sixteen complex samples give the variance within about 25% RMS. That is
+plenty, because for a -6 dB echo at 25 dB SNR the MMSE weights lose less than
+0.03 dB anywhere between half and twice the true variance. The samples stay
+clean for paths up to ``G - m - 16`` (384 symbols at FH420 and 909 at FH945
+with m = 20). A later path brings its previous body into them too, and the
+variance then reads high as before (an echo at 410 at FH420). Note that the
+residual also holds whatever the estimate misses. On the head before a
+published delay is first sent, its circular image is retained with only part
+of the echo, so that head reads high. A path between ``G - L - m`` and
+``L - m`` keeps a circular tap of ``(G - m - p) / L`` of its amplitude, and the
+rest shows in the residual (about 1.6 times the noise for a -6 dB echo at 170
+at FH420).
+
 Threshold and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -226,9 +284,14 @@ the next cycle with ``noise_var``, ``taps = n``, ``span_warn`` and
 echoes past ``L - m`` come after the n taps and before the ``cir_done``
 beat (see Echoes beyond ``L - m``).
 
-``span_warn`` is set when a retained tap lies past the clean span
-(``pos > G - L - m``) or the ``span_echo`` input is high. ``long_echo`` is the
-``long_echo`` input. Both inputs are sampled with the ``cir_done`` beat. A
+``span_warn`` is set when a lag past the clean span (``i > G - L``, so
+``pos > G - L - m``) has ``P(i) > min(2^32 - 1, 4 T)`` on this head's average,
+when the ``span_echo`` input is high, or when a far tap is sent. The factor
+of four keeps noise lags that only just pass T from raising the warning on a
+clean channel. A path past the span at least 6 dB above T is therefore flagged
+on the first head whose average holds it, which for a -6 dB echo at 25 dB SNR
+is the first CIR pass after lock. ``long_echo`` is the ``long_echo`` input.
+Both inputs are sampled with the ``cir_done`` beat. A
 path beyond G aliases in the circular correlation and cannot be told apart
 from a path inside the lag range, and a path near G may not reach the CIR
 window at all, so these two flags come from the linear long-echo scan (see
@@ -239,7 +302,8 @@ Timing
 
 A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
-FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. A head
+FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. A head that
+uses the window residual takes ``2 L + 26`` cycles more. A head
 with kept far slots spends 6 more cycles rotating them, and each far tap
 adds one cycle of output. The lanes of both antennas work at the same time.
 A measurement beat that arrives while a head is being processed is ignored.
@@ -257,19 +321,20 @@ Reset
 -----
 
 A reset drops the head in processing without output, clears ``overrun`` and
-forgets the average and the far slots, so the next head restarts them. The
+forgets the average, the far slots and the chip state, so the next head
+restarts them. The
 core reset also resets the correlator, so no pass continues across it.
 
 Memories
 --------
 
-Each lane has one ``hfs_ram_sp`` of 1,024 rows of 36 bits: two banks of 512
+Each lane has one ``hfs_ram_sp`` of 2,048 rows of 36 bits in banks of 512
 rows, each row holding ``{im[17:0], re[17:0]}``. The raw scaled values of a
-head are written into the bank that does not hold the average, and the new
-average overwrites them there lag by lag, after which the banks swap. This
-keeps the rows under the 39-bit macro width (the RAM maps onto one
-2,048 x 39 macro) and avoids any read-after-write hazard when the re-index
-distance wraps. The RAM contents are not reset and a bank is never
+head go into bank 2, which keeps them for the window residual. The averages
+alternate between banks 0 and 1: the new average is written into the bank
+that does not hold the old one, after which the two swap. This keeps the rows
+under the 39-bit macro width (the RAM maps onto one 2,048 x 39 macro) and
+avoids any read-after-write hazard when the re-index distance wraps. The RAM contents are not reset and a bank is never
 read before this head or the previous one has written it.
 
 Echoes beyond ``L - m``
@@ -396,6 +461,11 @@ valid slot is recorded too and changes nothing.
 pos re im noise_var taps span_warn long_echo``. ``kind`` is 0 for a tap beat
 (``noise_var`` to ``long_echo`` are 0) and 1 for a ``cir_done`` beat (``index``
 to ``im`` are 0).
+
+``chest_chips.txt`` has one record per recorded pass, ``seq taps state``, with
+``pn_taps`` and the chip state the unit took for the pass. The checker needs
+it only for heads that use the window residual, and fails such a head when
+the file or its record is missing.
 
 Passes dropped for overrun, passes cut short by a flush and passes cut by a
 reset are not recorded. The

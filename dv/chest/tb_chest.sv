@@ -29,22 +29,25 @@ module tb_chest;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  hfs_chest_cfg_t                  cfg;
-  logic             [MARGIN_W-1:0] margin;
-  logic                            frame_valid;
-  hfs_frame_event_t                frame_event;
-  logic                            long_echo;
-  logic                            span_echo;
-  hfs_echo_far_t                   far_paths;
-  logic                            corr_rsp_valid;
-  hfs_corr_rsp_t                   corr_rsp;
-  hfs_acc_t         [ANTENNAS-1:0] corr_value;
-  logic                            tap_valid;
-  hfs_tap_beat_t                   tap;
-  logic                            cir_done_valid;
-  hfs_cir_done_t                   cir_done;
-  logic                            busy;
-  logic                            overrun;
+  hfs_chest_cfg_t                    cfg;
+  logic             [  MARGIN_W-1:0] margin;
+  logic                              frame_valid;
+  hfs_frame_event_t                  frame_event;
+  logic                              long_echo;
+  logic                              span_echo;
+  hfs_echo_far_t                     far_paths;
+  logic             [PN_MAX_DEG-1:0] pn_taps;
+  logic                              cir_req_valid;
+  logic             [PN_MAX_DEG-1:0] cir_req_state;
+  logic                              corr_rsp_valid;
+  hfs_corr_rsp_t                     corr_rsp;
+  hfs_acc_t         [  ANTENNAS-1:0] corr_value;
+  logic                              tap_valid;
+  hfs_tap_beat_t                     tap;
+  logic                              cir_done_valid;
+  hfs_cir_done_t                     cir_done;
+  logic                              busy;
+  logic                              overrun;
 
   hfs_chest #(
       .CFG(CFG)
@@ -58,6 +61,9 @@ module tb_chest;
       .long_echo     (long_echo),
       .span_echo     (span_echo),
       .far_paths     (far_paths),
+      .pn_taps       (pn_taps),
+      .cir_req_valid (cir_req_valid),
+      .cir_req_state (cir_req_state),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),
@@ -83,7 +89,8 @@ module tb_chest;
   endfunction
 
   // Our own m-sequence: x^8 + x^4 + x^3 + x^2 + 1 or x^9 + x^4 + 1
-  int chip[L];
+  int chip    [L];
+  int chip_bit[L];
 
   task automatic make_sequence();
     int bits[2*L];
@@ -92,8 +99,24 @@ module tb_chest;
       if (DEGREE == 8) bits[t+8] = bits[t+4] ^ bits[t+3] ^ bits[t+2] ^ bits[t];
       else bits[t+9] = bits[t+4] ^ bits[t];
     end
-    for (int t = 0; t < L; t++) chip[t] = 1 - 2 * bits[t];
+    for (int t = 0; t < L; t++) begin
+      chip[t]     = 1 - 2 * bits[t];
+      chip_bit[t] = bits[t];
+    end
   endtask
+
+  // LFSR state of head chip 0: the beats pair window sample n with chip[n - lag],
+  // which is head chip n - lag + G - L - m
+  function automatic int head_state();
+    int state;
+    int g;
+    g     = pre_len + L + post_len;
+    state = 0;
+    for (int k = 0; k < DEGREE; k++) begin
+      state |= chip_bit[((k-g+L+MARGIN)%L+L)%L] << k;
+    end
+    return state;
+  endfunction
 
   // Channel: pre-echo, main path and a later echo, per antenna
   int  path_delay      [ PATHS+1] = '{-6, 0, 25, FAR_DELAY};
@@ -112,6 +135,7 @@ module tb_chest;
   int  fd_beats;
   int  fd_out;
   int  fd_far;
+  int  fd_chips;
   real true_phase   [ANTENNAS];
   real true_part;
   int  cycle;
@@ -191,7 +215,15 @@ module tb_chest;
                            input int move_sum, input bit discard, input int beats = L);
     real window_re[ANTENNAS][L];
     real window_im[ANTENNAS][L];
+    // The CIR request comes well before its beats
+    @(negedge clk);
+    cir_req_state = PN_MAX_DEG'(head_state());
+    cir_req_valid = 1'b1;
+    @(negedge clk);
+    cir_req_valid = 1'b0;
+    repeat (4) @(negedge clk);
     if (record) begin
+      $fdisplay(fd_chips, "%0d %0d %0d", seq, int'(pn_taps), head_state());
       $fwrite(fd_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq, frame,
               DEGREE, pre_len, post_len, MARGIN, int'(cfg.avg_shift), int'(cfg.thr_factor),
               int'(cfg.taps), move_sum, int'(discard), int'(long_echo), ANTENNAS, TAPS,
@@ -398,6 +430,8 @@ module tb_chest;
     fd_beats = $fopen("chest_beats.txt", "w");
     fd_out   = $fopen("chest_out.txt", "w");
     fd_far   = $fopen("chest_far.txt", "w");
+    fd_chips = $fopen("chest_chips.txt", "w");
+    $fdisplay(fd_chips, "# seq taps state");
     if (ANTENNAS == 2) $fdisplay(fd_far, "# seq lag re0 im0 re1 im1");
     else $fdisplay(fd_far, "# seq lag re0 im0");
     $fdisplay(
@@ -425,6 +459,9 @@ module tb_chest;
     corr_value     = '0;
     frame_event    = '0;
     long_echo      = 1'b0;
+    pn_taps        = (DEGREE == 8) ? PN_MAX_DEG'(9'h1D) : PN_MAX_DEG'(9'h11);
+    cir_req_valid  = 1'b0;
+    cir_req_state  = '0;
     span_echo      = 1'b0;
     far_paths      = '0;
     true_part      = 0.0;
@@ -466,7 +503,16 @@ module tb_chest;
       for (int a = 0; a < ANTENNAS; a++) begin
         check(done_seen[a] == k + 1, $sformatf("pass %0d: one cir_done for antenna %0d", k, a));
         if (k == PASSES - 1) check(taps_seen[a] <= 2, "programmed tap limit of 2 respected");
-        if (k == 3) check(span_seen[a] == 1, "span warning from the long-echo scan");
+        if (k == 3) begin
+          check(span_seen[a] == 1, "span warning from the long-echo scan");
+          $display("antenna %0d: window-residual noise_var %0d for %0d", a, noise_seen[a],
+                   int'(sigma2 / 16.0));
+          // Sixteen samples give about 25% RMS, and MMSE weights barely move within a factor of two
+          check(
+              real'(noise_seen[a]) > 0.5 * sigma2 / 16.0
+                && real'(noise_seen[a]) < 2.0 * sigma2 / 16.0,
+              "window-residual noise variance within a factor of two of the applied noise");
+        end
       end
       check_channel(shift, rotation, k == PASSES - 2);
     end
@@ -596,7 +642,8 @@ module tb_chest;
     $fclose(fd_beats);
     $fclose(fd_out);
     $fclose(fd_far);
-    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 15 + 15) begin
+    $fclose(fd_chips);
+    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 16 + 15) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

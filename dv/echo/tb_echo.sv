@@ -205,11 +205,14 @@ module tb_echo;
       .rst_n         (rst_n),
       .cfg           (chest_cfg),
       .margin        (MARGIN_W'(MARGIN)),
+      .pn_taps       (acq_cfg.pn_taps),
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
       .far_paths     (far_paths),
+      .cir_req_valid (corr_req_valid && corr_req_ready && (corr_req.pass == HFS_PASS_CIR)),
+      .cir_req_state (corr_req.state),
       .corr_rsp_valid(corr_rsp_valid),
       .corr_rsp      (corr_rsp),
       .corr_value    (corr_value),
@@ -264,31 +267,34 @@ module tb_echo;
   end
 
   // Vector files
-  int       fd_sym;
-  int       fd_req;
-  int       fd_rsp;
-  int       fd_head;
-  int       fd_out;
-  int       request_count;
-  int       request_lags    [MAX_REQUESTS];
-  bit       request_scan    [MAX_REQUESTS];
-  int       beat_request;
-  int       beat_in_request;
-  int       taken_errors;
-  int       scan_requests;
-  int       scan_cycles;
-  int       scan_cycles_max;
-  int       fd_chest_pass;
-  int       fd_chest_beats;
-  int       fd_chest_far;
-  int       fd_chest_out;
-  int       chest_seq;
-  bit       in_cir_pass;
-  bit       previous_last;
-  int       measures_busy;
-  int       heads_estimated;
-  hfs_tap_t head_taps       [           $];
-  hfs_tap_t last_taps       [           $];
+  int                        fd_sym;
+  int                        fd_req;
+  int                        fd_rsp;
+  int                        fd_head;
+  int                        fd_out;
+  int                        request_count;
+  int                        request_lags    [MAX_REQUESTS];
+  bit                        request_scan    [MAX_REQUESTS];
+  int                        beat_request;
+  int                        beat_in_request;
+  int                        taken_errors;
+  int                        scan_requests;
+  int                        scan_cycles;
+  int                        scan_cycles_max;
+  int                        fd_chest_pass;
+  int                        fd_chest_chips;
+  logic     [PN_MAX_DEG-1:0] cir_state_taken;
+  int                        fd_chest_beats;
+  int                        fd_chest_far;
+  int                        fd_chest_out;
+  int                        chest_seq;
+  bit                        in_cir_pass;
+  bit                        previous_last;
+  int                        measures_busy;
+  int                        heads_estimated;
+  hfs_tap_t                  head_taps       [           $];
+  hfs_tap_t                  last_taps       [           $];
+  int                        last_noise;
 
   function automatic int wide(logic signed [CORR_ACC_W-1:0] value);
     return int'(value);
@@ -330,6 +336,7 @@ module tb_echo;
       $fdisplay(fd_req, "%0d %0d %0d %0d %0d %0d %0d %0d 0", request_count, corr_req.pass,
                 corr_req.first, int'(corr_req.lag_first), corr_req.lags, corr_req.delay,
                 corr_req.state, corr_req.frame);
+      if (corr_req.pass == HFS_PASS_CIR) cir_state_taken <= corr_req.state;
       request_lags[request_count] = int'(corr_req.lags);
       request_scan[request_count] = scan_ready;
       if (scan_ready) scan_requests++;
@@ -347,6 +354,8 @@ module tb_echo;
           $fwrite(fd_chest_pass, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
         end
         $fwrite(fd_chest_pass, "\n");
+        $fdisplay(fd_chest_chips, "%0d %0d %0d", chest_seq, int'(acq_cfg.pn_taps),
+                  int'(cir_state_taken));
       end
       in_cir_pass = !corr_rsp.last;
       $fwrite(fd_chest_beats, "%0d %0d", chest_seq, int'(corr_rsp.lag));
@@ -381,7 +390,8 @@ module tb_echo;
                 cir_done.noise_var, cir_done.taps, cir_done.span_warn, cir_done.long_echo);
       if (cir_done.antenna == 1'b0) begin
         if (cir_done.taps == '0) head_taps.delete();
-        last_taps = head_taps;
+        last_taps  = head_taps;
+        last_noise = int'(cir_done.noise_var);
         heads_estimated++;
       end
     end
@@ -430,6 +440,8 @@ module tb_echo;
     fd_head        = $fopen("echo_head.txt", "w");
     fd_out         = $fopen("echo_out.txt", "w");
     fd_chest_pass  = $fopen("chest_pass.txt", "w");
+    fd_chest_chips = $fopen("chest_chips.txt", "w");
+    $fdisplay(fd_chest_chips, "# seq taps state");
     fd_chest_beats = $fopen("chest_beats.txt", "w");
     fd_chest_far   = $fopen("chest_far.txt", "w");
     fd_chest_out   = $fopen("chest_out.txt", "w");
@@ -535,6 +547,7 @@ module tb_echo;
     $fclose(fd_head);
     $fclose(fd_out);
     $fclose(fd_chest_pass);
+    $fclose(fd_chest_chips);
     $fclose(fd_chest_beats);
     $fclose(fd_chest_far);
     $fclose(fd_chest_out);
@@ -569,12 +582,45 @@ module tb_echo;
       end else begin
         check(far_paths.valid == '0, "no path is placed past L - m");
       end
+      check_noise();
     end
     $display("tb_echo: %0d checks, %0d failed", checks, failures);
     if (failures == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
   end
+
+  // The last head's noise variance against the generator's noise, sample power / 16
+  task automatic check_noise();
+    int    fd;
+    string line;
+    string key;
+    real   value;
+    real   rms;
+    real   snr_db;
+    real   want;
+    int    expect_noise;
+    rms    = 0.0;
+    snr_db = 0.0;
+    fd     = $fopen({gen_dir, "/params.txt"}, "r");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%s %f", key, value) == 2) begin
+        if (key == "rms") rms = value;
+        if (key == "snr_db") snr_db = value;
+      end
+    end
+    $fclose(fd);
+    want = rms * rms / (10.0 ** (snr_db / 10.0)) / 16.0;
+    $display("last head: noise_var %0d, generator %.0f, ratio %.2f", last_noise, want,
+             real'(last_noise) / want);
+    // MMSE weights barely move within a factor of two of the true noise
+    if ($value$plusargs("expect_noise=%d", expect_noise) && expect_noise != 0) begin
+      check(real'(last_noise) > 0.5 * want && real'(last_noise) < 2.0 * want,
+            "noise variance within a factor of two of the generator's noise");
+    end
+  endtask
 
   // The last head's taps: the echo at its true delay, against the main path, with the
   // generator's gain ratio, and no tap at its circular image

@@ -1,9 +1,10 @@
 # Long-echo scan with the correlator on generated frames
 comma := ,
-ECHO_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
-  rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv rtl/hfs_acq_echo.sv \
-  rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv rtl/hfs_chest_phasor.sv rtl/hfs_chest_far.sv \
-  rtl/hfs_chest_lane.sv rtl/hfs_chest.sv dv/echo/tb_echo.sv
+ECHO_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_chipgen.sv rtl/hfs_ram_sp.sv \
+  rtl/hfs_ram_1r1w.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
+  rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv \
+  rtl/hfs_chest_phasor.sv rtl/hfs_chest_scale.sv rtl/hfs_chest_far.sv rtl/hfs_chest_lane.sv \
+  rtl/hfs_chest.sv dv/echo/tb_echo.sv
 ECHO_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 ECHO_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234 --snr 25
 
@@ -15,7 +16,7 @@ echo_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_
   $(BUILD)/model/hfs_check chest $(BUILD)/$(1)
 
 $(eval $(call hfs_sim_test,echo_fh420_250,tb_echo,$(ECHO_SOURCES),,\
-  +expect_far=250 +expect_span=1,\
+  +expect_far=250 +expect_span=1 +expect_noise=1,\
   $(call echo_gen,echo_fh420_250,--taps 29 --frames 4 --seed 61 --paths 0:0:0$(comma)250:-6:40),\
   $(call echo_checks,echo_fh420_250),$(ECHO_TOOLS)))
 
@@ -25,7 +26,7 @@ $(eval $(call hfs_sim_test,echo_fh420_400,tb_echo,$(ECHO_SOURCES),,\
   $(call echo_checks,echo_fh420_400),$(ECHO_TOOLS)))
 
 $(eval $(call hfs_sim_test,echo_fh945_800,tb_echo,$(ECHO_SOURCES),+define+ECHO_TWO_ANTENNAS,\
-  +expect_far=800 +expect_span=1,\
+  +expect_far=800 +expect_span=1 +expect_noise=1,\
   $(call echo_gen,echo_fh945_800,--head 945 --taps 17 --frames 5 --seed 63 --antennas 2 \
     --paths 0:0:0$(comma)800:-6:120),\
   $(call echo_checks,echo_fh945_800),$(ECHO_TOOLS)))
@@ -35,7 +36,7 @@ $(eval $(call hfs_sim_test,echo_fh420_beyond,tb_echo,$(ECHO_SOURCES),,\
   $(call echo_gen,echo_fh420_beyond,--taps 29 --frames 4 --seed 64 --paths 0:0:0$(comma)450:-6:10),\
   $(call echo_checks,echo_fh420_beyond),$(ECHO_TOOLS)))
 
-$(eval $(call hfs_sim_test,echo_fh420_clean,tb_echo,$(ECHO_SOURCES),,,\
+$(eval $(call hfs_sim_test,echo_fh420_clean,tb_echo,$(ECHO_SOURCES),,+expect_noise=1,\
   $(call echo_gen,echo_fh420_clean,--taps 29 --frames 4 --seed 65 --paths 0:0:0$(comma)100:-6:0),\
   $(call echo_checks,echo_fh420_clean),$(ECHO_TOOLS)))
 
@@ -55,7 +56,7 @@ $(eval $(call hfs_sim_test,echo_fh420_spread,tb_echo,$(ECHO_SOURCES),,\
 
 # Just past the clean span and inside L - m: the near rank holds the path
 $(eval $(call hfs_sim_test,echo_fh420_span,tb_echo,$(ECHO_SOURCES),,\
-  +expect_span=1,\
+  +expect_span=1 +expect_noise=1,\
   $(call echo_gen,echo_fh420_span,--taps 29 --frames 4 --seed 67 --paths 0:0:0$(comma)170:-6:-20),\
   $(call echo_checks,echo_fh420_span),$(ECHO_TOOLS)))
 

@@ -7,12 +7,15 @@
 #define LAG_MAX 511
 #define TAPS_MAX 64
 #define FAR_SLOTS 4
+#define RESID_SAMPLES 16
 
 typedef struct {
   int64_t seq, frame;
   int degree, pre, post, margin, avg_shift, thr_factor, taps, move, discard, long_echo;
   int antennas, cir_taps, span_echo;
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS];
+  int chips_known;
+  uint32_t chip_taps, chip_state;
 } pass_t;
 
 typedef struct {
@@ -87,6 +90,37 @@ typedef struct {
   int64_t fr[2][FAR_SLOTS], fi[2][FAR_SLOTS];
 } state_t;
 
+// Noise of the last RESID_SAMPLES window samples, rebuilt from the raw lags less the
+// estimate: sample L - 1 - q sums the lags i whose head chip G - 1 - q - i is 1
+static int64_t residual_noise(const pass_t *p, int len, int head, const int64_t *xr,
+                              const int64_t *xi, const int64_t *model_r, const int64_t *model_i) {
+  int d = p->degree;
+  uint8_t bit[1024];
+  uint32_t state = p->chip_state;
+  for (int h = 0; h < head; h++) {
+    int b;
+    state = hfs_lfsr_step(d, p->chip_taps, state, &b);
+    bit[h] = (uint8_t)b;
+  }
+  int64_t total_r = 0, total_i = 0, sum_r[RESID_SAMPLES] = {0}, sum_i[RESID_SAMPLES] = {0};
+  for (int i = 0; i < len; i++) {
+    total_r += model_r[i];
+    total_i += model_i[i];
+    for (int q = 0; q < RESID_SAMPLES; q++) {
+      if (!bit[head - 1 - q - i]) continue;
+      sum_r[q] += xr[i] - model_r[i];
+      sum_i[q] += xi[i] - model_i[i];
+    }
+  }
+  int64_t energy = 0;
+  for (int q = 0; q < RESID_SAMPLES; q++) {
+    int64_t ur = sat18(2 * sum_r[q] + total_r), ui = sat18(2 * sum_i[q] + total_i);
+    energy += ur * ur + ui * ui;
+  }
+  int64_t noise = energy >> 12;
+  return noise < 1 ? 1 : noise > (1 << 24) - 1 ? (1 << 24) - 1 : noise;
+}
+
 // A measurement beat of a far slot
 static void far_beat(state_t *st, int antennas, int lag, const int64_t *re, const int64_t *im) {
   for (int j = 0; j < FAR_SLOTS; j++) {
@@ -110,9 +144,9 @@ static void far_beat(state_t *st, int antennas, int lag, const int64_t *re, cons
 }
 
 // One antenna lane of one head; kept and sent mark the far slots of the head
-static int lane(const pass_t *p, state_t *st, int a, int restart, const int *kept_far,
-                const int *sent_far, int far_count, const int64_t *cr, const int64_t *ci,
-                out_t *out) {
+static int lane(const pass_t *p, state_t *st, int a, int restart, int residual,
+                const int *kept_far, const int *sent_far, int far_count, const int64_t *cr,
+                const int64_t *ci, out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
   int64_t xr[LAG_MAX], xi[LAG_MAX], x16r[LAG_MAX], x16i[LAG_MAX];
   for (int i = 0; i < len; i++) {
@@ -176,12 +210,14 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int *kep
   n_max -= far_count;
   int image[FAR_SLOTS];
   for (int j = 0; j < FAR_SLOTS; j++) image[j] = sent_far[j] ? p->far_delay[j] - len + m : -1;
+  int64_t span_threshold = threshold >= (1ll << 30) ? 0xffffffffll : threshold << 2;
   int kept[TAPS_MAX];
   int64_t kept_power[TAPS_MAX];
-  int n = 0;
+  int n = 0, span_warn = p->span_echo;
   for (int i = 0; i < len; i++) {
     int64_t er = sat16(a16r[i] - mu_r), ei = sat16(a16i[i] - mu_i);
     int64_t power = er * er + ei * ei;
+    if (i > head - len && power > span_threshold) span_warn = 1;
     if (power <= threshold) continue;
     int is_image = 0;
     for (int j = 0; j < FAR_SLOTS; j++) is_image |= image[j] == i;
@@ -211,10 +247,23 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, const int *kep
     bi = (si + n * bi + (1ll << (d - 1))) >> d;
   }
 
-  int records = 0, span_warn = p->span_echo;
+  if (residual) {
+    int64_t model_r[LAG_MAX] = {0}, model_i[LAG_MAX] = {0};
+    for (int k = 0; k < n; k++) {
+      model_r[kept[k]] = sat18(ar[kept[k]] + br);
+      model_i[kept[k]] = sat18(ai[kept[k]] + bi);
+    }
+    for (int j = 0; j < FAR_SLOTS; j++) {
+      if (!sent_far[j]) continue;
+      model_r[image[j]] = st->fr[a][j];
+      model_i[image[j]] = st->fi[a][j];
+    }
+    noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
+  }
+
+  int records = 0;
   for (int k = 0; k < n; k++) {
     int pos = kept[k] - m;
-    if (pos > head - len - m) span_warn = 1;
     int64_t hr = sat18(ar[kept[k]] + br), hi = sat18(ai[kept[k]] + bi);
     out[records++] = (out_t){0, a, k, pos, hr, hi, 0, 0, 0, 0};
   }
@@ -251,6 +300,17 @@ int hfs_check_chest(const char *dir) {
                antennas == 2 ? "seq lag re0 im0 re1 im1" : "seq lag re0 im0", ff))
     return hfs_report_finish(&report);
   if (passes.records == 0) hfs_error(&report, "chest_pass.txt holds no pass");
+  // The chip states are needed only by heads that use the window residual
+  hfs_vec_t chips = {0};
+  int cf[3];
+  char chips_path[4096];
+  snprintf(chips_path, sizeof chips_path, "%s/chest_chips.txt", dir);
+  FILE *chips_file = fopen(chips_path, "r");
+  if (chips_file) {
+    fclose(chips_file);
+    if (hfs_load(&report, &chips, dir, "chest_chips.txt", "seq taps state", cf))
+      return hfs_report_finish(&report);
+  }
 
   static state_t st;
   static out_t want[2 * (TAPS_MAX + FAR_SLOTS + 1)];
@@ -278,6 +338,12 @@ int hfs_check_chest(const char *dir) {
     for (int j = 0; j < FAR_SLOTS; j++) {
       p.far_valid[j] = (int)v[15 + 2 * j];
       p.far_delay[j] = (int)v[16 + 2 * j];
+    }
+    for (long c = 0; c < chips.records; c++) {
+      if (hfs_vec_at(&chips, c, cf[0]) != p.seq) continue;
+      p.chips_known = 1;
+      p.chip_taps = (uint32_t)hfs_vec_at(&chips, c, cf[1]);
+      p.chip_state = (uint32_t)hfs_vec_at(&chips, c, cf[2]);
     }
 
     // Measurement beats since the previous pass
@@ -333,9 +399,16 @@ int hfs_check_chest(const char *dir) {
       st.far_measured[j] = kept_far[j];
     }
 
+    // The window residual replaces the off-window floor when a path may lie past the span
+    int residual = (far_count > 0 || p.span_echo) && p.pre + p.post >= RESID_SAMPLES;
+    if (residual && !p.chips_known) {
+      hfs_error(&report, "pass %lld: chest_chips.txt lacks the chip state the noise rule needs",
+                (long long)p.seq);
+      break;
+    }
     int count = 0;
     for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, restart, kept_far, sent_far, far_count, cr[a], ci[a],
+      count += lane(&p, &st, a, restart, residual, kept_far, sent_far, far_count, cr[a], ci[a],
                     want + count);
     st.valid = 1;
     st.avg_shift = p.avg_shift;
@@ -379,5 +452,6 @@ int hfs_check_chest(const char *dir) {
   hfs_vec_free(&beats);
   hfs_vec_free(&outs);
   hfs_vec_free(&fars);
+  if (chips_file) hfs_vec_free(&chips);
   return hfs_report_finish(&report);
 }
