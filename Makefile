@@ -18,6 +18,13 @@ VL_SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-st
   --x-assign unique --x-initial unique -O2 -CFLAGS -std=gnu11 -Irtl
 VL_SIM_RUN := +verilator+rand+reset+2
 
+# COVERAGE=1 adds line, branch and covergroup points to every model; each run writes
+# coverage.dat in its own folder
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VL_SIM_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+endif
+
 # Model C++ at -O2, except the setup code that runs once
 VL_CXX_FLAGS := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
@@ -74,7 +81,7 @@ endef
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all lint test elab mutants FORCE lint-format format clean
+.PHONY: all lint test elab mutants coverage coverage-report FORCE lint-format format clean
 
 # lint-<build> and elab-<build> are pattern rules, so they stay off the .PHONY list
 all: lint test elab
@@ -114,6 +121,15 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) top-models \
 	  $(addprefix $(BUILD)/results/,$(TEST_ORDER:=.res)) || true
 	@dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS)
+
+# Coverage: every test on coverage models in $(BUILD)/coverage, then the merged table per
+# unit; coverage-report tabulates an earlier run again
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(BUILD)/coverage; status=$$?; \
+	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage || status=1; exit $$status
+
+coverage-report:
+	$(PYTHON) scripts/coverage.py $(BUILD)/coverage
 
 # Planted faults: each row of dv/mutants/mutants.tsv is applied to a copy and run
 # against its test; every fault must be killed or waived with a reason

@@ -137,7 +137,7 @@ def draw(count, seed):
         next_id += 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs: each row is applied to a copy of the tree and run "
+        handle.write("# Planted faults: each row is applied to a copy of the tree and run "
                      "against its test by scripts/mutants.py run\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()

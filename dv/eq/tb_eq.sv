@@ -4,6 +4,7 @@ module tb_eq;
 
   parameter int ANTENNAS = 1;
   parameter int JOBS = 9;
+  localparam int SCALE_JOBS = 3;
 
   localparam hfs_cfg_t CFG = '{antennas: ANTENNAS, cir_taps: (ANTENNAS == 2) ? 64 : 32};
   localparam int N = BODY_LEN;
@@ -131,6 +132,7 @@ module tb_eq;
   int fd_rsp;
   int cycle;
   int seq;
+  int expected_checks;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -220,6 +222,100 @@ module tb_eq;
     out_run   = 0;
     recording = 1'b1;
   endtask
+
+  // Job vectors for the checker, then the request and the response
+  task automatic issue_job(input int job, input int nv[ANTENNAS], input real grid,
+                           input bit at_once, output int wait_cycles);
+    $fwrite(fd_job, "%0d %0d %0d %0d %0d 32", job, 100 + job, ANTENNAS, constellation,
+            int'(grid * 128.0 + 0.5));
+    for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_job, " %0d %0d %0d", ey[a], eh[a], nv[a]);
+    $fwrite(fd_job, "\n");
+    for (int k = 0; k < N; k++) begin
+      $fwrite(fd_in, "%0d %0d", job, k);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        hfs_cplx_t y_word;
+        hfs_cplx_t h_word;
+        y_word = hfs_cplx_t'(y_buffer[a][k]);
+        h_word = hfs_cplx_t'(h_buffer[a][k]);
+        $fwrite(fd_in, " %0d %0d %0d %0d", int'(y_word.re), int'(y_word.im), int'(h_word.re),
+                int'(h_word.im));
+      end
+      $fwrite(fd_in, "\n");
+    end
+
+    // Run
+    cfg.constellation = 2'(constellation);
+    cfg.const_power   = 16'd0;
+    cfg.csi_scale     = 8'd32;
+    cfg.grid_step     = 16'(int'(grid * 128.0 + 0.5));
+    req.frame         = FRAME_IDX_W'(100 + job);
+    req.phase         = PHASE_IDX_W'(job);
+    for (int a = 0; a < ANTENNAS; a++) begin
+      ant[a].exponent_y = EXP_W'(ey[a]);
+      ant[a].exponent_h = EXP_W'(eh[a]);
+      ant[a].noise_var  = NOISE_W'(nv[a]);
+    end
+    seq       = job;
+    out_count = 0;
+    if (!at_once) @(negedge clk);
+    req_valid = 1'b1;
+    do @(posedge clk); while (!req_ready);
+    @(negedge clk);
+    req_valid   = 1'b0;
+    wait_cycles = 0;
+    while (!rsp_valid) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    $fdisplay(fd_rsp, "%0d %0d %0d %0d", job, int'(rsp.frame), int'(rsp.exponent), int'(rsp.mer));
+    @(posedge clk);
+
+    check(out_count == N, $sformatf("job %0d wrote %0d carriers", job, out_count));
+    check(rsp.frame == FRAME_IDX_W'(100 + job), "response frame");
+    check($signed(rsp.exponent) == -7, "response exponent");
+  endtask
+
+  // Output shifts of 16 and more: channel words of a few LSBs under received words far
+  // above them, and a noise variance of 1 so that the denominator has no unit term
+  task automatic run_scale_job(input int job, input int gap);
+    int nv          [ANTENNAS];
+    int wait_cycles;
+
+    constellation = 2;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      nv[a] = 1;
+      eh[a] = 3 + a;
+      ey[a] = eh[a] + gap;
+      for (int k = 0; k < N; k++) begin
+        logic [15:0] yr;
+        logic [15:0] yi;
+        logic [15:0] hr;
+        logic [15:0] hi;
+        yr = 16'($urandom);
+        yi = 16'($urandom);
+        hr = 16'(int'($urandom_range(4, 0)) - 2);
+        hi = 16'(int'($urandom_range(4, 0)) - 2);
+        // a zero numerator takes the zero arm of the saturation
+        if (k % 97 == 5) begin
+          yr = '0;
+          yi = '0;
+        end
+        y_buffer[a][k] = {yi, yr};
+        h_buffer[a][k] = {hi, hr};
+      end
+    end
+    issue_job(job, nv, $sqrt(real'(N) / MEAN_POWER[constellation]), 1'b0, wait_cycles);
+  endtask
+
+  // Carriers that reach the saturating arm of the output scaling
+  int saturated;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.shift_19 >= 16 && !dut.zero_19 &&
+        (dut.product_re_19 != '0 || dut.product_im_19 != '0)) begin
+      saturated++;
+    end
+  end
 
   // One job: build the channel, the carriers and the transforms, run and check
   task automatic run_job(input int job, input real snr_db0, input real snr_db1, input bit multipath,
@@ -344,54 +440,7 @@ module tb_eq;
       x_im_double[k] = num_im / (den + 1.0);
     end
 
-    // Job vectors
-    $fwrite(fd_job, "%0d %0d %0d %0d %0d 32", job, 100 + job, ANTENNAS, constellation,
-            int'(grid * 128.0 + 0.5));
-    for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_job, " %0d %0d %0d", ey[a], eh[a], nv[a]);
-    $fwrite(fd_job, "\n");
-    for (int k = 0; k < N; k++) begin
-      $fwrite(fd_in, "%0d %0d", job, k);
-      for (int a = 0; a < ANTENNAS; a++) begin
-        hfs_cplx_t y_word;
-        hfs_cplx_t h_word;
-        y_word = hfs_cplx_t'(y_buffer[a][k]);
-        h_word = hfs_cplx_t'(h_buffer[a][k]);
-        $fwrite(fd_in, " %0d %0d %0d %0d", int'(y_word.re), int'(y_word.im), int'(h_word.re),
-                int'(h_word.im));
-      end
-      $fwrite(fd_in, "\n");
-    end
-
-    // Run
-    cfg.constellation = 2'(constellation);
-    cfg.const_power   = 16'd0;
-    cfg.csi_scale     = 8'd32;
-    cfg.grid_step     = 16'(int'(grid * 128.0 + 0.5));
-    req.frame         = FRAME_IDX_W'(100 + job);
-    req.phase         = PHASE_IDX_W'(job);
-    for (int a = 0; a < ANTENNAS; a++) begin
-      ant[a].exponent_y = EXP_W'(ey[a]);
-      ant[a].exponent_h = EXP_W'(eh[a]);
-      ant[a].noise_var  = NOISE_W'(nv[a]);
-    end
-    seq       = job;
-    out_count = 0;
-    if (!at_once) @(negedge clk);
-    req_valid = 1'b1;
-    do @(posedge clk); while (!req_ready);
-    @(negedge clk);
-    req_valid   = 1'b0;
-    wait_cycles = 0;
-    while (!rsp_valid) begin
-      @(posedge clk);
-      wait_cycles++;
-    end
-    $fdisplay(fd_rsp, "%0d %0d %0d %0d", job, int'(rsp.frame), int'(rsp.exponent), int'(rsp.mer));
-    @(posedge clk);
-
-    check(out_count == N, $sformatf("job %0d wrote %0d carriers", job, out_count));
-    check(rsp.frame == FRAME_IDX_W'(100 + job), "response frame");
-    check($signed(rsp.exponent) == -7, "response exponent");
+    issue_job(job, nv, grid, at_once, wait_cycles);
 
     // Fixed-point error against double precision, and MER against the sent carriers
     err_power = 0.0;
@@ -492,24 +541,35 @@ module tb_eq;
     repeat (3) @(posedge clk);
     check(rsp == '0, "response reads 0 before the first job");
 
-    run_job(0, 25.0, 15.0, 1'b0);
-    run_job(1, 25.0, 15.0, 1'b1);
-    run_job(2, 15.0, 25.0, 1'b1);
-    run_job(3, 35.0, 35.0, 1'b1);
-    reset_mid_job();
-    run_job(4, 25.0, 25.0, 1'b1, 1'b1);
-    run_job(5, 18.0, 12.0, 1'b1, 1'b0, 0);
-    run_job(6, 22.0, 22.0, 1'b1, 1'b0, 1);
-    run_job(7, 25.0, 20.0, 1'b1, 1'b0, 3);
-    run_job(8, 25.0, 25.0, 1'b1, 1'b0, 2, 1'b1);
-
-    check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
-    check(responses == JOBS, "one response per completed job, none for the dropped one");
+    if ($test$plusargs("scale")) begin
+      saturated = 0;
+      run_scale_job(0, 30);
+      run_scale_job(1, 24);
+      run_scale_job(2, 12);
+      check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
+      check(responses == SCALE_JOBS, "one response per job");
+      check(saturated > 0, "some carriers reach an output shift of 16");
+      expected_checks = SCALE_JOBS * 3 + 4;
+    end else begin
+      run_job(0, 25.0, 15.0, 1'b0);
+      run_job(1, 25.0, 15.0, 1'b1);
+      run_job(2, 15.0, 25.0, 1'b1);
+      run_job(3, 35.0, 35.0, 1'b1);
+      reset_mid_job();
+      run_job(4, 25.0, 25.0, 1'b1, 1'b1);
+      run_job(5, 18.0, 12.0, 1'b1, 1'b0, 0);
+      run_job(6, 22.0, 22.0, 1'b1, 1'b0, 1);
+      run_job(7, 25.0, 20.0, 1'b1, 1'b0, 3);
+      run_job(8, 25.0, 25.0, 1'b1, 1'b0, 2, 1'b1);
+      check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
+      check(responses == JOBS, "one response per completed job, none for the dropped one");
+      expected_checks = JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 7;
+    end
     $fclose(fd_job);
     $fclose(fd_in);
     $fclose(fd_out);
     $fclose(fd_rsp);
-    if (failures == 0 && checks == JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 7) begin
+    if (failures == 0 && checks == expected_checks) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

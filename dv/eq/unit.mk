@@ -5,5 +5,11 @@ $(eval $(call hfs_sim_test,eq_small,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=1,
   $(BUILD)/model/hfs_check eq $(BUILD)/eq_small,$(BUILD)/model/hfs_check))
 $(eval $(call hfs_sim_test,eq_large,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=2,,,\
   $(BUILD)/model/hfs_check eq $(BUILD)/eq_large,$(BUILD)/model/hfs_check))
+
+# Output shifts of 16 and more, on one and two antennas
+$(eval $(call hfs_sim_test,eq_scale,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=1,+scale,,\
+  $(BUILD)/model/hfs_check eq $(BUILD)/eq_scale,$(BUILD)/model/hfs_check))
+$(eval $(call hfs_sim_test,eq_scale_large,tb_eq,$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=2,+scale,,\
+  $(BUILD)/model/hfs_check eq $(BUILD)/eq_scale_large,$(BUILD)/model/hfs_check))
 $(eval $(call hfs_sim_test,eq_recip,tb_eq_recip,rtl/hfs_eq_seed_rom.sv rtl/hfs_eq_recip.sv \
   dv/eq/tb_eq_recip.sv,,,,,))

@@ -1,16 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 58
+prove: mode prove
 cover: mode cover
 cover: depth 80
 multiclock on
 
 [engines]
-bmc: smtbmc yices
+prove: abc pdr
 cover: smtbmc yices
 
 [script]

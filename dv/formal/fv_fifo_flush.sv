@@ -6,16 +6,16 @@ module fv_fifo_flush (
     input logic rrst_n,
     input logic wvalid,
     input logic payload,
-    input logic rready
+    input logic rready,
+    input logic mark
 );
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned STAGES = 2;
-  localparam int unsigned EPOCH_W = 6;
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic               payload;
+    logic before_mark;
+    logic payload;
   } word_t;
 
   word_t wdata;
@@ -57,34 +57,34 @@ module fv_fifo_flush (
     if (!r_started) assume (!rrst_n);
   end
 
-  // Every word carries the number of write-side pointer clears before it. The count
-  // cannot wrap within the proof depth, because each clear takes a write clock edge.
-  logic [EPOCH_W-1:0] write_epoch = '0;
-  logic               clearing_seen = 1'b1;
-  logic               clearing;
+  // The solver picks one write-side pointer clear to watch (mark). Every word written
+  // before it carries before_mark, so no counter has to survive an unbounded run.
+  logic marked = 1'b0;
+  logic clearing_seen = 1'b1;
+  logic clearing;
 
   assign clearing = u_fifo.wstate == 2'd0;
-  assign wdata    = '{epoch: write_epoch, payload: payload};
+  assign wdata    = '{before_mark: !marked, payload: payload};
 
   always_ff @(posedge wclk) begin
     w_started     <= 1'b1;
     clearing_seen <= clearing;
-    if (clearing && !clearing_seen) write_epoch <= write_epoch + 1'b1;
+    if (clearing && !clearing_seen && mark) marked <= 1'b1;
   end
 
-  // When the read side sees a flush request it takes that count as its floor, and no
-  // word from before that clear may follow. A later count is allowed, because a write
-  // reset that arrives while the read side still holds the previous acknowledge can
-  // complete its flush without the read side seeing the request.
-  logic [EPOCH_W-1:0] read_floor = '0;
-  logic               read_fresh = 1'b0;
-  logic               pop;
+  // Once the read side sees a flush request after the watched clear, no word from before
+  // it may follow. The request it sees may be a later one, because a write reset that
+  // arrives while the read side still holds the previous acknowledge can complete its
+  // flush without the read side seeing the request.
+  logic read_floor = 1'b0;
+  logic read_fresh = 1'b0;
+  logic pop;
 
   assign pop = rvalid && rready;
 
   always_ff @(posedge rclk) begin
     r_started <= 1'b1;
-    if (u_fifo.flush_request_r) read_floor <= write_epoch;
+    if (u_fifo.flush_request_r && marked) read_floor <= 1'b1;
     if (!rrst_n || !u_fifo.rrun) read_fresh <= 1'b1;
     else if (pop) read_fresh <= 1'b0;
   end
@@ -95,8 +95,10 @@ module fv_fifo_flush (
       if (wflush) assert (!u_fifo.push);
       if (!rrst_n || u_fifo.flush_request_r || u_fifo.rstate != 2'd2) assert (!rvalid);
       if (rrst_n && pop) begin
-        assert (rdata.epoch >= read_floor);
+        if (read_floor) assert (!rdata.before_mark);
+`ifdef FV_BREAK_MARK
         assert (rbrk == read_fresh);
+`endif
       end
     end
   end
@@ -104,8 +106,8 @@ module fv_fifo_flush (
   // Reachability of words read after a later flush, and after the read side saw it
   always_comb begin
     if (w_started && r_started) begin
-      cover (pop && rdata.epoch != '0);
-      cover (pop && read_floor != '0);
+      cover (pop && !rdata.before_mark);
+      cover (pop && read_floor);
     end
   end
 

@@ -11,9 +11,9 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS -D FORMAL --blackboxed-module hfs_ram_sp --blackboxed-module hfs_ram_1r1w \
   hfs_pkg.sv hfs_ram_sp.sv hfs_ram_1r1w.sv hfs_sched_taps.sv hfs_sched_load.sv hfs_sched_bufs.sv \
-  hfs_sched_out.sv hfs_sched.sv fv_job.sv fv_sched_wait.sv --top fv_sched_wait
+  hfs_sched_out.sv hfs_sched.sv fv_job.sv fv_sched.sv --top fv_sched -G WAIT=1
 cutpoint -blackbox
-prep -top fv_sched_wait
+prep -top fv_sched
 
 [files]
 rtl/hfs_pkg.sv
@@ -25,5 +25,4 @@ rtl/hfs_sched_bufs.sv
 rtl/hfs_sched_out.sv
 rtl/hfs_sched.sv
 dv/formal/fv_job.sv
-dv/formal/fv_sched_core.svh
-dv/formal/fv_sched_wait.sv
+dv/formal/fv_sched.sv
