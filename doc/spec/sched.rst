@@ -284,3 +284,12 @@ recomputes every row from the events and taps by the channel load rule above.
 ``sched_axis.txt``, one line per accepted output beat: ``cycle frame phase
 start last exponent csi q i``. ``sched_drops.txt``, one line per
 ``frame_drop`` pulse: ``cycle``.
+
+On the running chain (``top_bittrue`` and its variants) a probe in
+``hfs_sched`` writes ``sched/store_rows.txt``, one line per row the writer
+puts into a frame store: ``frame antenna row re im``. The connection checker
+compares every row that PN removal reads with it, and every point of the body
+FFT's input with the store after PN removal, which is the row PN removal
+wrote or, for the body rows it never touches (rows R to 3,778 at most), the
+writer's row. A frame index that is written again starts a new copy, and a
+job is compared with the latest copy of its frame.

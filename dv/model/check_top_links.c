@@ -188,10 +188,14 @@ static void check_fft_kinds(hfs_report_t *report, const char *dir) {
   hfs_vec_free(&jobs);
 }
 
-// Buffer contents along the chain: the rows PN removal left in the frame store are the input
-// of the body transform of that frame and antenna, and the equalizer reads the outputs and
-// exponents of both transforms. Rows the PN-removal job never touched are written as 0 by its
-// probe, so a store row of 0 is not compared.
+// Buffer contents along the chain. Every row PN removal reads must be the row the writer put
+// into that frame's store, and every point of the body transform's input must be the store row
+// after PN removal: the row the job wrote, or the writer's row where the job never touched it.
+// The PN-removal probe writes rows the job never touched as 0 before and after, and a touched
+// row whose input and output are both 0 holds the writer's 0, so such a row is taken from the
+// writer as well.
+
+#define STORE_ROWS_MAX (HFS_BODY_LEN + 2 * HFS_HEAD_MAX_LEN - 511)
 
 static long find_job(const hfs_vec_t *frames, const int *ff, const hfs_vec_t *fft_jobs,
                      const int *jf, int kind, int64_t frame, int antenna) {
@@ -203,56 +207,171 @@ static long find_job(const hfs_vec_t *frames, const int *ff, const hfs_vec_t *ff
   return found;
 }
 
+// One frame of one antenna as the writer left it; a frame written again starts a new copy
+typedef struct {
+  int64_t frame;
+  int antenna;
+  int32_t re[STORE_ROWS_MAX], im[STORE_ROWS_MAX];
+  unsigned char have[STORE_ROWS_MAX];
+} written_t;
+
+typedef struct {
+  written_t **item;
+  long count;
+} written_list_t;
+
+static written_t *find_written(const written_list_t *list, int64_t frame, int antenna) {
+  for (long i = list->count - 1; i >= 0; i--)
+    if (list->item[i]->frame == frame && list->item[i]->antenna == antenna) return list->item[i];
+  return NULL;
+}
+
+static int load_written(hfs_report_t *report, const char *dir, written_list_t *list) {
+  hfs_vec_t rows;
+  int wf[5];
+  list->item = NULL;
+  list->count = 0;
+  if (hfs_load(report, &rows, dir, "store_rows.txt", "frame antenna row re im", wf)) return -1;
+  for (long r = 0; r < rows.records; r++) {
+    int64_t frame = hfs_vec_at(&rows, r, wf[0]);
+    int antenna = (int)hfs_vec_at(&rows, r, wf[1]);
+    long row = (long)hfs_vec_at(&rows, r, wf[2]);
+    if (row < 0 || row >= STORE_ROWS_MAX) {
+      hfs_error(report, "store_rows.txt record %ld has row %ld", r, row);
+      continue;
+    }
+    written_t *w = find_written(list, frame, antenna);
+    if (w == NULL || row == 0) {
+      w = calloc(1, sizeof *w);
+      list->item = realloc(list->item, (size_t)(list->count + 1) * sizeof *list->item);
+      if (w == NULL || list->item == NULL) {
+        hfs_error(report, "out of memory for the writer rows");
+        hfs_vec_free(&rows);
+        return -1;
+      }
+      w->frame = frame;
+      w->antenna = antenna;
+      list->item[list->count++] = w;
+    }
+    w->re[row] = (int32_t)hfs_vec_at(&rows, r, wf[3]);
+    w->im[row] = (int32_t)hfs_vec_at(&rows, r, wf[4]);
+    w->have[row] = 1;
+  }
+  hfs_vec_free(&rows);
+  return 0;
+}
+
+static void free_written(written_list_t *list) {
+  for (long i = 0; i < list->count; i++) free(list->item[i]);
+  free(list->item);
+}
+
 static void compare_flow(hfs_report_t *report, const char *dir) {
-  char fft[1024], pnr[1024], eq[1024];
+  char fft[1024], pnr[1024], eq[1024], sched[1024];
   snprintf(fft, sizeof fft, "%s/fft", dir);
   snprintf(pnr, sizeof pnr, "%s/pnr", dir);
   snprintf(eq, sizeof eq, "%s/eq", dir);
-  hfs_vec_t vectors, jobs, frames, pnr_jobs, store, eq_jobs, eq_in;
-  int vf[5], jf[3], ff[3], pf[4], sf[4], ef[4], qf[2];
+  snprintf(sched, sizeof sched, "%s/sched", dir);
+  hfs_vec_t vectors, jobs, frames, pnr_jobs, store, store_in, eq_jobs, eq_in;
+  int vf[5], jf[3], ff[3], pf[4], sf[4], si[4], ef[4], qf[2];
   if (hfs_load(report, &vectors, fft, "fft_vectors.txt", "job point in_re in_im out_re", vf) ||
       hfs_load(report, &jobs, fft, "fft_jobs.txt", "job kind exponent", jf) ||
       hfs_load(report, &frames, fft, "fft_frames.txt", "job frame antenna", ff) ||
       hfs_load(report, &pnr_jobs, pnr, "pnr_job.txt", "seq frame antenna margin", pf) ||
       hfs_load(report, &store, pnr, "pnr_store_out.txt", "seq row re im", sf) ||
+      hfs_load(report, &store_in, pnr, "pnr_store_in.txt", "seq row re im", si) ||
       hfs_load(report, &eq_jobs, eq, "eq_job.txt", "seq frame antennas ey0", ef) ||
       hfs_load(report, &eq_in, eq, "eq_in.txt", "seq k", qf))
     return;
+  written_list_t written;
+  if (load_written(report, sched, &written)) return;
   int out_im = hfs_vec_field(&vectors, "out_im");
-  if (frames.records != jobs.records || vectors.records != jobs.records * HFS_BODY_LEN) {
-    hfs_error(report, "flow: %ld FFT jobs, %ld frame records, %ld points", jobs.records,
-              frames.records, vectors.records);
+  if (frames.records != jobs.records || vectors.records != jobs.records * HFS_BODY_LEN ||
+      store.records != store_in.records) {
+    hfs_error(report, "flow: %ld FFT jobs, %ld frame records, %ld points, %ld and %ld store rows",
+              jobs.records, frames.records, vectors.records, store_in.records, store.records);
+    free_written(&written);
     return;
   }
 
-  // PN removal into the body transform
-  long rows = 0, differ = 0, body_jobs = 0;
+  // Writer into PN removal, and PN removal (or the writer) into the body transform
+  long rows = 0, differ = 0, body_jobs = 0, read_rows = 0, read_differ = 0, direct = 0;
   long store_row = 0;
+  static int32_t after_re[STORE_ROWS_MAX], after_im[STORE_ROWS_MAX];
   for (long p = 0; p < pnr_jobs.records; p++) {
-    int64_t seq = hfs_vec_at(&pnr_jobs, p, pf[0]);
+    int64_t seq = hfs_vec_at(&pnr_jobs, p, pf[0]), frame = hfs_vec_at(&pnr_jobs, p, pf[1]);
+    int antenna = (int)hfs_vec_at(&pnr_jobs, p, pf[2]);
     int margin = (int)hfs_vec_at(&pnr_jobs, p, pf[3]);
-    long job = find_job(&frames, ff, &jobs, jf, 0, hfs_vec_at(&pnr_jobs, p, pf[1]),
-                        (int)hfs_vec_at(&pnr_jobs, p, pf[2]));
+    const written_t *w = find_written(&written, frame, antenna);
+    if (w == NULL) {
+      hfs_error(report, "flow: PN-removal job %lld of frame %lld antenna %d has no writer rows",
+                (long long)seq, (long long)frame, antenna);
+      continue;
+    }
     while (store_row < store.records && hfs_vec_at(&store, store_row, sf[0]) < seq) store_row++;
+    memset(after_re, 0, sizeof after_re);
+    memset(after_im, 0, sizeof after_im);
+    unsigned char from_job[STORE_ROWS_MAX] = {0};
+    for (; store_row < store.records && hfs_vec_at(&store, store_row, sf[0]) == seq; store_row++) {
+      long row = (long)hfs_vec_at(&store, store_row, sf[1]);
+      if (row < 0 || row >= STORE_ROWS_MAX || hfs_vec_at(&store_in, store_row, si[0]) != seq ||
+          hfs_vec_at(&store_in, store_row, si[1]) != row) {
+        hfs_error(report, "flow: store rows of job %lld out of step at record %ld", (long long)seq,
+                  store_row);
+        break;
+      }
+      int64_t in_re = hfs_vec_at(&store_in, store_row, si[2]);
+      int64_t in_im = hfs_vec_at(&store_in, store_row, si[3]);
+      int64_t re = hfs_vec_at(&store, store_row, sf[2]), im = hfs_vec_at(&store, store_row, sf[3]);
+      if (in_re != 0 || in_im != 0) {
+        read_rows++;
+        report->compared += 2;
+        if (!w->have[row] || w->re[row] != in_re || w->im[row] != in_im) {
+          read_differ++;
+          hfs_mismatch(report, store_row, "PN-removal input against the writer's store row",
+                       w->re[row], in_re);
+        }
+      }
+      if (in_re != 0 || in_im != 0 || re != 0 || im != 0) {
+        after_re[row] = (int32_t)re;
+        after_im[row] = (int32_t)im;
+        from_job[row] = 1;
+      }
+    }
+    long job = find_job(&frames, ff, &jobs, jf, 0, frame, antenna);
     if (job < 0) continue;
     body_jobs++;
-    for (; store_row < store.records && hfs_vec_at(&store, store_row, sf[0]) == seq; store_row++) {
-      long point = hfs_vec_at(&store, store_row, sf[1]) - margin;
-      int64_t re = hfs_vec_at(&store, store_row, sf[2]), im = hfs_vec_at(&store, store_row, sf[3]);
-      if (point < 0 || point >= HFS_BODY_LEN || (re == 0 && im == 0)) continue;
+    for (long point = 0; point < HFS_BODY_LEN; point++) {
+      long row = point + margin;
+      int64_t re, im;
+      if (from_job[row]) {
+        re = after_re[row];
+        im = after_im[row];
+      } else if (w->have[row]) {
+        re = w->re[row];
+        im = w->im[row];
+        direct++;
+      } else {
+        hfs_error(report, "flow: frame %lld antenna %d: body row %ld never written",
+                  (long long)frame, antenna, row);
+        continue;
+      }
       long r = job * HFS_BODY_LEN + point;
       rows++;
       report->compared += 2;
       if (hfs_vec_at(&vectors, r, vf[2]) != re || hfs_vec_at(&vectors, r, vf[3]) != im) {
         differ++;
-        hfs_mismatch(report, r, "body transform input against the PN-removal store", re,
+        hfs_mismatch(report, r, "body transform input against the frame store", re,
                      hfs_vec_at(&vectors, r, vf[2]));
       }
     }
   }
-  printf("links: pnr store -> fft  %ld rows of %ld body jobs, %ld differ\n", rows, body_jobs,
-         differ);
+  printf("links: writer -> pnr     %ld rows read, %ld differ\n", read_rows, read_differ);
+  printf("links: store -> fft      %ld rows of %ld body jobs (%ld straight from the writer), "
+         "%ld differ\n",
+         rows, body_jobs, direct, differ);
   if (body_jobs == 0) hfs_error(report, "flow: no body transform follows a PN-removal job");
+  if (read_rows == 0) hfs_error(report, "flow: no PN-removal job read a store row");
 
   // Both transforms into the equalizer
   long words = 0, eq_jobs_seen = 0;
@@ -323,7 +442,9 @@ static void compare_flow(hfs_report_t *report, const char *dir) {
   hfs_vec_free(&frames);
   hfs_vec_free(&pnr_jobs);
   hfs_vec_free(&store);
+  hfs_vec_free(&store_in);
   hfs_vec_free(&eq_jobs);
+  free_written(&written);
   hfs_vec_free(&eq_in);
 }
 

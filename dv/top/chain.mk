@@ -40,3 +40,22 @@ $(eval $(call hfs_cmd_test,top_bittrue_echo,$(call top_build_on,small_chain),\
     $(CHAIN_ECHO_PLUSARGS))))
 
 $(BUILD)/results/top_bittrue_echo.res: $(MODEL_TOOLS)
+
+$(eval $(call hfs_cmd_test,top_bittrue_echo_large,$(call top_build_on,large_chain),\
+  $(call chain_test,large_chain,$(BUILD)/top_bittrue_echo_large,$(CHAIN_ECHO_STIMULUS),\
+    $(CHAIN_ECHO_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue_echo_large.res: $(MODEL_TOOLS)
+
+# The busiest shared resource of the running chain at FH945 with a -6 dB echo at 800, two antennas,
+# 64 taps and the long-echo scan: busy cycles of the correlator, the FFT, the job units and every
+# RAM port in each window from one locked head to the next, against the 213,333-cycle frame
+OCCUPANCY_STIMULUS := --phases const --frames 25 --seed 262 --snr 25 \
+  $(shell grep -v '^\#' dv/tests/cases/channel/echo_guard_945.txt)
+OCCUPANCY_PLUSARGS := +test=echo_guard +seed=262 +frames=8 +max_frames=25 +scan=1 +occupancy
+
+$(eval $(call hfs_cmd_test,top_occupancy_fh945,$(call top_build_on,large_chain),\
+  $(call top_run_on,large_chain,top_occupancy_fh945,$(BUILD)/top_occupancy_fh945,\
+    $(OCCUPANCY_STIMULUS),$(OCCUPANCY_PLUSARGS))))
+
+$(BUILD)/results/top_occupancy_fh945.res: $(MODEL_TOOLS)

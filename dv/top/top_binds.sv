@@ -87,6 +87,8 @@ bind hfs_corr top_corr_probe #(
     .sym_valid(sym_valid),
     .sym_meta (sym_meta),
     .sym      (sym),
+    .off_valid(off_valid),
+    .off      (off),
     .flush    (flush),
     .req_valid(req_valid),
     .req_ready(req_ready),
@@ -107,6 +109,8 @@ bind hfs_acq top_corr_probe #(
     .sym_valid(sym_valid),
     .sym_meta (sym_meta),
     .sym      ('0),
+    .off_valid(1'b0),
+    .off      ('0),
     .flush    (corr_flush),
     .req_valid(corr_req_valid),
     .req_ready(corr_req_ready),
@@ -213,6 +217,61 @@ bind hfs_sched top_axis_probe axis_vectors (
 // models of top_bittrue, so the other runs do not carry their per-cycle cost. Each line
 // names the unit at one end, the connection, and the strobe and value seen there.
 `ifdef HFS_TOP_LINKS
+
+// Frame-store rows from the writer (with +chain) and busy cycles of the shared resources
+// (with +occupancy)
+bind hfs_sched top_store_probe #(
+    .CFG(CFG)
+) store_vectors (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .writer_req(writer_req),
+    .slot_frame({slot_desc[1].frame, slot_desc[0].frame})
+);
+
+bind hfs_ram_sp top_busy_probe port_busy (
+    .clk  (clk),
+    .rst_n(1'b1),
+    .busy (en)
+);
+
+bind hfs_ram_1r1w top_busy_probe read_busy (
+    .clk  (clk),
+    .rst_n(1'b1),
+    .busy (ren)
+);
+
+bind hfs_ram_1r1w top_busy_probe write_busy (
+    .clk  (clk),
+    .rst_n(1'b1),
+    .busy (wen)
+);
+
+bind hfs_corr top_busy_probe corr_busy (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .busy (busy)
+);
+
+bind hfs_fft top_busy_probe fft_busy (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .busy (!req_ready)
+);
+
+bind hfs_pnr top_busy_probe pnr_busy (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .busy (busy)
+);
+
+bind hfs_eq top_busy_probe eq_busy (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .busy (busy)
+);
+
+bind hfs_sched top_busy_report busy_report ();
 
 // verilog_format: off
 `define HFS_LINK_PROBE(SIDE, LINK, CLOCK, RESET, STROBE, VALUE, LATENCY, LEVEL) \

@@ -1,5 +1,13 @@
 // Boundary probes of the top-level testbench, bound into the units by module name
 
+// Busy cycles of the shared resources, per locked frame window
+package top_busy_pkg;
+  longint unsigned busy_max[string];
+  longint unsigned busy_sum[string];
+  int unsigned windows[string];
+  longint unsigned window_max = 0;
+endpackage
+
 module top_acq_probe
   import hfs_pkg::*;
 (
@@ -513,6 +521,8 @@ module top_corr_probe
     input logic                             sym_valid,
     input hfs_sym_meta_t                    sym_meta,
     input hfs_cplx_t     [CFG.antennas-1:0] sym,
+    input logic                             off_valid,
+    input hfs_cplx_t     [CFG.antennas-1:0] off,
     input logic                             flush,
     input logic                             req_valid,
     input logic                             req_ready,
@@ -539,9 +549,11 @@ module top_corr_probe
   logic signed [CORR_ACC_W-1:0] wide_re;
   logic signed [CORR_ACC_W-1:0] wide_im;
   logic signed [     LAG_W-1:0] lag;
+  hfs_cplx_t   [         A-1:0] off_held;
 
   initial begin
-    enabled = $test$plusargs("chain");
+    off_held = '0;
+    enabled  = $test$plusargs("chain");
     if (enabled) begin
       sym_file = $fopen({DIR, "/sym.txt"}, "w");
       rsp_file = $fopen({DIR, "/corr_rsp.txt"}, "w");
@@ -550,6 +562,10 @@ module top_corr_probe
       for (int a = 0; a < A; a++) begin
         $fwrite(sym_file, " re%0d im%0d", a, a);
         $fwrite(rsp_file, " re%0d im%0d", a, a);
+      end
+      for (int a = 0; a < A; a++) begin
+        $fwrite(sym_file, " hre%0d him%0d", a, a);
+        $fwrite(rsp_file, " hre%0d him%0d", a, a);
       end
       $fwrite(sym_file, "\n");
       $fwrite(rsp_file, "\n");
@@ -594,8 +610,15 @@ module top_corr_probe
           part_im = sample.im;
           $fwrite(sym_file, " %0d %0d", part_re, part_im);
         end
+        for (int a = 0; a < A; a++) begin
+          sample  = off_held[a];
+          part_re = sample.re;
+          part_im = sample.im;
+          $fwrite(sym_file, " %0d %0d", part_re, part_im);
+        end
         $fwrite(sym_file, "\n");
       end
+      if (off_valid) off_held = off;
 
       if (rsp_valid) begin
         lag = rsp.lag;
@@ -604,6 +627,12 @@ module top_corr_probe
                 rsp.last, rsp.energy);
         for (int a = 0; a < A; a++) begin
           value   = rsp_value[a];
+          wide_re = value.re;
+          wide_im = value.im;
+          $fwrite(rsp_file, " %0d %0d", wide_re, wide_im);
+        end
+        for (int a = 0; a < A; a++) begin
+          value   = rsp.half[a];
           wide_re = value.re;
           wide_im = value.im;
           $fwrite(rsp_file, " %0d %0d", wide_re, wide_im);
@@ -1362,5 +1391,152 @@ module top_fe_probe
       $fclose(pop_file);
       $fclose(cfg_file);
     end
+
+endmodule
+
+// Frame-store rows as the writer puts them, for the buffer check of the chain
+module top_store_probe
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input hfs_mem_req_t [CFG.antennas-1:0][            1:0] writer_req,
+    input logic         [             1:0][FRAME_IDX_W-1:0] slot_frame
+);
+
+  logic                   enabled;
+  int                     file;
+  hfs_cplx_t              word;
+  logic signed [IQ_W-1:0] part_re;
+  logic signed [IQ_W-1:0] part_im;
+  int                     frame;
+
+  initial begin
+    enabled = $test$plusargs("chain");
+    if (enabled) begin
+      file = $fopen("sched/store_rows.txt", "w");
+      $fwrite(file, "# frame antenna row re im\n");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enabled && rst_n) begin
+      for (int a = 0; a < int'(CFG.antennas); a++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (writer_req[a][s].en && writer_req[a][s].we) begin
+            word    = hfs_cplx_t'(writer_req[a][s].wdata);
+            part_re = word.re;
+            part_im = word.im;
+            frame   = int'(slot_frame[s]);
+            $fwrite(file, "%0d %0d %0d %0d %0d\n", frame, a, writer_req[a][s].addr, part_re,
+                    part_im);
+          end
+        end
+      end
+    end
+  end
+
+  final if (enabled) $fclose(file);
+
+endmodule
+
+// Busy cycles of one shared resource (a RAM port, the correlator, a job unit) in each window
+// from a locked head to the next head, when that head is locked too
+module top_busy_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic busy
+);
+
+  logic            enabled;
+  string           name;
+  longint unsigned count;
+  longint unsigned cycles;
+  int unsigned     events_before;
+  int unsigned     locked_before;
+  logic            open;
+
+  initial begin
+    enabled       = $test$plusargs("occupancy");
+    name          = $sformatf("%m");
+    count         = 0;
+    cycles        = 0;
+    events_before = 0;
+    locked_before = 0;
+    open          = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (enabled) begin
+      if (top_tb_pkg::events_seen != events_before) begin
+        if (open && top_tb_pkg::locked_events != locked_before) begin
+          if (!top_busy_pkg::busy_max.exists(name)) begin
+            top_busy_pkg::busy_max[name] = 0;
+            top_busy_pkg::busy_sum[name] = 0;
+            top_busy_pkg::windows[name]  = 0;
+          end
+          if (count > top_busy_pkg::busy_max[name]) top_busy_pkg::busy_max[name] = count;
+          top_busy_pkg::busy_sum[name] += count;
+          top_busy_pkg::windows[name]++;
+          if (cycles > top_busy_pkg::window_max) top_busy_pkg::window_max = cycles;
+        end
+        open          = top_tb_pkg::locked_events != locked_before;
+        events_before = top_tb_pkg::events_seen;
+        locked_before = top_tb_pkg::locked_events;
+        count         = 0;
+        cycles        = 0;
+      end
+      cycles++;
+      if (rst_n && busy) count++;
+    end
+  end
+
+endmodule
+
+// The busiest shared resource against the frame budget of 213,333 core cycles
+module top_busy_report;
+
+  localparam longint unsigned FRAME_BUDGET = 213333;
+
+  logic            enabled;
+  string           busiest;
+  longint unsigned most;
+  int unsigned     least_windows;
+
+  initial enabled = $test$plusargs("occupancy");
+
+  final begin
+    if (enabled) begin
+      most          = 0;
+      busiest       = "";
+      least_windows = 0;
+      foreach (top_busy_pkg::busy_max[name]) begin
+        $display("OCCUPANCY: %s windows %0d max %0d mean %0d", name, top_busy_pkg::windows[name],
+                 top_busy_pkg::busy_max[name],
+                 top_busy_pkg::busy_sum[name] / longint'(top_busy_pkg::windows[name]));
+        if (least_windows == 0 || top_busy_pkg::windows[name] < least_windows) begin
+          least_windows = top_busy_pkg::windows[name];
+        end
+        if (top_busy_pkg::busy_max[name] > most) begin
+          most    = top_busy_pkg::busy_max[name];
+          busiest = name;
+        end
+      end
+      $display(
+          "OCCUPANCY: busiest %s, %0d busy cycles in a frame window of at most %0d, budget %0d",
+          busiest, most, top_busy_pkg::window_max, FRAME_BUDGET);
+      if (top_busy_pkg::busy_max.size() == 0 || least_windows < 2) begin
+        $display("RESULT: FAIL occupancy: fewer than two locked frame windows measured");
+      end else if (most > FRAME_BUDGET) begin
+        $display("RESULT: FAIL occupancy: %s busy %0d cycles in a frame, budget %0d", busiest,
+                 most, FRAME_BUDGET);
+      end else begin
+        $display("RESULT: PASS occupancy: %s busy %0d cycles in a frame, budget %0d", busiest,
+                 most, FRAME_BUDGET);
+      end
+    end
+  end
 
 endmodule
