@@ -275,6 +275,8 @@ module tb_top;
       score::check(pready, $sformatf("APB transfer at 0x%04h never completed", apb_post_addr));
       apb_done_rdata = prdata;
       apb_done_error = pslverr;
+      cover_transfer(apb_post_write, apb_post_addr, apb_post_write ? apb_post_wdata : prdata,
+                     pslverr);
       if (apb_post_checked && apb_post_write)
         score::check(!pslverr, $sformatf(
                      "write of 0x%08h to 0x%04h answered PSLVERR", apb_post_wdata, apb_post_addr));
@@ -577,6 +579,7 @@ module tb_top;
     end
     if (acq_state[2:0] == ACQ_LOCKED && !was_locked) begin
       lock_count++;
+      modes.sample(pre_len + post_len + (1 << degree) - 1, phase_count, A);
       $display("TOP: locked at cycle %0d (frame %.2f)", cycle,
                real'(cycle - core_reset_cycle) / FRAME_CYCLES);
     end
@@ -791,6 +794,7 @@ module tb_top;
   `include "tb_top_heads.svh"
   `include "tb_top_large.svh"
   `include "tb_top_channel.svh"
+  `include "tb_top_cover.svh"
 
   // The longer scenarios run in processes of their own, each started by the main thread
   // after the bring-up. Verilator copies every task into the process that calls it, and one

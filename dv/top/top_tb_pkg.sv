@@ -7,6 +7,9 @@ package top_tb_pkg;
   int unsigned moves_seen = 0;
   int unsigned spacing_errors = 0;
 
+  // Acquisition state of the present cycle, from the coverage probe
+  int acq_state_now = 0;
+
   // Equalizer jobs seen by the equalizer probe
   int unsigned eq_jobs = 0;
 

@@ -1,5 +1,6 @@
 # Top-level tests: one Verilator model per build, each in its own object folder
-TOP_TB := dv/top/top_tb_pkg.sv dv/top/top_probes.sv dv/top/top_binds.sv dv/top/tb_top.sv
+TOP_TB := dv/top/top_tb_pkg.sv dv/top/top_probes.sv dv/top/top_binds.sv dv/top/top_cover.sv \
+  dv/top/tb_top.sv
 TOP_TB_INC := $(wildcard dv/top/*.svh)
 TOP_EVAL := $(BUILD)/top_model/top_eval
 TOP_OUT_small := $(BUILD)/top_model

@@ -1,0 +1,123 @@
+// Acquisition states, their transitions and the way back to lock, for the top-level coverage
+
+module top_acq_cover
+  import hfs_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input hfs_acq_status_t status,
+    input logic            lock_lost,
+    input logic            false_lock
+);
+
+  localparam int STATES = 8;
+
+  // Ways out of lock, told apart when the lock is taken again
+  typedef enum int {
+    EXIT_MISSES,
+    EXIT_REACQUIRE,
+    EXIT_FALSE_LOCK,
+    EXIT_BREAK,
+    EXIT_OTHER
+  } exit_e;
+
+  covergroup state_cover with function sample (int state);
+    state: coverpoint state {
+      bins settle = {HFS_ACQ_SETTLE};
+      bins coarse1 = {HFS_ACQ_COARSE1};
+      bins coarse2 = {HFS_ACQ_COARSE2};
+      bins search = {HFS_ACQ_SEARCH};
+      bins ident = {HFS_ACQ_IDENT};
+      bins confirm = {HFS_ACQ_CONFIRM};
+      bins locked = {HFS_ACQ_LOCKED};
+    }
+  endgroup
+
+  // One value per transition: previous state times eight plus the next
+  covergroup move_cover with function sample (int move);
+    move: coverpoint move {
+      bins settle_coarse1 = {HFS_ACQ_SETTLE * STATES + HFS_ACQ_COARSE1};
+      bins settle_search = {HFS_ACQ_SETTLE * STATES + HFS_ACQ_SEARCH};
+      bins coarse1_coarse2 = {HFS_ACQ_COARSE1 * STATES + HFS_ACQ_COARSE2};
+      bins coarse2_search = {HFS_ACQ_COARSE2 * STATES + HFS_ACQ_SEARCH};
+      bins search_confirm = {HFS_ACQ_SEARCH * STATES + HFS_ACQ_CONFIRM};
+      bins search_ident = {HFS_ACQ_SEARCH * STATES + HFS_ACQ_IDENT};
+      bins search_coarse1 = {HFS_ACQ_SEARCH * STATES + HFS_ACQ_COARSE1};
+      bins ident_confirm = {HFS_ACQ_IDENT * STATES + HFS_ACQ_CONFIRM};
+      bins ident_search = {HFS_ACQ_IDENT * STATES + HFS_ACQ_SEARCH};
+      bins ident_coarse1 = {HFS_ACQ_IDENT * STATES + HFS_ACQ_COARSE1};
+      bins confirm_locked = {HFS_ACQ_CONFIRM * STATES + HFS_ACQ_LOCKED};
+      bins confirm_search = {HFS_ACQ_CONFIRM * STATES + HFS_ACQ_SEARCH};
+      bins locked_search = {HFS_ACQ_LOCKED * STATES + HFS_ACQ_SEARCH};
+      bins locked_coarse1 = {HFS_ACQ_LOCKED * STATES + HFS_ACQ_COARSE1};
+      bins coarse1_settle = {HFS_ACQ_COARSE1 * STATES + HFS_ACQ_SETTLE};
+      bins coarse2_settle = {HFS_ACQ_COARSE2 * STATES + HFS_ACQ_SETTLE};
+      bins search_settle = {HFS_ACQ_SEARCH * STATES + HFS_ACQ_SETTLE};
+      bins ident_settle = {HFS_ACQ_IDENT * STATES + HFS_ACQ_SETTLE};
+      bins confirm_settle = {HFS_ACQ_CONFIRM * STATES + HFS_ACQ_SETTLE};
+      bins locked_settle = {HFS_ACQ_LOCKED * STATES + HFS_ACQ_SETTLE};
+    }
+  endgroup
+
+  covergroup relock_cover with function sample (int way);
+    way: coverpoint way {
+      bins after_misses = {EXIT_MISSES};
+      bins after_reacquire = {EXIT_REACQUIRE};
+      bins after_false_lock = {EXIT_FALSE_LOCK};
+      bins after_break = {EXIT_BREAK};
+      bins after_other = {EXIT_OTHER};
+    }
+  endgroup
+
+  state_cover     states = new;
+  move_cover      moves = new;
+  relock_cover    relocks = new;
+
+  hfs_acq_state_e previous;
+  logic           have_previous;
+  logic           out_of_lock;
+  int             exit_state;
+  logic           lost_seen;
+  logic           false_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_previous = 1'b0;
+      out_of_lock   = 1'b0;
+    end else begin
+      states.sample(int'(status.state));
+      if (have_previous && status.state != previous)
+        moves.sample(int'(previous) * STATES + int'(status.state));
+
+      // The pulses of a loss can trail the state change, so they are kept until the relock
+      if (have_previous && previous == HFS_ACQ_LOCKED && status.state != HFS_ACQ_LOCKED) begin
+        out_of_lock = 1'b1;
+        exit_state  = int'(status.state);
+        lost_seen   = 1'b0;
+        false_seen  = 1'b0;
+      end
+      if (out_of_lock && lock_lost) lost_seen = 1'b1;
+      if (out_of_lock && false_lock) false_seen = 1'b1;
+      if (out_of_lock && status.state == HFS_ACQ_LOCKED) begin
+        if (false_seen) relocks.sample(EXIT_FALSE_LOCK);
+        else if (exit_state == int'(HFS_ACQ_SETTLE)) relocks.sample(EXIT_BREAK);
+        else if (lost_seen && exit_state == int'(HFS_ACQ_COARSE1)) relocks.sample(EXIT_REACQUIRE);
+        else if (lost_seen) relocks.sample(EXIT_MISSES);
+        else relocks.sample(EXIT_OTHER);
+        out_of_lock = 1'b0;
+      end
+      top_tb_pkg::acq_state_now = int'(status.state);
+      previous                  = status.state;
+      have_previous             = 1'b1;
+    end
+  end
+
+endmodule
+
+bind hfs_acq top_acq_cover acq_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .status    (status),
+    .lock_lost (lock_lost),
+    .false_lock(false_lock)
+);
