@@ -525,6 +525,7 @@ package hfs_pkg;
     logic ident_retry;
     logic ident_fail;
     logic mode_discard;
+    logic report_lost;
   } hfs_event_t;
 
 endpackage

@@ -116,6 +116,7 @@ module hfs_regs
   localparam logic [APB_AW-1:0] ADDR_IDENT_RETRY_COUNT = 16'h089C;
   localparam logic [APB_AW-1:0] ADDR_IDENT_FAIL_COUNT = 16'h08A0;
   localparam logic [APB_AW-1:0] ADDR_MODE_DISCARD_COUNT = 16'h08A4;
+  localparam logic [APB_AW-1:0] ADDR_REPORT_LOST_COUNT = 16'h08A8;
 
   localparam logic [APB_AW-1:10] PAGE_STAGE = 6'h04;
   localparam logic [APB_AW-1:10] PAGE_ACTIVE = 6'h05;
@@ -126,8 +127,8 @@ module hfs_regs
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4846_5344;
   localparam logic [APB_DW-1:0] VERSION_VALUE = 32'h0001_0000;
 
-  localparam int unsigned IRQ_BITS = 15;
-  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned IRQ_BITS = 16;
+  localparam int unsigned COUNTERS = 11;
   localparam int unsigned LOG_DEPTH = 8;
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
 
@@ -666,6 +667,7 @@ module hfs_regs
         ADDR_IDENT_RETRY_COUNT:  rd_word[15:0] = error_count_q[6];
         ADDR_IDENT_FAIL_COUNT:   rd_word[15:0] = error_count_q[7];
         ADDR_MODE_DISCARD_COUNT: rd_word[15:0] = error_count_q[8];
+        ADDR_REPORT_LOST_COUNT:  rd_word[15:0] = error_count_q[9];
         default:                 mapped = 1'b0;
       endcase
     end
@@ -735,6 +737,7 @@ module hfs_regs
   logic [IRQ_BITS-1:0] irq_clear;
 
   assign irq_set = {
+    events.report_lost,
     events.false_lock,
     log_lost,
     snap_done_pulse,
@@ -781,6 +784,7 @@ module hfs_regs
   assign counter_clear = (write_ok && paddr == ADDR_COUNTER_CLEAR) ?
       (pwdata[COUNTERS-1:0] & strobe_mask[COUNTERS-1:0]) : '0;
   assign error_event = {
+    events.report_lost,
     events.mode_discard,
     events.ident_fail,
     events.ident_retry,

@@ -141,8 +141,8 @@ consistent pair. ``FE_GAIN`` and ``FE_LEVEL`` of an antenna that the build does
 not have read as zero.
 
 ``FRAME_COUNT`` counts delivered frames in 32 bits and wraps. The drop, flush,
-loss, deadline, overflow, false-lock, identification and mode-discard counters
-are 16 bits wide and saturate at 65535.
+loss, deadline, overflow, false-lock, identification, mode-discard and
+lost-report counters are 16 bits wide and saturate at 65535.
 Writing 1 to a bit of ``COUNTER_CLEAR`` clears its counter.
 
 The boundary-move log holds the last eight frame events whose ``move`` field
