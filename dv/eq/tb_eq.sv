@@ -4,7 +4,7 @@ module tb_eq;
 
   parameter int ANTENNAS = 1;
   parameter int JOBS = 9;
-  localparam int SCALE_JOBS = 3;
+  localparam int SCALE_JOBS = 4;
 
   localparam hfs_cfg_t CFG = '{antennas: ANTENNAS, cir_taps: (ANTENNAS == 2) ? 64 : 32};
   localparam int N = BODY_LEN;
@@ -276,14 +276,16 @@ module tb_eq;
   endtask
 
   // Output shifts of 16 and more: channel words of a few LSBs under received words far
-  // above them, and a noise variance of 1 so that the denominator has no unit term
-  task automatic run_scale_job(input int job, input int gap);
+  // above them. A noise variance of 1 leaves the denominator without a unit term. The last
+  // job puts the denominator exponent at 0, so the unit term is exactly 1, and keeps its
+  // outputs below saturation so that the term shows.
+  task automatic run_scale_job(input int job, input int gap, input int noise = 1);
     int nv          [ANTENNAS];
     int wait_cycles;
 
     constellation = 2;
     for (int a = 0; a < ANTENNAS; a++) begin
-      nv[a] = 1;
+      nv[a] = noise;
       eh[a] = 3 + a;
       ey[a] = eh[a] + gap;
       for (int k = 0; k < N; k++) begin
@@ -546,6 +548,7 @@ module tb_eq;
       run_scale_job(0, 30);
       run_scale_job(1, 24);
       run_scale_job(2, 12);
+      run_scale_job(3, -14, (ANTENNAS == 2) ? 8 : 2);
       check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
       check(responses == SCALE_JOBS, "one response per job");
       check(saturated > 0, "some carriers reach an output shift of 16");

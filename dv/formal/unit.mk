@@ -21,7 +21,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call hfs_formal_proof,$(firstword $(su
 formal: $(addprefix formal-,$(FORMAL_NAMES))
 
 # The proofs that finish well under two minutes also run inside make test
-FORMAL_QUICK := fifo_order:prove sched_own:prove sched_wait:prove regs_entry:prove
+FORMAL_QUICK := fifo_order:prove fifo_flush:prove sched_own:prove sched_wait:prove regs_entry:prove
 
 $(foreach proof,$(FORMAL_QUICK),$(eval $(call hfs_cmd_test,formal_$(firstword $(subst :, ,$(proof))),,\
   TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal_$(firstword $(subst :, ,$(proof)))/sby \
