@@ -1,12 +1,15 @@
 [tasks]
+prove
 bmc
 
 [options]
+prove: mode prove
 bmc: mode bmc
 bmc: depth 58
 multiclock on
 
 [engines]
+prove: abc pdr
 bmc: smtbmc yices
 
 [script]

@@ -2,7 +2,7 @@
 SBY ?= sby
 
 # Proof name and sby task; each runs into $(BUILD)/formal/<name>
-FORMAL_PROOFS := fifo_order:prove fifo_flush:prove fifo_mark:bmc sched_own:prove sched_wait:prove regs_entry:prove
+FORMAL_PROOFS := fifo_order:prove fifo_flush:prove fifo_mark:prove sched_own:prove sched_wait:prove regs_entry:prove
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
 # sby exits 0 only on PASS, so a failed, undecided or broken proof fails the target
