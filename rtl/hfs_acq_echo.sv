@@ -372,6 +372,7 @@ module hfs_acq_echo
   logic                                        found_span;
   logic        [ECHO_FAR_SLOTS-1:0]            found_valid;
   logic        [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] found_delay;
+  logic        [ECHO_FAR_SLOTS-1:0]            found_span_late;
 
   assign near_wins = |pair_near_wins;
   assign far_wins = pair_pass && !near_wins;
@@ -381,6 +382,15 @@ module hfs_acq_echo
   assign path_delay = near_wins ? WIDE_W'(pair_lag) - cycle_len : WIDE_W'(pair_lag);
   assign chunk_end = (pair_valid && pair_last && !cycle_three_ranks) || (third_valid && third_last);
   assign cycle_end = chunk || !cycle_two_chunks;
+
+  // A third path's pre-amble shows L earlier in the far rank, where it may have passed as a
+  // late path of its own, so that entry is dropped again
+  logic [ECHO_FAR_SLOTS-1:0] third_image;
+
+  for (genvar f = 0; f < ECHO_FAR_SLOTS; f++) begin : g_third_image
+    assign third_image[f] = found_valid[f]
+        && (WIDE_W'(found_delay[f]) == WIDE_W'(third_lag) - cycle_len);
+  end
 
   // Results are published the cycle after the last beat, once it has been counted
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,7 +417,7 @@ module hfs_acq_echo
         found_span      <= 1'b0;
         found_valid     <= '0;
         long_echo       <= found_any && (found_last - found_first > cycle_head);
-        span_echo       <= found_span;
+        span_echo       <= found_span || ((found_valid & found_span_late) != '0);
         far_paths.valid <= found_valid;
         far_paths.delay <= found_delay;
       end else if (restart) begin
@@ -415,12 +425,14 @@ module hfs_acq_echo
         found_span  <= 1'b0;
         found_valid <= '0;
       end else if (third_wins) begin
-        found_any <= 1'b1;
+        found_any   <= 1'b1;
+        found_valid <= found_valid & ~third_image;
       end else if (pair_valid) begin
         if (near_wins || far_wins) begin
           found_any <= 1'b1;
         end
-        if (span_hit) begin
+        // A late path keeps its own span bit, so it goes when the path leaves the list
+        if (span_hit && !(late_hit && (next_free() != '0))) begin
           found_span <= 1'b1;
         end
         if (late_hit) begin
@@ -450,7 +462,8 @@ module hfs_acq_echo
     if (pair_valid && late_hit) begin
       for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
         if (next_free() [f]) begin
-          found_delay[f] <= pair_lag;
+          found_delay[f]     <= pair_lag;
+          found_span_late[f] <= span_hit;
         end
       end
     end

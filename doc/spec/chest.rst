@@ -228,11 +228,8 @@ clean for paths up to ``G - m - 16`` (384 symbols at FH420 and 909 at FH945
 with m = 20). A later path brings its previous body into them too, and the
 variance then reads high as before (an echo at 410 at FH420). Note that the
 residual also holds whatever the estimate misses. On the head before a
-published delay is first sent, its circular image is retained with only part
-of the echo, so that head reads high. A path between ``G - L - m`` and
-``L - m`` keeps a circular tap of ``(G - m - p) / L`` of its amplitude, and the
-rest shows in the residual (about 1.6 times the noise for a -6 dB echo at 170
-at FH420).
+published delay is first sent, its circular tap is retained with only part
+of the echo, so that head reads high.
 
 Threshold and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -303,9 +300,9 @@ Timing
 A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
 FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. A head that
-uses the window residual takes ``2 L + 26`` cycles more. A head
-with kept far slots spends 6 more cycles rotating them, and each far tap
-adds one cycle of output. The lanes of both antennas work at the same time.
+uses the window residual takes ``2 L + 27`` cycles more. The far slots of a
+head are rotated while the lanes average, so they cost no time there, and
+each far tap adds one cycle of output. The lanes of both antennas work at the same time.
 A measurement beat that arrives while a head is being processed is ignored.
 This does not happen with the request order of ``hfs_acq``, because the
 beat needs samples far past the CIR window. A CIR pass that starts while the

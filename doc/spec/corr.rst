@@ -238,12 +238,14 @@ wins. With a third rank, every passing far beat also goes into a second
 insertion register of eight entries, kept with its partner ``lag + L`` by
 the same rule, and each third-rank beat at lag l is compared with the entry
 whose partner is l. The third path wins when its beat passes and no such
-entry has a P at least as large, and its delay is then l. A far path with ``l <= G`` is a late path, and its lag is added to the
-true-delay list (up to four, in the order found). A late path with ``l > G -
-L - m``, or a near path whose delay exceeds ``G - L - m``, is beyond the clean
-span. The scan keeps the first and the last delay of all paths (third paths
-included), and a long echo is found when the last lies more than G after the
-first. A third path lies past G, so it counts only there.
+entry has a P at least as large, and its delay is then l. A late path already
+listed at ``l - L`` is then taken off the true-delay list again, because it
+was the third path's pre-amble, and its span finding goes with it. A far path
+with ``l <= G`` is a late path, and its lag is added to the true-delay list
+(up to four, in the order found). A late path with ``l > G - L - m``, or a
+near path whose delay exceeds ``G - L - m``, is beyond the clean span. The
+scan keeps the first and the last delay of all paths (third paths included),
+and a long echo is found when the last lies more than G after the first. A third path lies past G, so it counts only there.
 
 In the cycle after the last beat of the last rank of the last chunk the unit publishes
 ``long_echo``, ``span_echo`` and ``far_paths``, which then hold until the
@@ -287,9 +289,8 @@ third rank up to ``t0 + pre_len + 4L - m - 2``, about 1,080 at FH420, both
 well inside the sample ring.
 
 The scan sees paths from ``-m`` up to ``3L - m - 1`` at FH420 (744 symbols
-with m = 20) and ``2L - m - 1`` at FH945 (1,001). A third-rank path whose
-82-chip image in the far rank passes the path test is also taken as a far
-path there. A pre-echo earlier than ``-m`` is not
+with m = 20) and ``2L - m - 1`` at FH945 (1,001). A pre-echo earlier than
+``-m`` is not
 scanned, so it does not count for the long echo. It wraps to ``p + L`` in the
 circular CIR, past the clean span, and ``hfs_chest`` warns about it there.
 Two paths exactly L apart fall on one pair and only the
@@ -335,6 +336,7 @@ test                  mode     paths (delay:dB)               published
 ``echo_fh945_800``    FH945    0:0, 800:-6, two antennas      late path 800, span
 ``echo_fh420_beyond`` FH420    0:0, 450:-6                    long echo
 ``echo_fh420_500``    FH420    0:0, 500:-6                    long echo (third rank)
+``echo_fh420_strong`` FH420    0:0, 500:+3                    long echo only
 ``echo_fh420_spread`` FH420    -15:-3, 0:0, 410:-6            late path 410, span, long
 ``echo_fh420_span``   FH420    0:0, 170:-6                    span
 ``echo_fh420_clean``  FH420    0:0, 100:-6                    nothing

@@ -65,3 +65,10 @@ $(eval $(call hfs_sim_test,echo_fh420_500,tb_echo,$(ECHO_SOURCES),,\
   +expect_long=1,\
   $(call echo_gen,echo_fh420_500,--taps 29 --frames 4 --seed 69 --paths 0:0:0$(comma)500:-6:25),\
   $(call echo_checks,echo_fh420_500),$(ECHO_TOOLS)))
+
+# A strong echo past the far rank: its pre-amble passes in the far rank too, and only the long
+# echo may be published
+$(eval $(call hfs_sim_test,echo_fh420_strong,tb_echo,$(ECHO_SOURCES),,\
+  +expect_long=1,\
+  $(call echo_gen,echo_fh420_strong,--taps 29 --frames 4 --seed 70 --paths 0:0:0$(comma)500:3:25),\
+  $(call echo_checks,echo_fh420_strong),$(ECHO_TOOLS)))

@@ -417,6 +417,7 @@ int hfs_check_echo(const char *dir) {
   int chunks = len > ECHO_CHUNK ? 2 : 1;
 
   echo_result_t published = {0}, found = {0};
+  int span_late[ECHO_FAR_SLOTS] = {0};
   int any = 0, first_path = 0, last_path = 0;
   int chunk = 0;
   long next_out = 0;
@@ -558,6 +559,9 @@ int hfs_check_echo(const char *dir) {
             if (!any || lag < first_path) first_path = lag;
             if (!any || lag > last_path) last_path = lag;
             any = 1;
+            // Its pre-amble image in the far rank is no late path of its own
+            for (int f = 0; f < ECHO_FAR_SLOTS; f++)
+              if (found.valid[f] && found.delay[f] == lag - len) found.valid[f] = 0;
           }
           continue;
         }
@@ -573,21 +577,27 @@ int hfs_check_echo(const char *dir) {
           if (!any || delay > last_path) last_path = delay;
           any = 1;
         }
-        if ((late_hit && lag > span_end) || (near_wins && lag > head_len - margin))
-          found.span_echo = 1;
+        // A late path keeps its own span bit, so it goes when the path leaves the list
+        int span_hit = (late_hit && lag > span_end) || (near_wins && lag > head_len - margin);
+        int placed = 0;
         if (late_hit)
           for (int f = 0; f < ECHO_FAR_SLOTS; f++)
             if (!found.valid[f]) {
               found.valid[f] = 1;
               found.delay[f] = lag;
+              span_late[f] = span_hit;
+              placed = 1;
               break;
             }
+        if (span_hit && !placed) found.span_echo = 1;
       }
     }
     if (missing) continue;
     scanned++;
     if (++chunk == chunks) {
       found.long_echo = any && last_path - first_path > head_len;
+      for (int f = 0; f < ECHO_FAR_SLOTS; f++)
+        if (found.valid[f] && span_late[f]) found.span_echo = 1;
       published = found;
       chunk = 0;
     }
