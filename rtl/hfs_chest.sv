@@ -41,11 +41,18 @@ module hfs_chest
     output logic          cir_done_valid,
     output hfs_cir_done_t cir_done,
 
+    // Frame-to-frame phase for the carrier loop
+    output logic       drift_valid,
+    input  logic       drift_ready,
+    output hfs_drift_t drift,
+    output logic       drift_lost,
+
     output logic busy,
     output logic overrun
 );
 
   localparam int unsigned ANTENNAS = CFG.antennas;
+  localparam int unsigned Z_W = 33;
 
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned ROTATE_CYCLES = ECHO_FAR_SLOTS + 2;
@@ -445,7 +452,10 @@ module hfs_chest
         .idle       (lane_idle[a]),
         .phase_valid(lane_phase_valid[a]),
         .phase_re   (lane_phase_re[a]),
-        .phase_im   (lane_phase_im[a])
+        .phase_im   (lane_phase_im[a]),
+        .z_valid    (lane_z_valid[a]),
+        .z_re       (lane_z_re[a]),
+        .z_im       (lane_z_im[a])
     );
 
     hfs_chest_far u_far (
@@ -465,6 +475,27 @@ module hfs_chest
         .value       (far_value[a])
     );
   end
+
+  // Carrier drift over every path and antenna
+  hfs_chest_drift #(
+      .ANTENNAS(ANTENNAS),
+      .Z_W     (Z_W)
+  ) u_drift (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .margin        (margin),
+      .frame_valid   (frame_valid),
+      .frame_t0      (frame_event.t0),
+      .frame_locked  (frame_event.locked),
+      .frame_mode    (frame_event.mode),
+      .z_valid       (lane_z_valid),
+      .z_re          (lane_z_re),
+      .z_im          (lane_z_im),
+      .drift_valid   (drift_valid),
+      .drift_ready   (drift_ready),
+      .drift         (drift),
+      .drift_replaced(drift_lost)
+  );
 
   // Far taps follow the circular taps of the antenna, lowest slot first
   logic     [ECHO_FAR_SLOTS-1:0] far_pick;

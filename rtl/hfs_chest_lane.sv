@@ -10,7 +10,8 @@
 module hfs_chest_lane
   import hfs_pkg::*;
 #(
-    parameter int unsigned TAPS = 64
+    parameter int unsigned TAPS = 64,
+    parameter int unsigned Z_W  = 33
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,12 +62,16 @@ module hfs_chest_lane
     // Phasor of the head, held until the next head finds its own
     output logic               phase_valid,
     output logic signed [15:0] phase_re,
-    output logic signed [15:0] phase_im
+    output logic signed [15:0] phase_im,
+
+    // Frame-to-frame correlation of the head, once it is complete
+    output logic                  z_valid,
+    output logic signed [Z_W-1:0] z_re,
+    output logic signed [Z_W-1:0] z_im
 );
 
   localparam int unsigned ROWS = 2048;
   localparam int unsigned ROW_W = 2 * CIR_W;
-  localparam int unsigned Z_W = 33;
   localparam int unsigned SUM_W = 24;
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned NORM_CYCLES = 26;
@@ -431,18 +436,16 @@ module hfs_chest_lane
   assign entry_pick = COUNT_W'(step);
 
   // Rotation estimate: z = sum x16 conj(a16), products and sums in separate slots
-  logic signed [   15:0] phase_new_re;
-  logic signed [   15:0] phase_new_im;
-  logic signed [   15:0] phase_old_re;
-  logic signed [   15:0] phase_old_im;
-  logic signed [   31:0] phase_rr;
-  logic signed [   31:0] phase_ii;
-  logic signed [   31:0] phase_ir;
-  logic signed [   31:0] phase_ri;
-  logic signed [   32:0] phase_sum_re;
-  logic signed [   32:0] phase_sum_im;
-  logic signed [Z_W-1:0] z_re;
-  logic signed [Z_W-1:0] z_im;
+  logic signed [15:0] phase_new_re;
+  logic signed [15:0] phase_new_im;
+  logic signed [15:0] phase_old_re;
+  logic signed [15:0] phase_old_im;
+  logic signed [31:0] phase_rr;
+  logic signed [31:0] phase_ii;
+  logic signed [31:0] phase_ir;
+  logic signed [31:0] phase_ri;
+  logic signed [32:0] phase_sum_re;
+  logic signed [32:0] phase_sum_im;
 
   always_ff @(posedge clk) begin
     if (state == ST_ROTATE) begin
@@ -471,6 +474,9 @@ module hfs_chest_lane
       z_im <= z_im + Z_W'(phase_sum_im >>> 10);
     end
   end
+
+  // A head whose average restarts skips the normalization, so it sends no z
+  assign z_valid = (state == ST_NORM) && (micro == 5'd0);
 
   // Unit phasor from z
   logic signed [15:0] w_re;

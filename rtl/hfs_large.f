@@ -12,6 +12,7 @@ rtl/hfs_acq_metric.sv
 rtl/hfs_acq_peak.sv
 rtl/hfs_async_fifo.sv
 rtl/hfs_chest.sv
+rtl/hfs_chest_drift.sv
 rtl/hfs_chest_floor.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv

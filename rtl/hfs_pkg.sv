@@ -209,6 +209,17 @@ package hfs_pkg;
     logic skipped;
   } hfs_coarse_result_t;
 
+  // Frame-to-frame phase over every path and antenna, from the channel estimate
+  localparam int unsigned DRIFT_SUM_W = 34;
+
+  typedef struct packed {
+    logic locked;
+    logic [SYM_IDX_W-1:0] pos;
+    logic [SYM_IDX_W-1:0] last_idx;
+    logic signed [DRIFT_SUM_W-1:0] re;
+    logic signed [DRIFT_SUM_W-1:0] im;
+  } hfs_drift_t;
+
   typedef struct packed {
     logic alias_pair;
     logic alias_last;
@@ -445,6 +456,8 @@ package hfs_pkg;
     logic nco_hold;
     logic [CNCO_W-1:0] nco_hold_freq;
     logic [9:0] apply_offset;
+    logic [4:0] narrow_shift;
+    logic [3:0] narrow_after;
   } hfs_trk_cfg_t;
 
   typedef struct packed {

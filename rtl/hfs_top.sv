@@ -162,6 +162,11 @@ module hfs_top
   logic                                 trk_busy;
   logic                                 trk_deadline_miss;
   logic                                 trk_deadline_error;
+  logic                                 trk_report_lost;
+  logic                                 drift_valid;
+  logic                                 drift_ready;
+  hfs_drift_t                           drift;
+  logic                                 drift_lost;
 
   logic                                 off_valid;
 
@@ -247,6 +252,9 @@ module hfs_top
       .coarse_result (coarse_result),
       .peak_valid    (peak_valid),
       .peak          (peak),
+      .drift_valid   (drift_valid),
+      .drift_ready   (drift_ready),
+      .drift         (drift),
       .busy          (trk_busy),
       .cnco_valid    (cnco_valid),
       .cnco_upd      (cnco_upd),
@@ -254,7 +262,8 @@ module hfs_top
       .tnco_upd      (tnco_upd),
       .status        (trk_status),
       .deadline_miss (trk_deadline_miss),
-      .deadline_error(trk_deadline_error)
+      .deadline_error(trk_deadline_error),
+      .report_lost   (trk_report_lost)
   );
 
   // Channel estimation
@@ -287,6 +296,10 @@ module hfs_top
       .tap           (tap),
       .cir_done_valid(cir_done_valid),
       .cir_done      (cir_done),
+      .drift_valid   (drift_valid),
+      .drift_ready   (drift_ready),
+      .drift         (drift),
+      .drift_lost    (drift_lost),
       .busy          (chest_busy),
       .overrun       (chest_overrun)
   );
@@ -490,6 +503,7 @@ module hfs_top
     events.ident_retry   = ident_retry;
     events.ident_fail    = ident_fail;
     events.mode_discard  = sched_events.mode_discard;
+    events.report_lost   = trk_report_lost || drift_lost;
   end
 
   // Registers

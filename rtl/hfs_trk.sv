@@ -1,16 +1,15 @@
 // Carrier and timing loops, sole owner of the NCO control words.
 //
-// One sequential engine takes a coarse measurement or a peak report from
-// hfs_acq, vectors it with the shared CORDIC, divides by the delay or peak
-// distance, and issues the NCO update for the symbol index at which it
-// applies. After reset or a coarse correction the first few peak reports run
-// both loops at full gain, so they settle before lock, and the configured
-// gains take over after that. A peak measured before the previous update of a
-// loop had reached the symbols is not used by that loop, and the pair phase of
-// the carrier loop is corrected for the symbols that still ran under the word
-// before the latest update. An update that would reach the NCO too late is
-// dropped and the sticky deadline error is raised, so the words never depend
-// on cycle timing.
+// One sequential engine takes a coarse measurement, a peak report or a drift
+// report, vectors it with the shared CORDIC, divides by the delay or distance,
+// and issues the NCO update for the symbol index at which it applies. A
+// measurement that arrives while the engine is busy waits in a slot of its
+// kind, and the slots are served in arrival order. After reset or a coarse
+// correction the first peak reports run both loops at full gain, then the
+// configured gains take over, and once settled the carrier loop narrows. In
+// lock the carrier loop follows the drift reports of the channel estimate,
+// which weigh every path by its power. An update that would reach the NCO too
+// late is dropped with the sticky deadline error.
 module hfs_trk
   import hfs_pkg::*;
 #(
@@ -28,6 +27,9 @@ module hfs_trk
     output hfs_coarse_result_t              coarse_result,
     input  logic                            peak_valid,
     input  hfs_peak_t                       peak,
+    input  logic                            drift_valid,
+    output logic                            drift_ready,
+    input  hfs_drift_t                      drift,
     output logic                            busy,
     output logic                            cnco_valid,
     output hfs_cnco_upd_t                   cnco_upd,
@@ -35,7 +37,8 @@ module hfs_trk
     output hfs_tnco_upd_t                   tnco_upd,
     output hfs_trk_status_t                 status,
     output logic                            deadline_miss,
-    output logic                            deadline_error
+    output logic                            deadline_error,
+    output logic                            report_lost
 );
 
   localparam int unsigned ANT = CFG.antennas;
@@ -50,8 +53,9 @@ module hfs_trk
   localparam int unsigned CORDIC_LATENCY = VEC_W + 3;
   localparam int unsigned WIDE_W = 2;
   localparam int unsigned WIDE_FINE_REPORTS = 2;
-  localparam int unsigned WIDE_TIMING_REPORTS = 3;
   localparam int unsigned WIDE_KI_SHIFT = 12;
+  localparam int unsigned NARROW_W = 4;
+  localparam int unsigned WIDE_TIMING_REPORTS = 3;
   localparam int unsigned SETTLE_SYMS = 64;
   localparam int unsigned WIDE_ANGLE = 2 ** (ANGLE_W - 2);
   localparam int unsigned SPAN_W = 13;
@@ -83,14 +87,17 @@ module hfs_trk
     ENG_SPAN_PRODUCT,
     ENG_SPAN_SUM,
     ENG_SPAN_ADD,
-    ENG_SPAN_ABS
+    ENG_SPAN_ABS,
+    ENG_ALIAS_SCALE,
+    ENG_DRIFT_DONE
   } engine_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WORK_COARSE,
     WORK_WRAP,
     WORK_PEAK,
-    WORK_ALIAS
+    WORK_ALIAS,
+    WORK_DRIFT
   } work_e;
 
   // Latest symbol index
@@ -104,6 +111,60 @@ module hfs_trk
     end
   end
 
+  // Measurements waiting for the engine, one slot of each kind
+  engine_e          engine;
+  logic             held_coarse_valid;
+  hfs_coarse_meas_t held_coarse;
+  logic             held_peak_valid;
+  hfs_peak_t        held_peak;
+  logic             peak_first;
+  logic             take_coarse;
+  logic             take_peak;
+  logic             coarse_room;
+  logic             peak_room;
+
+  // A peak and a coarse measurement of the same cycle are served peak first
+  assign take_coarse = (engine == ENG_IDLE) && held_coarse_valid && !(held_peak_valid && peak_first);
+  assign take_peak = (engine == ENG_IDLE) && held_peak_valid && !take_coarse;
+  assign drift_ready = (engine == ENG_IDLE) && !held_coarse_valid && !held_peak_valid;
+  assign coarse_room = !held_coarse_valid || take_coarse;
+  assign peak_room = !held_peak_valid || take_peak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_coarse_valid <= 1'b0;
+      held_coarse       <= '0;
+      held_peak_valid   <= 1'b0;
+      held_peak         <= '0;
+      peak_first        <= 1'b0;
+      report_lost       <= 1'b0;
+    end else begin
+      report_lost <= (coarse_valid && !coarse_room) || (peak_valid && !peak_room);
+
+      if (take_coarse) begin
+        held_coarse_valid <= 1'b0;
+      end
+      if (coarse_valid && coarse_room) begin
+        held_coarse_valid <= 1'b1;
+        held_coarse       <= coarse;
+      end
+
+      if (take_peak) begin
+        held_peak_valid <= 1'b0;
+      end
+      if (peak_valid && peak_room) begin
+        held_peak_valid <= 1'b1;
+        held_peak       <= peak;
+      end
+
+      if (peak_valid && peak_room) begin
+        peak_first <= coarse_valid && coarse_room;
+      end else if (coarse_valid && coarse_room) begin
+        peak_first <= 1'b1;
+      end
+    end
+  end
+
   // Loop state
   logic signed      [                CNCO_W-1:0] carrier_word;
   logic signed      [                CNCO_W-1:0] carrier_before;
@@ -114,6 +175,8 @@ module hfs_trk
   logic                                          hold_sent;
   logic             [                WIDE_W-1:0] fine_wide_left;
   logic             [                WIDE_W-1:0] timing_wide_left;
+  logic             [              NARROW_W-1:0] settled_updates;
+  logic                                          narrow;
 
   // Where the latest update of each loop applies, and whether a report is measured after it
   logic                                          carrier_applied;
@@ -126,6 +189,18 @@ module hfs_trk
   logic                                          carrier_wide;
   logic                                          timing_fresh;
 
+  // Kept drift report. While drift reports arrive in lock the peak pairs leave the carrier alone.
+  logic                                          have_drift;
+  logic                                          drift_locked;
+  logic             [             SYM_IDX_W-1:0] drift_pos;
+  logic             [             SYM_IDX_W-1:0] drift_age;
+  logic                                          drift_active;
+  logic                                          drift_started;
+  logic                                          drift_first;
+  logic             [             SYM_IDX_W-1:0] pair_start;
+  logic                                          measure_carrier;
+
+
   // Part of the pair distance that ran under the word before the latest carrier update
   logic             [             SYM_IDX_W-1:0] carrier_span;
   logic signed      [                CNCO_W-1:0] carrier_change;
@@ -137,7 +212,6 @@ module hfs_trk
   logic signed      [            FINE_NUM_W-1:0] fine_num;
 
   // Engine registers
-  engine_e                                       engine;
   work_e                                         work;
   hfs_coarse_meas_t                              coarse_q;
   hfs_peak_t                                     peak_q;
@@ -161,17 +235,25 @@ module hfs_trk
   logic                                          in_time;
   logic                                          engine_timing;
 
+  assign pair_start      = (work == WORK_DRIFT) ? drift_pos : prev_pos;
+  assign measure_carrier = (work == WORK_PEAK) || (work == WORK_DRIFT);
+  assign drift_first     = (work == WORK_DRIFT) && !drift_started;
+
   // Frame-rate alias: sum over heads, multiple of the frame rate and its carrier step
   localparam int unsigned ALIAS_K_W = 5;
-  logic signed [     CROSS_W-1:0] alias_x;
-  logic signed [     CROSS_W-1:0] alias_y;
-  logic                           alias_stage;
-  logic        [   ALIAS_K_W-1:0] alias_multiple;
-  logic signed [      CNCO_W-1:0] alias_step;
-  hfs_acc_t    [MAX_ANTENNAS-1:0] earlier;
-  logic signed [     CROSS_W-1:0] cross_x;
-  logic signed [     CROSS_W-1:0] cross_y;
-  logic                           negative_alias;
+  localparam int unsigned ALIAS_COUNT_W = 3;
+  localparam int unsigned ALIAS_SPAN_W = HEAD_LEN_W + 1 + ALIAS_COUNT_W;
+  logic        [ ALIAS_SPAN_W-1:0] alias_span;
+  logic        [ALIAS_COUNT_W-1:0] alias_reports;
+  logic signed [      CROSS_W-1:0] alias_x;
+  logic signed [      CROSS_W-1:0] alias_y;
+  logic                            alias_stage;
+  logic        [    ALIAS_K_W-1:0] alias_multiple;
+  logic signed [       CNCO_W-1:0] alias_step;
+  hfs_acc_t    [ MAX_ANTENNAS-1:0] earlier;
+  logic signed [      CROSS_W-1:0] cross_x;
+  logic signed [      CROSS_W-1:0] cross_y;
+  logic                            negative_alias;
 
   assign earlier = (work == WORK_ALIAS) ? peak_q.value_next : prev_value;
   assign cross_x = vec_x + CROSS_W'(product_rr) + CROSS_W'(product_ii);
@@ -185,10 +267,11 @@ module hfs_trk
         + SYM_IDX_W'(cfg.apply_offset);
   end
   assign in_time = ($signed(apply_at - latest - 1'b1) >= $signed(SYM_IDX_W'(UPD_LEAD_SYMS)));
-  assign distance = peak_q.pos - prev_pos;
-  assign fine_ok = cfg.fine_enable && peak_q.pair && have_prev && (distance != '0)
-      && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh;
-  assign busy = (engine != ENG_IDLE);
+  assign distance = peak_q.pos - pair_start;
+  assign fine_ok = cfg.fine_enable && peak_q.pair && (distance != '0)
+      && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh
+      && ((work == WORK_DRIFT) ? have_drift : (have_prev && !drift_active));
+  assign busy = (engine != ENG_IDLE) || held_coarse_valid || held_peak_valid;
 
   // Vector fits the CORDIC input range
   logic vec_fits;
@@ -258,25 +341,33 @@ module hfs_trk
   logic        [          4:0] kp_shift;
   logic        [          4:0] ki_shift;
   logic signed [    ANGLE_W:0] timing_error;
-  logic signed [   TNCO_W-1:0] integral_next;
   logic signed [TNCO_FRAC_W:0] phase_step;
   logic signed [   TNCO_W+1:0] proportional;
+  logic signed [   TNCO_W-1:0] integral_next;
 
-  // Full gain while settling. The shifts are registered to keep the configuration port off
-  // the barrel shifters, and the counters change many cycles before the next report uses them.
+
+  // Full gain while settling, and a narrower carrier loop once settled. The shifts are registered
+  // to keep the configuration port off the barrel shifters, and the counters change many cycles
+  // before the next report uses them.
+  logic        [          5:0] narrow_sum;
+
+  assign narrow     = (cfg.narrow_shift != '0) && (settled_updates >= cfg.narrow_after);
+  assign narrow_sum = 6'(cfg.dpll_shift) + 6'(cfg.narrow_shift);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dpll_shift <= '0;
       kp_shift   <= '0;
       ki_shift   <= 5'(WIDE_KI_SHIFT);
     end else begin
-      dpll_shift <= carrier_wide ? '0 : 5'(cfg.dpll_shift);
-      kp_shift   <= (timing_wide_left != '0) ? '0 : 5'(cfg.kp_shift);
-      ki_shift   <= (timing_wide_left != '0) ? 5'(WIDE_KI_SHIFT) : 5'(cfg.ki_shift);
+      dpll_shift <= carrier_wide ? '0 : !narrow ? 5'(cfg.dpll_shift)
+          : narrow_sum[5] ? 5'd31 : narrow_sum[4:0];
+      kp_shift <= (timing_wide_left != '0) ? '0 : 5'(cfg.kp_shift);
+      ki_shift <= (timing_wide_left != '0) ? 5'(WIDE_KI_SHIFT) : 5'(cfg.ki_shift);
     end
   end
 
-  assign carrier_step = (work == WORK_PEAK) ? CNCO_W'(signed_quotient >>> dpll_shift)
+  assign carrier_step = measure_carrier ? CNCO_W'(signed_quotient >>> dpll_shift)
       : CNCO_W'(signed_quotient);
 
   // Timing terms from the registered error, one stage ahead of the rate add
@@ -351,6 +442,7 @@ module hfs_trk
       carrier_wide       <= 1'b0;
       timing_fresh       <= 1'b0;
       fine_wide_left     <= WIDE_W'(WIDE_FINE_REPORTS);
+      settled_updates    <= '0;
       timing_wide_left   <= WIDE_W'(WIDE_TIMING_REPORTS);
       timing_error       <= '0;
       integral_q         <= '0;
@@ -364,6 +456,14 @@ module hfs_trk
       antenna            <= '0;
       alias_x            <= '0;
       alias_y            <= '0;
+      alias_span         <= '0;
+      alias_reports      <= '0;
+      have_drift         <= 1'b0;
+      drift_locked       <= 1'b0;
+      drift_pos          <= '0;
+      drift_age          <= '0;
+      drift_active       <= 1'b0;
+      drift_started      <= 1'b0;
     end else begin
       coarse_done   <= 1'b0;
       cnco_valid    <= 1'b0;
@@ -386,37 +486,49 @@ module hfs_trk
 
       case (engine)
         ENG_IDLE: begin
-          if (coarse_valid) begin
-            coarse_q <= coarse;
+          if (take_coarse) begin
+            coarse_q <= held_coarse;
             if (!cfg.nco_hold) begin
               fine_wide_left   <= WIDE_W'(WIDE_FINE_REPORTS);
               timing_wide_left <= WIDE_W'(WIDE_TIMING_REPORTS);
+              settled_updates  <= '0;
+              drift_started    <= 1'b0;
             end
             if (cfg.nco_hold) begin
               coarse_done   <= 1'b1;
               coarse_result <= '{angle: '0, apply_at: '0, skipped: 1'b1};
-            end else if (coarse.wrap) begin
+            end else if (held_coarse.wrap) begin
               angle     <= '0;
-              negative  <= coarse.down;
+              negative  <= held_coarse.down;
               dividend  <= DIVIDEND_W'(2 ** 31);
-              divisor   <= DIVISOR_W'(coarse.delay);
+              divisor   <= DIVISOR_W'(held_coarse.delay);
               remainder <= '0;
               div_count <= '0;
               work      <= WORK_WRAP;
               engine    <= ENG_DIVIDE;
             end else begin
               work   <= WORK_COARSE;
-              vec_x  <= CROSS_W'(coarse.re);
-              vec_y  <= CROSS_W'(coarse.im);
+              vec_x  <= CROSS_W'(held_coarse.re);
+              vec_y  <= CROSS_W'(held_coarse.im);
               engine <= ENG_NORMALIZE;
             end
-          end else if (peak_valid && !cfg.nco_hold) begin
-            work    <= peak.alias_pair ? WORK_ALIAS : WORK_PEAK;
-            peak_q  <= peak;
-            vec_x   <= (peak.alias_pair && !peak.pair) ? alias_x : '0;
-            vec_y   <= (peak.alias_pair && !peak.pair) ? alias_y : '0;
+          end else if (take_peak && !cfg.nco_hold) begin
+            work    <= held_peak.alias_pair ? WORK_ALIAS : WORK_PEAK;
+            peak_q  <= held_peak;
+            vec_x   <= (held_peak.alias_pair && !held_peak.pair) ? alias_x : '0;
+            vec_y   <= (held_peak.alias_pair && !held_peak.pair) ? alias_y : '0;
             antenna <= '0;
             engine  <= ENG_FRESH_LEAD;
+          end else if (drift_valid && !cfg.nco_hold) begin
+            work            <= WORK_DRIFT;
+            peak_q          <= '0;
+            peak_q.pair     <= drift.locked;
+            peak_q.pos      <= drift.pos;
+            peak_q.pos_next <= drift.pos;
+            peak_q.last_idx <= drift.last_idx;
+            vec_x           <= CROSS_W'(drift.re);
+            vec_y           <= CROSS_W'(drift.im);
+            engine          <= ENG_FRESH_LEAD;
           end
         end
 
@@ -424,7 +536,8 @@ module hfs_trk
         ENG_FRESH_LEAD: begin
           carrier_lead   <= peak_q.pos - carrier_applied_at;
           timing_lead    <= peak_q.pos - timing_applied_at;
-          carrier_span   <= carrier_applied_at - prev_pos;
+          carrier_span   <= carrier_applied_at - pair_start;
+          drift_age      <= peak_q.pos - drift_pos;
           carrier_change <= carrier_before - carrier_word;
           engine         <= ENG_FRESH_NEED;
         end
@@ -434,6 +547,11 @@ module hfs_trk
               carrier_span
           ) > 0) && (carrier_span < SYM_IDX_W'(2 ** SPAN_W))) ? SPAN_W'(carrier_span) : '0;
           change <= clip_change(carrier_change);
+          drift_active <= have_drift && drift_locked && ($signed(
+              drift_age
+          ) < $signed(
+              SYM_IDX_W'(MAX_DISTANCE + 1)
+          ));
           engine <= ENG_FRESH_TEST;
         end
 
@@ -452,7 +570,11 @@ module hfs_trk
         end
 
         ENG_PRODUCT: begin
-          if ((work == WORK_PEAK) && !fine_ok) begin
+          if ((work == WORK_DRIFT) && !fine_ok) begin
+            engine <= ENG_DRIFT_DONE;
+          end else if (work == WORK_DRIFT) begin
+            engine <= ENG_NORMALIZE;
+          end else if ((work == WORK_PEAK) && !fine_ok) begin
             engine <= ENG_TIMING;
           end else begin
             product_rr <= short16(earlier[antenna].re) * short16(peak_q.value[antenna].re);
@@ -467,9 +589,11 @@ module hfs_trk
           vec_x <= cross_x;
           vec_y <= cross_y;
           if ((32'(antenna) + 1 >= ANT) && (work == WORK_ALIAS)) begin
-            alias_x <= cross_x;
-            alias_y <= cross_y;
-            engine  <= peak_q.alias_last ? ENG_NORMALIZE : ENG_IDLE;
+            alias_x       <= cross_x;
+            alias_y       <= cross_y;
+            alias_span    <= (peak_q.pair ? '0 : alias_span) + ALIAS_SPAN_W'(peak_q.head_len);
+            alias_reports <= (peak_q.pair ? '0 : alias_reports) + 1'b1;
+            engine        <= peak_q.alias_last ? ENG_NORMALIZE : ENG_IDLE;
           end else if (32'(antenna) + 1 >= ANT) begin
             engine <= ENG_NORMALIZE;
           end else begin
@@ -493,23 +617,31 @@ module hfs_trk
             angle <= cordic_angle;
             negative <= cordic_angle[ANGLE_W-1];
             negative_alias <= cordic_angle[ANGLE_W-1];
-            carrier_wide <= (fine_wide_left != '0) && (absolute(
+            carrier_wide <= ((fine_wide_left != '0) || drift_first) && (absolute(
                 cordic_angle
             ) < (ANGLE_W + 1)'(WIDE_ANGLE));
             if (work == WORK_ALIAS) begin
               dividend <= DIVIDEND_W'(absolute(
                   cordic_angle
               )) * DIVIDEND_W'({peak_q.frame_len, 1'b0});
-              divisor <= DIVISOR_W'(peak_q.head_len);
               alias_stage <= 1'b0;
             end else begin
               dividend <= DIVIDEND_W'(absolute(cordic_angle)) << 15;
-              divisor  <= (work == WORK_PEAK) ? DIVISOR_W'(distance) : DIVISOR_W'(coarse_q.delay);
+              divisor  <= measure_carrier ? DIVISOR_W'(distance) : DIVISOR_W'(coarse_q.delay);
             end
             remainder <= '0;
             div_count <= '0;
-            engine    <= (work == WORK_PEAK) ? ENG_SPAN_PRODUCT : ENG_DIVIDE;
+            engine <= measure_carrier ? ENG_SPAN_PRODUCT
+                : (work == WORK_ALIAS) ? ENG_ALIAS_SCALE : ENG_DIVIDE;
           end
+        end
+
+        // Heads of one check may have different spans, so the summed phase is divided by
+        // their mean span
+        ENG_ALIAS_SCALE: begin
+          dividend <= dividend * DIVIDEND_W'(alias_reports);
+          divisor  <= DIVISOR_W'(alias_span);
+          engine   <= ENG_DIVIDE;
         end
 
         // Remove the share of the old word from the pair phase, one multiply and one add a cycle
@@ -565,8 +697,15 @@ module hfs_trk
             cnco_upd.apply_at  <= apply_at;
             carrier_applied    <= 1'b1;
             carrier_applied_at <= apply_at;
-            if ((work == WORK_PEAK) && carrier_wide) begin
+            // The first drift update takes the error that the single-path pairs left, and the
+            // settled count starts again from it
+            if (drift_first) begin
+              settled_updates <= '0;
+              drift_started   <= 1'b1;
+            end else if (measure_carrier && carrier_wide) begin
               fine_wide_left <= fine_wide_left - 1'b1;
+            end else if (measure_carrier && (settled_updates != '1)) begin
+              settled_updates <= settled_updates + 1'b1;
             end
           end else begin
             deadline_miss  <= 1'b1;
@@ -574,6 +713,8 @@ module hfs_trk
           end
           if (work == WORK_PEAK) begin
             engine <= ENG_TIMING;
+          end else if (work == WORK_DRIFT) begin
+            engine <= ENG_DRIFT_DONE;
           end else begin
             coarse_done            <= 1'b1;
             coarse_result.angle    <= angle;
@@ -699,6 +840,16 @@ module hfs_trk
           engine <= ENG_IDLE;
         end
 
+        ENG_DRIFT_DONE: begin
+          have_drift   <= 1'b1;
+          drift_locked <= peak_q.pair;
+          drift_pos    <= peak_q.pos;
+          if (!peak_q.pair) begin
+            drift_started <= 1'b0;
+          end
+          engine <= ENG_IDLE;
+        end
+
         ENG_FINISH: begin
           have_prev  <= 1'b1;
           prev_value <= peak_q.value_next;
@@ -766,9 +917,19 @@ module hfs_trk
   ))'(CORDIC_LATENCY + 1))
   else $error("hfs_trk CORDIC result did not arrive");
 
-  a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) !((coarse_valid || peak_valid) && busy))
-  else $error("hfs_trk measurement arrived while busy");
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_coarse && take_peak))
+  else $error("hfs_trk took two measurements at once");
+
+  a_taken_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (engine == ENG_IDLE) && (held_coarse_valid || held_peak_valid) |=> engine != ENG_IDLE
+      || (!held_coarse_valid && !held_peak_valid) || cfg.nco_hold)
+  else $error("hfs_trk left a held measurement waiting while idle");
+
+  a_coarse_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_valid |-> coarse_room)
+  else $error("hfs_trk coarse measurement arrived with one still unanswered");
 
   a_divisor_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) engine == ENG_DIVIDE |-> divisor != '0)

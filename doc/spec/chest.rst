@@ -37,6 +37,10 @@ port                  dir   meaning
 ``tap``               out   ``hfs_tap_beat_t``
 ``cir_done_valid``    out   one beat per head and antenna, after its taps
 ``cir_done``          out   ``hfs_cir_done_t``
+``drift_valid``       out   a drift report waits for ``hfs_trk``
+``drift_ready``       in    ``hfs_trk`` takes the report in this cycle
+``drift``             out   ``hfs_drift_t``: ``locked``, ``pos``, ``last_idx``, ``re``, ``im``
+``drift_lost``        out   one-cycle pulse when a waiting report is replaced
 ``busy``              out   a head is being processed
 ``overrun``           out   sticky: a CIR beat arrived while the unit was busy
 ===================== ===== =========================================================

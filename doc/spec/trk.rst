@@ -24,16 +24,29 @@ port                           dir   meaning
 ``coarse_done``                out   one-cycle answer to a coarse measurement
 ``coarse_result``              out   ``hfs_coarse_result_t``: angle, apply index, skipped
 ``peak_valid``, ``peak``       in    peak report (``hfs_peak_t``)
-``busy``                       out   a measurement is being processed
+``drift_valid``, ``drift``     in    drift report of ``hfs_chest`` (``hfs_drift_t``)
+``drift_ready``                out   the drift report is taken in this cycle
+``busy``                       out   a measurement is being processed or waits
 ``cnco_valid``, ``cnco_upd``   out   carrier-NCO update (``hfs_cnco_upd_t``)
 ``tnco_valid``, ``tnco_upd``   out   timing-NCO update (``hfs_tnco_upd_t``)
 ``status``                     out   ``hfs_trk_status_t``: ``cfo`` = W, ``sco`` = I
 ``deadline_miss``              out   one-cycle pulse on every skipped update
 ``deadline_error``             out   sticky, cleared by reset
+``report_lost``                out   one-cycle pulse for every measurement dropped
 ============================== ===== ================================================
 
-A measurement arriving while ``busy`` is high is not taken. ``hfs_acq``
-sends at most one per window, and the engine needs under 200 cycles.
+The engine needs about 300 cycles for a peak report. A measurement that
+arrives while it is busy waits in a slot of its kind, one for a coarse
+measurement and one for a peak report, and the engine serves the slots in
+arrival order. A drift report waits in ``hfs_chest`` instead and is taken
+(``drift_ready``) only when the engine is idle and both slots are empty. A
+peak report and a coarse measurement of the same cycle are served peak first, which is the order in which the testbenches record them.
+In lock the tracking report of a head and its alias report can come in
+consecutive cycles, and the slot holds the second. A measurement that finds
+its slot still full is dropped and ``report_lost`` pulses, which the
+registers count (``REPORT_LOST_COUNT``) and flag (``IRQ_STATUS.REPORT_LOST``).
+``hfs_acq`` waits for the answer to a coarse measurement before it sends the
+next, so only a third peak report within one engine run can be lost.
 
 Word formats
 ------------
@@ -106,30 +119,77 @@ belongs to the middle of its sequence, about ``L / 2`` symbols after
 ``pos``, so ``s`` overstates the old word's share by ``L / (2 N)`` of the
 change (3 % at FH420), which the next measurement removes.
 
-The shift ``ds`` is 0 for the first two carrier
-updates of fine measurements after reset or after a coarse measurement whose
-angle lies within a quarter turn (``|phi| < 2^14``), and ``dpll_shift`` for
-every other one (see settling below). A reading near the ends of the fine
-range is likely an alias, so it never gets full gain. The measurement is
-taken only when ``fine_enable`` is set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
+The shift ``ds`` is 0 for the first two carrier updates of fine
+measurements after reset or after a coarse measurement whose angle lies
+within a quarter turn (``|phi| < 2^14``). A reading near the ends of the
+fine range is likely an alias, so it never gets full gain. Every later
+update is a settled one and uses ``ds = dpll_shift``, until
+``narrow_after`` settled updates have been issued since the restart. From
+then on ``ds = min(31, dpll_shift + narrow_shift)``, and ``narrow_shift = 0``
+keeps ``dpll_shift``. The measurement is taken only when ``fine_enable`` is
+set and ``1 <= N <= 8191``. The report's ``value_next`` and ``pos_next``
 are kept for the next report in every case, so that after a change of the
 reference path both heads of the next pair are measured on the new path.
+
+Drift reports. In lock ``hfs_chest`` sends one drift report per head: the
+sum over the antennas of the correlation ``z`` between the head's taps and
+the average of the earlier heads (see the channel-estimate section), with
+``pos`` the first symbol of the head's CIR window. Because ``z`` adds
+``conj(h_old) h_new`` over every lag, each path counts with its power, and
+under a symmetric Doppler spectrum the sum has no mean rotation. The phase
+between the heads of the reference path alone carries that path's Rayleigh
+phase, which at 100 Hz Doppler swings the word by a few hundred hertz. A
+drift report with ``locked`` set is measured like a peak pair, with
+
+::
+
+  phi = angle(re, im),   N = pos - pos_d
+
+where ``pos_d`` is the ``pos`` of the previous drift report, ``s`` is
+taken against ``pos_d``, and the same ``ds``, settling counts and update
+rule apply. It is measured only when ``fine_enable`` is set, a previous
+drift report exists, ``1 <= N <= 8191`` and ``pos - A_c >= 64``. Every
+drift report, measured or not, becomes the previous one.
+
+The first drift update after reset, after a coarse measurement or after a
+drift report without ``locked`` is made at full gain (``ds = 0``) when
+``|phi| < 2^14``, and it sets the settled count back to 0, so the
+``narrow_after`` updates at ``dpll_shift`` follow it before the loop
+narrows. The peak pairs before it carry the Rayleigh phase of one path, and
+in a 100 Hz fading run they leave the word 40 to 120 Hz off at lock, which a
+narrowed loop would keep for many frames.
+
+While the previous drift report has ``locked`` set and lies less than 8,192
+symbols before a peak report's ``pos`` (signed difference), that peak report
+leaves the carrier loop alone, and its timing part and its kept values work
+as usual. The peak pairs therefore carry the loop until the first locked
+drift report, and again as soon as the drift reports stop, for example after
+a loss of lock. A drift update applies at ``last_idx + apply_offset``, where ``last_idx``
+lies 1,024 symbols past the end of the CIR window, because the estimate of
+a head is ready only after the tracking pass, the CIR passes and possibly a
+long-echo scan chunk (about 700 symbols at FH945). The update therefore
+lands inside the body. In lock it is a few tenths of a hertz, which bends
+the phase across the body by far less than the estimate resolves.
 
 Frame-rate alias. Alias reports (``alias_pair`` set) do not touch the fine
 loop or the kept peak. Each adds ``sum_a conj(value_next_a) value_a``,
 formed as the fine product above, to the alias sum ``X`` (38 bits per
-component), which the report with ``pair`` set starts from 0. The report
+component), its ``head_len`` to the span sum ``S`` and 1 to the count ``M``
+(3 bits). The report with ``pair`` set starts all three from 0. The report
 with ``alias_last`` set then gives
 
 ::
 
   theta = angle(Xr, Xi)
-  k     = (div(2 |theta| F, G) + 2^15) >> 16          (5 bits)
+  k     = (div(2 |theta| F M, S) + 2^15) >> 16        (5 bits)
   Q     = div(2^31, F)
   dW    = k * Q, negated when theta < 0
 
-with ``F = frame_len`` and ``G = head_len`` from the report, and clears
-``X``. The update is issued like any other (at ``last_idx + apply_offset``,
+with ``F = frame_len`` from the report. With rotating heads the span of the
+repeated part differs from head to head, and the phase of the sum belongs to
+about the mean span ``S / M``, so the sum is scaled by that. With equal spans
+``k`` is the same as with the span of one report. The report clears all
+three sums. The update is issued like any other (at ``last_idx + apply_offset``,
 deadline checked) and only when ``k`` is not 0.
 
 Timing error. The error comes from the complex values at the reference lag
@@ -211,6 +271,15 @@ loop             full-gain measurements         gain during them
 carrier (DPLL)   first 2 with ``|phi| < 2^14``  ``ds = 0``
 timing (PI)      first 3 timing updates         ``kp = 0``, ``ki = 12``
 ================ ============================== ==============================
+
+The carrier loop narrows once it has settled. In a fading channel the phase
+between two heads on one path carries that path's Doppler, which at 100 Hz
+moves the pair phase by about 70 Hz rms from frame to frame, with large
+steps near a fade. At ``dpll_shift = 1`` the word follows half of every
+reading, so it swings by a few hundred hertz with no offset at all. With the
+register defaults (``narrow_shift = 5``, ``narrow_after = 4``) the gain drops
+from 1/2 to 1/64 after four settled updates, which is well inside the first
+locked frames, and the word then averages the Doppler of about 60 heads.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. A timing update counts only when its
@@ -316,9 +385,10 @@ Test vectors
 
 The testbench writes ``trk_cfg.txt`` with one record of the loop
 configuration: ``fine_enable timing_enable dpll_shift kp_shift ki_shift
-nco_hold nco_hold_freq apply_offset tnco_nominal`` (the hold frequency
-signed, the nominal rate unsigned). The configuration does not change during
-a run. ``trk_in.txt`` holds one record per measurement taken:
+nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after``
+(the hold frequency signed, the nominal rate unsigned). A record without the
+last two fields stands for a run with ``narrow_shift = 0``. The
+configuration does not change during a run. ``trk_in.txt`` holds one record per measurement taken:
 ``seq kind last_idx pair pos pos_next early on_time late delay down re0 im0
 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1``, where ``seq`` counts measurements from 0,
 ``kind`` is 0 for a coarse measurement (``re0 im0`` holding ``C``), 1 for a
@@ -326,7 +396,11 @@ wrap step, 2 for a peak report and 3 for an alias report (``nre`` and
 ``nim`` holding ``value_next``, ``ere``, ``eim``, ``lre`` and ``lim`` holding
 ``value_early`` and ``value_late``), and unused fields are 0. An alias report
 carries ``alias_last`` in ``down``, and ``frame_len`` and ``head_len`` in
-``early`` and ``late``. ``cnco.txt`` holds
+``early`` and ``late``. Kind 4 is a drift report, taken at ``drift_valid``
+and ``drift_ready``, with ``locked`` in ``pair`` and ``re`` and ``im`` in
+``re0 im0``. A drift report taken in the same cycle as the arrival of a peak
+or coarse measurement is recorded first, because the engine takes it first.
+``cnco.txt`` holds
 ``apply_at freq`` per carrier update (``freq`` signed), ``tnco.txt`` holds
 ``apply_at rate phase_step`` per timing update, and ``trk_miss.txt`` holds
 ``seq kind n`` per skipped update, ``kind`` being 0 for a carrier update and
@@ -334,3 +408,14 @@ carries ``alias_last`` in ``down``, and ``frame_len`` and ``head_len`` in
 ``sym.txt`` gives the symbol indices seen. A checker replays
 the measurements and compares every update and skip. It is run as
 ``hfs_check trk <dir>``.
+
+``make test-trk_hold`` (testbench ``dv/sync/tb_trk.sv``) drives ``hfs_trk``
+alone with nine heads, one per frame. Around them it sends a peak report
+while a coarse measurement is in the engine, a tracking report and an alias
+report in consecutive cycles (spans 300 and 340 in one check), a peak
+report and a wrap step in the same cycle, and three peak reports in
+consecutive cycles, of which the third must be lost. The testbench records
+every measurement that was not lost and fails unless exactly one
+``report_lost`` pulse and two coarse answers were seen. The checker then
+replays the records as above. The last three heads are followed by drift
+reports, which take the carrier loop over from the peak pairs.

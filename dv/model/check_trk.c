@@ -10,12 +10,13 @@
 #define WIDE_KI_SHIFT 12
 #define SETTLE_SYMS 64
 
-enum { MEAS_COARSE, MEAS_WRAP, MEAS_PEAK, MEAS_ALIAS };
+enum { MEAS_COARSE, MEAS_WRAP, MEAS_PEAK, MEAS_ALIAS, MEAS_DRIFT };
 
 typedef struct {
   int fine_enable, timing_enable, dpll_shift, kp_shift, ki_shift, nco_hold, apply_offset;
   int64_t hold_freq;
   uint32_t nominal;
+  int narrow_shift, narrow_after;
 } trk_cfg_t;
 
 static int32_t vector_angle(int64_t x, int64_t y) {
@@ -95,6 +96,45 @@ static int take_update(streams_t *s, int64_t seq, int kind, uint32_t apply_at, i
   return 1;
 }
 
+// Carrier word and the counts of the settling rules
+typedef struct {
+  uint32_t w, w_before;
+  int64_t carrier_at;
+  int fine_wide, settled;
+} carrier_t;
+
+// Fine update from the pair phase phi over distance symbols, the pair starting at start
+static int fine_update(streams_t *s, const trk_cfg_t *cfg, carrier_t *c, int64_t seq,
+                       uint32_t apply_at, int32_t phi, int32_t distance, uint32_t start,
+                       int drift_first) {
+  // Full gain only away from the ends of the fine range, where an aliased reading is likely
+  int wide = (c->fine_wide || drift_first) && llabs(phi) < (1 << 14);
+  // The symbols between the start of the pair and the latest carrier update ran under the word
+  // before it, so their share of the phase is put back
+  int64_t span = c->carrier_at < 0 ? 0 : (int32_t)((uint32_t)c->carrier_at - start);
+  if (span < 0 || span >= 8192) span = 0;
+  int64_t change = clip((int32_t)(c->w_before - c->w), -(1 << 23), (1 << 23) - 1);
+  int64_t e = ((int64_t)phi * 32768 + span * change) / distance;
+  // Once settled, the loop narrows by narrow_shift
+  int narrow = cfg->narrow_shift != 0 && c->settled >= cfg->narrow_after;
+  int shift = wide ? 0 : narrow ? cfg->dpll_shift + cfg->narrow_shift : cfg->dpll_shift;
+  int64_t dw = e >> (shift > 31 ? 31 : shift);
+  if (take_update(s, seq, 0, apply_at, (int32_t)(c->w + (uint32_t)dw), 0) == 1) {
+    c->w_before = c->w;
+    c->w += (uint32_t)dw;
+    c->carrier_at = apply_at;
+    // The first drift update takes what the single-path pairs left and restarts the settled count
+    if (drift_first)
+      c->settled = 0;
+    else if (wide)
+      c->fine_wide--;
+    else if (c->settled < 15)
+      c->settled++;
+    return 1;
+  }
+  return 0;
+}
+
 int hfs_check_trk(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "trk");
@@ -122,11 +162,18 @@ int hfs_check_trk(const char *dir) {
                    (int)hfs_vec_at(&cfgv, 0, gf[2]), (int)hfs_vec_at(&cfgv, 0, gf[3]),
                    (int)hfs_vec_at(&cfgv, 0, gf[4]), (int)hfs_vec_at(&cfgv, 0, gf[5]),
                    (int)hfs_vec_at(&cfgv, 0, gf[7]), hfs_vec_at(&cfgv, 0, gf[6]),
-                   (uint32_t)hfs_vec_at(&cfgv, 0, gf[8])};
+                   (uint32_t)hfs_vec_at(&cfgv, 0, gf[8]), 0, 0};
+  // Vector sets written without the narrowing fields come from runs with narrowing off
+  int nf_shift = hfs_vec_find(&cfgv, "narrow_shift"), nf_after = hfs_vec_find(&cfgv, "narrow_after");
+  if (nf_shift >= 0 && nf_after >= 0) {
+    cfg.narrow_shift = (int)hfs_vec_at(&cfgv, 0, nf_shift);
+    cfg.narrow_after = (int)hfs_vec_at(&cfgv, 0, nf_after);
+  }
   streams_t s = {&report, &cnco, &tnco, &miss, cf, tf, mf, 0, 0, 0};
 
   // Latest apply index of each loop, or -1 before its first update
-  int64_t carrier_at = -1, timing_at = -1;
+  carrier_t c = {0, 0, -1, WIDE_FINE_REPORTS, 0};
+  int64_t timing_at = -1;
 
   // Held NCO
   if (cfg.nco_hold) {
@@ -135,15 +182,16 @@ int hfs_check_trk(const char *dir) {
     } else {
       uint32_t first = (uint32_t)hfs_vec_at(&sym, 0, sf[0]);
       if (take_update(&s, -1, 0, first + 1 + LEAD_SYMS, (int32_t)cfg.hold_freq, 0) == 1)
-        carrier_at = (uint32_t)(first + 1 + LEAD_SYMS);
+        c.carrier_at = (uint32_t)(first + 1 + LEAD_SYMS);
     }
   }
 
-  uint32_t w = 0, w_before = 0;
   int64_t integral = 0;
   int have_prev = 0;
-  int64_t alias_r = 0, alias_i = 0;
-  int fine_wide = WIDE_FINE_REPORTS, timing_wide = WIDE_TIMING_REPORTS;
+  int64_t alias_r = 0, alias_i = 0, alias_span = 0, alias_reports = 0;
+  int timing_wide = WIDE_TIMING_REPORTS;
+  int have_drift = 0, drift_locked = 0, drift_started = 0;
+  uint32_t drift_pos = 0;
   int64_t prev_re[2] = {0}, prev_im[2] = {0};
   uint32_t prev_pos = 0;
   for (long r = 0; r < in.records && !cfg.nco_hold; r++) {
@@ -156,7 +204,9 @@ int hfs_check_trk(const char *dir) {
 
     if (kind == MEAS_COARSE || kind == MEAS_WRAP) {
       int64_t d = v[9];
-      fine_wide = WIDE_FINE_REPORTS;
+      c.fine_wide = WIDE_FINE_REPORTS;
+      c.settled = 0;
+      drift_started = 0;
       timing_wide = WIDE_TIMING_REPORTS;
       if (d < 1) {
         hfs_error(&report, "trk_in.txt record %ld: delay %lld", r, (long long)d);
@@ -167,16 +217,18 @@ int hfs_check_trk(const char *dir) {
         dw = ((int64_t)vector_angle(value[0], value[1]) * 32768) / d;
       else
         dw = v[10] ? -((1ll << 31) / d) : (1ll << 31) / d;
-      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
-        w_before = w;
-        w += (uint32_t)dw;
-        carrier_at = apply_at;
+      if (take_update(&s, seq, 0, apply_at, (int32_t)(c.w + (uint32_t)dw), 0) == 1) {
+        c.w_before = c.w;
+        c.w += (uint32_t)dw;
+        c.carrier_at = apply_at;
       }
       continue;
     }
     // Frame-rate alias: products summed over the alias heads, whole frame-rate steps at the last
     if (kind == MEAS_ALIAS) {
-      if (v[3]) alias_r = alias_i = 0;
+      if (v[3]) alias_r = alias_i = alias_span = alias_reports = 0;
+      alias_span += v[8];
+      alias_reports++;
       for (int a = 0; a < 2; a++) {
         int64_t pr = value_next[2 * a] >> 8, pi = value_next[2 * a + 1] >> 8;
         int64_t cr = value[2 * a] >> 8, ci = value[2 * a + 1] >> 8;
@@ -184,37 +236,54 @@ int hfs_check_trk(const char *dir) {
         alias_i = wrap38(alias_i + pr * ci - pi * cr);
       }
       if (v[10]) {
-        int64_t frame_len = v[6], head_len = v[8];
+        // Heads of one check can have different spans, so the phase is scaled by their mean
+        int64_t frame_len = v[6], span = alias_span, count = alias_reports;
         int32_t theta = vector_angle(alias_r, alias_i);
         alias_r = alias_i = 0;
-        if (frame_len < 1 || head_len < 1) {
+        if (frame_len < 1 || span < 1) {
           hfs_error(&report, "trk_in.txt record %ld: alias report without frame or head length", r);
           continue;
         }
-        int64_t k = (((2 * llabs(theta) * frame_len) / head_len + (1 << 15)) >> 16) & 31;
+        int64_t k = (((2 * llabs(theta) * frame_len * count) / span + (1 << 15)) >> 16) & 31;
         int64_t dw = k * ((1ll << 31) / frame_len);
         if (theta < 0) dw = -dw;
-        if (k != 0 && take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
-          w_before = w;
-          w += (uint32_t)dw;
-          carrier_at = apply_at;
+        if (k != 0 && take_update(&s, seq, 0, apply_at, (int32_t)(c.w + (uint32_t)dw), 0) == 1) {
+          c.w_before = c.w;
+          c.w += (uint32_t)dw;
+          c.carrier_at = apply_at;
         }
       }
+      continue;
+    }
+    // A loop uses a measurement only once its previous update has reached the symbols,
+    // SETTLE_SYMS before its place
+    int fine_fresh =
+        c.carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)c.carrier_at) >= SETTLE_SYMS;
+
+    // Frame-to-frame phase over every path from the channel estimate, between two CIR windows
+    if (kind == MEAS_DRIFT) {
+      int32_t distance = (int32_t)((uint32_t)v[4] - drift_pos);
+      if (v[3] && have_drift && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh &&
+          fine_update(&s, &cfg, &c, seq, apply_at, vector_angle(value[0], value[1]), distance,
+                      drift_pos, !drift_started))
+        drift_started = 1;
+      if (!v[3]) drift_started = 0;
+      have_drift = 1;
+      drift_locked = (int)v[3];
+      drift_pos = (uint32_t)v[4];
       continue;
     }
     if (kind != MEAS_PEAK) {
       hfs_error(&report, "trk_in.txt record %ld: kind %d", r, kind);
       continue;
     }
-
-    // A loop uses a peak only once its previous update has reached the symbols, SETTLE_SYMS
-    // before the peak
     int32_t distance = (int32_t)((uint32_t)v[4] - prev_pos);
-    int fine_fresh = carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)carrier_at) >= SETTLE_SYMS;
     int timing_fresh = timing_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)timing_at) >= SETTLE_SYMS;
 
-    // Fine offset
-    if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh) {
+    // Fine offset, left to the drift reports while they arrive in lock
+    int drift_active = have_drift && drift_locked && (int32_t)((uint32_t)v[4] - drift_pos) < 8192;
+    if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh &&
+        !drift_active) {
       int64_t xr = 0, xi = 0;
       for (int a = 0; a < 2; a++) {
         int64_t pr = prev_re[a] >> 8, pi = prev_im[a] >> 8;
@@ -222,22 +291,7 @@ int hfs_check_trk(const char *dir) {
         xr += pr * cr + pi * ci;
         xi += pr * ci - pi * cr;
       }
-      // Full gain only away from the ends of the fine range, where an aliased reading is likely
-      int32_t phi = vector_angle(xr, xi);
-      int wide = fine_wide && llabs(phi) < (1 << 14);
-      // The symbols between the previous peak and the latest carrier update ran under the word
-      // before it, so their share of the phase is put back
-      int64_t span = carrier_at < 0 ? 0 : (int32_t)((uint32_t)carrier_at - prev_pos);
-      if (span < 0 || span >= 8192) span = 0;
-      int64_t change = clip((int32_t)(w_before - w), -(1 << 23), (1 << 23) - 1);
-      int64_t e = ((int64_t)phi * 32768 + span * change) / distance;
-      int64_t dw = e >> (wide ? 0 : cfg.dpll_shift);
-      if (take_update(&s, seq, 0, apply_at, (int32_t)(w + (uint32_t)dw), 0) == 1) {
-        w_before = w;
-        w += (uint32_t)dw;
-        carrier_at = apply_at;
-        if (wide) fine_wide--;
-      }
+      fine_update(&s, &cfg, &c, seq, apply_at, vector_angle(xr, xi), distance, prev_pos, 0);
     }
     for (int a = 0; a < 2; a++) {
       prev_re[a] = value_next[2 * a];
@@ -281,8 +335,10 @@ int hfs_check_trk(const char *dir) {
   return hfs_report_finish(&report);
 }
 
-// Timing error detector on generated heads: the three correlations around the reference lag
-// of every head, for the detector testbench. Case N reads its generator run in cN/gen.
+// Timing error detector on generated heads: for every head the correlation at the reference lag,
+// the half-symbol correlations either side of it and the on-time neighbour powers, for the
+// detector testbench. Case N reads its generator run in cN/gen, whose half.txt record m is the
+// off-time sample x(m - 1/2).
 static int64_t sat24(int64_t v) { return v < -(1 << 23) ? -(1 << 23) : v > (1 << 23) - 1 ? (1 << 23) - 1 : v; }
 
 static int64_t power_of(int64_t re, int64_t im) { return (re >> 8) * (re >> 8) + (im >> 8) * (im >> 8); }

@@ -103,3 +103,7 @@ $(eval $(call hfs_sim_test,trk_dpll,tb_sync,$(SYNC_SOURCES),,+mode=dpll +frames=
 $(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_trk.sv dv/sync/tb_ted.sv,,\
   +dir=.,dv/sync/ted_prepare.sh $(BUILD)/model $(BUILD)/trk_ted,$(BUILD)/model/hfs_check ted $(BUILD)/trk_ted,\
   $(SYNC_TOOLS)))
+
+# Measurements back to back, behind a coarse measurement and in the same cycle, and one lost
+$(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_trk.sv dv/sync/tb_trk.sv,,,,\
+  $(BUILD)/model/hfs_check trk $(BUILD)/trk_hold,$(SYNC_TOOLS)))

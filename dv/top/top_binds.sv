@@ -129,6 +129,8 @@ bind hfs_acq top_meas_probe #(
     .coarse      (coarse),
     .peak_valid  (peak_valid),
     .peak        (peak),
+    .drift_taken (1'b0),
+    .drift       ('0),
     .frame_valid (frame_valid),
     .frame_event (frame_event)
 );
@@ -142,6 +144,8 @@ bind hfs_trk top_meas_probe #(
     .coarse      (coarse),
     .peak_valid  (peak_valid),
     .peak        (peak),
+    .drift_taken (drift_valid && drift_ready),
+    .drift       (drift),
     .frame_valid (1'b0),
     .frame_event ('0)
 );
@@ -155,6 +159,7 @@ bind hfs_trk top_trk_probe trk_vectors (
     .sym_meta     (sym_meta),
     .coarse_valid (coarse_valid),
     .peak_valid   (peak_valid),
+    .drift_taken  (drift_valid && drift_ready),
     .cnco_valid   (cnco_valid),
     .cnco_upd     (cnco_upd),
     .tnco_valid   (tnco_valid),

@@ -696,11 +696,15 @@ module top_meas_probe
     input hfs_coarse_meas_t coarse,
     input logic             peak_valid,
     input hfs_peak_t        peak,
+    input logic             drift_taken,
+    input hfs_drift_t       drift,
     input logic             frame_valid,
     input hfs_frame_event_t frame_event
 );
 
   logic                           enabled;
+  logic signed [ DRIFT_SUM_W-1:0] drift_re;
+  logic signed [ DRIFT_SUM_W-1:0] drift_im;
   int                             meas_file;
   int                             frame_file;
   int                             seq;
@@ -741,6 +745,17 @@ module top_meas_probe
   // An alias report carries its frame and head lengths in the early and late fields
   always @(posedge clk) begin
     if (enabled && rst_n) begin
+      // A drift report taken in the same cycle as a new peak or coarse measurement goes first,
+      // and it carries its lock bit in the pair field
+      if (drift_taken) begin
+        drift_re = drift.re;
+        drift_im = drift.im;
+        $fwrite(meas_file, "%0d 4 %0d %0d %0d 0 0 0 0 0 0 %0d %0d", seq, drift.last_idx,
+                drift.locked, drift.pos, drift_re, drift_im);
+        $fwrite(meas_file, " 0 0 0 0 0 0 0 0 0 0 0 0 0 0\n");
+        seq++;
+      end
+
       if (peak_valid && peak.alias_pair) begin
         $fwrite(meas_file, "%0d 3 %0d %0d %0d %0d %0d 0 %0d 0 %0d", seq, peak.last_idx, peak.pair,
                 peak.pos, peak.pos_next, peak.frame_len, peak.head_len, peak.alias_last);
@@ -789,6 +804,7 @@ module top_trk_probe
     input hfs_sym_meta_t              sym_meta,
     input logic                       coarse_valid,
     input logic                       peak_valid,
+    input logic                       drift_taken,
     input logic                       cnco_valid,
     input hfs_cnco_upd_t              cnco_upd,
     input logic                       tnco_valid,
@@ -833,10 +849,10 @@ module top_trk_probe
     file = $fopen("trk/trk_cfg.txt", "w");
     freq = cfg.nco_hold_freq;
     $fwrite(file, "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold");
-    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal\n");
-    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable, cfg.timing_enable,
-            cfg.dpll_shift, cfg.kp_shift, cfg.ki_shift, cfg.nco_hold, freq, cfg.apply_offset,
-            tnco_nominal);
+    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable,
+            cfg.timing_enable, cfg.dpll_shift, cfg.kp_shift, cfg.ki_shift, cfg.nco_hold, freq,
+            cfg.apply_offset, tnco_nominal, cfg.narrow_shift, cfg.narrow_after);
     $fclose(file);
   endtask
 
@@ -872,6 +888,11 @@ module top_trk_probe
         carrier_done = 1'b0;
       end
       if (coarse_valid) begin
+        seq++;
+        last_coarse  = 1'b1;
+        carrier_done = 1'b0;
+      end
+      if (drift_taken) begin
         seq++;
         last_coarse  = 1'b1;
         carrier_done = 1'b0;

@@ -1,0 +1,438 @@
+// Testbench of hfs_trk alone: measurements back to back, behind a coarse one, and one too many
+module tb_trk;
+  import hfs_pkg::*;
+
+  localparam hfs_cfg_t CFG = HFS_CFG_SMALL;
+  localparam logic [TNCO_W-1:0] TNCO_NOMINAL = 32'd2158843244;
+  localparam int unsigned FRAME_SYMS = 4200;
+  localparam int unsigned FIRST_POS = 1000;
+  localparam int unsigned REPORT_DELAY = 300;
+  localparam int unsigned WINDOW_END = 600;
+  localparam int unsigned APPLY_OFFSET = 32;
+  localparam int unsigned SYMBOL_CYCLES = 4;
+  localparam int unsigned FRAMES = 9;
+  localparam real AMPLITUDE = 1048576.0;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Unit under test
+  hfs_trk_cfg_t       cfg;
+  logic               sym_valid;
+  hfs_sym_meta_t      sym_meta;
+  logic               coarse_valid;
+  hfs_coarse_meas_t   coarse;
+  logic               coarse_done;
+  hfs_coarse_result_t coarse_result;
+  logic               peak_valid;
+  hfs_peak_t          peak;
+  logic               drift_valid;
+  logic               drift_ready;
+  hfs_drift_t         drift;
+  logic               busy;
+  logic               cnco_valid;
+  hfs_cnco_upd_t      cnco_upd;
+  logic               tnco_valid;
+  hfs_tnco_upd_t      tnco_upd;
+  hfs_trk_status_t    status;
+  logic               deadline_miss;
+  logic               deadline_error;
+  logic               report_lost;
+
+  hfs_trk #(
+      .CFG(CFG)
+  ) u_trk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .tnco_nominal  (TNCO_NOMINAL),
+      .sym_valid     (sym_valid),
+      .sym_meta      (sym_meta),
+      .coarse_valid  (coarse_valid),
+      .coarse        (coarse),
+      .coarse_done   (coarse_done),
+      .coarse_result (coarse_result),
+      .peak_valid    (peak_valid),
+      .peak          (peak),
+      .drift_valid   (drift_valid),
+      .drift_ready   (drift_ready),
+      .drift         (drift),
+      .busy          (busy),
+      .cnco_valid    (cnco_valid),
+      .cnco_upd      (cnco_upd),
+      .tnco_valid    (tnco_valid),
+      .tnco_upd      (tnco_upd),
+      .status        (status),
+      .deadline_miss (deadline_miss),
+      .deadline_error(deadline_error),
+      .report_lost   (report_lost)
+  );
+
+  // Symbol stream
+  logic [SYM_IDX_W-1:0] latest;
+  int                   sym_phase;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sym_valid <= 1'b0;
+      sym_meta  <= '0;
+      latest    <= '0;
+      sym_phase <= 0;
+    end else begin
+      sym_valid <= 1'b0;
+      sym_phase <= (sym_phase + 1) % SYMBOL_CYCLES;
+      if (sym_phase == 0) begin
+        sym_valid    <= 1'b1;
+        sym_meta     <= '0;
+        sym_meta.idx <= latest + 1'b1;
+        latest       <= latest + 1'b1;
+      end
+    end
+  end
+
+  // Vector files for the checker
+  int    fd_cfg;
+  int    fd_in;
+  int    fd_cnco;
+  int    fd_tnco;
+  int    fd_miss;
+  int    fd_sym;
+  int    seq;
+
+  // Measurements of one frame are written once report_lost has had its say
+  string offered        [$];
+  int    lost_seen;
+  int    lost_expected;
+  int    coarse_answers;
+  int    errors;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sym_valid) $fdisplay(fd_sym, "%0d", sym_meta.idx);
+      if (cnco_valid) $fdisplay(fd_cnco, "%0d %0d", cnco_upd.apply_at, $signed(cnco_upd.freq));
+      if (tnco_valid) begin
+        $fdisplay(fd_tnco, "%0d %0d %0d", tnco_upd.apply_at, tnco_upd.rate,
+                  $signed(tnco_upd.phase_step));
+      end
+      if (deadline_miss) begin
+        $display("RESULT: FAIL tb_trk deadline miss at %0d", latest);
+        errors++;
+      end
+      if (coarse_done) coarse_answers++;
+      if (report_lost) lost_seen++;
+    end
+  end
+
+  function automatic string peak_line(int number, hfs_peak_t p);
+    string  line;
+    longint part [8];
+    part = '{
+        p.value[0].re,
+        p.value[0].im,
+        p.value_next[0].re,
+        p.value_next[0].im,
+        p.value_early[0].re,
+        p.value_early[0].im,
+        p.value_late[0].re,
+        p.value_late[0].im
+    };
+    if (p.alias_pair) begin
+      line = $sformatf(
+          "%0d 3 %0d %0d %0d %0d %0d 0 %0d 0 %0d",
+          number,
+          p.last_idx,
+          p.pair,
+          p.pos,
+          p.pos_next,
+          p.frame_len,
+          p.head_len,
+          p.alias_last
+      );
+    end else begin
+      line = $sformatf(
+          "%0d 2 %0d %0d %0d %0d %0d %0d %0d 0 0",
+          number,
+          p.last_idx,
+          p.pair,
+          p.pos,
+          p.pos_next,
+          p.early,
+          p.on_time,
+          p.late
+      );
+    end
+    line = {line, $sformatf(" %0d %0d 0 0 %0d %0d 0 0", part[0], part[1], part[2], part[3])};
+    line = {line, $sformatf(" %0d %0d 0 0 %0d %0d 0 0", part[4], part[5], part[6], part[7])};
+    return line;
+  endfunction
+
+  function automatic string coarse_line(int number, hfs_coarse_meas_t c);
+    longint re = c.re;
+    longint im = c.im;
+    return $sformatf(
+        "%0d %0d %0d 0 0 0 0 0 0 %0d %0d %0d %0d 0 0 0 0 0 0 0 0 0 0 0 0 0 0",
+        number,
+        c.wrap,
+        c.last_idx,
+        c.delay,
+        c.down,
+        re,
+        im
+    );
+  endfunction
+
+  // Stimulus values
+  function automatic hfs_acc_t phasor(real magnitude, real angle);
+    hfs_acc_t value;
+    value.re = CORR_ACC_W'($rtoi(magnitude * $cos(angle)));
+    value.im = CORR_ACC_W'($rtoi(magnitude * $sin(angle)));
+    return value;
+  endfunction
+
+  function automatic logic [PEAK_POWER_W-1:0] power(hfs_acc_t value);
+    longint re = longint'(value.re) >>> 8;
+    longint im = longint'(value.im) >>> 8;
+    return PEAK_POWER_W'(re * re + im * im);
+  endfunction
+
+  // A head measured tau symbols early, its carrier at angle
+  function automatic hfs_peak_t head_report(int frame, logic pair, real tau, real angle);
+    hfs_peak_t p;
+    p                = '0;
+    p.pair           = pair;
+    p.pos            = SYM_IDX_W'(FIRST_POS + frame * FRAME_SYMS);
+    p.pos_next       = p.pos;
+    p.last_idx       = p.pos + SYM_IDX_W'(WINDOW_END);
+    p.value[0]       = phasor(AMPLITUDE, angle);
+    p.value_next[0]  = p.value[0];
+    p.value_early[0] = phasor(AMPLITUDE * (0.5 - tau), angle);
+    p.value_late[0]  = phasor(AMPLITUDE * (0.5 + tau), angle);
+    p.on_time        = power(p.value[0]);
+    p.early          = power(p.value_early[0]);
+    p.late           = power(p.value_late[0]);
+    return p;
+  endfunction
+
+  // The repeated part of a head against its first part, turned by angle over span symbols
+  function automatic hfs_peak_t alias_report(int frame, logic first, logic last, int span,
+                                             real angle);
+    hfs_peak_t p;
+    p               = '0;
+    p.alias_pair    = 1'b1;
+    p.pair          = first;
+    p.alias_last    = last;
+    p.frame_len     = FRAME_LEN_W'(FRAME_SYMS);
+    p.head_len      = (HEAD_LEN_W + 1)'(span);
+    p.pos           = SYM_IDX_W'(FIRST_POS + frame * FRAME_SYMS);
+    p.pos_next      = p.pos;
+    p.last_idx      = p.pos + SYM_IDX_W'(WINDOW_END);
+    p.value_next[0] = phasor(AMPLITUDE / 2.0, 0.3);
+    p.value[0]      = phasor(AMPLITUDE / 2.0, 0.3 + angle);
+    return p;
+  endfunction
+
+  function automatic hfs_coarse_meas_t coarse_meas(int frame, logic wrap, real angle);
+    hfs_coarse_meas_t c;
+    c          = '0;
+    c.wrap     = wrap;
+    c.down     = 1'b0;
+    c.delay    = DELAY_W'(50);
+    c.re       = COARSE_SUM_W'($rtoi(AMPLITUDE * $cos(angle)));
+    c.im       = COARSE_SUM_W'($rtoi(AMPLITUDE * $sin(angle)));
+    c.last_idx = SYM_IDX_W'(FIRST_POS + frame * FRAME_SYMS + WINDOW_END);
+    return c;
+  endfunction
+
+  task automatic offer_peak(hfs_peak_t p);
+    peak_valid <= 1'b1;
+    peak       <= p;
+    offered.push_back(peak_line(seq, p));
+    seq++;
+  endtask
+
+  task automatic offer_coarse(hfs_coarse_meas_t c);
+    coarse_valid <= 1'b1;
+    coarse       <= c;
+    offered.push_back(coarse_line(seq, c));
+    seq++;
+  endtask
+
+  // The frame-to-frame phase of a locked head, offered until the unit takes it
+  task automatic offer_drift(int frame, real angle);
+    longint re;
+    longint im;
+    drift          <= '0;
+    drift.locked   <= 1'b1;
+    drift.pos      <= SYM_IDX_W'(FIRST_POS + frame * FRAME_SYMS + 150);
+    drift.last_idx <= SYM_IDX_W'(FIRST_POS + frame * FRAME_SYMS + WINDOW_END);
+    re = longint'(1.5e9 * $cos(angle));
+    im = longint'(1.5e9 * $sin(angle));
+    drift.re    <= DRIFT_SUM_W'(re);
+    drift.im    <= DRIFT_SUM_W'(im);
+    drift_valid <= 1'b1;
+    @(posedge clk);
+    while (!drift_ready) @(posedge clk);
+    drift_valid <= 1'b0;
+    offered.push_back($sformatf(
+                      "%0d 4 %0d 1 %0d 0 0 0 0 0 0 %0d %0d 0 0 0 0 0 0 0 0 0 0 0 0 0 0",
+                      seq,
+                      FIRST_POS + frame * FRAME_SYMS + WINDOW_END,
+                      FIRST_POS + frame * FRAME_SYMS + 150,
+                      re,
+                      im
+                      ));
+    seq++;
+  endtask
+
+  task automatic settle_offers();
+    @(posedge clk);
+    peak_valid   <= 1'b0;
+    coarse_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic wait_symbol(int index);
+    while (int'(latest) < index) @(posedge clk);
+  endtask
+
+  task automatic write_offers();
+    foreach (offered[i]) $fdisplay(fd_in, "%s", offered[i]);
+    offered.delete();
+  endtask
+
+  task automatic wait_idle();
+    while (busy) @(posedge clk);
+  endtask
+
+  real carrier;
+
+  initial begin
+    cfg               = '0;
+    cfg.fine_enable   = 1'b1;
+    cfg.timing_enable = 1'b1;
+    cfg.dpll_shift    = 1;
+    cfg.kp_shift      = 1;
+    cfg.ki_shift      = 12;
+    cfg.apply_offset  = 10'(APPLY_OFFSET);
+    cfg.narrow_shift  = 3;
+    cfg.narrow_after  = 2;
+    peak_valid        = 1'b0;
+    coarse_valid      = 1'b0;
+    drift_valid       = 1'b0;
+    drift             = '0;
+    peak              = '0;
+    coarse            = '0;
+    seq               = 0;
+    lost_seen         = 0;
+    lost_expected     = 0;
+    coarse_answers    = 0;
+    errors            = 0;
+    carrier           = 0.0;
+
+    fd_cfg            = $fopen("trk_cfg.txt", "w");
+    $fdisplay(
+        fd_cfg,
+        "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after");
+    $fdisplay(fd_cfg, "1 1 1 1 12 0 0 %0d %0d 3 2", APPLY_OFFSET, TNCO_NOMINAL);
+    $fclose(fd_cfg);
+    fd_in = $fopen("trk_in.txt", "w");
+    $fdisplay(
+        fd_in,
+        "# seq kind last_idx pair pos pos_next early on_time late delay down re0 im0 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1");
+    fd_cnco = $fopen("cnco.txt", "w");
+    $fdisplay(fd_cnco, "# apply_at freq");
+    fd_tnco = $fopen("tnco.txt", "w");
+    $fdisplay(fd_tnco, "# apply_at rate phase_step");
+    fd_miss = $fopen("trk_miss.txt", "w");
+    $fdisplay(fd_miss, "# seq kind n");
+    fd_sym = $fopen("sym.txt", "w");
+    $fdisplay(fd_sym, "# idx");
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      real tau;
+      int  lost_before;
+      wait_symbol(FIRST_POS + frame * FRAME_SYMS + REPORT_DELAY);
+      @(posedge clk);
+      lost_before = lost_seen;
+      carrier += 0.25;
+      tau = (frame == 0) ? 0.45 : 0.02 * frame - 0.05;
+      case (frame)
+        // A coarse measurement in flight when the peak arrives
+        1: begin
+          offer_coarse(coarse_meas(frame, 1'b0, 0.2));
+          @(posedge clk);
+          coarse_valid <= 1'b0;
+          repeat (4) @(posedge clk);
+          if (!busy) begin
+            $display("RESULT: FAIL tb_trk engine idle during the coarse measurement");
+            errors++;
+          end
+          offer_peak(head_report(frame, 1'b1, tau, carrier));
+        end
+
+        // A tracking report and an alias report in consecutive cycles
+        2, 3: begin
+          offer_peak(head_report(frame, 1'b1, tau, carrier));
+          @(posedge clk);
+          offer_peak(alias_report(frame, frame == 2, frame == 3, (frame == 2) ? 300 : 340, 0.24));
+        end
+
+        // A peak report and a wrap step in the same cycle, the peak first
+        4: begin
+          offer_peak(head_report(frame, 1'b1, tau, carrier));
+          offer_coarse(coarse_meas(frame, 1'b1, 0.0));
+        end
+
+        // Three reports back to back: the first is taken, the second held, the third lost
+        5: begin
+          offer_peak(head_report(frame, 1'b1, tau, carrier));
+          @(posedge clk);
+          offer_peak(alias_report(frame, 1'b1, 1'b0, 320, 0.1));
+          @(posedge clk);
+          offer_peak(alias_report(frame, 1'b0, 1'b1, 320, 0.1));
+          lost_expected = 1;
+        end
+
+        // Locked heads with their frame-to-frame phase, which takes over the carrier loop
+        default: begin
+          offer_peak(head_report(frame, 1'b1, tau, carrier));
+        end
+      endcase
+      settle_offers();
+      if (frame >= 6) offer_drift(frame, 0.02 * frame);
+
+      // A lost measurement is the newest one offered, and it leaves no record
+      for (int k = lost_before; k < lost_seen; k++) begin
+        void'(offered.pop_back());
+        seq--;
+      end
+      write_offers();
+      wait_idle();
+    end
+
+    repeat (100) @(posedge clk);
+    $fclose(fd_in);
+    $fclose(fd_cnco);
+    $fclose(fd_tnco);
+    $fclose(fd_miss);
+    $fclose(fd_sym);
+
+    if (lost_seen != lost_expected) begin
+      $display("RESULT: FAIL tb_trk %0d measurements lost, %0d expected", lost_seen, lost_expected);
+      errors++;
+    end
+    if (coarse_answers != 2) begin
+      $display("RESULT: FAIL tb_trk %0d coarse answers, 2 expected", coarse_answers);
+      errors++;
+    end
+    if (errors == 0) $display("RESULT: PASS tb_trk %0d measurements, %0d lost", seq, lost_seen);
+    $finish;
+  end
+
+endmodule
