@@ -407,13 +407,17 @@ module hfs_chest
   logic     [ANTENNAS-1:0][              15:0] lane_phase_im;
   hfs_cir_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0] far_value;
   logic                                        rotate_now;
+  logic     [ANTENNAS-1:0]                     lane_z_valid;
+  logic     [ANTENNAS-1:0][           Z_W-1:0] lane_z_re;
+  logic     [ANTENNAS-1:0][           Z_W-1:0] lane_z_im;
 
   assign rotate_now = (state == ST_ROTATE) && (rotate_step < 3'(ECHO_FAR_SLOTS))
       && far_kept[rotate_step[1:0]];
 
   for (genvar a = 0; a < ANTENNAS; a++) begin : g_lane
     hfs_chest_lane #(
-        .TAPS(CFG.cir_taps)
+        .TAPS(CFG.cir_taps),
+        .Z_W (Z_W)
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),

@@ -298,6 +298,29 @@ from a path inside the lag range, and a path near G may not reach the CIR
 window at all, so these two flags come from the linear long-echo scan (see
 the correlator section).
 
+Drift report
+------------
+
+Every head whose average does not restart yields the correlation z of the
+phase alignment in each lane. Summed over the antennas it is the
+frame-to-frame carrier phase over every path, each weighted by its power,
+and ``hfs_trk`` uses it in lock in place of the phase of the reference path
+alone. The unit sends one drift report per such head:
+
+::
+
+  re = sum_a zr_a,   im = sum_a zi_a            (34-bit signed)
+
+``locked`` is the ``locked`` field of the latest frame event, ``pos`` the
+first symbol of that head's CIR window, ``t0 + pre_len + post_len - m``, and
+``last_idx = pos + L - 1 + 1024``. The report is sent once z is complete in
+every lane, which is after the rotation step, and it waits until
+``drift_ready``. A new report that finds the previous one still waiting
+replaces it and pulses ``drift_lost``. The 1,024 symbols put the update of
+``hfs_trk`` far enough past the window for the tracking pass, the CIR passes
+and a long-echo chunk to finish first. A head whose average restarts sends
+no report, and no report is sent before the first frame event after reset.
+
 Timing
 ------
 
