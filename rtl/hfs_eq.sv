@@ -524,13 +524,19 @@ module hfs_eq
     return rounded[IQ_W-1:0];
   endfunction
 
+  hfs_out_word_t word_q;
+
   always_ff @(posedge clk) begin
-    out_word.i   <= finish(scaled_re_20, round_20);
-    out_word.q   <= finish(scaled_im_20, round_20);
-    out_word.csi <= csi_wait[CSI_WAIT-1];
+    word_q.i   <= finish(scaled_re_20, round_20);
+    word_q.q   <= finish(scaled_im_20, round_20);
+    word_q.csi <= csi_wait[CSI_WAIT-1];
   end
 
   assign out_valid = valid[EQ_LAT-1];
+
+  // The pipeline has no reset, so the word reads zero while no carrier is
+  // valid. Otherwise unwritten stages reach the port as unknown bits after reset.
+  assign out_word  = out_valid ? word_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
