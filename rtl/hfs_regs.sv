@@ -90,6 +90,7 @@ module hfs_regs
   localparam logic [APB_AW-1:0] ADDR_TRK_CTRL = 16'h02C0;
   localparam logic [APB_AW-1:0] ADDR_TRK_HOLD_FREQ = 16'h02C4;
   localparam logic [APB_AW-1:0] ADDR_TRK_APPLY = 16'h02C8;
+  localparam logic [APB_AW-1:0] ADDR_TRK_NARROW = 16'h02CC;
   localparam logic [APB_AW-1:0] ADDR_CHEST_CTRL = 16'h0300;
   localparam logic [APB_AW-1:0] ADDR_EQ_CTRL = 16'h0340;
   localparam logic [APB_AW-1:0] ADDR_EQ_POWER = 16'h0344;
@@ -143,6 +144,8 @@ module hfs_regs
     set.acq.mode.pre_len  = AMBLE_W'(82);
     set.acq.mode.post_len = AMBLE_W'(83);
     set.acq.phase_count   = PHASE_COUNT_W'(1);
+    set.trk.narrow_shift  = 5'd5;
+    set.trk.narrow_after  = 4'd4;
     return set;
   endfunction
 
@@ -162,7 +165,8 @@ module hfs_regs
       ADDR_ACQ_WINDOW, ADDR_ACQ_SWITCH, ADDR_ACQ_THRESHOLD, ADDR_ACQ_LOSS, ADDR_ACQ_ALIAS,
       ADDR_ACQ_MER, ADDR_ACQ_IDENT,
       ADDR_TRK_CTRL,
-      ADDR_TRK_HOLD_FREQ, ADDR_TRK_APPLY, ADDR_CHEST_CTRL, ADDR_EQ_CTRL, ADDR_EQ_POWER,
+      ADDR_TRK_HOLD_FREQ, ADDR_TRK_APPLY, ADDR_TRK_NARROW, ADDR_CHEST_CTRL, ADDR_EQ_CTRL,
+      ADDR_EQ_POWER,
       ADDR_EQ_GRID, ADDR_OUT_CTRL:
       return 1'b1;
       default: return 1'b0;
@@ -268,6 +272,10 @@ module hfs_regs
       end
       ADDR_TRK_HOLD_FREQ: word = set.trk.nco_hold_freq;
       ADDR_TRK_APPLY:     word[9:0] = set.trk.apply_offset;
+      ADDR_TRK_NARROW: begin
+        word[4:0]  = set.trk.narrow_shift;
+        word[11:8] = set.trk.narrow_after;
+      end
       ADDR_CHEST_CTRL: begin
         word[3:0]   = set.chest.avg_shift;
         word[15:8]  = set.chest.thr_factor;
@@ -378,6 +386,10 @@ module hfs_regs
       end
       ADDR_TRK_HOLD_FREQ: next.trk.nco_hold_freq = word;
       ADDR_TRK_APPLY:     next.trk.apply_offset = word[9:0];
+      ADDR_TRK_NARROW: begin
+        next.trk.narrow_shift = word[4:0];
+        next.trk.narrow_after = word[11:8];
+      end
       ADDR_CHEST_CTRL: begin
         next.chest.avg_shift  = word[3:0];
         next.chest.thr_factor = word[15:8];

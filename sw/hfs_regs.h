@@ -383,6 +383,14 @@
 #define HFS_TRK_APPLY_OFFSET_SHIFT 0u
 #define HFS_TRK_APPLY_OFFSET_MASK 0x000003FFu
 
+/* Carrier loop narrowing once the locked loop has settled. */
+#define HFS_TRK_NARROW_OFFSET 0x02CCu
+#define HFS_TRK_NARROW_RESET 0x00000405u
+#define HFS_TRK_NARROW_SHIFT_SHIFT 0u
+#define HFS_TRK_NARROW_SHIFT_MASK 0x0000001Fu
+#define HFS_TRK_NARROW_AFTER_SHIFT 8u
+#define HFS_TRK_NARROW_AFTER_MASK 0x00000F00u
+
 /* CIR averaging, threshold and retained taps. */
 #define HFS_CHEST_CTRL_OFFSET 0x0300u
 #define HFS_CHEST_CTRL_RESET 0x00000000u
