@@ -119,37 +119,49 @@ def main():
         hits[key] += count
         spans[key] = fields.get("S", str(number))
 
+    # An unreached point listed with a reason leaves the count. A listed line whose points
+    # are all reached has a stale reason.
     reasons = read_reasons()
-    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
     uncovered = []
+    listed_open = set()
+    listed_seen = set()
     for key, count in hits.items():
         path, number, _, kind, _ = key
         row = totals[unit_of(path)]
+        listed = (path, number) in reasons
+        if listed:
+            listed_seen.add((path, number))
+        if not count and listed:
+            row[5] += 1
+            listed_open.add((path, number))
+            continue
         column = 0 if kind == "line" else 2
         row[column + 1] += 1
         if count:
             row[column] += 1
-        elif (path, number) not in reasons:
+        else:
             row[4] += 1
             uncovered.append(key)
+    stale = sorted(listed_seen - listed_open)
 
     # Table per unit
     status = 0
     print()
-    print(f"{'unit':8} {'blocks':>15} {'branches':>15} {'unexplained':>11}")
+    print(f"{'unit':8} {'blocks':>15} {'branches':>15} {'uncovered':>9} {'excluded':>8}")
     for unit in UNITS + ["leaves"]:
         if unit not in totals:
             print(f"{unit:8} {'no points':>15}")
             status = 1
             continue
-        line_hit, line_all, branch_hit, branch_all, unexplained = totals[unit]
+        line_hit, line_all, branch_hit, branch_all, unexplained, excluded = totals[unit]
         line_pct = 100.0 * line_hit / line_all if line_all else 100.0
         branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
         low = line_pct < TARGET or branch_pct < TARGET
         if low or unexplained:
             status = 1
         print(f"{unit:8} {line_hit:5}/{line_all:5} {line_pct:5.1f}% "
-              f"{branch_hit:5}/{branch_all:5} {branch_pct:5.1f}% {unexplained:11}"
+              f"{branch_hit:5}/{branch_all:5} {branch_pct:5.1f}% {unexplained:9} {excluded:8}"
               f"{'  below target' if low else ''}")
 
     # Uncovered blocks without a reason, largest first
@@ -160,9 +172,16 @@ def main():
             lines += int(last or first) - int(first) + 1
         return lines
 
+    if stale:
+        status = 1
+        print()
+        print("lines listed as unreachable whose points are all reached:")
+        for path, number in stale:
+            print(f"  {path}:{number}")
+
     uncovered.sort(key=lambda key: (-size(key), key[0], key[1]))
     print()
-    print(f"{len(uncovered)} uncovered points without a reason; the largest:")
+    print(f"{len(uncovered)} uncovered points without a reason, the largest first:")
     for key in uncovered[:args.largest]:
         path, number, _, kind, comment = key
         print(f"  {path}:{number} {kind} {comment} ({size(key)} lines)")
