@@ -123,8 +123,10 @@ test:
 	@dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS)
 
 # Coverage: every test on coverage models in $(BUILD)/coverage, then the merged table per
-# unit; coverage-report tabulates an earlier run again
+# unit; coverage-report tabulates an earlier run again. Old runs are removed first, so a
+# test that no longer runs leaves nothing behind.
 coverage:
+	@if [ -d $(BUILD)/coverage ]; then find $(BUILD)/coverage -name coverage.dat -delete; fi
 	@$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(BUILD)/coverage; status=$$?; \
 	  $(PYTHON) scripts/coverage.py $(BUILD)/coverage || status=1; exit $$status
 
