@@ -190,7 +190,9 @@ task automatic channel_test(output string figure);
       score::check(lock_count >= 2, $sformatf("%0d locks, no reacquisition", lock_count));
       score::check(was_locked, "not locked again at the end");
       score::check(relock_cycle != 0 && frames_delivered - delivered >= frames_wanted, $sformatf(
-                   "%0d frames delivered after the reacquisition", frames_delivered - delivered));
+                   "%0d frames delivered after the reacquisition",
+                   relock_cycle == 0 ? 0 : frames_delivered - delivered
+                   ));
       score::check(
           first_valid != 0 && first_valid >= return_cycle &&
             first_valid - return_cycle <= 12 * FRAME_CYCLES,
