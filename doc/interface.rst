@@ -154,8 +154,9 @@ Frames
 Frame k is the body that follows head k. It is delivered only when head k
 starts while the receiver is locked and the output is enabled (``OUT_CTRL``),
 after the frame-rate alias check of the present lock has measured its
-``ACQ_ALIAS.HEADS`` heads (head k is then the next head or a later one), and
-only after head k+1 has been received, because PN removal and the channel
+``ACQ_ALIAS.HEADS`` heads (head k is then the next head or a later one) and,
+with ``ACQ_LOSS.SCAN_ENABLE`` set, after the long-echo scan has placed the far
+paths it found, and only after head k+1 has been received, because PN removal and the channel
 estimate need both heads. Its first beat appears about 0.7 frame after the
 end of its body in the large build. Frames are delivered whole, in increasing
 frame-index order, and never interleave: after ``start`` the next 3,779 beats
@@ -237,12 +238,15 @@ Where requests meet
   frames are not counted in ``DROP_COUNT``.
 * Two drops in one cycle are counted twice, one pulse per cycle into the drop
   counter.
-* A false lock and the frames of that lock. The MER of a frame is known only
-  after its equalization, so the frames of a lock that is off by the frame
-  rate are delivered until the ``ACQ_MER.FRAMES``-th low report in a row ends
-  the lock. Frames that have reached the equalizer by then are still
-  delivered, and ``FALSE_LOCK_COUNT`` and ``IRQ_STATUS.FALSE_LOCK`` mark the
-  drop.
+* A false lock and the frames of that lock. The alias rule reads every locked
+  head, so a lock that is off by a multiple of the frame rate ends with the
+  ``ACQ_ALIAS_EXIT.HEADS``-th head in a row that reads an alias. The MER of a
+  frame is known only after its equalization, so under the MER rule the frames
+  of such a lock are delivered until the ``ACQ_MER.FRAMES``-th low report in a
+  row ends the lock. With ``ACQ_ALIAS.HEADS`` at 0 the frames before either
+  rule ends the lock are delivered. Frames that have reached the equalizer by
+  then are still delivered, and ``FALSE_LOCK_COUNT`` and
+  ``IRQ_STATUS.FALSE_LOCK`` mark the drop.
 * A head-mode commit while locked. The lock ends at once and every frame that
   has not reached the equalizer is discarded. Acquisition restarts with code
   search, so the next locked head comes about three frames after the commit

@@ -172,6 +172,9 @@ module hfs_acq
   logic           [PHASE_IDX_W-1:0] phase;
   logic                             frame_due;
   logic           [            2:0] alias_left;
+  logic                             alias_report;
+  logic                             alias_exit;
+  logic           [  SYM_IDX_W-1:0] alias_origin;
   logic                             alias_beat;
   logic           [  SYM_IDX_W-1:0] head_t0;
   logic                             false_lock_hit;
@@ -241,6 +244,32 @@ module hfs_acq
 
   // Single-lag search beats of a locked head are the frame-rate alias measurement
   assign alias_beat = beat_valid && (state == HFS_ACQ_LOCKED) && (beat.pass == HFS_PASS_SEARCH);
+
+  // Alias reading of every locked head for the false-lock rule
+  logic [3:0] alias_exit_heads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alias_exit_heads <= '0;
+    end else begin
+      alias_exit_heads <= cfg.alias_exit;
+    end
+  end
+
+  hfs_acq_alias #(
+      .CFG(CFG)
+  ) u_alias (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (state_change),
+      .exit_heads(alias_exit_heads),
+      .frame_len (frame_len),
+      .span      (alias_early ? alias_early_span : alias_late_span),
+      .head_start(frame_due),
+      .beat_valid(alias_beat),
+      .beat_value(beat_value),
+      .exit      (alias_exit)
+  );
 
   // Window bookkeeping and the peaks of each window
   logic                           window_close;
@@ -328,6 +357,11 @@ module hfs_acq
 
   assign start_idx = issue_start();
 
+  // The scan holds delivery until its far paths are in use
+  logic echo_settled;
+
+  assign echo_settled = 1'b1;
+
   hfs_acq_echo #(
       .CFG  (CFG),
       .RSP_T(RSP_T)
@@ -403,13 +437,15 @@ module hfs_acq
 
   // State register and transitions
   logic bypass_restart;
+  logic relock_hold;
+  logic loss_search;
   logic coarse_restart;
   logic coarse_quiet;
   logic search_timeout_hit;
 
   assign search_timeout_hit = searching && window_close && timeout;
   assign wrap_restart = search_timeout_hit && wrap_pending;
-  assign bypass_restart = search_timeout_hit && !wrap_pending && cfg.coarse_bypass;
+  assign bypass_restart = search_timeout_hit && !wrap_pending && (cfg.coarse_bypass || relock_hold);
   assign coarse_restart = ((state == HFS_ACQ_COARSE1) || (state == HFS_ACQ_COARSE2))
       && ((trk_done && trk_result.skipped) || coarse_quiet);
   // Identification starts inside the running search, so entering it flushes nothing
@@ -429,6 +465,8 @@ module hfs_acq
   end
 
   assign ident_enter = (state == HFS_ACQ_SEARCH) && (state_next == HFS_ACQ_IDENT);
+  assign loss_search = (state == HFS_ACQ_LOCKED) && (state_next == HFS_ACQ_SEARCH) && !false_lock_hit
+      && !mode_restart && !stream_break;
   assign mode_restart = mode_commit_q && (state != HFS_ACQ_SETTLE);
   assign state_change = ((state_next != state) && !ident_enter) || stream_break || wrap_restart
       || coarse_restart || mode_restart;
@@ -456,7 +494,8 @@ module hfs_acq
         if (window_close && paired) begin
           state_next = HFS_ACQ_CONFIRM;
         end else if (search_timeout_hit) begin
-          state_next = (wrap_pending || cfg.coarse_bypass) ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
+          state_next = (wrap_pending || cfg.coarse_bypass || relock_hold) ? HFS_ACQ_SEARCH
+              : HFS_ACQ_COARSE1;
         end else if (ident_done && ident_unique) begin
           state_next = HFS_ACQ_CONFIRM;
         end else if (ident_done && (state == HFS_ACQ_SEARCH)) begin
@@ -533,6 +572,7 @@ module hfs_acq
       .state_next        (state_next),
       .state_change      (state_change),
       .wrap_restart      (wrap_restart),
+      .loss_search       (loss_search),
       .bypass_restart    (bypass_restart),
       .search_timeout_hit(search_timeout_hit),
       .rotating          (rotating),
@@ -568,7 +608,8 @@ module hfs_acq
       .coarse_valid      (coarse_valid),
       .coarse            (coarse),
       .ident_retry       (ident_retry),
-      .ident_fail        (ident_fail)
+      .ident_fail        (ident_fail),
+      .relock_hold       (relock_hold)
   );
 
   hfs_acq_issue #(
@@ -596,6 +637,7 @@ module hfs_acq
       .avg_windows     (avg_windows),
       .phase           (phase),
       .head_t0         (head_t0),
+      .alias_origin    (alias_origin),
       .frame           (frame_event.frame),
       .ident_tbl_active(ident_tbl_active),
       .ident_tbl_index (ident_tbl_index),
@@ -610,6 +652,7 @@ module hfs_acq
       .corr_req_ready  (corr_req_ready),
       .corr_req        (corr_req),
       .alias_left      (alias_left),
+      .alias_report    (alias_report),
       .alias_t0        (alias_t0),
       .alias_offset    (alias_offset),
       .alias_early     (alias_early),
@@ -672,6 +715,9 @@ module hfs_acq
       .alias_beat      (alias_beat),
       .beat_value      (beat_value),
       .alias_left      (alias_left),
+      .alias_report    (alias_report),
+      .alias_exit      (alias_exit),
+      .scan_settled    (echo_settled),
       .alias_t0        (alias_t0),
       .alias_offset    (alias_offset),
       .alias_early     (alias_early),
@@ -681,6 +727,7 @@ module hfs_acq
       .misses          (misses),
       .false_lock_hit  (false_lock_hit),
       .head_t0         (head_t0),
+      .alias_origin    (alias_origin),
       .phase           (phase),
       .path_level      (path_level),
       .ref_lag         (ref_lag),

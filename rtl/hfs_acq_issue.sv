@@ -33,6 +33,7 @@ module hfs_acq_issue
     input  logic           [            3:0] avg_windows,
     input  logic           [PHASE_IDX_W-1:0] phase,
     input  logic           [  SYM_IDX_W-1:0] head_t0,
+    input  logic           [  SYM_IDX_W-1:0] alias_origin,
     input  logic           [FRAME_IDX_W-1:0] frame,
     input  logic                             ident_tbl_active,
     input  logic           [PHASE_IDX_W-1:0] ident_tbl_index,
@@ -47,6 +48,7 @@ module hfs_acq_issue
     input  logic                             corr_req_ready,
     output REQ_T                             corr_req,
     output logic           [            2:0] alias_left,
+    output logic                             alias_report,
     output logic           [  SYM_IDX_W-1:0] alias_t0,
     output logic           [     PN_LEN_W:0] alias_offset,
     output logic                             alias_early,
@@ -128,10 +130,14 @@ module hfs_acq_issue
   logic                 alias_settled_base;
   logic                 alias_ready;
 
-  // From the lock until the first frame event the windows belong to the confirmed head,
-  // one frame before head_t0. Its table answer was read during confirmation, and the
-  // registers keep it while the table address already moves on to the next head.
+  // From the lock until the first frame event the windows belong to the confirmed head.
+  // Its table answer was read during confirmation, and the registers keep it while the
+  // table address already moves on to the next head.
   logic                 confirm_head;
+
+  // With the alias exit rule on, every locked head is measured, and only the heads of the
+  // alias check report to hfs_trk.
+  logic                 alias_watch;
 
   // The base window start is registered once more, so the request address takes one add
   logic [SYM_IDX_W-1:0] alias_base;
@@ -148,6 +154,7 @@ module hfs_acq_issue
     if (!rst_n) begin
       tbl_settled        <= 1'b0;
       alias_settled      <= 1'b0;
+      alias_watch        <= 1'b0;
       alias_settled_base <= 1'b0;
       confirm_head       <= 1'b0;
       alias_t0           <= '0;
@@ -166,7 +173,8 @@ module hfs_acq_issue
       end
       alias_settled <= (confirm_head || (tbl_valid && tbl_settled)) && !frame_due && !state_change;
       alias_settled_base <= alias_settled && !frame_due && !state_change;
-      alias_t0 <= confirm_head ? head_t0 - SYM_IDX_W'(frame_len) : head_t0;
+      alias_watch <= (cfg.alias_exit != '0);
+      alias_t0 <= alias_origin;
       alias_base <= alias_t0 + SYM_IDX_W'(alias_offset);
       if (!confirm_head) begin
         alias_offset     <= base_offset;
@@ -298,6 +306,7 @@ module hfs_acq_issue
       issue_alias_head  <= 1'b0;
       issue_alias_late  <= 1'b0;
       alias_left        <= '0;
+      alias_report      <= 1'b0;
       issue_left        <= '0;
       issue_windows     <= '0;
     end else begin
@@ -320,7 +329,9 @@ module hfs_acq_issue
           issue_alias_early <= 1'b0;
         end else if (pick_head) begin
           issue_alias_head <= 1'b0;
-          alias_left       <= alias_left - 1'b1;
+          if (alias_report) begin
+            alias_left <= alias_left - 1'b1;
+          end
         end else if (pick_late) begin
           issue_alias_late <= 1'b0;
         end else if (issue_cir) begin
@@ -346,9 +357,10 @@ module hfs_acq_issue
 
         HFS_ACQ_LOCKED: begin
           if (frame_due) begin
-            issue_track <= 1'b1;
-            issue_cir   <= 1'b1;
-            if (alias_left != '0) begin
+            issue_track  <= 1'b1;
+            issue_cir    <= 1'b1;
+            alias_report <= (alias_left != '0);
+            if ((alias_left != '0) || alias_watch) begin
               issue_alias_early <= 1'b1;
               issue_alias_head  <= 1'b1;
               issue_alias_late  <= 1'b1;
@@ -398,9 +410,10 @@ module hfs_acq_issue
             issue_track <= 1'b1;
           end
           HFS_ACQ_LOCKED: begin
-            issue_mode <= ISSUE_HEAD;
-            alias_left <= cfg.alias_heads;
-            if (cfg.alias_heads != '0) begin
+            issue_mode   <= ISSUE_HEAD;
+            alias_left   <= cfg.alias_heads;
+            alias_report <= (cfg.alias_heads != '0);
+            if ((cfg.alias_heads != '0) || alias_watch) begin
               issue_alias_early <= 1'b1;
               issue_alias_head  <= 1'b1;
               issue_alias_late  <= 1'b1;

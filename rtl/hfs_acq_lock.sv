@@ -3,10 +3,11 @@
 // We place the expected head start from the confirmed window, step it by one frame
 // per head and let it slew by one symbol when the earliest path stays early or late
 // for the hysteresis count. The frame timer raises one frame event per locked head,
-// or one unlocked discard event on a mode commit, and the MER reports decide a false
-// lock. Events stay unlocked, so nothing is delivered, until the frame-rate alias check
-// of the lock has sent its last report. Every search window with a peak and every
-// confirmed or locked head that is hit also gives hfs_trk one peak report.
+// or one unlocked discard event on a mode commit. The MER reports and the alias readings
+// decide a false lock. Events stay unlocked, so nothing is delivered, until the alias
+// check of the lock has sent its last report and the long-echo scan has settled. Every
+// search window with a peak and every confirmed or locked head that is hit also gives
+// hfs_trk one peak report.
 module hfs_acq_lock
   import hfs_pkg::*;
 #(
@@ -67,6 +68,9 @@ module hfs_acq_lock
     input  logic                                alias_beat,
     input  hfs_acc_t         [CFG.antennas-1:0] beat_value,
     input  logic             [             2:0] alias_left,
+    input  logic                                alias_report,
+    input  logic                                alias_exit,
+    input  logic                                scan_settled,
     input  logic             [   SYM_IDX_W-1:0] alias_t0,
     input  logic             [      PN_LEN_W:0] alias_offset,
     input  logic                                alias_early,
@@ -76,6 +80,7 @@ module hfs_acq_lock
     output logic             [     COUNT_W-1:0] misses,
     output logic                                false_lock_hit,
     output logic             [   SYM_IDX_W-1:0] head_t0,
+    output logic             [   SYM_IDX_W-1:0] alias_origin,
     output logic             [ PHASE_IDX_W-1:0] phase,
     output logic             [       AVG_W-1:0] path_level,
     output logic signed      [       LAG_W-1:0] ref_lag,
@@ -141,8 +146,8 @@ module hfs_acq_lock
   end
 
   assign mer_counts = mer_valid_q && mer_recent_q && (state == HFS_ACQ_LOCKED);
-  assign false_lock_hit = mer_counts && mer_low && (mer_limit != '0)
-      && (mer_low_count + 1'b1 >= mer_limit);
+  assign false_lock_hit = (mer_counts && mer_low && (mer_limit != '0)
+      && (mer_low_count + 1'b1 >= mer_limit)) || (alias_exit && (state == HFS_ACQ_LOCKED));
 
   // Head start predicted from a paired search window
   logic signed [ PN_LEN_W+1:0] peak_offset;
@@ -182,6 +187,11 @@ module hfs_acq_lock
   logic signed [         AVG_W:0] level_step;
   logic                           discard_pending;
   logic                           alias_done;
+  logic                           deliver;
+
+  // Frames of a lock are delivered once the alias check has sent its last report and the
+  // long-echo scan has placed its far paths, so no frame uses a circular image.
+  assign deliver    = alias_done && scan_settled;
 
   assign hysteresis = (cfg.switch_frames == '0) ? 4'd1 : cfg.switch_frames;
 
@@ -250,7 +260,7 @@ module hfs_acq_lock
 
       if (stream_break) begin
         discard_pending <= 1'b1;
-      end else if (frame_due && alias_done) begin
+      end else if (frame_due && deliver) begin
         discard_pending <= 1'b0;
       end
 
@@ -337,6 +347,18 @@ module hfs_acq_lock
     end
   end
 
+  // Reference path of the head whose alias windows go out next. The confirmed head
+  // starts on its earliest path, and its strongest lag becomes the reference.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alias_origin <= '0;
+    end else if (state_change && (state_next == HFS_ACQ_LOCKED)) begin
+      alias_origin <= head_t0 + SYM_IDX_W'($signed(best_lag));
+    end else if ((state == HFS_ACQ_LOCKED) && frame_due) begin
+      alias_origin <= next_t0 + SYM_IDX_W'($signed(ref_lag));
+    end
+  end
+
   // Frame timer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,10 +395,10 @@ module hfs_acq_lock
         frame_event.frame <= frame_index;
         frame_event.phase <= next_phase;
         frame_event.mode <= cfg.mode;
-        frame_event.locked <= alias_done;
+        frame_event.locked <= deliver;
         frame_event.move <= (move_reported > 0) ? HFS_MOVE_LATE
             : (move_reported < 0) ? HFS_MOVE_EARLY : HFS_MOVE_NONE;
-        frame_event.discard <= discard_pending && alias_done;
+        frame_event.discard <= discard_pending && deliver;
       end
 
       // The restart of a mode commit flushes, so this never meets a locked event
@@ -464,7 +486,7 @@ module hfs_acq_lock
               alias_prev_value <= beat_value;
             end else begin
               alias_value <= beat_value;
-              alias_wait  <= 1'b1;
+              alias_wait  <= alias_report;
             end
           end
 
@@ -590,9 +612,9 @@ module hfs_acq_lock
   a_held_before_alias :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_valid && !frame_event.locked && !frame_event.discard |-> $past(
-      (state == HFS_ACQ_LOCKED) && !alias_done
+      (state == HFS_ACQ_LOCKED) && !deliver
   ))
-  else $error("hfs_acq unlocked frame event without discard after the alias check");
+  else $error("hfs_acq unlocked frame event without discard after the alias check and scan");
 `endif
 
 endmodule

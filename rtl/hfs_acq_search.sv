@@ -7,7 +7,8 @@
 // A coarse angle close to the wrap limit sets a pending wrap step, which is sent in
 // place of a coarse pass when the search next times out. A coarse window whose peak
 // does not stand out of its own mean power restarts the stage, so no correction is
-// ever measured on noise.
+// ever measured on noise. After a loss of lock the search keeps the carrier word that
+// the loops held and restarts itself for as long as its windows hear no head.
 module hfs_acq_search
   import hfs_pkg::*;
 #(
@@ -23,6 +24,7 @@ module hfs_acq_search
     input  hfs_acq_state_e                      state_next,
     input  logic                                state_change,
     input  logic                                wrap_restart,
+    input  logic                                loss_search,
     input  logic                                bypass_restart,
     input  logic                                search_timeout_hit,
     input  logic                                rotating,
@@ -58,7 +60,8 @@ module hfs_acq_search
     output logic                                coarse_valid,
     output hfs_coarse_meas_t                    coarse,
     output logic                                ident_retry,
-    output logic                                ident_fail
+    output logic                                ident_fail,
+    output logic                                relock_hold
 );
 
   localparam int unsigned ANT = CFG.antennas;
@@ -75,6 +78,16 @@ module hfs_acq_search
   logic        [             3:0] windows_done;
   logic                           trk_wait;
   logic                           wrap_down;
+
+  // A search entered from a lost lock restarts on its timeout while no window before the
+  // closing one has held a candidate. Coarse windows that straddle the return of a faded
+  // signal measured corrections hundreds of kHz off, so only a search timeout with heads
+  // heard goes back to the coarse stages. The closing window does not count, because its
+  // peak may be the first head back, which the next window pairs.
+  logic                           relocking;
+  logic                           heard;
+
+  assign relock_hold = relocking && !heard;
 
   // Power sum of the coarse window. The peak must reach 1/256 of the sum, which is about
   // 16 times the mean beat at F = 4200. Noise alone passes once in about 3,000 windows,
@@ -145,6 +158,8 @@ module hfs_acq_search
       ident_tries      <= '0;
       ident_retry      <= 1'b0;
       ident_fail       <= 1'b0;
+      relocking        <= 1'b0;
+      heard            <= 1'b0;
     end else begin
       coarse_valid <= 1'b0;
       coarse_quiet <= 1'b0;
@@ -184,6 +199,7 @@ module hfs_acq_search
           end
           if (window_close) begin
             search_windows <= bypass_restart ? '0 : search_windows + 1'b1;
+            heard          <= (heard && !bypass_restart) || best_found;
             prev_found     <= best_found;
             prev_pos       <= best_pos;
             if (best_found) begin
@@ -213,6 +229,16 @@ module hfs_acq_search
         trk_wait     <= 1'b0;
         windows_done <= '0;
         prev_found   <= 1'b0;
+        if ((state_next == HFS_ACQ_SEARCH) && (state != HFS_ACQ_CONFIRM)
+            && (state != HFS_ACQ_IDENT)) begin
+          heard <= 1'b0;
+        end
+        if (loss_search) begin
+          relocking <= 1'b1;
+        end else if ((state_next != HFS_ACQ_SEARCH) && (state_next != HFS_ACQ_IDENT)
+            && (state_next != HFS_ACQ_CONFIRM)) begin
+          relocking <= 1'b0;
+        end
         case (state_next)
           HFS_ACQ_COARSE1, HFS_ACQ_COARSE2: begin
             sum_re <= '0;
@@ -220,6 +246,10 @@ module hfs_acq_search
             if ((state_next == HFS_ACQ_COARSE1) && (state != HFS_ACQ_COARSE1)) begin
               wrap_pending <= 1'b0;
             end
+          end
+          // The lock settles the wrap question, and a later step would move the held word
+          HFS_ACQ_LOCKED: begin
+            wrap_pending <= 1'b0;
           end
           HFS_ACQ_SEARCH: begin
             peak_level_valid <= 1'b0;

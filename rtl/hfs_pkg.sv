@@ -442,6 +442,7 @@ package hfs_pkg;
     logic [3:0] reacq_limit;
     logic scan_enable;
     logic [2:0] alias_heads;
+    logic [3:0] alias_exit;
     logic [MER_W-1:0] mer_floor;
     logic [7:0] mer_frames;
     logic [3:0] ident_retries;

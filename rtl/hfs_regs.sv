@@ -87,6 +87,7 @@ module hfs_regs
   localparam logic [APB_AW-1:0] ADDR_ACQ_ALIAS = 16'h026C;
   localparam logic [APB_AW-1:0] ADDR_ACQ_MER = 16'h0270;
   localparam logic [APB_AW-1:0] ADDR_ACQ_IDENT = 16'h0274;
+  localparam logic [APB_AW-1:0] ADDR_ACQ_ALIAS_EXIT = 16'h0278;
   localparam logic [APB_AW-1:0] ADDR_TRK_CTRL = 16'h02C0;
   localparam logic [APB_AW-1:0] ADDR_TRK_HOLD_FREQ = 16'h02C4;
   localparam logic [APB_AW-1:0] ADDR_TRK_APPLY = 16'h02C8;
@@ -144,6 +145,7 @@ module hfs_regs
     set.acq.mode.pre_len  = AMBLE_W'(82);
     set.acq.mode.post_len = AMBLE_W'(83);
     set.acq.phase_count   = PHASE_COUNT_W'(1);
+    set.acq.alias_exit    = 4'd4;
     set.trk.narrow_shift  = 5'd5;
     set.trk.narrow_after  = 4'd4;
     return set;
@@ -163,7 +165,7 @@ module hfs_regs
       ADDR_FE_CTRL, ADDR_FE_AGC, ADDR_RSMP_TNCO, ADDR_RSMP_FIR, ADDR_ACQ_MODE, ADDR_ACQ_PN,
       ADDR_ACQ_PHASE, ADDR_ACQ_SETTLE, ADDR_ACQ_COARSE, ADDR_ACQ_WRAP_DIST, ADDR_ACQ_SEARCH,
       ADDR_ACQ_WINDOW, ADDR_ACQ_SWITCH, ADDR_ACQ_THRESHOLD, ADDR_ACQ_LOSS, ADDR_ACQ_ALIAS,
-      ADDR_ACQ_MER, ADDR_ACQ_IDENT,
+      ADDR_ACQ_MER, ADDR_ACQ_IDENT, ADDR_ACQ_ALIAS_EXIT,
       ADDR_TRK_CTRL,
       ADDR_TRK_HOLD_FREQ, ADDR_TRK_APPLY, ADDR_TRK_NARROW, ADDR_CHEST_CTRL, ADDR_EQ_CTRL,
       ADDR_EQ_POWER,
@@ -209,8 +211,8 @@ module hfs_regs
         word[15:0]  = set.fe.agc_target;
         word[27:16] = set.fe.agc_init;
       end
-      ADDR_RSMP_TNCO:     word = set.rsmp.tnco_nominal;
-      ADDR_RSMP_FIR:      word[7:0] = set.rsmp.fir_taps;
+      ADDR_RSMP_TNCO:      word = set.rsmp.tnco_nominal;
+      ADDR_RSMP_FIR:       word[7:0] = set.rsmp.fir_taps;
       ADDR_ACQ_MODE: begin
         word[3:0]   = set.acq.mode.degree;
         word[17:8]  = set.acq.mode.pre_len;
@@ -224,14 +226,14 @@ module hfs_regs
         word[8:0]   = set.acq.phase_count;
         word[23:16] = set.acq.margin;
       end
-      ADDR_ACQ_SETTLE:    word[15:0] = set.acq.settle_syms;
+      ADDR_ACQ_SETTLE:     word[15:0] = set.acq.settle_syms;
       ADDR_ACQ_COARSE: begin
         word[0]     = set.acq.coarse_bypass;
         word[13:8]  = set.acq.coarse_d1;
         word[21:16] = set.acq.coarse_d2;
         word[27:24] = set.acq.coarse_avg;
       end
-      ADDR_ACQ_WRAP_DIST: word = set.acq.wrap_dist;
+      ADDR_ACQ_WRAP_DIST:  word = set.acq.wrap_dist;
       ADDR_ACQ_SEARCH: begin
         word[7:0]   = set.acq.search_eta;
         word[11:8]  = set.acq.search_adapt_shift;
@@ -256,12 +258,13 @@ module hfs_regs
         word[11:8] = set.acq.reacq_limit;
         word[16]   = set.acq.scan_enable;
       end
-      ADDR_ACQ_ALIAS:     word[2:0] = set.acq.alias_heads;
+      ADDR_ACQ_ALIAS:      word[2:0] = set.acq.alias_heads;
       ADDR_ACQ_MER: begin
         word[15:0]  = set.acq.mer_floor;
         word[23:16] = set.acq.mer_frames;
       end
-      ADDR_ACQ_IDENT:     word[3:0] = set.acq.ident_retries;
+      ADDR_ACQ_IDENT:      word[3:0] = set.acq.ident_retries;
+      ADDR_ACQ_ALIAS_EXIT: word[3:0] = set.acq.alias_exit;
       ADDR_TRK_CTRL: begin
         word[0]     = set.trk.fine_enable;
         word[1]     = set.trk.timing_enable;
@@ -270,8 +273,8 @@ module hfs_regs
         word[20:16] = set.trk.kp_shift;
         word[28:24] = set.trk.ki_shift;
       end
-      ADDR_TRK_HOLD_FREQ: word = set.trk.nco_hold_freq;
-      ADDR_TRK_APPLY:     word[9:0] = set.trk.apply_offset;
+      ADDR_TRK_HOLD_FREQ:  word = set.trk.nco_hold_freq;
+      ADDR_TRK_APPLY:      word[9:0] = set.trk.apply_offset;
       ADDR_TRK_NARROW: begin
         word[4:0]  = set.trk.narrow_shift;
         word[11:8] = set.trk.narrow_after;
@@ -285,10 +288,10 @@ module hfs_regs
         word[1:0]  = set.eq.constellation;
         word[15:8] = set.eq.csi_scale;
       end
-      ADDR_EQ_POWER:      word[15:0] = set.eq.const_power;
-      ADDR_EQ_GRID:       word[15:0] = set.eq.grid_step;
-      ADDR_OUT_CTRL:      word[0] = set.out.enable;
-      default:            word = '0;
+      ADDR_EQ_POWER:       word[15:0] = set.eq.const_power;
+      ADDR_EQ_GRID:        word[15:0] = set.eq.grid_step;
+      ADDR_OUT_CTRL:       word[0] = set.out.enable;
+      default:             word = '0;
     endcase
     return word;
   endfunction
@@ -323,8 +326,8 @@ module hfs_regs
         next.fe.agc_target = word[15:0];
         next.fe.agc_init   = word[27:16];
       end
-      ADDR_RSMP_TNCO:     next.rsmp.tnco_nominal = word;
-      ADDR_RSMP_FIR:      next.rsmp.fir_taps = word[7:0];
+      ADDR_RSMP_TNCO:      next.rsmp.tnco_nominal = word;
+      ADDR_RSMP_FIR:       next.rsmp.fir_taps = word[7:0];
       ADDR_ACQ_MODE: begin
         next.acq.mode.degree   = word[3:0];
         next.acq.mode.pre_len  = word[17:8];
@@ -338,14 +341,14 @@ module hfs_regs
         next.acq.phase_count = word[8:0];
         next.acq.margin      = word[23:16];
       end
-      ADDR_ACQ_SETTLE:    next.acq.settle_syms = word[15:0];
+      ADDR_ACQ_SETTLE:     next.acq.settle_syms = word[15:0];
       ADDR_ACQ_COARSE: begin
         next.acq.coarse_bypass = word[0];
         next.acq.coarse_d1     = word[13:8];
         next.acq.coarse_d2     = word[21:16];
         next.acq.coarse_avg    = word[27:24];
       end
-      ADDR_ACQ_WRAP_DIST: next.acq.wrap_dist = word;
+      ADDR_ACQ_WRAP_DIST:  next.acq.wrap_dist = word;
       ADDR_ACQ_SEARCH: begin
         next.acq.search_eta         = word[7:0];
         next.acq.search_adapt_shift = word[11:8];
@@ -370,12 +373,13 @@ module hfs_regs
         next.acq.reacq_limit = word[11:8];
         next.acq.scan_enable = word[16];
       end
-      ADDR_ACQ_ALIAS:     next.acq.alias_heads = word[2:0];
+      ADDR_ACQ_ALIAS:      next.acq.alias_heads = word[2:0];
       ADDR_ACQ_MER: begin
         next.acq.mer_floor  = word[15:0];
         next.acq.mer_frames = word[23:16];
       end
-      ADDR_ACQ_IDENT:     next.acq.ident_retries = word[3:0];
+      ADDR_ACQ_IDENT:      next.acq.ident_retries = word[3:0];
+      ADDR_ACQ_ALIAS_EXIT: next.acq.alias_exit = word[3:0];
       ADDR_TRK_CTRL: begin
         next.trk.fine_enable   = word[0];
         next.trk.timing_enable = word[1];
@@ -384,8 +388,8 @@ module hfs_regs
         next.trk.kp_shift      = word[20:16];
         next.trk.ki_shift      = word[28:24];
       end
-      ADDR_TRK_HOLD_FREQ: next.trk.nco_hold_freq = word;
-      ADDR_TRK_APPLY:     next.trk.apply_offset = word[9:0];
+      ADDR_TRK_HOLD_FREQ:  next.trk.nco_hold_freq = word;
+      ADDR_TRK_APPLY:      next.trk.apply_offset = word[9:0];
       ADDR_TRK_NARROW: begin
         next.trk.narrow_shift = word[4:0];
         next.trk.narrow_after = word[11:8];
@@ -399,10 +403,10 @@ module hfs_regs
         next.eq.constellation = word[1:0];
         next.eq.csi_scale     = word[15:8];
       end
-      ADDR_EQ_POWER:      next.eq.const_power = word[15:0];
-      ADDR_EQ_GRID:       next.eq.grid_step = word[15:0];
-      ADDR_OUT_CTRL:      next.out.enable = word[0];
-      default:            next = set;
+      ADDR_EQ_POWER:       next.eq.const_power = word[15:0];
+      ADDR_EQ_GRID:        next.eq.grid_step = word[15:0];
+      ADDR_OUT_CTRL:       next.out.enable = word[0];
+      default:             next = set;
     endcase
     return next;
   endfunction

@@ -355,6 +355,12 @@
 #define HFS_ACQ_IDENT_RETRIES_SHIFT 0u
 #define HFS_ACQ_IDENT_RETRIES_MASK 0x0000000Fu
 
+/* False-lock rule on the frame-rate alias. HEADS locked heads in a row whose alias windows read an offset beyond half the frame rate drop the lock (HEADS = 0 turns the rule off). The windows are measured on every locked head while the rule is on, whatever ACQ_ALIAS holds. */
+#define HFS_ACQ_ALIAS_EXIT_OFFSET 0x0278u
+#define HFS_ACQ_ALIAS_EXIT_RESET 0x00000004u
+#define HFS_ACQ_ALIAS_EXIT_HEADS_SHIFT 0u
+#define HFS_ACQ_ALIAS_EXIT_HEADS_MASK 0x0000000Fu
+
 /* Loop enables and gains. */
 #define HFS_TRK_CTRL_OFFSET 0x02C0u
 #define HFS_TRK_CTRL_RESET 0x00000000u

@@ -38,7 +38,7 @@ port                               dir meaning
 ``status``                         out ``hfs_acq_status_t``
 ``lock_gained``, ``lock_lost``     out one-cycle pulses
 ``boundary_move``                  out one-cycle pulse on every boundary move
-``false_lock``                     out one-cycle pulse when the MER rule drops the lock
+``false_lock``                     out one-cycle pulse when a false-lock rule drops the lock
 ``ident_retry``, ``ident_fail``    out one-cycle pulses of a retried and of an abandoned
                                        identification
 ``long_echo``, ``span_echo``,      out results of the long-echo scan (``hfs_acq_echo``)
@@ -75,13 +75,15 @@ module                 content
                        count, the frame timer and frame events, the peak reports
                        and ``status``
 ``hfs_acq_metric``     beat power and threshold tests, four register stages deep
+``hfs_acq_alias``      alias reading of every locked head and the run of heads that
+                       read an alias
 ``hfs_acq_peak``       window and tracking-window peaks and the window close
 ``hfs_acq_ident``      head-phase identification for rotating heads
 ``hfs_acq_echo``       long-echo scan of the locked state
 ====================== ==========================================================
 
 The first three take the state, its next value and the state-change pulse, and
-update their registers in the same cycle as the state register. The other four
+update their registers in the same cycle as the state register. The other five
 are cleared by the state-change pulse, which is also the correlator flush.
 
 Quantities
@@ -138,12 +140,12 @@ where ``P0`` is the power of its strongest beat. That is about 16 times the
 mean beat at FH420 (18 at FH945). Noise alone passes about once in 3,000
 windows, while a true D-product peak stands near ``L / 4`` times the mean at 0
 dB SNR. A quiet window restarts the stage from ``n + 1`` with ``C`` cleared and
-nothing sent to ``hfs_trk``. We need this after a deep fade: the coarse stages
-run again when the lock is lost for good, and a correction measured on noise
-would move the carrier NCO anywhere within the D=10 range, pass after pass
-(``make test-top_fade_all`` walked it to -755 kHz this way). With the rule, a
-relock starts from the carrier word that the loops held at the loss, and only
-a measurement on a real head can move it.
+nothing sent to ``hfs_trk``. We need this when the coarse stages run without
+a signal, for example after repeated losses of lock in a long fade, because a
+correction measured on noise would move the carrier NCO anywhere within the
+D=10 range, pass after pass (``make test-top_fade_all`` walked it to -755 kHz
+this way). With the rule only a measurement on a real head can move the
+carrier word that the loops held.
 
 After stage 1 the angle ``theta1`` (16 bits, units of 2^-16 cycle of the
 D-product phase) is compared with the wrap. It lies near the wrap when
@@ -186,7 +188,8 @@ applies, and the candidate is cleared. Otherwise the acquisition returns to
 coarse stage 1, or restarts the search when ``coarse_bypass`` is set. The
 timeout count is cleared on entering code search from any state but
 confirm and on a wrap step, so repeated false pairs cannot hold the search
-forever.
+forever. A search that follows a loss of lock has one more case of its own
+(Locked).
 
 Head-phase identification
 -------------------------
@@ -344,7 +347,19 @@ A miss counts toward ``loss_count`` (0 counts as 1). When that many heads in a
 row are missed the lock is lost: ``lock_lost`` pulses, the loops hold, and the
 unit returns to code search. The losses since the last coarse stage are
 counted, and at ``reacq_limit`` (0 counts as 1) the unit returns to coarse
-stage 1 instead (or code search when ``coarse_bypass`` is set).
+stage 1 instead (or code search when ``coarse_bypass`` is set). A lock that
+is lost in a deep fade is usually right about its carrier, and code search
+with the held carrier word relocks fastest once the heads return, so that
+search does not give up on quiet windows. Until it leaves code search (to
+confirm or to the coarse stages) a timeout restarts it with the count cleared
+whenever no window before the closing one held a candidate. The closing window
+is left out because its peak may be the first head back, which the next window
+pairs. Only a timeout after heads were heard goes to coarse stage 1. Without
+this rule the timeout of ``top_fade_all`` fell just before the signal came
+back, and the coarse window that straddled the return measured corrections of
+-145 and +366 kHz, so neither seed relocked within 12 frames. A pending wrap
+candidate is dropped on lock for the same reason, since a wrap step would move
+the held word by 756 kHz.
 
 The phase index of the locked heads starts at the confirmed head's index and
 advances by one per frame event, wrapping to 0 after entry
@@ -356,25 +371,61 @@ False lock
 ----------
 
 A lock that is off by a multiple of the frame rate (1,800 Hz at FH420)
-tracks the heads perfectly well, but the body carriers are ruined. We catch it
-by the MER of the equalized frames. While locked, each MER report whose frame
-index is at or after the first frame of the present lock is compared with
-``mer_floor``. When ``mer_frames`` reports in a row are below it (0 turns
-the rule off), ``false_lock`` and ``lock_lost`` pulse, the loops hold, and the
-unit returns to coarse stage 1 (code search with ``coarse_bypass``). The
-count restarts on every lock and on every report at or above the floor.
-Reports arrive about 1.6 frames after their head, so a false lock is left
-about ``mer_frames + 2`` frames after it was gained.
+tracks the heads perfectly well, but the body carriers are ruined. Two rules
+catch it, and either one drops the lock: ``false_lock`` and ``lock_lost``
+pulse, the loops hold, and the unit returns to coarse stage 1 (code search
+with ``coarse_bypass``).
+
+The alias rule runs while ``alias_exit`` is not 0, whatever ``alias_heads``
+holds. Every locked head, the confirmed one included, then gets the two alias
+windows of Frame-rate alias, and ``hfs_acq_alias`` reads their beats
+``v1`` (the earlier window) and ``v2``. With ``s(v) = v >>> 8`` per component,
+
+::
+
+  xr = sum_a (s(v1.re) s(v2.re) + s(v1.im) s(v2.im))      (34-bit signed)
+  xi = sum_a (s(v1.re) s(v2.im) - s(v1.im) s(v2.re))
+
+The head reads an alias when ``xr <= 0``, or else when
+
+::
+
+  512 (|xi| >> n) F > 804 (xr >> n) S
+
+where ``S`` is the span of the side used and ``n`` is the smallest shift that
+leaves both ``|xi| >> n`` and ``xr >> n`` below 2^16. The phase of ``x`` is
+``pi f T S`` for a residual ``f``, and 804/256 stands for pi, so the test
+compares the tangent of that phase with the phase of half a frame rate,
+``pi S / (2 F)``. The tangent puts the threshold slightly below half the frame
+rate, by 3% at the longest span of FH945. When ``alias_exit`` heads in a row
+read an alias, the lock is dropped. A head without usable windows leaves the
+run as it is, and every state change clears it. At 20 dB a head with ``b = 0``
+reads about 270 Hz RMS against the 880 Hz threshold, so a right lock reads an
+alias on about one head in a thousand and four in a row practically never. A
+lock one frame rate off reads an alias on nearly every head and is left
+``alias_exit`` heads after it was gained. ``make test-acq_alias_exit`` drops a
+lock two frame rates off at 0 dB this way after three locked heads.
+
+The MER rule uses the MER of the equalized frames. While locked, each MER
+report whose frame index is at or after the first frame of the present lock is
+compared with ``mer_floor``. When ``mer_frames`` reports in a row are below it
+(0 turns the rule off), the lock is dropped. The count restarts on every lock
+and on every report at or above the floor. Reports arrive about 1.6 frames
+after their head, so a false lock is left about ``mer_frames + 2`` frames
+after it was gained.
 
 The rule sees only what the MER estimate of ``hfs_eq`` shows. That estimate
 is decision-directed, so even a frame of wrong decisions reads a finite MER,
 and at FH420 an offset of 1,800 Hz is 0.9 carrier spacings, which leaves each
 carrier holding mostly its neighbour's symbol. ``mer_floor`` must lie below
-the MER of normal operation and above what such a lock reads.
+the MER of normal operation and above what such a lock reads, and a lock
+exactly one frame rate off can read above it (16.8 dB at 20 dB SNR in
+``make test-top_false_lock``, because every carrier holds its neighbour's
+symbol with clean decisions). The alias rule has no such gap.
 
-The frame-rate alias measurement below prevents most of these locks at the
-source. The MER rule is the net under it, and it also catches a lock that is
-off for any other reason. Note that the relock rests on a fresh coarse
+The frame-rate alias check below prevents most of these locks at the source.
+The two rules are the net under it, and the MER rule also catches a lock that
+is off for any other reason. Note that the relock rests on a fresh coarse
 estimate, which at 0 dB can land on an alias again, and the rule then drops
 that lock as well.
 
@@ -423,6 +474,8 @@ SEARCH      unique slip (rotating heads)                   CONFIRM
 SEARCH      failed lookup (rotating heads)                 IDENT
 SEARCH,     timeout, wrap candidate pending                SEARCH
 IDENT
+SEARCH,     timeout after a loss, nothing heard before     SEARCH
+IDENT       the closing window
 SEARCH,     timeout, no candidate                          COARSE1, or
 IDENT                                                      SEARCH with
                                                            bypass
@@ -464,11 +517,14 @@ part of its products taken from body data can leave a residual beyond 900 Hz
 cure is a phase measured inside one head, where chips ``i`` and ``i + L`` are
 equal for ``0 <= i < G - L``.
 
-No extra correlator mode is needed for it. With ``b = (L - s) mod L`` for
-the head's shift ``s``, the base-sequence window at ``t0 + b`` lies wholly in
-the head. The window ``L`` earlier repeats its first ``b`` chips, and the
-window ``L`` later repeats its last ``r = min(G - L - b, L)`` chips (0 when
-``b >= G - L``), the rest of each being body data. We use the side with the
+No extra correlator mode is needed for it. We measure on the reference path,
+as the fine loop does, at ``p = t0 + lr``. With ``b = (L - s) mod L`` for the
+head's shift ``s``, the base-sequence window at ``p + b`` lies wholly in the
+head as that path carries it. The window ``L`` earlier repeats its first ``b``
+chips, and the window ``L`` later repeats its last ``r = min(G - L - b, L)``
+chips (0 when ``b >= G - L``), the rest of each being body data. Windows
+placed at the boundary instead would measure the earliest path, which with a
+strong pre-echo is the weaker one. We use the side with the
 longer repeat, the late one on a tie, when that repeat is at least 32 chips.
 The check measures ``alias_heads`` heads (0 turns it off), starting with the
 head whose confirmation completed the lock and going on with the locked
@@ -478,24 +534,29 @@ For each measured head the unit issues two SEARCH requests of one lag each:
 ============ ===================== ===================== ===========
 side         first window          second window         span ``S``
 ============ ===================== ===================== ===========
-early        ``t0 + b - L``        ``t0 + b``            ``L + b``
-late         ``t0 + b``            ``t0 + b + L``        ``L + r``
+early        ``p + b - L``         ``p + b``             ``L + b``
+late         ``p + b``             ``p + b + L``         ``L + r``
 ============ ===================== ===================== ===========
+
+For a locked head ``lr`` is the reference lag at its frame event, so a switch
+decided on the head's own tracking window moves the windows of the next head
+only. The confirmed head has ``p = t + ls``, its strongest lag.
 
 A locked head issues them between its TRACK and CIR requests, once the
 shift of its entry has been read. They go ahead of the CIR request because
 its last block waits for samples well past the end of an early-side pair,
 and behind it the report came too late for its own update (``make
 test-acq_rotate`` lost its correction to the deadline this way). The
-confirmed head issues them as soon as the lock is entered, with ``t0`` one frame before the first
-locked head and the table answer read during confirmation, because the flush
+confirmed head issues them as soon as the lock is entered, with the table
+answer read during confirmation, because the flush
 of that transition would drop requests queued behind the confirmation window.
 The two beats go to ``hfs_trk`` as one alias report (``alias_pair`` set,
 ``value`` the second beat, ``value_next`` the first, ``head_len = S``,
-``frame_len = F``, ``pos = pos_next = t0``, ``last_idx = t0 + b + 2L - 1``
+``frame_len = F``, ``pos = pos_next = p``, ``last_idx = p + b + 2L - 1``
 on either side, ``pair`` set on the first report of the check and
-``alias_last`` on the last). Every report is sent only once symbol
-``t0 + b + 2L - 1`` has been received, even for an early pair whose beats are
+``alias_last`` on the last). Heads measured for the alias rule alone send no
+report. Every report is sent only once symbol ``p + b + 2L - 1`` has been
+received, even for an early pair whose beats are
 ready sooner. Sent at once, its update could be presented while the tracking
 update of the same head still waits in the carrier NCO, which holds one
 update, and with the end of its own window as ``last_idx`` it missed its
@@ -534,11 +595,18 @@ of a lock carry ``locked`` and ``discard`` clear until the report with
 nothing is delivered. They still take frame indices, and their heads are
 tracked, reported and sent to ``hfs_chest`` as usual. The first delivered
 event is that of the head after the last measured one, which starts well after
-the correction applies (``t0 + b + 2L - 1 + apply_offset`` is far below
+the correction applies (``p + b + 2L - 1 + apply_offset`` is far below
 ``t0 + F``). A stream break that is still to be reported waits for the first
 delivered event. Because the confirmed head counts, ``alias_heads = 1``
 holds nothing back and ``alias_heads = 2`` holds the first locked event of
-every lock. The relock after a loss is checked again, because a relock from
+every lock.
+
+Frames also wait for the long-echo scan while ``scan_enable`` is set. Its
+``settled`` output stays low from every state change until a complete scan has
+published its far paths and each of them has been measured on a later head, so
+the channel estimate of every delivered frame carries a long echo at its true
+delay and never its circular image. Events of a lock carry ``locked`` and
+``discard`` clear until both the alias check and the scan allow delivery. The relock after a loss is checked again, because a relock from
 the coarse stages can land on an alias as easily as the first lock.
 
 Reset
@@ -608,7 +676,8 @@ checkers, which follow the identification bit-true.
 test               stimulus                           checks
 ================== ================================== =======================================
 acq_rotate         200 kHz, eight-entry table with    first locked head by 10.4 frames, the
-                   distinct differences               index wraps to 0, lock held
+                   distinct differences,              index wraps to 0, lock held
+                   ``alias_exit = 4``
 acq_ambiguous      100 kHz, table 0, 10, 20, 30       ambiguous lookups retried in IDENT and
                    (three differences of 10),         counted, lock on the right phases
                    ``ident_retries = 4``
@@ -619,22 +688,31 @@ acq_false_lock     200 kHz, 0 dB, ``alias_heads =     first lock a multiple of 1
                    0``, ``mer_frames = 3``            dropped by the MER rule, coarse stages
                                                       rerun, no frame event after the relock
                                                       off by the alias
+acq_alias_exit     as ``acq_false_lock`` with         the same, the lock dropped by the alias
+                   ``mer_frames = 0`` and             rule
+                   ``alias_exit = 4``
 acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event, one loss,
                    commit after lock                  relock without the coarse stages, no
                                                       frame index taken by the discard
 acq_alias_sides    200 kHz, the 16-entry table of     lock held, alias windows on the
                    ``top_table_ambiguous``,           longer side of every head
-                   ``alias_heads = 4``
-acq_deep_fade      200 kHz, one entry, 16 heads at    lock lost, quiet coarse windows
-                   -60 dB after lock                  restart their stage, relock within 12
-                                                      frames of the fade end, carrier NCO
-                                                      inside 250 kHz throughout
+                   ``alias_heads = 4``,
+                   ``alias_exit = 4``
+acq_deep_fade      200 kHz, one entry, 16 heads at    lock lost, code search holds the
+                   -60 dB after lock                  carrier word through the fade, relock
+                                                      within 12 frames of the fade end,
+                                                      carrier NCO inside 250 kHz throughout
+acq_fade_eight     as ``acq_deep_fade`` with eight    the same
+                   heads and ``loss_count = 4``
 ================== ================================== =======================================
 
 With ``alias_heads`` above 0 every test also checks that no delivered frame
 event carries a residual beyond the fine range and that each lock holds
 its first events back, and the checker follows the alias requests and
 reports and the ``locked`` bit of every event of the first lock bit-true.
+With ``alias_exit`` above 0 the checker also forms the alias reading of every
+head of the first lock from its window beats, and checks that the lock ends
+exactly at the head that completes the run.
 
 Test vectors
 ------------
@@ -643,8 +721,8 @@ Besides the correlator files the testbench writes ``acq_cfg.txt`` with one
 record of the acquisition configuration: ``settle_syms coarse_bypass
 coarse_d1 coarse_d2 coarse_avg wrap_dist search_eta search_adapt_shift
 search_timeout confirm_count bsw fsw switch_margin switch_frames path_thr
-thr_floor thr_avg_shift loss_count reacq_limit phase_count alias_heads`` (all
-unsigned),
+thr_floor thr_avg_shift loss_count reacq_limit phase_count alias_heads
+alias_exit`` (all unsigned, ``alias_exit`` read as 0 where a record lacks it),
 constant during a run. ``frame.txt`` holds one record per frame event: ``t0 frame phase locked move discard``, where
 ``move`` is -1, 0 or 1. An event of a lock that waits for the alias check has
 ``locked`` and ``discard`` both 0. ``acq_trace.txt`` holds one record per state change:

@@ -174,8 +174,10 @@ module tb_acq;
     acq_cfg.loss_count         = 3;
     acq_cfg.reacq_limit        = 2;
     if ($value$plusargs("alias_heads=%d", value)) acq_cfg.alias_heads = 3'(value);
+    if ($value$plusargs("alias_exit=%d", value)) acq_cfg.alias_exit = 4'(value);
     if ($value$plusargs("ident_retries=%d", value)) acq_cfg.ident_retries = 4'(value);
     if ($value$plusargs("search_timeout=%d", value)) acq_cfg.search_timeout = 8'(value);
+    if ($value$plusargs("loss_count=%d", value)) acq_cfg.loss_count = 8'(value);
     if ($value$plusargs("mer_frames=%d", value)) begin
       acq_cfg.mer_frames = 8'(value);
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
@@ -458,11 +460,13 @@ module tb_acq;
     int fd;
     fd = $fopen("acq_cfg.txt", "w");
     $fwrite(fd, "# bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift");
-    $fdisplay(fd, " loss_count coarse_avg search_eta search_adapt_shift phase_count alias_heads");
-    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", acq_cfg.bsw, acq_cfg.fsw,
-              acq_cfg.switch_margin, acq_cfg.switch_frames, acq_cfg.path_thr, acq_cfg.thr_floor,
-              acq_cfg.thr_avg_shift, acq_cfg.loss_count, acq_cfg.coarse_avg, acq_cfg.search_eta,
-              acq_cfg.search_adapt_shift, acq_cfg.phase_count, acq_cfg.alias_heads);
+    $fwrite(fd, " loss_count coarse_avg search_eta search_adapt_shift phase_count alias_heads");
+    $fdisplay(fd, " alias_exit");
+    $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", acq_cfg.bsw,
+              acq_cfg.fsw, acq_cfg.switch_margin, acq_cfg.switch_frames, acq_cfg.path_thr,
+              acq_cfg.thr_floor, acq_cfg.thr_avg_shift, acq_cfg.loss_count, acq_cfg.coarse_avg,
+              acq_cfg.search_eta, acq_cfg.search_adapt_shift, acq_cfg.phase_count,
+              acq_cfg.alias_heads, acq_cfg.alias_exit);
     $fclose(fd);
     fd = $fopen("cfg.txt", "w");
     $fdisplay(fd, "# degree pre_len post_len pn_taps pn_base margin antennas");
@@ -940,7 +944,7 @@ module tb_acq;
       check(state_entries[HFS_ACQ_SEARCH] >= 2, "code search restarted after the failure");
       check(locked_events >= 3, "locked after code search restarted");
       expected_checks += 3;
-    end else if (mode == "false_lock") begin
+    end else if (mode == "false_lock" || mode == "alias_exit") begin
       check(false_seen >= 1, "the first lock sat a frame-rate alias away");
       check(false_locks >= 1, "the false lock was dropped");
       check(state_entries[HFS_ACQ_COARSE1] >= 2, "the drop returned to the coarse stages");

@@ -2,9 +2,9 @@
 comma := ,
 ACQ_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
-  rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo.sv rtl/hfs_acq.sv \
-  rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv rtl/hfs_acq_search.sv \
-  rtl/hfs_trk.sv dv/acq/tb_acq.sv
+  rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \
+  rtl/hfs_acq.sv rtl/hfs_acq_alias.sv rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv \
+  rtl/hfs_acq_search.sv rtl/hfs_trk.sv dv/acq/tb_acq.sv
 ACQ_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 ACQ_GEN_COMMON := --rate sym --lead 1234 --taps 29 --snr 20 --sco 50
 
@@ -14,7 +14,8 @@ acq_gen = mkdir -p $(BUILD)/$(1)/gen && $(BUILD)/model/hfs_gen --out $(BUILD)/$(
 
 acq_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_check acq $(BUILD)/$(1)
 
-$(eval $(call hfs_sim_test,acq_rotate,tb_acq,$(ACQ_SOURCES),,+mode=rotate +frames=20 +alias_heads=2,\
+$(eval $(call hfs_sim_test,acq_rotate,tb_acq,$(ACQ_SOURCES),,\
+  +mode=rotate +frames=20 +alias_heads=2 +alias_exit=4,\
   $(call acq_gen,acq_rotate,--frames 21 --seed 51 --cfo 200000 --phases rotate --phase-count 8),\
   $(call acq_checks,acq_rotate),$(ACQ_TOOLS)))
 
@@ -38,6 +39,13 @@ $(eval $(call hfs_sim_test,acq_false_lock,tb_acq,$(ACQ_SOURCES),,\
   $(call acq_gen,acq_false_lock,--frames 41 --seed 44 --snr 0 --cfo 200000 --phases const),\
   $(call acq_checks,acq_false_lock),$(ACQ_TOOLS)))
 
+# The same stimulus with the alias exit rule on and the MER rule off: the alias windows of
+# every locked head see the offset, and four heads in a row drop the lock.
+$(eval $(call hfs_sim_test,acq_alias_exit,tb_acq,$(ACQ_SOURCES),,\
+  +mode=alias_exit +frames=40 +alias_heads=0 +alias_exit=4,\
+  $(call acq_gen,acq_alias_exit,--frames 41 --seed 44 --snr 0 --cfo 200000 --phases const),\
+  $(call acq_checks,acq_alias_exit),$(ACQ_TOOLS)))
+
 $(eval $(call hfs_sim_test,acq_mode_commit,tb_acq,$(ACQ_SOURCES),,\
   +mode=mode_commit +frames=20 +commit_at=50000 +alias_heads=2,\
   $(call acq_gen,acq_mode_commit,--frames 21 --seed 54 --cfo 50000 --phases rotate --phase-count 8),\
@@ -46,14 +54,21 @@ $(eval $(call hfs_sim_test,acq_mode_commit,tb_acq,$(ACQ_SOURCES),,\
 # Every head of this table measures the alias with a long repeat on one side of its base
 # window, where the late side alone would repeat as few as 40 chips.
 $(eval $(call hfs_sim_test,acq_alias_sides,tb_acq,$(ACQ_SOURCES),,\
-  +mode=alias +frames=26 +ident_retries=6 +search_timeout=8 +alias_heads=4,\
+  +mode=alias +frames=26 +ident_retries=6 +search_timeout=8 +alias_heads=4 +alias_exit=4,\
   $(call acq_gen,acq_alias_sides,--frames 27 --seed 43 --cfo 200000 \
     --phase-file dv/tests/cases/phases_fh420_ambiguous.txt),\
   $(call acq_checks,acq_alias_sides),$(ACQ_TOOLS)))
 
-# Sixteen heads at -60 dB after lock: the coarse stages run on noise more than once, and
-# they must not apply what they measure there, so the relock starts from the held
-# carrier word.
+# Eight heads at -60 dB with the loss count and search timeout of the top-level channel tests:
+# the lock is lost in the fade and must come back within 12 frames of its end.
+$(eval $(call hfs_sim_test,acq_fade_eight,tb_acq,$(ACQ_SOURCES),,\
+  +mode=fade +frames=34 +fade_end=18 +alias_heads=2 +loss_count=4,\
+  $(call acq_gen,acq_fade_eight,--frames 35 --seed 56 --cfo 200000 --phases const \
+    --schedule all=10:0/10.02:-60/17.98:-60/18:0),\
+  $(call acq_checks,acq_fade_eight),$(ACQ_TOOLS)))
+
+# Sixteen heads at -60 dB after lock: code search keeps the held carrier word through the
+# fade, and the relock starts from it.
 $(eval $(call hfs_sim_test,acq_deep_fade,tb_acq,$(ACQ_SOURCES),,\
   +mode=fade +frames=40 +fade_end=26 +alias_heads=2,\
   $(call acq_gen,acq_deep_fade,--frames 41 --seed 55 --cfo 200000 --phases const \

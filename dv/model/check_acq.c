@@ -16,7 +16,7 @@ enum { PASS_SEARCH = 1, PASS_TRACK = 2, PASS_CIR = 3, STATE_LOCKED = 6 };
 
 typedef struct {
   int bsw, fsw, switch_margin, switch_frames, path_thr, thr_floor, thr_avg_shift, loss_count;
-  int coarse_avg, search_eta, search_adapt_shift, phase_count, alias_heads;
+  int coarse_avg, search_eta, search_adapt_shift, phase_count, alias_heads, alias_exit;
 } acq_cfg_t;
 
 // Phase table and the slip map that hfs_regs derives from it
@@ -159,14 +159,35 @@ static void compare_report(hfs_report_t *report, const acq_files_t *in, long row
   }
 }
 
-// Alias check progress over the heads of one lock
+// Alias check progress over the heads of one lock, and the run of alias readings
 typedef struct {
   int left;
   long row, reports;
+  int run, readings, exits;
 } alias_state_t;
 
-// Alias windows on the longer side of the base window at t0 + b, and their report.
-// Returns -1 when a window is missing.
+// Alias reading of one head: the phase of sum conj(first) second against half a frame rate
+// over the span, with the normalization and the 804/256 stand-in for pi of the RTL
+static int alias_reading(const int64_t *re1, const int64_t *im1, const int64_t *re2,
+                         const int64_t *im2, int antennas, int frame_len, int span) {
+  int64_t xr = 0, xi = 0;
+  for (int a = 0; a < antennas; a++) {
+    int64_t r1 = re1[a] >> 8, i1 = im1[a] >> 8, r2 = re2[a] >> 8, i2 = im2[a] >> 8;
+    xr += r1 * r2 + i1 * i2;
+    xi += r1 * i2 - i1 * r2;
+  }
+  if (xr <= 0) return 1;
+  uint64_t mi = (uint64_t)(xi < 0 ? -xi : xi), mr = (uint64_t)xr;
+  int shift = 0;
+  for (int b = 16; b < 34; b++)
+    if ((mi | mr) >> b & 1) shift = b - 15;
+  uint64_t ni = (mi >> shift) & 0xFFFF, nr = (mr >> shift) & 0xFFFF;
+  return (ni * (uint64_t)frame_len << 9) > nr * (uint64_t)span * 804;
+}
+
+// Alias windows on the longer side of the base window at t0 + b, t0 being the start of
+// the head on its reference path, the reading of the exit rule and, while the check
+// measures, their report. Returns -1 when a window is missing.
 static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_state_t *alias,
                             uint32_t t0, int phase, long from) {
   int len = in->len, frame_len = in->frame_len;
@@ -200,6 +221,15 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
       return -1;
     from = r + 1;
   }
+  if (in->cfg->alias_exit > 0) {
+    int span = early ? spans[0] : spans[1];
+    int reads = alias_reading(beat[0].re[0], beat[0].im[0], beat[1].re[0], beat[1].im[0],
+                              in->antennas, frame_len, span);
+    alias->readings++;
+    alias->run = reads ? alias->run + 1 : 0;
+    if (alias->run >= in->cfg->alias_exit) alias->exits++;
+  }
+  if (alias->left == 0) return 1;
   alias->left--;
   for (int k = 1; k < count; k++) {
     alias->row = next_report(in, alias->row, 3);
@@ -424,17 +454,32 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
   }
 }
 
+// Records written before the alias exit rule lack its field, which then reads as 0 (off)
+static int has_alias_exit(const char *dir) {
+  char path[1024], line[1024];
+  snprintf(path, sizeof path, "%s/acq_cfg.txt", dir);
+  FILE *file = fopen(path, "r");
+  if (!file) return 0;
+  int found = fgets(line, sizeof line, file) && strstr(line, " alias_exit");
+  fclose(file);
+  return found;
+}
+
 int hfs_check_acq(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "acq");
   hfs_vec_t cfgv, acfg, req, rsp, frames, trk;
-  int cf[7], af[13], qf[8], rf[10], ff[6], tf[27];
+  int cf[7], af[14], qf[8], rf[10], ff[6], tf[27];
   if (hfs_load(&report, &cfgv, dir, "cfg.txt",
                "degree pre_len post_len pn_taps pn_base margin antennas",
                cf) ||
       hfs_load(&report, &acfg, dir, "acq_cfg.txt",
-               "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count "
-               "coarse_avg search_eta search_adapt_shift phase_count alias_heads",
+               has_alias_exit(dir)
+                   ? "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift "
+                     "loss_count coarse_avg search_eta search_adapt_shift phase_count alias_heads "
+                     "alias_exit"
+                   : "bsw fsw switch_margin switch_frames path_thr thr_floor thr_avg_shift "
+                     "loss_count coarse_avg search_eta search_adapt_shift phase_count alias_heads",
                af))
     return hfs_report_finish(&report);
   int antennas = (int)hfs_vec_at(&cfgv, 0, cf[6]);
@@ -460,11 +505,11 @@ int hfs_check_acq(const char *dir) {
   int margin = (int)hfs_vec_at(&cfgv, 0, cf[5]);
   int len = (1 << (degree == 8 ? 8 : 9)) - 1;
   int frame_len = pre + len + post + HFS_BODY_LEN;
-  int64_t v[13];
-  for (int k = 0; k < 13; k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
+  int64_t v[14] = {0};
+  for (int k = 0; k < (has_alias_exit(dir) ? 14 : 13); k++) v[k] = hfs_vec_at(&acfg, 0, af[k]);
   acq_cfg_t cfg = {(int)v[0], (int)v[1], (int)v[2],  (int)v[3],  (int)v[4],
                    (int)v[5], (int)v[6], (int)v[7],  (int)v[8],  (int)v[9],
-                   (int)v[10], (int)v[11], (int)v[12]};
+                   (int)v[10], (int)v[11], (int)v[12], (int)v[13]};
 
   // Rotating heads need the phase table the run used
   static phase_table_t table;
@@ -593,15 +638,17 @@ int hfs_check_acq(const char *dir) {
 
   // Locked heads in order
   long trk_row = 0, heads = 0, reports = 0;
-  alias_state_t alias = {cfg.alias_heads, 0, 0};
+  alias_state_t alias = {cfg.alias_heads, 0, 0, 0, 0, 0};
   int alias_done = cfg.alias_heads == 0;
 
-  // The head whose confirmation completed the lock is measured first, one frame earlier
-  if (alias.left > 0) {
+  // The head whose confirmation completed the lock is measured first, one frame earlier.
+  // Alias windows sit at the reference path of their head.
+  if (alias.left > 0 || cfg.alias_exit > 0) {
     int first_phase = (int)hfs_vec_at(&frames, first_locked, ff[2]);
     int confirm_phase = (first_phase + table.count - 1) % table.count;
     uint32_t confirm_t0 = t0 - (uint32_t)frame_len;
-    if (check_alias_head(&report, &files, &alias, confirm_t0, confirm_phase, confirm) < 0)
+    if (check_alias_head(&report, &files, &alias, confirm_t0 + (uint32_t)lr, confirm_phase,
+                         confirm) < 0)
       hfs_error(&report, "confirmed head at %u: alias windows missing", confirm_t0);
     if (alias.left == 0) alias_done = 1;
   }
@@ -635,8 +682,8 @@ int hfs_check_acq(const char *dir) {
     heads++;
 
     // Frame-rate alias windows of this head
-    if (alias.left > 0) {
-      int status = check_alias_head(&report, &files, &alias, t0, phase, track);
+    if (alias.left > 0 || cfg.alias_exit > 0) {
+      int status = check_alias_head(&report, &files, &alias, t0 + (uint32_t)lr, phase, track);
       if (status < 0) {
         if (e + 1 < frames.records)
           hfs_error(&report, "head at %u: alias windows missing", t0);
@@ -729,8 +776,16 @@ int hfs_check_acq(const char *dir) {
     misses = hit ? 0 : misses + 1;
     lr = lr_next - move;
 
-    // Next event spacing
+    // Next event spacing, unless the lock ends here. After an exit by the alias rule no
+    // event of this lock may follow.
     if (misses >= loss_needed) break;
+    if (alias.exits > 0) {
+      report.compared++;
+      if (e + 1 < frames.records &&
+          (uint32_t)hfs_vec_at(&frames, e + 1, ff[0]) - t0 == (uint32_t)frame_len + (uint32_t)move)
+        hfs_error(&report, "head at %u: the alias rule did not drop the lock", t0);
+      break;
+    }
     if (e + 1 < frames.records &&
         (hfs_vec_at(&frames, e + 1, ff[3]) || !hfs_vec_at(&frames, e + 1, ff[5]))) {
       uint32_t t0_next = (uint32_t)hfs_vec_at(&frames, e + 1, ff[0]);
@@ -743,8 +798,9 @@ int hfs_check_acq(const char *dir) {
     }
   }
   printf("acq: %ld coarse measurements, %ld search peaks, %ld locked heads, %ld locked reports, "
-         "%ld alias reports\n",
-         coarse_checked, search_checked, heads, reports, alias.reports);
+         "%ld alias reports, %d alias readings, %d alias exits\n",
+         coarse_checked, search_checked, heads, reports, alias.reports, alias.readings,
+         alias.exits);
   if (heads == 0) hfs_error(&report, "no locked head could be checked");
   return hfs_report_finish(&report);
 }

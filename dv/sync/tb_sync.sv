@@ -171,6 +171,7 @@ module tb_sync;
     acq_cfg.loss_count    = 3;
     acq_cfg.reacq_limit   = 2;
     if ($value$plusargs("alias_heads=%d", window)) acq_cfg.alias_heads = 3'(window);
+    if ($value$plusargs("alias_exit=%d", window)) acq_cfg.alias_exit = 4'(window);
 
     trk_cfg               = '0;
     trk_cfg.fine_enable   = 1'b1;
@@ -458,15 +459,16 @@ module tb_sync;
     $fwrite(fd, "# settle_syms coarse_bypass coarse_d1 coarse_d2 coarse_avg wrap_dist search_eta");
     $fwrite(fd, " search_adapt_shift search_timeout confirm_count bsw fsw switch_margin");
     $fwrite(fd, " switch_frames path_thr thr_floor thr_avg_shift loss_count reacq_limit");
-    $fdisplay(fd, " phase_count alias_heads");
+    $fdisplay(fd, " phase_count alias_heads alias_exit");
     $fdisplay(
-        fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        fd,
+        "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
         acq_cfg.settle_syms, acq_cfg.coarse_bypass, acq_cfg.coarse_d1, acq_cfg.coarse_d2,
         acq_cfg.coarse_avg, acq_cfg.wrap_dist, acq_cfg.search_eta, acq_cfg.search_adapt_shift,
         acq_cfg.search_timeout, acq_cfg.confirm_count, acq_cfg.bsw, acq_cfg.fsw,
         acq_cfg.switch_margin, acq_cfg.switch_frames, acq_cfg.path_thr, acq_cfg.thr_floor,
         acq_cfg.thr_avg_shift, acq_cfg.loss_count, acq_cfg.reacq_limit, acq_cfg.phase_count,
-        acq_cfg.alias_heads);
+        acq_cfg.alias_heads, acq_cfg.alias_exit);
     $fclose(fd);
     fd = $fopen("cfg.txt", "w");
     $fdisplay(fd, "# degree pre_len post_len pn_taps pn_base margin antennas");

@@ -2,9 +2,9 @@
 comma := ,
 SYNC_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
-  rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo.sv rtl/hfs_acq.sv \
-  rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv rtl/hfs_acq_search.sv \
-  rtl/hfs_trk.sv dv/sync/tb_sync.sv
+  rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \
+  rtl/hfs_acq.sv rtl/hfs_acq_alias.sv rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv \
+  rtl/hfs_acq_search.sv rtl/hfs_trk.sv dv/sync/tb_sync.sv
 SYNC_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234
 SYNC_GEN_BASE := $(SYNC_GEN_COMMON) --taps 29
 SYNC_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
