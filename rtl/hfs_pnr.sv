@@ -297,11 +297,11 @@ module hfs_pnr
       rsp_valid <= 1'b0;
       unique case (state)
         ST_IDLE: begin
+          reach_count <= '0;
           if (req_valid) begin
-            state       <= ST_SETUP;
-            table_step  <= '0;
-            reach_count <= '0;
-            start_pass  <= 1'b0;
+            state      <= ST_SETUP;
+            table_step <= '0;
+            start_pass <= 1'b0;
           end
         end
         ST_SETUP: begin
