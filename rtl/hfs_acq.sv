@@ -360,8 +360,6 @@ module hfs_acq
   // The scan holds delivery until its far paths are in use
   logic echo_settled;
 
-  assign echo_settled = 1'b1;
-
   hfs_acq_echo #(
       .CFG  (CFG),
       .RSP_T(RSP_T)
@@ -382,7 +380,8 @@ module hfs_acq
       .rsp_taken     (echo_taken),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
-      .far_paths     (echo_far)
+      .far_paths     (echo_far),
+      .settled       (echo_settled)
   );
 
   // Head-phase identification

@@ -7,7 +7,9 @@
 // one is the path. The circular range is covered in one or two heads, after
 // which the paths found beyond the clean span or beyond G, and the true delays
 // of the paths past L - m, are published until the next complete scan. Each
-// scanned head also measures the published delays with one-lag requests.
+// scanned head also measures the published delays with one-lag requests, and
+// the scan counts as settled once a head has measured what the first complete
+// scan published.
 module hfs_acq_echo
   import hfs_pkg::*;
 #(
@@ -30,7 +32,8 @@ module hfs_acq_echo
     output logic                             rsp_taken,
     output logic                             long_echo,
     output logic                             span_echo,
-    output hfs_echo_far_t                    far_paths
+    output hfs_echo_far_t                    far_paths,
+    output logic                             settled
 );
 
   localparam int unsigned SLOTS = 8;
@@ -469,6 +472,34 @@ module hfs_acq_echo
     end
   end
 
+  // Settled: a complete scan published, and a later head asked for every delay it published
+  logic settled_q;
+  logic measure_armed;
+
+  assign settled = !cfg.scan_enable || settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q     <= 1'b0;
+      measure_armed <= 1'b0;
+    end else if (clear || (head_valid && !cfg.scan_enable) || (head_taken && !geometry_same)) begin
+      settled_q     <= 1'b0;
+      measure_armed <= 1'b0;
+    end else begin
+      if (publish && !settled_q) begin
+        settled_q <= (found_valid == '0);
+      end
+      if (head_taken && !settled_q && (far_paths.valid != '0)) begin
+        measure_armed <= 1'b1;
+      end
+      if (measure_armed && (state == SCAN_ASK_TRUE) && scan_ready
+          && ((measure_left & (measure_left - 1'b1)) == '0)) begin
+        settled_q     <= 1'b1;
+        measure_armed <= 1'b0;
+      end
+    end
+  end
+
   function automatic logic [ECHO_FAR_SLOTS-1:0] next_free();
     logic [ECHO_FAR_SLOTS-1:0] pick = '0;
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
@@ -492,6 +523,16 @@ module hfs_acq_echo
   a_requests_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 3'(2 + ECHO_FAR_SLOTS))
   else $error("hfs_acq_echo more requests outstanding than one head asks");
+
+  a_settled_after_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      settled_q
+  ) |-> $past(
+      publish
+  ) || $past(
+      measure_armed
+  ))
+  else $error("hfs_acq_echo settled without a complete scan");
 
   a_ready_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ready |-> scan_valid)

@@ -196,6 +196,8 @@ port                      dir   meaning
                                 beyond the clean span, inside G
 ``far_paths``             out   ``hfs_echo_far_t``: true delays of up to four
                                 paths past ``L - m``, inside G
+``settled``               out   level: the channel estimate has the published
+                                delays in hand (see Frame delivery)
 ========================= ===== ===================================================
 
 ``hfs_acq`` issues the scan requests after the head's tracking, CIR and alias
@@ -274,6 +276,25 @@ so a publication during the head's requests changes nothing. Their beats are
 taken (``rsp_taken``) but do not enter the power test or the ranks.
 ``hfs_chest`` recognizes each of them as the only beat of a single-lag
 request and averages it into its far slot.
+
+Frame delivery
+~~~~~~~~~~~~~~
+
+The scan runs on locked heads only, so the first heads of a lock are
+estimated before anything is published, and an echo past ``L - m`` is then
+carried by its circular image. ``hfs_acq`` therefore holds frame delivery
+while ``settled`` is low, in the same way as for the frame-rate alias check.
+
+``settled`` is high while ``scan_enable`` is clear. Otherwise ``clear``, a
+head with ``scan_enable`` clear and a head with another mode or margin take it
+low. It rises after the first complete scan, at once when that scan published
+no delay, and otherwise when a later head has issued the one-lag request of
+its last published delay. The next CIR pass then finds every slot measured
+and sends the far taps, and so does every head after it. At FH420 with one
+echo past ``L - m``, the first locked head completes the scan, the second
+measures the delay and the third is the first head with the far tap, so the
+first delivered frame is that of the third locked head (the fourth at FH945,
+where the scan takes two heads).
 
 Cost and limits
 ~~~~~~~~~~~~~~~

@@ -144,6 +144,9 @@ module tb_echo;
   logic                         long_echo;
   logic                         span_echo;
   hfs_echo_far_t                far_paths;
+  logic                         settled;
+  int                           settled_head = -1;
+  int                           publish_head = -1;
 
   hfs_corr #(
       .CFG(CFG)
@@ -184,7 +187,8 @@ module tb_echo;
       .rsp_taken     (rsp_taken),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
-      .far_paths     (far_paths)
+      .far_paths     (far_paths),
+      .settled       (settled)
   );
 
   // Channel estimate on the same beats, with the published delays
@@ -510,6 +514,8 @@ module tb_echo;
         if ((head_tx[k] == longint'(n + HEAD_LEAD))
             && (head_tx[k] + 2 * head_len + 2 * seq_len < longint'(sample_count))) begin
           record_outputs(k);
+          if (settled && settled_head < 0) settled_head = k;
+          if ((far_paths.valid != '0) && publish_head < 0) publish_head = k;
           if (k == disable_at) acq_cfg.scan_enable = 1'b0;
           head_valid  <= 1'b1;
           frame_valid <= 1'b1;
@@ -583,6 +589,16 @@ module tb_echo;
         check(far_paths.valid == '0, "no path is placed past L - m");
       end
       check_noise();
+      // Delivery waits for settled, which must not rise before the far taps are in hand
+      check(!acq_cfg.scan_enable || settled, "settled at the end of the run");
+      check(settled_head != 0, "not settled before the first scan");
+      if (expect_far != 0) begin
+        check(publish_head >= 0 && settled_head > publish_head, $sformatf(
+              "settled from head %0d, after the far paths appeared at head %0d",
+              settled_head,
+              publish_head
+              ));
+      end
     end
     $display("tb_echo: %0d checks, %0d failed", checks, failures);
     if (failures == 0) $display("RESULT: PASS");
