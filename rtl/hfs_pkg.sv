@@ -459,6 +459,7 @@ package hfs_pkg;
     logic [9:0] apply_offset;
     logic [4:0] narrow_shift;
     logic [3:0] narrow_after;
+    logic drift_enable;
   } hfs_trk_cfg_t;
 
   typedef struct packed {

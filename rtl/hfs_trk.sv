@@ -270,7 +270,7 @@ module hfs_trk
   assign distance = peak_q.pos - pair_start;
   assign fine_ok = cfg.fine_enable && peak_q.pair && (distance != '0)
       && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh
-      && ((work == WORK_DRIFT) ? have_drift : (have_prev && !drift_active));
+      && ((work == WORK_DRIFT) ? (have_drift && cfg.drift_enable) : (have_prev && !drift_active));
   assign busy = (engine != ENG_IDLE) || held_coarse_valid || held_peak_valid;
 
   // Vector fits the CORDIC input range
@@ -547,7 +547,7 @@ module hfs_trk
               carrier_span
           ) > 0) && (carrier_span < SYM_IDX_W'(2 ** SPAN_W))) ? SPAN_W'(carrier_span) : '0;
           change <= clip_change(carrier_change);
-          drift_active <= have_drift && drift_locked && ($signed(
+          drift_active <= cfg.drift_enable && have_drift && drift_locked && ($signed(
               drift_age
           ) < $signed(
               SYM_IDX_W'(MAX_DISTANCE + 1)

@@ -139,7 +139,8 @@ the average of the earlier heads (see the channel-estimate section), with
 under a symmetric Doppler spectrum the sum has no mean rotation. The phase
 between the heads of the reference path alone carries that path's Rayleigh
 phase, which at 100 Hz Doppler swings the word by a few hundred hertz. A
-drift report with ``locked`` set is measured like a peak pair, with
+drift report with ``locked`` set is measured, when ``drift_enable`` is set,
+like a peak pair, with
 
 ::
 
@@ -159,7 +160,8 @@ narrows. The peak pairs before it carry the Rayleigh phase of one path, and
 in a 100 Hz fading run they leave the word 40 to 120 Hz off at lock, which a
 narrowed loop would keep for many frames.
 
-While the previous drift report has ``locked`` set and lies less than 8,192
+While ``drift_enable`` is set and the previous drift report has ``locked``
+set and lies less than 8,192
 symbols before a peak report's ``pos`` (signed difference), that peak report
 leaves the carrier loop alone, and its timing part and its kept values work
 as usual. The peak pairs therefore carry the loop until the first locked
@@ -276,10 +278,14 @@ The carrier loop narrows once it has settled. In a fading channel the phase
 between two heads on one path carries that path's Doppler, which at 100 Hz
 moves the pair phase by about 70 Hz rms from frame to frame, with large
 steps near a fade. At ``dpll_shift = 1`` the word follows half of every
-reading, so it swings by a few hundred hertz with no offset at all. With the
-register defaults (``narrow_shift = 5``, ``narrow_after = 4``) the gain drops
-from 1/2 to 1/64 after four settled updates, which is well inside the first
-locked frames, and the word then averages the Doppler of about 60 heads.
+reading, so it swings by a few hundred hertz with no offset at all. With
+``narrow_shift = 5`` and ``narrow_after = 4`` the gain drops from 1/2 to 1/64
+after four settled updates, and the word then averages the Doppler of about
+60 heads. The register defaults leave the narrowing and the drift reports
+off (``narrow_shift = 0``, ``drift_enable = 0``). With both on, the top-level
+fading runs at 100 Hz were not yet good enough: seed 221 came within 2 Hz
+after 40 frames, but seed 222 stayed about 60 Hz off, and with the narrowing
+alone the word kept the 40 to 120 Hz that the peak pairs left at lock.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. A timing update counts only when its
@@ -385,9 +391,10 @@ Test vectors
 
 The testbench writes ``trk_cfg.txt`` with one record of the loop
 configuration: ``fine_enable timing_enable dpll_shift kp_shift ki_shift
-nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after``
-(the hold frequency signed, the nominal rate unsigned). A record without the
-last two fields stands for a run with ``narrow_shift = 0``. The
+nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after
+``drift_enable`` (the hold frequency signed, the nominal rate unsigned). A
+record without the last three fields stands for a run with
+``narrow_shift = 0`` and ``drift_enable = 0``. The
 configuration does not change during a run. ``trk_in.txt`` holds one record per measurement taken:
 ``seq kind last_idx pair pos pos_next early on_time late delay down re0 im0
 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1``, where ``seq`` counts measurements from 0,

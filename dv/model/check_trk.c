@@ -16,7 +16,7 @@ typedef struct {
   int fine_enable, timing_enable, dpll_shift, kp_shift, ki_shift, nco_hold, apply_offset;
   int64_t hold_freq;
   uint32_t nominal;
-  int narrow_shift, narrow_after;
+  int narrow_shift, narrow_after, drift_enable;
 } trk_cfg_t;
 
 static int32_t vector_angle(int64_t x, int64_t y) {
@@ -162,13 +162,15 @@ int hfs_check_trk(const char *dir) {
                    (int)hfs_vec_at(&cfgv, 0, gf[2]), (int)hfs_vec_at(&cfgv, 0, gf[3]),
                    (int)hfs_vec_at(&cfgv, 0, gf[4]), (int)hfs_vec_at(&cfgv, 0, gf[5]),
                    (int)hfs_vec_at(&cfgv, 0, gf[7]), hfs_vec_at(&cfgv, 0, gf[6]),
-                   (uint32_t)hfs_vec_at(&cfgv, 0, gf[8]), 0, 0};
-  // Vector sets written without the narrowing fields come from runs with narrowing off
+                   (uint32_t)hfs_vec_at(&cfgv, 0, gf[8]), 0, 0, 0};
+  // Vector sets written without the narrowing and drift fields come from runs with both off
   int nf_shift = hfs_vec_find(&cfgv, "narrow_shift"), nf_after = hfs_vec_find(&cfgv, "narrow_after");
   if (nf_shift >= 0 && nf_after >= 0) {
     cfg.narrow_shift = (int)hfs_vec_at(&cfgv, 0, nf_shift);
     cfg.narrow_after = (int)hfs_vec_at(&cfgv, 0, nf_after);
   }
+  int df = hfs_vec_find(&cfgv, "drift_enable");
+  if (df >= 0) cfg.drift_enable = (int)hfs_vec_at(&cfgv, 0, df);
   streams_t s = {&report, &cnco, &tnco, &miss, cf, tf, mf, 0, 0, 0};
 
   // Latest apply index of each loop, or -1 before its first update
@@ -263,7 +265,8 @@ int hfs_check_trk(const char *dir) {
     // Frame-to-frame phase over every path from the channel estimate, between two CIR windows
     if (kind == MEAS_DRIFT) {
       int32_t distance = (int32_t)((uint32_t)v[4] - drift_pos);
-      if (v[3] && have_drift && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh &&
+      if (v[3] && have_drift && cfg.drift_enable && cfg.fine_enable && distance >= 1 &&
+          distance <= 8191 && fine_fresh &&
           fine_update(&s, &cfg, &c, seq, apply_at, vector_angle(value[0], value[1]), distance,
                       drift_pos, !drift_started))
         drift_started = 1;
@@ -281,7 +284,8 @@ int hfs_check_trk(const char *dir) {
     int timing_fresh = timing_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)timing_at) >= SETTLE_SYMS;
 
     // Fine offset, left to the drift reports while they arrive in lock
-    int drift_active = have_drift && drift_locked && (int32_t)((uint32_t)v[4] - drift_pos) < 8192;
+    int drift_active = cfg.drift_enable && have_drift && drift_locked &&
+                       (int32_t)((uint32_t)v[4] - drift_pos) < 8192;
     if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh &&
         !drift_active) {
       int64_t xr = 0, xi = 0;

@@ -319,6 +319,7 @@ module tb_trk;
     cfg.apply_offset  = 10'(APPLY_OFFSET);
     cfg.narrow_shift  = 3;
     cfg.narrow_after  = 2;
+    cfg.drift_enable  = 1'b1;
     peak_valid        = 1'b0;
     coarse_valid      = 1'b0;
     drift_valid       = 1'b0;
@@ -335,8 +336,8 @@ module tb_trk;
     fd_cfg            = $fopen("trk_cfg.txt", "w");
     $fdisplay(
         fd_cfg,
-        "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after");
-    $fdisplay(fd_cfg, "1 1 1 1 12 0 0 %0d %0d 3 2", APPLY_OFFSET, TNCO_NOMINAL);
+        "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after drift_enable");
+    $fdisplay(fd_cfg, "1 1 1 1 12 0 0 %0d %0d 3 2 1", APPLY_OFFSET, TNCO_NOMINAL);
     $fclose(fd_cfg);
     fd_in = $fopen("trk_in.txt", "w");
     $fdisplay(
