@@ -3,8 +3,10 @@
 // Sliding windows (coarse and search beats) keep their strongest candidate
 // with its neighbours' powers. Tracking windows keep the strongest lag with
 // its neighbours, the earliest path and the values around the reference lag.
-// The close pulse comes two cycles after the last beat, so that the decisions
-// in hfs_acq find their operands registered.
+// The early and late values are the half-symbol correlations either side of
+// the lag, the early one from the lag's own beat and the late one from the
+// next. The close pulse comes two cycles after the last beat, so that the
+// decisions in hfs_acq find their operands registered.
 module hfs_acq_peak
   import hfs_pkg::*;
 #(
@@ -63,7 +65,7 @@ module hfs_acq_peak
   // Candidates and paths
   logic                           late_wanted;
   logic        [PEAK_POWER_W-1:0] last_power;
-  hfs_acc_t    [CFG.antennas-1:0] last_value;
+  hfs_acc_t    [CFG.antennas-1:0] beat_half;
   logic                           candidate;
   logic                           stronger;
   logic                           significant;
@@ -75,6 +77,12 @@ module hfs_acq_peak
   logic                           previous_peak;
 
   assign candidate = (beat.pass == HFS_PASS_COARSE) || (beat_eta && beat_adapt);
+
+  always_comb begin
+    for (int a = 0; a < CFG.antennas; a++) begin
+      beat_half[a] = beat.half[a];
+    end
+  end
   assign stronger = !best_found || (beat_power > best_power);
   assign significant = beat_path && beat_floor;
 
@@ -97,7 +105,6 @@ module hfs_acq_peak
       best_value           <= '0;
       earliest_lag         <= '0;
       last_power           <= '0;
-      last_value           <= '0;
       previous_lag         <= '0;
       previous_significant <= '0;
       ref_early            <= '0;
@@ -134,7 +141,7 @@ module hfs_acq_peak
       end else if (window_beat) begin
         if (late_wanted) begin
           best_late       <= beat_power;
-          best_late_value <= beat_value;
+          best_late_value <= beat_half;
           late_wanted     <= 1'b0;
         end
         if (candidate && stronger) begin
@@ -144,13 +151,12 @@ module hfs_acq_peak
           best_value       <= beat_value;
           best_energy      <= beat.energy;
           best_early       <= (window_beats == '0) ? '0 : last_power;
-          best_early_value <= (window_beats == '0) ? '0 : last_value;
+          best_early_value <= beat_half;
           best_late        <= '0;
           best_late_value  <= '0;
           late_wanted      <= 1'b1;
         end
         last_power <= beat_power;
-        last_value <= beat_value;
         if (window_beats == frame_len - 1'b1) begin
           window_beats  <= '0;
           close_pending <= 1'b1;
@@ -160,7 +166,7 @@ module hfs_acq_peak
       end else if (track_beat) begin
         if (late_wanted) begin
           best_late       <= beat_power;
-          best_late_value <= beat_value;
+          best_late_value <= beat_half;
           late_wanted     <= 1'b0;
         end
         if (stronger) begin
@@ -172,13 +178,12 @@ module hfs_acq_peak
           best_eta         <= beat_eta;
           best_significant <= significant;
           best_early       <= previous_valid ? last_power : '0;
-          best_early_value <= previous_valid ? last_value : '0;
+          best_early_value <= beat_half;
           best_late        <= '0;
           best_late_value  <= '0;
           late_wanted      <= !beat.last;
         end
         last_power <= beat_power;
-        last_value <= beat_value;
 
         if (!earliest_found && previous_peak) begin
           earliest_found <= 1'b1;
@@ -195,16 +200,16 @@ module hfs_acq_peak
         previous_significant <= significant;
 
         if (beat.lag == ref_lag - 1'b1) begin
-          ref_early       <= beat_power;
-          ref_early_value <= beat_value;
+          ref_early <= beat_power;
         end
         if (beat.lag == ref_lag) begin
-          ref_power <= beat_power;
-          ref_value <= beat_value;
+          ref_power       <= beat_power;
+          ref_value       <= beat_value;
+          ref_early_value <= beat_half;
         end
         if (beat.lag == ref_lag + 1'b1) begin
           ref_late       <= beat_power;
-          ref_late_value <= beat_value;
+          ref_late_value <= beat_half;
         end
         close_pending <= beat.last;
       end

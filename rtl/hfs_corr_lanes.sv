@@ -233,6 +233,11 @@ module hfs_corr_lanes
       in_valid && in_last |-> !emitting || emit_final)
   else $error("hfs_corr_lanes block ended while the previous one was still leaving");
 
+  a_half_only_sliding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && (rsp.pass == HFS_PASS_COARSE || rsp.pass == HFS_PASS_CIR) |-> rsp.half == '0)
+  else $error("hfs_corr_lanes half-symbol value on a coarse or CIR beat");
+
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_last |-> (block_count != '0) && (block_count <= COUNT_W'(LANES)))

@@ -46,6 +46,9 @@ module hfs_trk
   localparam int unsigned VEC_LIMIT_W = 21;
   localparam int unsigned CROSS_W = 2 * IQ_W + 6;
   localparam int unsigned DIVIDEND_W = 37;
+  // Early and late values lie half a symbol off the lag, so the detector gain is 1 / |p'(1/2)|
+  // of the raised-cosine pulse, in units of 2^-15
+  localparam int unsigned TED_GAIN = 25721;
   localparam int unsigned DIVISOR_W = 19;
   localparam int unsigned COUNT_W = $clog2(DIVIDEND_W + 1);
   localparam int unsigned SHORT_W = 16;
@@ -760,7 +763,7 @@ module hfs_trk
             engine          <= ENG_TIMING_CLIP;
           end else begin
             negative  <= timing_num_short[TIMING_NUM_W-1];
-            dividend  <= DIVIDEND_W'(absolute_num(timing_num_short)) << 15;
+            dividend  <= DIVIDEND_W'(absolute_num(timing_num_short)) * DIVIDEND_W'(TED_GAIN);
             divisor   <= DIVISOR_W'(power_on);
             remainder <= '0;
             div_count <= '0;

@@ -51,6 +51,12 @@ The FIFO words are popped only when every antenna has one, and
 cycles apart, so symbol beats are at least 50 apart. There is no backpressure
 on the outputs.
 
+The symbol stream feeds every unit of the core. The off-time half beats
+(``half_valid`` with ``half_on_time`` low) go to the correlator as well,
+which keeps each of them with the symbol that follows it, so that the timing
+detector can take its early and late values half a symbol either side of a
+lag.
+
 Configuration
 -------------
 

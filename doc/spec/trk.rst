@@ -195,25 +195,29 @@ three sums. The update is issued like any other (at ``last_idx + apply_offset``,
 deadline checked) and only when ``k`` is not 0.
 
 Timing error. The error comes from the complex values at the reference lag
-and its two neighbours (``value``, ``value_early`` and ``value_late`` of the
-report). With ``r = value >>> 8``, ``e = value_early >>> 8`` and
-``l = value_late >>> 8`` per antenna and component (16 bits each):
+and half a symbol either side of it (``value``, ``value_early`` and
+``value_late`` of the report, the last two being the correlator's
+half-symbol values ``H(r)`` and ``H(r + 1)``). With ``r = value >>> 8``,
+``e = value_early >>> 8`` and ``l = value_late >>> 8`` per antenna and
+component (16 bits each):
 
 ::
 
   num   = sum_a (r_re (l_re - e_re) + r_im (l_im - e_im))     (36-bit signed)
   sh    = max(0, bitlength(on_time) - 16)
   numq  = num >>> sh,   den = on_time >> sh                   (den below 2^16)
-  delta = clip(div(|numq| * 2^15, den), 0, 32767), negated when numq < 0
+  delta = clip(div(|numq| * 25721, den), 0, 32767), negated when numq < 0
 
 and ``delta = 0`` when ``den = 0``. For a path whose peak lies ``tau``
-symbols after the reference lag, the neighbours of a Nyquist pulse read
-about ``+tau`` and ``-tau`` times the peak value, so ``num`` is about
-``2 tau |R|^2`` and ``delta`` is ``tau`` in units of 2^-16 symbol. Note that
-the powers at the neighbours cannot serve here, because both grow as
-``tau^2`` and the sign is lost. A confirmation report carries the
-neighbours of the strongest lag of its window, so it is measured like a
-locked head.
+symbols after the reference lag, the late value exceeds the early one by
+about ``2 |p'(1/2)| tau`` times the peak value, so ``num`` is about
+``2 |p'(1/2)| tau |R|^2``. The gain ``25721 / 2^15`` is ``1 / |p'(1/2)|``
+(see the detector response below), so ``delta`` is ``tau`` in units of
+2^-16 symbol. The ``early`` and ``late`` powers of the report stay those of
+the on-time neighbours at ``r - 1`` and ``r + 1``. Note that the powers
+cannot serve as the error, because both grow as ``tau^2`` and the sign is
+lost. A confirmation report carries the values around the strongest lag of
+its window, so it is measured like a locked head.
 
 The loop, when ``timing_enable`` is set, is
 
@@ -321,42 +325,51 @@ deadbeat integral gain alone (``ki = 11``) counts that drift twice.
 Detector response
 ~~~~~~~~~~~~~~~~~
 
-For a raised-cosine pulse ``p`` (roll-off 0.05) and paths with gains ``g_q``
-at delays ``d_q``, with the reference lag ``tau`` symbols before the first
-path, the three values are ``R_k = sum_q g_q p(k - tau - d_q)`` for
-``k = -1, 0, +1``, and the detector reads
+The early and late values are taken half a symbol either side of the
+reference lag, from the off-time phase of the 2-sps stream (the half-symbol
+values ``H`` of the correlator, see the correlator section). For a
+raised-cosine pulse ``p`` (roll-off 0.05) and paths with gains ``g_q`` at
+delays ``d_q``, with the reference lag ``tau`` symbols before the first path,
+the three values are ``R(x) = sum_q g_q p(x - tau - d_q)`` at
+``x = -1/2, 0, +1/2``, and the detector reads
 
 ::
 
-  S(tau) = clip(Re(conj(R_0) (R_1 - R_-1)) / (2 |R_0|^2), -0.5, 0.5)
+  S(tau) = clip(K Re(conj(R(0)) (R(1/2) - R(-1/2))) / (2 |R(0)|^2), -0.5, 0.5)
 
-For one path ``S`` rises monotonically from -0.5 to +0.5 over
-``tau = -0.5 .. +0.5`` with slope 1 at zero (``S(0.25) = 0.266``,
-``S(0.4) = 0.475``, and the clip is reached at 0.415). Noise adds
-``1 / (2 sqrt(L SNR))`` symbol rms per head, for example 0.0031 at 20 dB and
-0.0099 at 10 dB with ``L = 255``. A second path biases the detector, because
-its pulse skirt reaches both neighbours: a path 6 dB down at 1.5 symbols
-moves the zero by 0.14 symbol.
+with ``K = 25721 / 2^15 = 0.78494``, the inverse of the pulse slope
+``|p'(1/2)| = 1.27398``, so that ``S`` has slope 1 at zero. For one path
+``S`` rises monotonically from -0.5 to +0.5 over ``tau = -0.5 .. +0.5``
+(``S(0.2) = 0.206``, ``S(0.4) = 0.454``, and the clip is reached near 0.43).
+
+Noise adds ``K / (2 sqrt(L SNR))`` symbol rms per head, for example 0.00246
+at 20 dB and 0.00777 at 10 dB with ``L = 255``. The off-time samples are a
+whole symbol apart, so their noise is white after the matched filter, and
+the weights ``c(j) - c(j + 1)`` of the early-late difference have about
+``2L`` as their sum of squares, the same as for symbol-spaced neighbours.
+
+A path at ``d`` symbols from the reference path adds ``p(d - 1/2)`` and
+``p(d + 1/2)`` to the late and early values. For ``d = 1.5`` both lie on
+zeros of the pulse, so the echo no longer biases the detector, while with
+neighbours one symbol apart its skirt moved the zero by 0.14 symbol. The
+residual bias of a path at other delays is small because the pulse tail
+falls as ``1 / d^2``.
 
 ``make test-trk_ted`` (testbench ``dv/sync/tb_ted.sv``) feeds ``hfs_trk``
-with the correlations of generated symbol-rate heads, computed by
-``hfs_check ted_vectors``, and compares the detector output with ``S``:
+with the correlations of generated symbol-rate heads and of the off-time
+samples that the generator writes beside them, computed by
+``hfs_check ted_vectors``. It compares the detector output with ``S``:
 
 ======================================== ======================== ==============
 case                                     limit                    measured
 ======================================== ======================== ==============
-S-curve, 13 offsets, 40 dB               ``0.01 + 3 %`` of ``S``  within 0.003
+S-curve, 13 offsets, 40 dB               ``0.01 + 3 %`` of ``S``  within 0.0025
 slope at zero                            1 +/- 0.05               1.004
-one path, 64QAM body, 40 dB              0.005 symbol             -0.0001
-second path at 1.5 symbols, -6 dB        0.02 symbol              0.144 (fails)
-noise at 20 dB                           formula +/- 30 %         0.0031
-noise at 10 dB                           formula +/- 30 %         0.0097
+one path, 64QAM body, 40 dB              0.005 symbol             0.00006
+second path at 1.5 symbols, -6 dB        0.02 symbol              0.00003
+noise at 20 dB                           formula +/- 30 %         0.00243
+noise at 10 dB                           formula +/- 30 %         0.00767
 ======================================== ======================== ==============
-
-The multipath bias is a known failure. Taking the early and late values half
-a symbol either side of the reference lag from the 2-sps stream would place
-the skirt of a path at 1.5 symbols on the zeros of the pulse, and would
-remove this bias.
 
 Update timing
 -------------

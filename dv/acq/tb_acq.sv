@@ -196,6 +196,8 @@ module tb_acq;
   logic                         sym_valid;
   hfs_sym_meta_t                sym_meta;
   hfs_cplx_t          [ANT-1:0] sym;
+  logic                         off_valid;
+  hfs_cplx_t          [ANT-1:0] off;
   logic                         corr_req_valid;
   logic                         corr_req_ready;
   hfs_corr_req_t                corr_req;
@@ -271,6 +273,8 @@ module tb_acq;
       .sym_valid(sym_valid),
       .sym_meta (sym_meta),
       .sym      (sym),
+      .off_valid(off_valid),
+      .off      (off),
       .flush    (corr_flush),
       .req_valid(corr_req_valid),
       .req_ready(corr_req_ready),
@@ -381,13 +385,17 @@ module tb_acq;
 
   // Interpolated and derotated symbol at the present NCO state
   task automatic make_symbol(output hfs_cplx_t value);
+    make_sample(timing_pos, carrier_phase, value);
+  endtask
+
+  task automatic make_sample(input real pos, input longint phase, output hfs_cplx_t value);
     int  base;
     real frac;
     real acc_re;
     real acc_im;
     real angle;
-    base   = int'($floor(timing_pos));
-    frac   = timing_pos - real'(base);
+    base   = int'($floor(pos));
+    frac   = pos - real'(base);
     acc_re = 0.0;
     acc_im = 0.0;
     for (int k = -int'(SINC_HALF) + 1; k <= int'(SINC_HALF); k++) begin
@@ -398,16 +406,20 @@ module tb_acq;
         acc_im += weight * real'(sample_im[index]);
       end
     end
-    angle    = 2.0 * PI * real'(carrier_phase) / 4294967296.0;
+    angle    = 2.0 * PI * real'(phase) / 4294967296.0;
     value.re = IQ_W'(clip16(acc_re * $cos(angle) - acc_im * $sin(angle)));
     value.im = IQ_W'(clip16(acc_re * $sin(angle) + acc_im * $cos(angle)));
   endtask
 
-  // Advance both NCOs to symbol sym_index
+  // Advance both NCOs to symbol sym_index, and to the off-time sample half a symbol before it
+  real    off_pos;
+  longint off_phase;
+
   task automatic advance_ncos();
     longint first_half;
     real    step_symbols;
     first_half = carrier_freq;
+    off_phase  = (carrier_phase - longint'(first_half)) & 64'hFFFF_FFFF;
     if (carrier_pending && (carrier_apply == sym_index)) begin
       carrier_freq    = carrier_next_freq;
       carrier_pending = 0;
@@ -421,6 +433,7 @@ module tb_acq;
       step_symbols   = real'(timing_next_step) / 2147483648.0;
       timing_pending = 0;
     end
+    off_pos = timing_pos + real'(first_half) / (2.0 * real'(TNCO_NOMINAL));
     timing_pos += (real'(first_half) + real'(timing_rate)) / (2.0 * real'(TNCO_NOMINAL))
         + step_symbols;
   endtask
@@ -480,9 +493,9 @@ module tb_acq;
     end
     $fclose(fd);
     fd_sym = $fopen("sym.txt", "w");
-    $fdisplay(fd_sym, "# idx brk re0 im0");
+    $fdisplay(fd_sym, "# idx brk re0 im0 hre0 him0");
     fd_rsp = $fopen("corr_rsp.txt", "w");
-    $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0");
+    $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 hre0 him0");
     fd_frame = $fopen("frame.txt", "w");
     $fdisplay(fd_frame, "# t0 frame phase locked move discard");
     fd_trk_in = $fopen("trk_in.txt", "w");
@@ -547,9 +560,10 @@ module tb_acq;
           failures++;
           $display("CHECK FAILED: correlator beat without an open request");
         end else begin
-          $fdisplay(fd_rsp, "%0d %0d %0d %0d %0d %0d %0d %0d", req_open[0], corr_rsp.pass,
+          $fdisplay(fd_rsp, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", req_open[0], corr_rsp.pass,
                     int'(corr_rsp.lag), corr_rsp.frame, corr_rsp.last, corr_rsp.energy,
-                    int'(corr_value[0].re), int'(corr_value[0].im));
+                    int'(corr_value[0].re), int'(corr_value[0].im), int'(corr_rsp.half[0].re),
+                    int'(corr_rsp.half[0].im));
           if (corr_rsp.last) void'(req_open.pop_front());
         end
       end
@@ -731,20 +745,27 @@ module tb_acq;
 
   task automatic wait_symbol();
     accumulate += 5079;
-    repeat (accumulate / 100) @(posedge clk);
+    repeat (accumulate / 100 - 1) @(posedge clk);
     accumulate = accumulate % 100;
   endtask
 
   task automatic deliver_symbol();
     hfs_cplx_t value;
+    hfs_cplx_t half;
     advance_ncos();
     track_pos.push_back(timing_pos);
+    make_sample(off_pos, off_phase, half);
+    off[0]    <= half;
+    off_valid <= 1'b1;
+    @(posedge clk);
+    off_valid <= 1'b0;
     make_symbol(value);
     sym_valid    <= 1'b1;
     sym_meta.idx <= SYM_IDX_W'(sym_index);
     sym_meta.brk <= 1'b0;
     sym[0]       <= value;
-    $fdisplay(fd_sym, "%0d 0 %0d %0d", sym_index, int'(value.re), int'(value.im));
+    $fdisplay(fd_sym, "%0d 0 %0d %0d %0d %0d", sym_index, int'(value.re), int'(value.im),
+              int'(half.re), int'(half.im));
     if ((commit_at >= 0) && (sym_index == commit_at)) begin
       mode_commit <= 1'b1;
       commits++;
@@ -759,6 +780,7 @@ module tb_acq;
   initial begin
     int symbols_to_run;
     sym_valid           = 1'b0;
+    off_valid           = 1'b0;
     sym_meta            = '0;
     sym                 = '0;
     mode_commit         = 1'b0;

@@ -64,6 +64,7 @@ typedef struct {
   int64_t power[WINDOW_MAX];
   int64_t energy[WINDOW_MAX];
   int64_t re[WINDOW_MAX][2], im[WINDOW_MAX][2];
+  int64_t hre[WINDOW_MAX][2], him[WINDOW_MAX][2];
 } window_t;
 
 static int64_t beat_power(const int64_t *re, const int64_t *im, int antennas) {
@@ -80,6 +81,8 @@ static int load_window(const hfs_vec_t *rsp, const int *rf, int antennas, long s
     for (int a = 0; a < antennas; a++) {
       w->re[count][a] = hfs_vec_at(rsp, r, rf[6 + 2 * a]);
       w->im[count][a] = hfs_vec_at(rsp, r, rf[7 + 2 * a]);
+      w->hre[count][a] = hfs_vec_at(rsp, r, rf[6 + 2 * antennas + 2 * a]);
+      w->him[count][a] = hfs_vec_at(rsp, r, rf[7 + 2 * antennas + 2 * a]);
     }
     w->energy[count] = hfs_vec_at(rsp, r, rf[5]);
     w->power[count] = beat_power(w->re[count], w->im[count], antennas);
@@ -134,6 +137,8 @@ static int load_search_window(const acq_files_t *in, long first_req, long count,
       for (int a = 0; a < in->antennas; a++) {
         w->re[w->lags][a] = part.re[i][a];
         w->im[w->lags][a] = part.im[i][a];
+        w->hre[w->lags][a] = part.hre[i][a];
+        w->him[w->lags][a] = part.him[i][a];
       }
       w->lags++;
     }
@@ -431,10 +436,10 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
             int in_range = a < in->antennas;
             want[7 + 2 * a] = in_range ? w.re[best][a] : 0;
             want[8 + 2 * a] = in_range ? w.im[best][a] : 0;
-            want[11 + 2 * a] = in_range && best > 0 ? w.re[best - 1][a] : 0;
-            want[12 + 2 * a] = in_range && best > 0 ? w.im[best - 1][a] : 0;
-            want[15 + 2 * a] = in_range && best + 1 < w.lags ? w.re[best + 1][a] : 0;
-            want[16 + 2 * a] = in_range && best + 1 < w.lags ? w.im[best + 1][a] : 0;
+            want[11 + 2 * a] = in_range ? w.hre[best][a] : 0;
+            want[12 + 2 * a] = in_range ? w.him[best][a] : 0;
+            want[15 + 2 * a] = in_range && best + 1 < w.lags ? w.hre[best + 1][a] : 0;
+            want[16 + 2 * a] = in_range && best + 1 < w.lags ? w.him[best + 1][a] : 0;
           }
           static const int field[19] = {2,  3,  4,  5,  6,  7,  8,  11, 12, 13,
                                         14, 19, 20, 21, 22, 23, 24, 25, 26};
@@ -469,7 +474,7 @@ int hfs_check_acq(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "acq");
   hfs_vec_t cfgv, acfg, req, rsp, frames, trk;
-  int cf[7], af[14], qf[8], rf[10], ff[6], tf[27];
+  int cf[7], af[14], qf[8], rf[14], ff[6], tf[27];
   if (hfs_load(&report, &cfgv, dir, "cfg.txt",
                "degree pre_len post_len pn_taps pn_base margin antennas",
                cf) ||
@@ -490,8 +495,8 @@ int hfs_check_acq(const char *dir) {
   if (hfs_load(&report, &req, dir, "corr_req.txt",
                "seq pass first lag_first lags delay flushed state", qf) ||
       hfs_load(&report, &rsp, dir, "corr_rsp.txt",
-               antennas == 2 ? "seq pass lag frame last energy re0 im0 re1 im1"
-                             : "seq pass lag frame last energy re0 im0",
+               antennas == 2 ? "seq pass lag frame last energy re0 im0 re1 im1 hre0 him0 hre1 him1"
+                             : "seq pass lag frame last energy re0 im0 hre0 him0",
                rf) ||
       hfs_load(&report, &frames, dir, "frame.txt", "t0 frame phase locked move discard", ff) ||
       hfs_load(&report, &trk, dir, "trk_in.txt",
@@ -596,13 +601,14 @@ int hfs_check_acq(const char *dir) {
                           at_lag(&w, w.power, ls - 1),
                           w.power[strongest],
                           at_lag(&w, w.power, ls + 1)};
+      // Early and late values are the half-symbol sums of the beats at ls and ls + 1
       for (int a = 0; a < 2; a++) {
-        int lag[4] = {ls, ls, ls - 1, ls + 1};
+        int lag[4] = {ls, ls, ls, ls + 1};
         for (int n = 0; n < 4; n++) {
           int i = lag[n] - w.lag_first;
           int ok = a < antennas && i >= 0 && i < w.lags;
-          want[6 + 4 * n + 2 * a] = ok ? w.re[i][a] : 0;
-          want[7 + 4 * n + 2 * a] = ok ? w.im[i][a] : 0;
+          want[6 + 4 * n + 2 * a] = ok ? (n < 2 ? w.re[i][a] : w.hre[i][a]) : 0;
+          want[7 + 4 * n + 2 * a] = ok ? (n < 2 ? w.im[i][a] : w.him[i][a]) : 0;
         }
       }
       static const int field[22] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15,
@@ -742,13 +748,14 @@ int hfs_check_acq(const char *dir) {
                             at_lag(&w, w.power, lr - 1),
                             at_lag(&w, w.power, lr),
                             at_lag(&w, w.power, lr + 1)};
+        // Early and late values are the half-symbol sums of the beats at lr and lr + 1
         for (int a = 0; a < 2; a++) {
-          int lag[4] = {lr, lr_next, lr - 1, lr + 1};
+          int lag[4] = {lr, lr_next, lr, lr + 1};
           for (int n = 0; n < 4; n++) {
             int i = lag[n] - w.lag_first;
             int ok = a < antennas && i >= 0 && i < w.lags;
-            want[6 + 4 * n + 2 * a] = ok ? w.re[i][a] : 0;
-            want[7 + 4 * n + 2 * a] = ok ? w.im[i][a] : 0;
+            want[6 + 4 * n + 2 * a] = ok ? (n < 2 ? w.re[i][a] : w.hre[i][a]) : 0;
+            want[7 + 4 * n + 2 * a] = ok ? (n < 2 ? w.im[i][a] : w.him[i][a]) : 0;
           }
         }
         static const int field[22] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15,

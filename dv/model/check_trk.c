@@ -312,7 +312,7 @@ int hfs_check_trk(const char *dir) {
       if (sh < 0) sh = 0;
       int64_t numq = num >> sh, den = v[7] >> sh, delta = 0;
       if (den > 0) {
-        int64_t q = clip((llabs(numq) * 32768) / den, 0, 32767);
+        int64_t q = clip((llabs(numq) * 25721) / den, 0, 32767);
         delta = numq < 0 ? -q : q;
       }
       // Full gain for the first reports with neighbours after reset or a coarse correction
@@ -368,13 +368,15 @@ int hfs_ted_vectors(const char *dir) {
     snprintf(gen, sizeof gen, "%s/c%d/gen", dir, id);
     hfs_pn_t pn;
     int phase_first;
-    hfs_vec_t sym, frames;
+    hfs_vec_t sym, half, frames;
     snprintf(path, sizeof path, "%s/sym.txt", gen);
     int sym_ok = hfs_vec_read(&sym, path) == 0;
+    snprintf(path, sizeof path, "%s/half.txt", gen);
+    int half_ok = hfs_vec_read(&half, path) == 0;
     snprintf(path, sizeof path, "%s/frames.txt", gen);
     int frames_ok = hfs_vec_read(&frames, path) == 0;
-    if (hfs_pn_read(gen, &pn, &phase_first) != 0 || !sym_ok || !frames_ok) {
-      hfs_error(&report, "case %d: no generator run in %s", id, gen);
+    if (hfs_pn_read(gen, &pn, &phase_first) != 0 || !sym_ok || !half_ok || !frames_ok) {
+      hfs_error(&report, "case %d: no generator run with off-time samples in %s", id, gen);
       continue;
     }
     int chips[HFS_HEAD_MAX_LEN], len = hfs_pn_len(&pn);
@@ -384,26 +386,32 @@ int hfs_ted_vectors(const char *dir) {
     for (long f = 1; f < frames.records; f++) {
       long first = hfs_vec_at(&frames, f, ft0) + pn.pre_len;
       hfs_head_chips(&pn, (int)hfs_vec_at(&frames, f, fphase), chips);
-      if (first + lag - 1 < 0 || first + lag + 1 + len > sym.records) continue;
-      int64_t re[3], im[3];
-      for (int k = 0; k < 3; k++) {
+      if (first + lag - 1 < 0 || first + lag + 1 + len > sym.records ||
+          first + lag + 1 + len > half.records)
+        continue;
+      // On-time lags r - 1, r, r + 1, then the off-time sums at r - 1/2 and r + 1/2
+      int64_t re[5], im[5];
+      for (int k = 0; k < 5; k++) {
+        const hfs_vec_t *source = k < 3 ? &sym : &half;
+        long offset = k < 3 ? k - 1 : k - 3;
         int64_t sr = 0, si = 0;
         for (int j = 0; j < len; j++) {
-          long n = first + lag + (k - 1) + j;
-          sr += chips[pn.pre_len + j] * hfs_vec_at(&sym, n, 0);
-          si += chips[pn.pre_len + j] * hfs_vec_at(&sym, n, 1);
+          long n = first + lag + offset + j;
+          sr += chips[pn.pre_len + j] * hfs_vec_at(source, n, 0);
+          si += chips[pn.pre_len + j] * hfs_vec_at(source, n, 1);
         }
         re[k] = sat24(sr);
         im[k] = sat24(si);
       }
       fprintf(out, "%d %ld %lld %lld %lld %lld %lld %lld %lld %lld %lld\n", id, f, (long long)re[1],
-              (long long)im[1], (long long)re[0], (long long)im[0], (long long)re[2], (long long)im[2],
+              (long long)im[1], (long long)re[3], (long long)im[3], (long long)re[4], (long long)im[4],
               (long long)power_of(re[0], im[0]), (long long)power_of(re[1], im[1]),
               (long long)power_of(re[2], im[2]));
       heads++;
     }
     report.compared += heads;
     hfs_vec_free(&sym);
+    hfs_vec_free(&half);
     hfs_vec_free(&frames);
   }
   fclose(out);
@@ -411,14 +419,19 @@ int hfs_ted_vectors(const char *dir) {
   return hfs_report_finish(&report);
 }
 
+// Detector gain, 1 / |p'(1/2)| of the raised-cosine pulse at roll-off 0.05
+#define TED_GAIN (25721.0 / 32768.0)
+
 // Detector response of a set of paths, in symbols, from the raised-cosine pulse: the
-// reference lag sits tau before the first path
+// reference lag sits tau before the first path, and the early and late values lie half a
+// symbol either side of it
 static double ted_formula(const hfs_params_t *p, double tau) {
+  static const double at[3] = {-0.5, 0.0, 0.5};
   cplx r[3] = {0, 0, 0};
   for (int k = 0; k < 3; k++)
     for (int q = 0; q < p->paths; q++)
-      r[k] += p->path_gain[q] * hfs_rc_at((k - 1) - tau - p->path_delay[q], p->rolloff);
-  double s = creal(conj(r[1]) * (r[2] - r[0])) / (2.0 * creal(conj(r[1]) * r[1]));
+      r[k] += p->path_gain[q] * hfs_rc_at(at[k] - tau - p->path_delay[q], p->rolloff);
+  double s = TED_GAIN * creal(conj(r[1]) * (r[2] - r[0])) / (2.0 * creal(conj(r[1]) * r[1]));
   return s > 0.5 ? 0.5 : s < -0.5 ? -0.5 : s;
 }
 
@@ -484,9 +497,9 @@ int hfs_check_ted(const char *dir) {
       if (fabs(mean) > 0.02)
         hfs_error(&report, "case %d: bias %.5f symbol, limit 0.02", id, mean);
     } else {
-      // Noise: 1 / (2 sqrt(L SNR)) for one path, L chips per correlation
+      // Noise: K / (2 sqrt(L SNR)) for one path, L chips per correlation
       double snr_db = (double)hfs_vec_at(&cases, c, kf[3]);
-      double limit = 1.0 / (2.0 * sqrt(hfs_pn_len(&pn) * pow(10.0, snr_db / 10.0)));
+      double limit = TED_GAIN / (2.0 * sqrt(hfs_pn_len(&pn) * pow(10.0, snr_db / 10.0)));
       printf("case %d: noise %.5f symbol rms, formula %.5f\n", id, sd, limit);
       if (sd > 1.3 * limit || sd < 0.7 * limit)
         hfs_error(&report, "case %d: noise %.5f symbol rms, formula %.5f", id, sd, limit);

@@ -203,6 +203,9 @@ module tb_sync;
   logic                         sym_valid;
   hfs_sym_meta_t                sym_meta;
   hfs_cplx_t          [ANT-1:0] sym;
+  logic                         off_valid;
+  hfs_cplx_t          [ANT-1:0] off;
+  hfs_cplx_t          [ANT-1:0] off_sent;
   logic                         corr_req_valid;
   logic                         corr_req_ready;
   hfs_corr_req_t                corr_req;
@@ -250,6 +253,8 @@ module tb_sync;
       .sym_valid(sym_valid),
       .sym_meta (sym_meta),
       .sym      (sym),
+      .off_valid(off_valid),
+      .off      (off),
       .flush    (corr_flush),
       .req_valid(corr_req_valid),
       .req_ready(corr_req_ready),
@@ -353,6 +358,11 @@ module tb_sync;
 
   // Interpolated and derotated symbol at the present NCO state
   task automatic make_symbol(input int antenna, output hfs_cplx_t value);
+    make_sample(antenna, timing_pos, carrier_phase, value);
+  endtask
+
+  task automatic make_sample(input int antenna, input real pos, input longint phase,
+                             output hfs_cplx_t value);
     int  base;
     real frac;
     real acc_re;
@@ -360,8 +370,8 @@ module tb_sync;
     real angle;
     real out_re;
     real out_im;
-    base   = int'($floor(timing_pos));
-    frac   = timing_pos - real'(base);
+    base   = int'($floor(pos));
+    frac   = pos - real'(base);
     acc_re = 0.0;
     acc_im = 0.0;
     for (int k = -int'(SINC_HALF) + 1; k <= int'(SINC_HALF); k++) begin
@@ -372,7 +382,7 @@ module tb_sync;
         acc_im += weight * real'(sample_im[antenna][index]);
       end
     end
-    angle    = 2.0 * PI * real'(carrier_phase) / 4294967296.0;
+    angle    = 2.0 * PI * real'(phase) / 4294967296.0;
     out_re   = acc_re * $cos(angle) - acc_im * $sin(angle);
     out_im   = acc_re * $sin(angle) + acc_im * $cos(angle);
     value.re = IQ_W'(clip16(out_re));
@@ -387,11 +397,15 @@ module tb_sync;
   endfunction
 
   // Advance both NCOs to symbol sym_index
+  real    off_pos;
+  longint off_phase;
+
   task automatic advance_ncos();
     longint first_half;
     longint second_half;
     real    step_symbols;
     first_half = carrier_freq;
+    off_phase  = (carrier_phase - longint'(first_half)) & 64'hFFFF_FFFF;
     if (carrier_pending && (carrier_apply == sym_index)) begin
       carrier_freq    = carrier_next_freq;
       carrier_pending = 0;
@@ -406,6 +420,7 @@ module tb_sync;
       step_symbols   = real'(timing_next_step) / 2147483648.0;
       timing_pending = 0;
     end
+    off_pos = timing_pos + real'(first_half) / (2.0 * real'(TNCO_NOMINAL));
     timing_pos += (real'(first_half) + real'(timing_rate)) / (2.0 * real'(TNCO_NOMINAL))
         + step_symbols;
   endtask
@@ -478,11 +493,11 @@ module tb_sync;
     fd_sym = $fopen("sym.txt", "w");
     fd_rsp = $fopen("corr_rsp.txt", "w");
     if (ANT == 2) begin
-      $fdisplay(fd_sym, "# idx brk re0 im0 re1 im1");
-      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 re1 im1");
+      $fdisplay(fd_sym, "# idx brk re0 im0 re1 im1 hre0 him0 hre1 him1");
+      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 re1 im1 hre0 him0 hre1 him1");
     end else begin
-      $fdisplay(fd_sym, "# idx brk re0 im0");
-      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0");
+      $fdisplay(fd_sym, "# idx brk re0 im0 hre0 him0");
+      $fdisplay(fd_rsp, "# seq pass lag frame last energy re0 im0 hre0 him0");
     end
     fd_frame = $fopen("frame.txt", "w");
     $fdisplay(fd_frame, "# t0 frame phase locked move discard");
@@ -575,6 +590,9 @@ module tb_sync;
             rsp_re = int'(corr_value[a].re);
             rsp_im = int'(corr_value[a].im);
             $fwrite(fd_rsp, " %0d %0d", rsp_re, rsp_im);
+          end
+          for (int a = 0; a < ANT; a++) begin
+            $fwrite(fd_rsp, " %0d %0d", int'(corr_rsp.half[a].re), int'(corr_rsp.half[a].im));
           end
           $fdisplay(fd_rsp, "");
           if (corr_rsp.last) void'(req_open.pop_front());
@@ -752,6 +770,7 @@ module tb_sync;
 
   initial begin
     sym_valid          = 1'b0;
+    off_valid          = 1'b0;
     sym_meta           = '0;
     sym                = '0;
     checks             = 0;
@@ -849,7 +868,7 @@ module tb_sync;
 
   task automatic wait_symbol();
     accumulate += 5079;
-    repeat (accumulate / 100) @(posedge clk);
+    repeat (accumulate / 100 - 1) @(posedge clk);
     accumulate = accumulate % 100;
   endtask
 
@@ -857,6 +876,14 @@ module tb_sync;
     hfs_cplx_t value;
     advance_ncos();
     track_pos.push_back(timing_pos);
+    for (int a = 0; a < ANT; a++) begin
+      make_sample(a, off_pos, off_phase, value);
+      off[a] <= value;
+      off_sent[a] = value;
+    end
+    off_valid <= 1'b1;
+    @(posedge clk);
+    off_valid    <= 1'b0;
     sym_valid    <= 1'b1;
     sym_meta.idx <= SYM_IDX_W'(sym_index);
     sym_meta.brk <= (sym_index == break_at);
@@ -867,6 +894,9 @@ module tb_sync;
       sample_out_re = int'(value.re);
       sample_out_im = int'(value.im);
       $fwrite(fd_sym, " %0d %0d", sample_out_re, sample_out_im);
+    end
+    for (int a = 0; a < ANT; a++) begin
+      $fwrite(fd_sym, " %0d %0d", int'(off_sent[a].re), int'(off_sent[a].im));
     end
     $fdisplay(fd_sym, "");
     @(posedge clk);

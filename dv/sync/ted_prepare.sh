@@ -24,21 +24,12 @@ cases='0 0 0 40 --frames 16 --timing 0.5
 15 0 2 20 --frames 64 --timing 0
 16 0 2 10 --frames 64 --timing 0'
 
-# The off-time phase comes from a second run half a symbol earlier, so that record m of
-# gen_half/sym.txt is x(m - 1/2). Its noise draws repeat those of the on-time run. At zero
-# offset this leaves the detector noise as it is to first order, because the early-late
-# difference holds off-time samples only.
 mkdir -p "$run"
 echo "# case lag kind snr_db" >"$run/ted_cases.txt"
 echo "$cases" | while read -r id lag kind snr options; do
   echo "$id $lag $kind $snr" >>"$run/ted_cases.txt"
-  timing=$(echo "$options" | sed -n 's/.*--timing \([0-9.]*\).*/\1/p')
-  half=$(echo "$timing" | awk '{ printf "%.3f", $1 - 0.5 }')
-  mkdir -p "$run/c$id/gen" "$run/c$id/gen_half"
+  mkdir -p "$run/c$id/gen"
   # shellcheck disable=SC2086
   "$model/hfs_gen" --out "$run/c$id/gen" $common --snr "$snr" $options >"$run/c$id/gen.log" 2>&1
-  # shellcheck disable=SC2086
-  "$model/hfs_gen" --out "$run/c$id/gen_half" $common --snr "$snr" $options --timing "$half" \
-    >"$run/c$id/gen_half.log" 2>&1
 done
 "$model/hfs_check" ted_vectors "$run"
