@@ -72,4 +72,36 @@ Frame processing
 Per frame in the large build at FH420 (FH945 in parentheses), in core cycles:
 PN removal about 16,000 (33,000), channel loads 8,000, four FFTs 90,800 and
 the equalizer 3,800. Frame processing therefore takes about 56% of the
-213,333-cycle frame.
+213,333-cycle frame. PN removal with every tap slot in use takes 10,757
+(27,282) cycles per antenna with an echo at 300 (800), as listed in the PN
+removal section.
+
+On the running chain we count, for every shared resource, the cycles it is
+busy between one locked head and the next: the correlator, the FFT, the job
+units and the port of every RAM. ``make test-top_occupancy_fh945`` does this
+on the large build at FH945 (frames of 240,000 cycles) with a -6 dB echo at
+800, both antennas, 64 retained taps and the long-echo scan on, over 8 frame
+windows (seed 262). Every resource must stay within 213,333 cycles per frame.
+
+================================== ================ ==============
+resource                           busiest window   mean
+================================== ================ ==============
+FFT                                91,268           79,859
+FFT scratch port                   90,720           79,380
+frame store port (each)            31,508           13,521 to 17,460
+correlator sample ring port (each) 30,836           30,691
+channel buffer port (each)         30,254           26,469
+correlator                         28,011           27,808
+PN removal                         10,170           8,124
+output buffer port                 7,560            6,615
+equalizer                          3,824            3,346
+CIR average port (each)            3,585            3,453
+tap store read port                2,736            1,859
+================================== ================ ==============
+
+The FFT is the busiest shared resource at 43% of the budget. PN removal is
+short here because the channel estimate keeps few nonzero taps on this
+channel, so its blocks run at the port's pace. The three reader tables of the
+register block (phase states for acquisition and for PN removal, and the slip
+index) count every cycle, because each is a RAM of its own reader with its
+enable tied high, so they are listed in the log and left out of the verdict.

@@ -849,11 +849,10 @@ module top_trk_probe
     file = $fopen("trk/trk_cfg.txt", "w");
     freq = cfg.nco_hold_freq;
     $fwrite(file, "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold");
-    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after");
-    $fwrite(file, " drift_enable\n");
-    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable,
+    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable,
             cfg.timing_enable, cfg.dpll_shift, cfg.kp_shift, cfg.ki_shift, cfg.nco_hold, freq,
-            cfg.apply_offset, tnco_nominal, cfg.narrow_shift, cfg.narrow_after, cfg.drift_enable);
+            cfg.apply_offset, tnco_nominal, cfg.narrow_shift, cfg.narrow_after);
     $fclose(file);
   endtask
 
@@ -1517,15 +1516,35 @@ module top_busy_probe (
 
 endmodule
 
-// The busiest shared resource against the frame budget of 213,333 core cycles
+// The busiest shared resource against the frame budget of 213,333 core cycles. The register
+// block's reader tables are left out of the verdict: each is a RAM of its own reader with its
+// enable tied high, so its count is every cycle and says nothing about demand.
 module top_busy_report;
 
   localparam longint unsigned FRAME_BUDGET = 213333;
+  localparam int DEDICATED = 3;
+  localparam string DEDICATED_NAME[DEDICATED] = '{
+      "u_commit.u_acq_table.",
+      "u_commit.u_pnr_table.",
+      "u_commit.u_slip_index."
+  };
+  localparam int REQUIRED = 3;
+  localparam string REQUIRED_NAME[REQUIRED] = '{"corr_busy", "fft_busy", "u_store.port_busy"};
 
   logic            enabled;
   string           busiest;
   longint unsigned most;
   int unsigned     least_windows;
+  int              found         [REQUIRED];
+  logic            dedicated;
+  string           missing;
+
+  function automatic logic contains(input string text, input string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   initial enabled = $test$plusargs("occupancy");
 
@@ -1534,10 +1553,17 @@ module top_busy_report;
       most          = 0;
       busiest       = "";
       least_windows = 0;
+      missing       = "";
+      for (int r = 0; r < REQUIRED; r++) found[r] = 0;
       foreach (top_busy_pkg::busy_max[name]) begin
-        $display("OCCUPANCY: %s windows %0d max %0d mean %0d", name, top_busy_pkg::windows[name],
+        dedicated = 1'b0;
+        for (int d = 0; d < DEDICATED; d++) dedicated |= contains(name, DEDICATED_NAME[d]);
+        $display("OCCUPANCY: %s windows %0d max %0d mean %0d%s", name, top_busy_pkg::windows[name],
                  top_busy_pkg::busy_max[name],
-                 top_busy_pkg::busy_sum[name] / longint'(top_busy_pkg::windows[name]));
+                 top_busy_pkg::busy_sum[name] / longint'(top_busy_pkg::windows[name]),
+                 dedicated ? " (reader table, enable tied high)" : "");
+        if (dedicated) continue;
+        for (int r = 0; r < REQUIRED; r++) if (contains(name, REQUIRED_NAME[r])) found[r]++;
         if (least_windows == 0 || top_busy_pkg::windows[name] < least_windows) begin
           least_windows = top_busy_pkg::windows[name];
         end
@@ -1546,10 +1572,14 @@ module top_busy_report;
           busiest = name;
         end
       end
+      for (int r = 0; r < REQUIRED; r++)
+      if (found[r] == 0) missing = {missing, " ", REQUIRED_NAME[r]};
       $display(
           "OCCUPANCY: busiest %s, %0d busy cycles in a frame window of at most %0d, budget %0d",
           busiest, most, top_busy_pkg::window_max, FRAME_BUDGET);
-      if (top_busy_pkg::busy_max.size() == 0 || least_windows < 2) begin
+      if (missing != "") begin
+        $display("RESULT: FAIL occupancy: no probe measured%s", missing);
+      end else if (least_windows < 2) begin
         $display("RESULT: FAIL occupancy: fewer than two locked frame windows measured");
       end else if (most > FRAME_BUDGET) begin
         $display("RESULT: FAIL occupancy: %s busy %0d cycles in a frame, budget %0d", busiest,
