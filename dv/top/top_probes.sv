@@ -849,10 +849,11 @@ module top_trk_probe
     file = $fopen("trk/trk_cfg.txt", "w");
     freq = cfg.nco_hold_freq;
     $fwrite(file, "# fine_enable timing_enable dpll_shift kp_shift ki_shift nco_hold");
-    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after\n");
-    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable,
+    $fwrite(file, " nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after");
+    $fwrite(file, " drift_enable\n");
+    $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.fine_enable,
             cfg.timing_enable, cfg.dpll_shift, cfg.kp_shift, cfg.ki_shift, cfg.nco_hold, freq,
-            cfg.apply_offset, tnco_nominal, cfg.narrow_shift, cfg.narrow_after);
+            cfg.apply_offset, tnco_nominal, cfg.narrow_shift, cfg.narrow_after, cfg.drift_enable);
     $fclose(file);
   endtask
 
