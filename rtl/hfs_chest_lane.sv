@@ -76,7 +76,6 @@ module hfs_chest_lane
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned NORM_CYCLES = 26;
   localparam int unsigned SAMPLES = 16;
-  localparam int unsigned RESID_W = 30;
   localparam logic [1:0] RAW_BANK = 2'd2;
 
   typedef logic signed [CIR_W-1:0] tap_t;
@@ -110,26 +109,22 @@ module hfs_chest_lane
   endfunction
 
   // Head constants
-  state_e                       state;
-  logic                         nine;
-  logic        [  PN_LEN_W-1:0] length;
-  logic        [    PN_LEN_W:0] span_index;
-  logic        [    PN_LEN_W:0] noise_first;
-  logic        [    PN_LEN_W:0] noise_end;
-  logic        [           2:0] noise_shift;
-  logic                         noise_on;
-  logic        [           3:0] average_shift;
-  logic        [           7:0] threshold_factor;
-  logic        [   COUNT_W-1:0] limit;
-  logic signed [           3:0] move_used;
-  logic                         restart_used;
-  logic        [  MARGIN_W-1:0] margin_used;
-  logic                         residual_used;
-  logic        [HEAD_LEN_W-1:0] chip_head_len;
-  logic        [HEAD_LEN_W-1:0] chip_first;
-  logic        [PN_MAX_DEG-1:0] chip_taps_used;
-  logic        [PN_MAX_DEG-1:0] chip_state_used;
-  logic                         bank;
+  state_e                     state;
+  logic                       nine;
+  logic        [PN_LEN_W-1:0] length;
+  logic        [  PN_LEN_W:0] span_index;
+  logic        [  PN_LEN_W:0] noise_first;
+  logic        [  PN_LEN_W:0] noise_end;
+  logic        [         2:0] noise_shift;
+  logic                       noise_on;
+  logic        [         3:0] average_shift;
+  logic        [         7:0] threshold_factor;
+  logic        [ COUNT_W-1:0] limit;
+  logic signed [         3:0] move_used;
+  logic                       restart_used;
+  logic        [MARGIN_W-1:0] margin_used;
+  logic                       residual_used;
+  logic                       bank;
 
   always_ff @(posedge clk) begin
     if (setup) begin
@@ -168,10 +163,6 @@ module hfs_chest_lane
       margin_used      <= margin;
       // The last SAMPLES window samples need chips from G - L - SAMPLES + 1 on
       residual_used    <= residual && (ambles >= (PN_LEN_W + 1)'(SAMPLES));
-      chip_taps_used   <= chip_taps;
-      chip_state_used  <= chip_state;
-      chip_head_len    <= HEAD_LEN_W'(ambles) + (degree_nine ? HEAD_LEN_W'(511) : HEAD_LEN_W'(255));
-      chip_first       <= HEAD_LEN_W'(ambles) - HEAD_LEN_W'(SAMPLES - 1);
     end
   end
 
@@ -785,217 +776,46 @@ module hfs_chest_lane
     end
   end
 
-  // Window residual. Lag i of the raw bank less the estimate adds into sample
-  // L - 1 - q of the window wherever chip G - 1 - q - i is 1, which inverts the
-  // circular correlation up to the sum Y of the estimate.
-  logic                         chip_start;
-  logic                         chip_valid;
-  logic                         chip_ready;
-  logic                         chip_bit;
-  logic                         chip_last;
-  logic        [HEAD_LEN_W-1:0] chip_index;
-  logic        [HEAD_LEN_W-1:0] chip_prefill_last;
-  logic                         chip_prefill;
-  logic        [   SAMPLES-1:0] chip_window;
-  logic        [  PN_LEN_W-1:0] resid_index_1;
-  logic        [  PN_LEN_W-1:0] resid_index_2;
-  logic        [  PN_LEN_W-1:0] resid_index_3;
-  logic                         resid_raw_valid;
-  logic                         resid_model_valid;
-  logic                         resid_diff_valid;
-  tap_t                         resid_raw_re;
-  tap_t                         resid_raw_im;
-  tap_t                         resid_raw_re_1;
-  tap_t                         resid_raw_im_1;
-  logic                         resid_kept_1;
-  logic                         resid_image_1;
-  hfs_cir_t                     resid_far_1;
-  tap_t                         resid_model_re;
-  tap_t                         resid_model_im;
-  logic signed [       CIR_W:0] resid_diff_re;
-  logic signed [       CIR_W:0] resid_diff_im;
-  tap_t                         resid_model_re_1;
-  tap_t                         resid_model_im_1;
-  logic signed [   RESID_W-1:0] resid_sum_re       [SAMPLES];
-  logic signed [   RESID_W-1:0] resid_sum_im       [SAMPLES];
-  logic signed [   RESID_W-1:0] resid_total_re;
-  logic signed [   RESID_W-1:0] resid_total_im;
-  logic                         resid_pick_valid;
-  logic signed [   RESID_W-1:0] resid_pick_re;
-  logic signed [   RESID_W-1:0] resid_pick_im;
-  logic                         resid_sample_valid;
-  logic                         resid_square_valid;
-  logic                         resid_power_valid;
-  tap_t                         resid_sample_re;
-  tap_t                         resid_sample_im;
-  logic        [          35:0] resid_square_re;
-  logic        [          35:0] resid_square_im;
-  logic        [          36:0] resid_power;
-  logic        [          39:0] resid_energy;
-  logic        [   NOISE_W-1:0] resid_noise;
+  // Window residual
+  logic [NOISE_W-1:0] resid_noise;
 
   assign resid_index = PN_LEN_W'((PN_LEN_W + 1)'(length) - (PN_LEN_W + 1)'(1) - step);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chip_start <= 1'b0;
-    end else begin
-      chip_start <= setup && residual;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (setup) begin
-      chip_prefill_last <= HEAD_LEN_W'(pre_len) + HEAD_LEN_W'(post_len);
-    end
-  end
-
-  assign chip_prefill = chip_valid && (chip_index <= chip_prefill_last);
-  assign chip_ready = chip_prefill
-      || (resid_diff_valid && (resid_index_3 != '0) && (state == ST_RESID || state == ST_RESID_SUM));
-
-  hfs_chipgen u_chips (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .degree    (nine ? PN_DEG_W'(9) : PN_DEG_W'(8)),
-      .taps      (chip_taps_used),
-      .init_state(chip_state_used),
-      .head_len  (chip_head_len),
-      .start     (chip_start),
-      .valid     (chip_valid),
-      .ready     (chip_ready),
-      .chip      (chip_bit),
-      .index     (chip_index),
-      .last      (chip_last)
+  hfs_chest_resid #(
+      .TAPS   (TAPS),
+      .SAMPLES(SAMPLES)
+  ) u_resid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .setup      (setup),
+      .residual   (residual),
+      .degree_nine(degree_nine),
+      .pre_len    (pre_len),
+      .post_len   (post_len),
+      .chip_taps  (chip_taps),
+      .chip_state (chip_state),
+      .clear      (state == ST_BIAS),
+      .in_pass    ((state == ST_RESID) || (state == ST_RESID_SUM)),
+      .pass_start ((state == ST_RESID) && (step == '0) && (slot == '0)),
+      .take       ((state == ST_RESID) && (slot == 2'd1)),
+      .take_valid ((state == ST_RESID) && (slot == 2'd1) && (step < (PN_LEN_W + 1)'(length))),
+      .lag_index  (resid_index),
+      .raw_re     (ram_re),
+      .raw_im     (ram_im),
+      .average_re (ram_re),
+      .average_im (ram_im),
+      .kept       (kept),
+      .entry_index(entry_index),
+      .image_valid(image_valid),
+      .image_index(image_index),
+      .far_value  (far_value),
+      .bias_re    (bias_re),
+      .bias_im    (bias_im),
+      .sum_valid  ((state == ST_RESID_SUM) && (micro < 5'(SAMPLES))),
+      .sum_index  (micro[3:0]),
+      .finish     ((state == ST_RESID_SUM) && (micro == 5'(SAMPLES + 4))),
+      .noise      (resid_noise)
   );
-
-  always_ff @(posedge clk) begin
-    if (chip_valid && chip_ready && (chip_index >= chip_first)) begin
-      chip_window <= {chip_window[SAMPLES-2:0], chip_bit};
-    end
-  end
-
-  // Two reads per lag, raw then average, in descending lag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resid_raw_valid   <= 1'b0;
-      resid_model_valid <= 1'b0;
-      resid_diff_valid  <= 1'b0;
-    end else begin
-      resid_raw_valid   <= (state == ST_RESID) && (slot == 2'd1) && step < (PN_LEN_W + 1)'(length);
-      resid_model_valid <= resid_raw_valid;
-      resid_diff_valid  <= resid_model_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state == ST_RESID) && (slot == 2'd1)) begin
-      resid_raw_re  <= ram_re;
-      resid_raw_im  <= ram_im;
-      resid_index_1 <= resid_index;
-      resid_kept_1  <= 1'b0;
-      resid_image_1 <= 1'b0;
-      resid_far_1   <= '0;
-      for (int j = 0; j < TAPS; j++) begin
-        if (COUNT_W'(j) < kept && entry_index[j] == resid_index) begin
-          resid_kept_1 <= 1'b1;
-        end
-      end
-      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-        if (image_valid[j] && image_index[j] == resid_index) begin
-          resid_image_1 <= 1'b1;
-          resid_far_1   <= far_value[j];
-        end
-      end
-    end
-
-    // Estimate at this lag: the retained tap with its bias, or the far tap at its image
-    resid_index_2  <= resid_index_1;
-    resid_raw_re_1 <= resid_raw_re;
-    resid_raw_im_1 <= resid_raw_im;
-    if (resid_kept_1) begin
-      resid_model_re <= sat_tap(32'(ram_re) + 32'(bias_re));
-      resid_model_im <= sat_tap(32'(ram_im) + 32'(bias_im));
-    end else if (resid_image_1) begin
-      resid_model_re <= resid_far_1.re;
-      resid_model_im <= resid_far_1.im;
-    end else begin
-      resid_model_re <= '0;
-      resid_model_im <= '0;
-    end
-
-    resid_index_3    <= resid_index_2;
-    resid_diff_re    <= (CIR_W + 1)'(resid_raw_re_1) - (CIR_W + 1)'(resid_model_re);
-    resid_diff_im    <= (CIR_W + 1)'(resid_raw_im_1) - (CIR_W + 1)'(resid_model_im);
-    resid_model_re_1 <= resid_model_re;
-    resid_model_im_1 <= resid_model_im;
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_BIAS) begin
-      resid_total_re <= '0;
-      resid_total_im <= '0;
-      for (int q = 0; q < SAMPLES; q++) begin
-        resid_sum_re[q] <= '0;
-        resid_sum_im[q] <= '0;
-      end
-    end else if (resid_diff_valid) begin
-      resid_total_re <= resid_total_re + RESID_W'(resid_model_re_1);
-      resid_total_im <= resid_total_im + RESID_W'(resid_model_im_1);
-      for (int q = 0; q < SAMPLES; q++) begin
-        if (chip_window[q]) begin
-          resid_sum_re[q] <= resid_sum_re[q] + RESID_W'(resid_diff_re);
-          resid_sum_im[q] <= resid_sum_im[q] + RESID_W'(resid_diff_im);
-        end
-      end
-    end
-  end
-
-  // Samples u = 2 s + Y, then the mean power of the SAMPLES of them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resid_pick_valid   <= 1'b0;
-      resid_sample_valid <= 1'b0;
-      resid_square_valid <= 1'b0;
-      resid_power_valid  <= 1'b0;
-    end else begin
-      resid_pick_valid   <= (state == ST_RESID_SUM) && (micro < 5'(SAMPLES));
-      resid_sample_valid <= resid_pick_valid;
-      resid_square_valid <= resid_sample_valid;
-      resid_power_valid  <= resid_square_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [RESID_W+1:0] wide_re;
-    logic signed [RESID_W+1:0] wide_im;
-    resid_pick_re <= resid_sum_re[micro[3:0]];
-    resid_pick_im <= resid_sum_im[micro[3:0]];
-    wide_re = ((RESID_W + 2)'(resid_pick_re) <<< 1) + (RESID_W + 2)'(resid_total_re);
-    wide_im = ((RESID_W + 2)'(resid_pick_im) <<< 1) + (RESID_W + 2)'(resid_total_im);
-    resid_sample_re <= sat_tap(32'(wide_re));
-    resid_sample_im <= sat_tap(32'(wide_im));
-    resid_square_re <= 36'(36'(resid_sample_re) * 36'(resid_sample_re));
-    resid_square_im <= 36'(36'(resid_sample_im) * 36'(resid_sample_im));
-    resid_power     <= 37'(resid_square_re) + 37'(resid_square_im);
-    if (state == ST_BIAS) begin
-      resid_energy <= '0;
-    end else if (resid_power_valid) begin
-      resid_energy <= resid_energy + 40'(resid_power);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_RESID_SUM && micro == 5'(SAMPLES + 4)) begin
-      if ((resid_energy >> 12) > 40'(2 ** NOISE_W - 1)) begin
-        resid_noise <= '1;
-      end else if ((resid_energy >> 12) == '0) begin
-        resid_noise <= NOISE_W'(1);
-      end else begin
-        resid_noise <= NOISE_W'(resid_energy >> 12);
-      end
-    end
-  end
 
   // Output pass: one tap per cycle, then the done beat
   logic                 out_read_valid;
@@ -1034,15 +854,6 @@ module hfs_chest_lane
   a_beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_valid && state == ST_WRITE |-> beat_index < length);
-
-  a_last_chip_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   chip_last && chip_ready |-> state == ST_RESID || state == ST_RESID_SUM);
-
-  a_window_primed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   state == ST_RESID && step == '0 && slot == '0
-                   |-> chip_valid && chip_index == chip_prefill_last + 1'b1);
 
   a_taps_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) kept <= limit);

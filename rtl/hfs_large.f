@@ -17,6 +17,7 @@ rtl/hfs_chest_drift.sv
 rtl/hfs_chest_floor.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
+rtl/hfs_chest_resid.sv
 rtl/hfs_chest_scale.sv
 rtl/hfs_chest_far.sv
 rtl/hfs_chest_topn.sv

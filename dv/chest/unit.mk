@@ -1,7 +1,8 @@
 # Channel estimation tests
 CHEST_RTL := rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv rtl/hfs_lfsr.sv rtl/hfs_chipgen.sv \
   rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv rtl/hfs_chest_phasor.sv rtl/hfs_chest_scale.sv \
-  rtl/hfs_chest_far.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv rtl/hfs_chest.sv
+  rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
+  rtl/hfs_chest.sv
 
 $(eval $(call hfs_sim_test,chest_small,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   -GANTENNAS=1 -GTAPS=32 -GDEGREE=8,,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_small,\
