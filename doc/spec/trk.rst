@@ -286,10 +286,33 @@ reading, so it swings by a few hundred hertz with no offset at all. With
 ``narrow_shift = 5`` and ``narrow_after = 4`` the gain drops from 1/2 to 1/64
 after four settled updates, and the word then averages the Doppler of about
 60 heads. The register defaults leave the narrowing and the drift reports
-off (``narrow_shift = 0``, ``drift_enable = 0``). With both on, the top-level
-fading runs at 100 Hz were not yet good enough: seed 221 came within 2 Hz
-after 40 frames, but seed 222 stayed about 60 Hz off, and with the narrowing
-alone the word kept the 40 to 120 Hz that the peak pairs left at lock.
+off (``narrow_shift = 0``, ``drift_enable = 0``). With the narrowing alone
+the word keeps the 40 to 120 Hz that the peak pairs leave at lock. With both
+on (``narrow_shift = 5``, ``narrow_after = 4``) the fading runs improve but
+do not yet meet the 0.25 dB limit:
+
+====================== ============ ========== ===========
+``top_fading`` seed    Doppler      both off   both on
+====================== ============ ========== ===========
+221                    100 Hz       0.895 dB   0.444 dB
+222                    100 Hz       1.310 dB   0.743 dB
+223                    100 Hz       0.864 dB   0.308 dB
+224                    10 Hz                   0.048 dB
+225                    50 Hz                   0.794 dB
+====================== ============ ========== ===========
+
+The "both off" column is the figure before the drift reports existed. The
+"both on" runs used RTL that in addition aligned the timing a second time
+before lock when the first reading was 0.4 symbol or more, a rule that was
+not kept because it cost 3.9 dB in ``top_mer_sco100_t00``. With both on,
+``top_mer`` loses 0.073 dB, ``top_multipath`` 0.063, 0.087 and 0.175 dB and
+``top_cfo`` reads 1.906 Hz rms, as before. ``top_acq``, ``top_large_fade``
+and the rotating and echo tests were not run with both on.
+
+In seed 222 the word stays near 60 Hz for most of the run, because the
+drift phase sums ``z`` over every lag, so noise-only lags and the deep fades
+of a path add large readings. Summing over the lags of the retained taps
+only would remove most of them.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. A timing update counts only when its
