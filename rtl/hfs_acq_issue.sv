@@ -271,9 +271,12 @@ module hfs_acq_issue
           req_next.lag_first = echo_lag_first;
           req_next.lags      = echo_lags;
         end
+        // A scan request waits behind every alias window, even one whose place is still
+        // settling, because the mux above would offer that window at a stale place.
         req_next_valid = (issue_track || (!alias_pending && issue_cir)
             || (alias_pending && alias_ready && (pick_early || pick_head || pick_late))
-            || (echo_scan_valid && (issue_mode == ISSUE_HEAD))) && !state_change && tbl_valid;
+            || (!alias_pending && echo_scan_valid && (issue_mode == ISSUE_HEAD))) && !state_change
+            && tbl_valid;
       end
       default: begin
       end
@@ -433,6 +436,11 @@ module hfs_acq_issue
       corr_req
   ))
   else $error("hfs_acq request changed while waiting");
+
+  a_alias_place_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_next_valid && (issue_mode == ISSUE_HEAD) && !issue_track && alias_pending |-> alias_ready)
+  else $error("hfs_acq alias window offered before its place was settled");
 `endif
 
 endmodule

@@ -146,7 +146,6 @@ module hfs_regs
     set.acq.mode.post_len = AMBLE_W'(83);
     set.acq.phase_count   = PHASE_COUNT_W'(1);
     set.acq.alias_exit    = 4'd4;
-    set.trk.narrow_shift  = 5'd5;
     set.trk.narrow_after  = 4'd4;
     return set;
   endfunction
@@ -278,6 +277,7 @@ module hfs_regs
       ADDR_TRK_NARROW: begin
         word[4:0]  = set.trk.narrow_shift;
         word[11:8] = set.trk.narrow_after;
+        word[16]   = set.trk.drift_enable;
       end
       ADDR_CHEST_CTRL: begin
         word[3:0]   = set.chest.avg_shift;
@@ -393,6 +393,7 @@ module hfs_regs
       ADDR_TRK_NARROW: begin
         next.trk.narrow_shift = word[4:0];
         next.trk.narrow_after = word[11:8];
+        next.trk.drift_enable = word[16];
       end
       ADDR_CHEST_CTRL: begin
         next.chest.avg_shift  = word[3:0];

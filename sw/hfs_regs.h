@@ -389,13 +389,15 @@
 #define HFS_TRK_APPLY_OFFSET_SHIFT 0u
 #define HFS_TRK_APPLY_OFFSET_MASK 0x000003FFu
 
-/* Carrier loop narrowing once the locked loop has settled. */
+/* Narrowing of the locked carrier loop and the choice of its measurement. */
 #define HFS_TRK_NARROW_OFFSET 0x02CCu
-#define HFS_TRK_NARROW_RESET 0x00000405u
+#define HFS_TRK_NARROW_RESET 0x00000400u
 #define HFS_TRK_NARROW_SHIFT_SHIFT 0u
 #define HFS_TRK_NARROW_SHIFT_MASK 0x0000001Fu
 #define HFS_TRK_NARROW_AFTER_SHIFT 8u
 #define HFS_TRK_NARROW_AFTER_MASK 0x00000F00u
+#define HFS_TRK_NARROW_DRIFT_SHIFT 16u
+#define HFS_TRK_NARROW_DRIFT_MASK 0x00010000u
 
 /* CIR averaging, threshold and retained taps. */
 #define HFS_CHEST_CTRL_OFFSET 0x0300u

@@ -357,7 +357,8 @@ is left out because its peak may be the first head back, which the next window
 pairs. Only a timeout after heads were heard goes to coarse stage 1. Without
 this rule the timeout of ``top_fade_all`` fell just before the signal came
 back, and the coarse window that straddled the return measured corrections of
--145 and +366 kHz, so neither seed relocked within 12 frames. A pending wrap
+-145 and +366 kHz, so neither seed relocked within 12 frames. With it both
+seeds relock at frame 30.36, 2.8 frames after the signal returns. A pending wrap
 candidate is dropped on lock for the same reason, since a wrap step would move
 the held word by 756 kHz.
 
@@ -393,8 +394,8 @@ The head reads an alias when ``xr <= 0``, or else when
   512 (|xi| >> n) F > 804 (xr >> n) S
 
 where ``S`` is the span of the side used and ``n`` is the smallest shift that
-leaves both ``|xi| >> n`` and ``xr >> n`` below 2^16. The phase of ``x`` is
-``pi f T S`` for a residual ``f``, and 804/256 stands for pi, so the test
+leaves both ``|xi| >> n`` and ``xr >> n`` below 2^16. The phase of
+``x = xr + j xi`` is ``pi f T S`` for a residual ``f``, and 804/256 stands for pi, so the test
 compares the tangent of that phase with the phase of half a frame rate,
 ``pi S / (2 F)``. The tangent puts the threshold slightly below half the frame
 rate, by 3% at the longest span of FH945. When ``alias_exit`` heads in a row
