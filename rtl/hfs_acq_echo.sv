@@ -235,6 +235,25 @@ module hfs_acq_echo
   logic                        power_floor;
   logic                        power_adapt;
 
+  // The beats are registered once ahead of the metric, because its squarer
+  // started at the input port and left hfs_acq under the setup margin we keep
+  logic                        beat_valid_q;
+  RSP_T                        beat_rsp_q;
+  hfs_acc_t [CFG.antennas-1:0] beat_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= rank_beat && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_rsp_q   <= rsp;
+    beat_value_q <= rsp_value;
+  end
+
   hfs_acq_metric #(
       .CFG  (CFG),
       .RSP_T(RSP_T)
@@ -248,9 +267,9 @@ module hfs_acq_echo
       .path_ratio    (cfg.path_thr),
       .path_level    (level),
       .peak_level    ('0),
-      .in_valid      (rank_beat),
-      .in_rsp        (rsp),
-      .in_value      (rsp_value),
+      .in_valid      (beat_valid_q),
+      .in_rsp        (beat_rsp_q),
+      .in_value      (beat_value_q),
       .out_valid     (power_valid),
       .out_rsp       (power_rsp),
       .out_value     (power_value),
