@@ -1,37 +1,44 @@
 Formal proofs
 =============
 
-We check four groups of properties with SymbiYosys: the asynchronous FIFO
+We check five groups of properties with SymbiYosys: the asynchronous FIFO
 keeps its words in order without loss or duplication, its flush handshake
 never lets an old word through, every buffer of ``hfs_sched`` has one owner
-whose port alone reaches the RAM, and an FFT request of the scheduler waits a
-bounded number of cycles. Three are full proofs and the flush check is
-bounded. Each proof has its own wrapper in ``dv/formal``, which instantiates
-the RTL unchanged, models the neighbours as free inputs under stated
-assumptions, and checks immediate assertions. The RTL is read
+whose port alone reaches the RAM, an FFT request of the scheduler waits a
+bounded number of cycles, and a phase-table commit reports an entry error
+exactly when the base or an entry below the count (at most the 256 that
+exist) is zero or too wide for the degree. Every check is a full proof. Each
+unit has one wrapper in ``dv/formal``, and the two scheduler proofs share
+``fv_sched``, whose ``WAIT`` parameter selects the FFT-wait properties. A
+wrapper instantiates the RTL unchanged, models the neighbours as free inputs
+under stated assumptions, and checks immediate assertions. The RTL is read
 with ``SYNTHESIS`` defined, so its own concurrent assertions are left to
 simulation.
 
 ``make formal`` runs every proof into ``build/formal/<proof>`` and fails when a
-proof fails, stays undecided or does not build. The three full proofs take
-seconds and also run in ``make test`` as ``formal_fifo_order``,
-``formal_sched_own`` and ``formal_sched_wait``. The flush check takes about
-13 minutes and runs only in ``make formal``.
+proof fails, stays undecided or does not build. All but the break-mark check
+take seconds to a minute and also run in ``make test`` as
+``formal_fifo_order``, ``formal_fifo_flush``, ``formal_sched_own``,
+``formal_sched_wait`` and ``formal_regs_entry``. The break-mark check
+(``fifo_mark``) takes about 10 minutes and runs only in ``make formal``.
 
-========== ================== ============================== ======== =========
-proof      unit               mode                           depth    time
-========== ================== ============================== ======== =========
-fifo_order ``hfs_async_fifo`` k-induction (``smtbmc yices``) 16 steps 2 s
-fifo_flush ``hfs_async_fifo`` bounded (``smtbmc yices``)     58 steps 13 min
-sched_own  ``hfs_sched``      k-induction (``smtbmc yices``) 4 steps  7 s
-sched_wait ``hfs_sched``      k-induction (``smtbmc yices``) 4 steps  3 s
-========== ================== ============================== ======== =========
+========== =================== ============================== ======== =========
+proof      unit                mode                           depth    time
+========== =================== ============================== ======== =========
+fifo_order ``hfs_async_fifo``  k-induction (``smtbmc yices``) 16 steps 2 s
+fifo_flush ``hfs_async_fifo``  PDR (``abc pdr``)              none     40 s
+fifo_mark  ``hfs_async_fifo``  PDR (``abc pdr``), break mark  none     10 min
+sched_own  ``hfs_sched``       k-induction (``smtbmc yices``) 4 steps  10 s
+sched_wait ``hfs_sched``       k-induction (``smtbmc yices``) 4 steps  5 s
+regs_entry ``hfs_regs_commit`` k-induction (``smtbmc yices``) 2 steps  74 s
+========== =================== ============================== ======== =========
 
-Times are wall-clock on the project machine. A k-induction depth
+Times are wall-clock on the project machine, measured while it carried other
+heavy jobs, so they are high. A k-induction depth
 is the length of the base case and of the induction step, and the proof holds
 for every length of run. In the FIFO proofs one step is one instant at which
-either clock, or both, may change, so 58 steps hold at most 29 rising edges
-of each clock.
+either clock, or both, may change. PDR proves a property for every length of
+run without a depth.
 
 Asynchronous FIFO
 -----------------
@@ -66,27 +73,26 @@ handshake step by step. They are proved along with the properties.
 Flush handshake
 ~~~~~~~~~~~~~~~
 
-Here either side may be reset at any time after the start. The wrapper tags
-every word with the number of times the write side has entered W_FLUSH before
-writing it. In every read clock cycle in which the read side sees the flush
-request, it takes the present count as its floor. The properties are:
+Here either side may be reset at any time after the start. Nothing is
+counted, so nothing can wrap. The solver picks one write-side clear (a free
+input marks it), and every word written before that clear carries a
+``before_mark`` bit. The properties are:
 
 * no word is written while ``wflush`` is high;
 * ``rvalid`` is low while the read side is in reset, has the flush request
   in view, or has not yet returned to running;
-* a popped word never carries a tag below the floor, so no word from before a
-  flush is read after the read side has seen that flush;
+* once the read side has seen a flush request after the marked clear, no
+  word with ``before_mark`` set is popped, so no word from before a flush is
+  read after the read side has seen that flush;
 * ``rbrk`` is high exactly on the first word popped after the read side was
-  last in reset or in a flush.
+  last in reset or in a flush (``fifo_mark``, the same harness with
+  ``FV_BREAK_MARK`` defined).
 
-The check is bounded at 58 steps from reset. Cover statements show that a
-word written after a second write-side flush, and a word popped after the
-read side has seen a second flush request, are both reached at step 41. The
-shortest failure of the old-word property that we found (a write side that
-keeps its pointer through a flush) appears at step 56, which sets the depth.
-PDR (``abc pdr``) did not close it in 15 minutes, and any count kept modulo a
-power of two can be outrun, because a write reset can repeat any number of
-times while the read clock stands still.
+PDR closes the first three properties in about 40 seconds and the break mark
+in about 10 minutes, at frames 48 and 57. ``fifo_mark.sby`` also keeps a
+bounded task at 58 steps from reset, the depth at which the shortest failure
+of the old-word property we found (a write side that keeps its pointer
+through a flush) appears.
 
 A write reset that lands while the read side still holds the acknowledge of
 an earlier flush completes on that acknowledge, so the read side never sees
@@ -170,6 +176,18 @@ state, keep one frame in processing in the slot of its own parity, and match
 the channel load and the output fetch to their sequencer steps. They are
 proved along with the properties.
 
+Table commits
+-------------
+
+The proof takes ``hfs_regs_commit`` with its RAMs cut out and starts from any
+state rather than from reset, because staging writes reach every pattern of
+the bank flags and a full table takes 256 steps from reset. The property is
+that the ``err_entry`` bit of the commit status, one cycle after the check
+state, equals the entry rule above over the candidate bank's flags. Its twin
+``a_commit_entry_rule`` (``dv/formal/hfs_regs_commit_sva.sv``) is bound into
+``hfs_regs_commit`` in the register testbench and runs in
+``formal_sva_regs`` over 44 commits, one of them with 257 entries.
+
 Simulation twins
 ----------------
 
@@ -195,6 +213,7 @@ claimant's port at RAM   ``a_store_owner_port``,                 same
 read data routing        ``a_pnr_rdata``, ``a_fft_rdata``,       same
                          ``a_eq_y_rdata``, ``a_eq_h_rdata``
 FFT wait                 ``a_fft_req_idle``, ``a_fft_req_held``  same
+table commit entry rule  ``a_commit_entry_rule``                 ``formal_sva_regs``
 ======================== ======================================= ===========================
 
 The FFT wait twin checks the scheduler's share of the bound (no request while
@@ -226,6 +245,7 @@ FIFO writes in flush        ``push`` ignores the flush                    fails 
 FIFO valid in flush         ``rrun`` ignores the flush request            fails at step 36
 FIFO break after flush      break mark never stored                       fails at step 36
 FIFO old words              write pointer kept through a flush            fails at step 56 (break check off)
+entry rule                  loop reads entry 256                          proof fails at step 1
 one claimant per buffer     writer may take a store a job holds           proof fails (slot lemma), twin fires
 one claimant per buffer     equalizer started while the output is fetched proof fails (fetch lemma), twin fires
 claimant's port at RAM      antenna 1 store takes antenna 0's port        proof fails on the property
@@ -234,7 +254,10 @@ FFT wait                    request raised before the response            proof 
                                                                           fire
 =========================== ============================================= ====================================
 
-The two routing faults pass the unit testbench, because its equalizer reads
+Verilator masks the index of the out-of-range entry read to 8 bits, so the
+read returns entry 0 again and no simulation shows that fault. The formal
+tools treat the read as unknown, which is why the entry-rule fault is caught
+by the proof and not by a test. The two routing faults pass the unit testbench, because its equalizer reads
 both antennas at the same address and issues no read in its response cycle.
 
 What is not proved
@@ -243,6 +266,7 @@ What is not proved
 * The FIFO at its built depth of 16 and with metastable synchronizer flops.
 * That a flush handshake completes, and the order of words across two flushes
   beyond the rule that no old word returns.
+* The derived tables and the LFSR walk of a table commit.
 * The scheduler's data path, the tap store contents, the drop and discard
   policy, the frame indices on the output stream and its backpressure rules.
 * The time from a frame becoming ready to its transforms, and the time a job
