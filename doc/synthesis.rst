@@ -122,8 +122,9 @@ netlist stops the run.
 
 The top's own synthesis takes about 20 seconds. The units themselves took
 from about 4 to 56 minutes each on this machine under load (``hfs_chest`` the
-longest), and ``hfs_corr`` and ``hfs_regs`` were still being synthesized when
-this page was written, so the whole block has not been timed yet.
+longest). The first timing run of the linked block was still reading the unit
+netlists when this page was written, so the whole block has not been timed
+yet.
 
 Results before placement
 ------------------------
@@ -135,21 +136,21 @@ RTL of that unit is the same). Setup and hold are given at the slow corner
 Cells include the macros, and area is the standard-cell and macro area. No
 endpoint has negative slack in any unit that ran.
 
-========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
-unit      cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops  macros
-========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
-hfs_fe    17,567  2,275      1364.4   1604.3   30.8    67.2    1 (400 bits)    none
-hfs_rsmp  161,201 21,523     678.2    873.6    30.8    33.2    23 (6,128 bits) none
-hfs_corr  not run
-hfs_acq   49,829  6,847      226.8    690.0    34.6    33.2    9 (2,100 bits)  none
-hfs_trk   36,874  5,030      436.7    1159.5   30.8    42.3    3 (2,560 bits)  none
-hfs_chest 156,817 26,487     672.7    1027.4   17.1    34.7    none            2 x fakeram7_2048x39
-hfs_pnr   21,921  2,648      787.6    1327.0   30.8    34.7    none            none
-hfs_fft   64,217  9,138      968.5    1518.3   30.8    62.7    none            none
-hfs_eq    60,820  7,715      548.2    1213.5   30.8    34.7    none            none
-hfs_sched 27,506  61,357     1074.0   1351.7   2.1     2.1     1 (296 bits)    6 x fakeram7_2048x39, 76 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
-hfs_regs  not run
-========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
+========= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
+unit      cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops   macros
+========= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
+hfs_fe    17,567  2,275      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
+hfs_rsmp  161,201 21,523     678.2    873.6    30.8    33.2    23 (6,128 bits)  none
+hfs_corr  178,680 35,381     814.2    1436.3   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
+hfs_acq   49,829  6,847      226.8    690.0    34.6    33.2    9 (2,100 bits)   none
+hfs_trk   36,874  5,030      436.7    1159.5   30.8    42.3    3 (2,560 bits)   none
+hfs_chest 156,817 26,487     672.7    1027.4   17.1    34.7    none             2 x fakeram7_2048x39
+hfs_pnr   21,921  2,648      787.6    1327.0   30.8    34.7    none             none
+hfs_fft   64,217  9,138      968.5    1518.3   30.8    62.7    none             none
+hfs_eq    60,820  7,715      548.2    1213.5   30.8    34.7    none             none
+hfs_sched 27,506  61,357     1074.0   1351.7   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 76 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
+hfs_regs  69,598  11,772     530.7    1209.3   1.4     44.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
+========= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
 
 The worst setup path at WC runs between these points (flop names without the
 cell suffix):
@@ -159,6 +160,7 @@ unit      startpoint                                                           e
 ========= ==================================================================== ================================
 hfs_fe    u_fifo.rbin[1]                                                       fifo_rdata[24]
 hfs_rsmp  u_mf.acc_q[229]                                                      u_mf.acc_q[263]
+hfs_corr  lane_energy[0]                                                       u_lanes.shadow_energy[964]
 hfs_acq   corr_value[35]                                                       u_echo.u_metric.square_im[0][30]
 hfs_trk   tnco_nominal[0]                                                      tnco_upd[94]
 hfs_chest g_lane[0].u_lane.u_topn.entry_valid[2]                               cir_done[8]
@@ -166,6 +168,7 @@ hfs_pnr   start_pass                                                           m
 hfs_fft   u_kernel7.s17_3[31]                                                  u_kernel7.p8_4[34]
 hfs_eq    cfg[3]                                                               u_mer.level_value[73]
 hfs_sched u_taps.u_taps.g_macro.g_row[3].g_col[0].g_128x64.u_ram/rdata_out[36] tap_rd_data[46]
+hfs_regs  paddr[6]                                                             shadow_q[1456]
 ========= ==================================================================== ================================
 
 ``hfs_acq`` keeps 226.8 ps, below the 300 ps we keep before placement for
@@ -176,10 +179,13 @@ of logic with no register on the way. The scan has since registered its beats
 ahead of the metric, which was not synthesized again. At the top level the
 port is driven by ``hfs_corr`` instead of the 30% budget (see below).
 
-The hold slack of 2.1 ps in ``hfs_sched`` is an input port that drives the
-write address of a tap-store macro directly, against the macro's hold time,
-and in ``hfs_chest`` (17.1 ps) a flop drives the enable of a CIR-average
-macro. Both are left to the hold repair of the layout. Every endpoint of a
+The small hold slacks all end on a macro pin, against the macro's hold time.
+In ``hfs_corr`` (2.1 ps) the input port ``sym`` drives the write data of a
+sample-ring macro directly, in ``hfs_sched`` (2.1 ps) the port ``tap`` drives
+the write address of a tap-store macro, in ``hfs_regs`` (1.4 ps) a flop of the
+commit walk drives the write data of a reader-table macro, and in
+``hfs_chest`` (17.1 ps) a flop drives the enable of a CIR-average macro. They
+are left to the hold repair of the layout. Every endpoint of a
 clock domain crossing in ``hfs_fe`` (135 endpoints) falls into one of the
 three kinds above: 20 synchronizer chains, 90 handshake registers and 25 FIFO
 read bits.
@@ -215,8 +221,9 @@ hfs_rsmp   161,201   17,394 flops: u_mf 10,373, u_farrow 1,873, u_aa 1,360, own 
                      717
 hfs_chest  156,817   10,434 flops: g_lane[0].u_lane 4,636, g_lane[1].u_lane 4,578,
                      g_lane[1].u_far 439, g_lane[0].u_far 436, own logic 345
-hfs_corr   not run   not synthesized in this run
-hfs_regs   not run   not synthesized in this run
+hfs_corr   178,680   18,171 flops: u_lanes 12,373, g_ring[0].u_delay 2,080,
+                     g_ring[1].u_delay 2,080, own logic 1,620, u_gen_a 9, u_gen_b 9
+hfs_regs   69,598    12,723 flops: u_commit 6,289, own logic 3,399, u_snap 3,035
 hfs_fft    64,217    7,603 flops: u_kernel7 3,066, u_kernel5 1,651, own logic 918,
                      u_twiddle 766, u_kernel3 549, u_kernel4 250, u_cmul 210, u_scale 114,
                      u_bound 79
@@ -232,26 +239,36 @@ The layout of ``hfs_fe`` (RTL of c2dc4a7, before the FIFO read-port change)
 ran on the stock configuration with the core utilization at 40% and the
 placement density at 0.60. The floorplan inserted 1,059 TIEHI cells, one for
 the set pin of each of the 1,057 flops with an asynchronous reset, because
-ASAP7 has only a set-and-reset flop. After global routing the flow's own report gave these
-figures (worst over both corners, global-route parasitics):
+ASAP7 has only a set-and-reset flop. After global routing the flow's own
+report gave these figures (worst over both corners, global-route parasitics):
 
-===================================== ==============
-figure                                after global routing
-===================================== ==============
-setup slack                           1,027.9 ps
-hold slack                            21.0 ps
-hold buffers inserted at CTS          51
-instances                             19,139
-standard-cell area                    2,360 um2
-utilization                           41.9%
-power                                 2.28 mW
-===================================== ==============
+============================ ====================
+figure                       after global routing
+============================ ====================
+setup slack                  1,027.9 ps
+hold slack                   21.0 ps
+hold buffers inserted at CTS 51
+instances                    19,139
+standard-cell area           2,360 um2
+utilization                  41.9%
+power                        2.28 mW
+============================ ====================
 
-Detailed routing had brought the violations down from 3,211 after its first
-pass to 178 after the second when this page was written, and the route had
-not ended, so no figure after routing (per-corner slack with extracted
-parasitics, DRC count, unrouted nets) exists yet for any unit. The routed
-figures come from ``make pnr-hfs_fe`` and ``make pnr-summary``.
+Detailed routing took five passes (3,211 violations after the first, 0 after
+the fifth). The routed unit, timed by ``dv/synth/pnr_sta.tcl`` and collected
+by ``dv/synth/pnr_summary.py`` (slack in ps, power in mW):
+
+========= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+unit      setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
+                                                                (um2)                  WC    BC
+========= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+hfs_fe    1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
+========= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+
+It has no macros and no unconstrained endpoint, and every net is routed. The
+first version of the timing script crashed openroad right after its first
+report, where it queried the worst paths with ``find_timing_paths``, so the
+script now reads the slack back from its own reports.
 
 Gate-level reset check
 ----------------------
@@ -275,31 +292,33 @@ a netlist left from older RTL must be removed (or the unit synthesized again)
 before the check.
 
 The netlists are those of the large build at commit 89ef941 (the front end,
-the equalizer and the tracking loops are the same in both builds), and each
-test replays the stretch given below:
+the equalizer and the tracking loops are the same in both builds). Each test
+replays the stretch given below, and cycles counts the checked clock edges:
 
-========= ================================================ ============= ==========================================
-test      stimulus                                         cycles        result
-========= ================================================ ============= ==========================================
-gate-fe   ``fe_bittrue``, first 40 us, both clocks         16,270        pass, every output known and equal
-gate-eq   ``eq_large``, first 60 ns (a stretch set too      25            fail, ``out_word`` unknown in every cycle
-          short in the first run)
-gate-sched ``sched_own``, first 100 us                     9,995         fail, ``m_axis_tdata``, ``m_axis_tuser``
-                                                                         and ``fft_scr_rdata`` unknown in every
-                                                                         cycle
-gate-trk  ``corr_vectors_two`` traffic, first 200 us       not finished  stopped to free the machine
-========= ================================================ ============= ==========================================
+========== ================================== ======= ========================================
+test       stimulus                           cycles  result
+========== ================================== ======= ========================================
+gate-fe    ``fe_bittrue``, first 40 us        16,270  pass
+gate-eq    ``eq_large``, first 60 ns          25      fail, ``out_word`` unknown
+gate-sched ``sched_own``, first 100 us        9,995   fail, ``m_axis_tdata``, ``m_axis_tuser``
+                                                      and ``fft_scr_rdata`` unknown
+gate-trk   ``corr_vectors_two``, first 200 us none    stopped before the end
+========== ================================== ======= ========================================
 
-The check found three kinds of flop that reach an output before they are
-written. The read port of ``hfs_async_fifo`` showed the unreset array on
-``fifo_rdata`` for 287 cycles after reset, and the last stage of the
-equalizer pipeline showed unknown bits on ``out_word``. Both ports now read
-zero while their valid is low (commits 89ef941 and e019d7c), and ``gate-fe``
-passes on the front end's new netlist. The equalizer's new netlist was not
-checked again. In ``hfs_sched`` the output stage registers reach
-``m_axis_tdata`` and ``m_axis_tuser`` while TVALID is low, and the scratch
-macro's read data reaches ``fft_scr_rdata`` before its first read. Neither
-is fixed yet.
+The equalizer run replayed only 30 cycles, because its stretch was first set
+in the wrong time unit. The target now replays 30,000 cycles, which has not
+been run.
+
+The check found flops without reset that reach an output in three units. The
+read port of ``hfs_async_fifo`` showed the unreset array on ``fifo_rdata`` for
+287 cycles after reset, and the last stage of the equalizer pipeline showed
+unknown bits on ``out_word`` (every checked cycle of the short run). Both
+ports now read zero while their valid is low (commits 89ef941 and e019d7c).
+``gate-fe`` passes on the front end's new netlist, and the equalizer was not
+checked again after its change. In ``hfs_sched`` the output stage registers
+reach ``m_axis_tdata`` and ``m_axis_tuser`` while TVALID is low, and the
+scratch macro's read data reaches ``fft_scr_rdata`` before its first read.
+Neither is fixed yet.
 
 What was not run
 ----------------
@@ -308,13 +327,13 @@ All figures here come from the large build. The small build was not
 synthesized or timed in this run, neither unit by unit nor as a whole block.
 No unit of the small build was laid out.
 
-Of the layouts only ``hfs_fe`` was started, and it had not finished routing. ``hfs_sched``,
-``hfs_pnr`` and ``hfs_trk`` were queued behind it and not reached, so the hold
+Of the layouts only ``hfs_fe`` was completed. ``hfs_sched`` had just
+started, and ``hfs_pnr`` and ``hfs_trk`` were queued behind it, so the hold
 slack of 1.4 to 2.1 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` (an input port or a flop driving a macro pin directly) has not
 been seen after routing. None of the sub-unit layouts was run, and the sub-unit
 cell counts were not measured.
 
-The gate-level check of ``hfs_trk`` was stopped before it ended, and those of
-the equalizer's and the front end's netlists after their fixes were not all
-repeated (see above). No top-level test was run on a netlist.
+The gate-level check of ``hfs_trk`` was stopped before it ended, the
+equalizer's was not run over its full stretch, and no unit beyond the four
+above was checked. No top-level test was run on a netlist.

@@ -20,7 +20,9 @@ proc pin_name {pin} {
 
 check_setup -verbose > $report_dir/check_setup.rpt
 
-# Recovery and removal of the now buffered resets are timed with the data pins
+# Recovery and removal of the now buffered resets are timed with the data pins.
+# The slack is read back from the reports, because find_timing_paths crashes
+# openroad on a routed design with parasitics.
 set results [open $report_dir/pnr_timing.txt w]
 puts $results "unit $::env(DESIGN_NAME)"
 foreach scene {WC BC} {
@@ -28,22 +30,12 @@ foreach scene {WC BC} {
   foreach {check delay} {setup max hold min} {
     report_checks -path_delay $delay -scenes $scene -group_path_count 10 -sort_by_slack \
       -fields {fanout capacitance slew} -digits 1 > $report_dir/${check}_$corner.rpt
-    set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
-      -sort_by_slack]
-    if {[llength $paths] == 0} {
-      puts $results "${check}_${corner}_slack none"
-      continue
-    }
-    set path [lindex $paths 0]
-    set failing [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 100000 \
-      -endpoint_path_count 1 -slack_max -0.0001]
-    puts $results "${check}_${corner}_slack [format %.1f [get_property $path slack]]"
-    puts $results "${check}_${corner}_start [pin_name [get_property $path startpoint]]"
-    puts $results "${check}_${corner}_end [pin_name [get_property $path endpoint]]"
-    puts $results "${check}_${corner}_violations [llength $failing]"
+    report_checks -path_delay $delay -scenes $scene -group_path_count 100000 \
+      -endpoint_path_count 1 -slack_max 0 -format end > $report_dir/${check}_violations_$corner.rpt
   }
   report_power -scene $scene > $report_dir/power_$corner.rpt
 }
+
 # Signal nets with more than one pin and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

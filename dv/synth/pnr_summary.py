@@ -23,6 +23,27 @@ def read_fields(path):
     return fields
 
 
+def read_check(folder, check):
+    """Worst slack, its end points and the failing endpoints of one check at one corner."""
+    report = folder / f"{check}.rpt"
+    violations = folder / f"{check.replace('_', '_violations_')}.rpt"
+    for path in (report, violations):
+        if not path.is_file():
+            raise ValueError(f"{path} is missing")
+    text = report.read_text()
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", text, re.MULTILINE)
+    start = re.search(r"^Startpoint: (\S+)", text, re.MULTILINE)
+    end = re.search(r"^Endpoint: (\S+)", text, re.MULTILINE)
+    if not slack:
+        return {f"{check}_slack": "none"}
+    return {
+        f"{check}_slack": slack.group(1),
+        f"{check}_start": start.group(1) if start else "-",
+        f"{check}_end": end.group(1) if end else "-",
+        f"{check}_violations": str(violations.read_text().count("(VIOLATED)")),
+    }
+
+
 def read_metric(path, key):
     metrics = json.loads(path.read_text())
     if key not in metrics:
@@ -50,8 +71,7 @@ def unit_result(root, unit):
             raise ValueError(f"{path} is missing")
     fields = read_fields(timing)
     for check in CHECKS:
-        if f"{check}_slack" not in fields:
-            raise ValueError(f"{timing}: no {check} slack")
+        fields.update(read_check(root / unit, check))
     report = logs / "6_report.json"
     fields["drc"] = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     fields["cells"] = int(read_metric(report, "finish__design__instance__count__stdcell"))
