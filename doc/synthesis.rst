@@ -120,11 +120,32 @@ build become one box). OpenSTA then reads the unit netlists from
 constraint file. A unit without a netlist is synthesized first, and a missing
 netlist stops the run.
 
-The top's own synthesis takes about 20 seconds. The units themselves took
-from about 4 to 56 minutes each on this machine under load (``hfs_chest`` the
-longest). The first timing run of the linked block was still reading the unit
-netlists when this page was written, so the whole block has not been timed
-yet.
+``make synth-hfs_top`` took 4 minutes 53 seconds on this machine with the
+unit netlists in place (about 20 seconds of it the top's own synthesis),
+while the units themselves took from about 4 to 56 minutes each under load
+(``hfs_chest`` the longest). On the large build at commit 89ef941 it gave:
+
+================================ ==========================================
+figure                           whole block, large build
+================================ ==========================================
+cells                            862,625
+area                             192,453 um2
+macros                           12 x fakeram7_2048x39, 80 x fakeram7_256x32,
+                                 30 x fakeram7_128x64, 6 x fakeregfile_128x64
+setup slack WC, BC               530.7 ps, 1,209.3 ps
+hold slack BC, WC                1.4 ps, 54.9 ps
+failing endpoints                0
+unconstrained endpoints          0
+clock domain crossings           749 (40 sync, 180 handshake, 529 fifo)
+unexpected crossings             0
+================================ ==========================================
+
+The worst setup path runs from the port ``paddr[6]`` to
+``u_regs/shadow_q[1456]``, the same path as in ``hfs_regs`` alone, and the
+worst hold path is the reader-table write data of ``hfs_regs``. No path
+between units comes close to these, so the 30% port budgets of the unit runs
+were conservative. The squarer path of ``hfs_acq`` from ``corr_value`` does
+not appear among the 20 worst setup paths of the block.
 
 Results before placement
 ------------------------
@@ -324,7 +345,8 @@ What was not run
 ----------------
 
 All figures here come from the large build. The small build was not
-synthesized or timed in this run, neither unit by unit nor as a whole block.
+synthesized or timed in this run, neither unit by unit nor as a whole block,
+and the whole-block figures above are for the large build only.
 No unit of the small build was laid out.
 
 Of the layouts only ``hfs_fe`` was completed. ``hfs_sched`` had just
