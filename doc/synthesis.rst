@@ -144,8 +144,8 @@ The worst setup path runs from the port ``paddr[6]`` to
 ``u_regs/shadow_q[1456]``, the same path as in ``hfs_regs`` alone, and the
 worst hold path is the reader-table write data of ``hfs_regs``. Every path
 between units therefore keeps at least 530.7 ps at WC, including the squarer
-path of ``hfs_acq``, which starts in a register of ``hfs_corr`` instead of
-behind a 30% port budget.
+path of ``hfs_acq`` from ``corr_value``, which the unit run times behind a
+30% port budget.
 
 Results before placement
 ------------------------
