@@ -58,19 +58,19 @@ FE_GATE_SOURCES := rtl/hfs_pkg.sv rtl/hfs_sync.sv rtl/hfs_rst_sync.sv rtl/hfs_hs
 $(eval $(call hfs_gate_test,fe,hfs_fe,large,$(FE_GATE_SOURCES),,+scenario=bittrue,,\
   tb_hfs_fe.dut,clk core_clk,rst_n core_rst_n,40000000))
 
-# Equalizer, two antennas, the first jobs of the unit test
+# Equalizer, two antennas, the first 30,000 cycles of the unit test
 $(eval $(call hfs_gate_test,eq,hfs_eq,large,$$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=2,,,\
-  tb_eq.dut,clk,rst_n,60000))
+  tb_eq.dut,clk,rst_n,60000000))
 
-# Scheduler, two antennas, random job timing and backpressure, first 100 us
+# Scheduler, two antennas, random job timing and backpressure, first 10,000 cycles
 $(eval $(call hfs_gate_test,sched,hfs_sched,large,$$(SCHED_SOURCES),,\
   +test=own +frames=8 +seed=11,,sched_tb.dut,clk,rst_n,100000000))
 
-# Tracking loops on generated frames for two antennas, from reset through the coarse stages
+# Tracking loops on generated frames for two antennas, the first 100,000 cycles
 $(eval $(call hfs_gate_test,trk,hfs_trk,large,$$(SYNC_SOURCES),+define+SYNC_TWO_ANTENNAS,\
   +mode=acquire +frames=12,$$(call sync_gen,gate/trk,--frames 13 --seed 31 --snr 20 \
   --cfo 20000 --sco 50 --antennas 2),\
-  tb_sync.u_trk,clk,rst_n,1200000,$(BUILD)/model/hfs_gen))
+  tb_sync.u_trk,clk,rst_n,200000000,$(BUILD)/model/hfs_gen))
 
 .PHONY: gate
 gate:
