@@ -186,6 +186,9 @@ bind hfs_chest top_chest_probe #(
     .tap           (tap),
     .cir_done_valid(cir_done_valid),
     .cir_done      (cir_done),
+    .pn_taps       (pn_taps),
+    .cir_req_valid (cir_req_valid),
+    .cir_req_state (cir_req_state),
     .busy          (busy)
 );
 

@@ -933,6 +933,9 @@ module top_chest_probe
     input hfs_tap_beat_t                       tap,
     input logic                                cir_done_valid,
     input hfs_cir_done_t                       cir_done,
+    input logic             [  PN_MAX_DEG-1:0] pn_taps,
+    input logic                                cir_req_valid,
+    input logic             [  PN_MAX_DEG-1:0] cir_req_state,
     input logic                                busy
 );
 
@@ -943,6 +946,8 @@ module top_chest_probe
   int                               beat_file;
   int                               out_file;
   int                               far_file;
+  int                               chips_file;
+  logic           [ PN_MAX_DEG-1:0] chips_state;
   int                               seq;
   int                               out_seq;
   logic                             in_pass;
@@ -966,10 +971,12 @@ module top_chest_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      pass_file = $fopen("chest/chest_pass.txt", "w");
-      beat_file = $fopen("chest/chest_beats.txt", "w");
-      out_file  = $fopen("chest/chest_out.txt", "w");
-      far_file  = $fopen("chest/chest_far.txt", "w");
+      pass_file  = $fopen("chest/chest_pass.txt", "w");
+      beat_file  = $fopen("chest/chest_beats.txt", "w");
+      out_file   = $fopen("chest/chest_out.txt", "w");
+      far_file   = $fopen("chest/chest_far.txt", "w");
+      chips_file = $fopen("chest/chest_chips.txt", "w");
+      $fwrite(chips_file, "# seq taps state\n");
       $fwrite(pass_file, "# seq frame degree pre post margin avg_shift thr_factor taps move");
       $fwrite(pass_file, " discard long_echo antennas cir_taps span_echo");
       for (int j = 0; j < ECHO_FAR_SLOTS; j++) $fwrite(pass_file, " valid%0d delay%0d", j, j);
@@ -1004,7 +1011,11 @@ module top_chest_probe
       discard_open  = 1'b0;
       discard_late  = 1'b0;
       mode          = '0;
+      chips_state   = '0;
     end else if (enabled) begin
+      // Chip state of the CIR request behind the next pass, as the unit takes it
+      if (cir_req_valid) chips_state = cir_req_state;
+
       if (corr_rsp_valid && corr_rsp.pass == HFS_PASS_CIR) begin
         if (!in_pass || corr_rsp.frame != pass_frame) begin
           in_pass      = 1'b1;
@@ -1020,6 +1031,7 @@ module top_chest_probe
             for (int j = 0; j < ECHO_FAR_SLOTS; j++)
             $fwrite(pass_file, " %0d %0d", far_paths.valid[j], far_paths.delay[j]);
             $fwrite(pass_file, "\n");
+            $fwrite(chips_file, "%0d %0d %0d\n", seq, pn_taps, chips_state);
           end
         end
         if (!dropped) begin
@@ -1098,6 +1110,7 @@ module top_chest_probe
       $fclose(beat_file);
       $fclose(out_file);
       $fclose(far_file);
+      $fclose(chips_file);
     end
 
 endmodule
