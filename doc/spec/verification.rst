@@ -167,9 +167,10 @@ target               stimulus                                     pass figure
                                                                   frames in 19 of 20 seeds
 ``top_cfo``          seed 24, 20 dB, 200 kHz, 50 ppm              at most 3 Hz RMS over the
                                                                   first 16 locked frames
-``top_mer_scoS_tT``  seeds 41 to 49, 25 dB, SCO S of 0, 50 and    loss at most 0.25 dB over
+``top_mer_scoS_tT``  seeds 41 to 50, 25 dB, SCO S of 0, 50 and    loss at most 0.25 dB over
                      100 ppm, sampling offset T of 0, 0.25 and    8 locked frames, each case
-                     0.5 symbol (nine targets)
+                     0.5 symbol (nine targets), and -100 ppm
+                     at 0.5 symbol (``top_mer_scom100_t50``)
 ``top_stall``        seed 25, 25 dB, equalizer probe on           0.9 frame: no drop, 2.2
                                                                   frames: drops, all gaps
                                                                   counted
@@ -200,9 +201,11 @@ of the first delivered frame. Seed n also places the first head at
 as in noise and data. A seed counts only if its run passed its own checks. A
 run without a frame ends at its 14-frame limit.
 
-The nine ``top_mer_scoS_tT`` targets (``dv/top/timing.mk``) run the
+The ten ``top_mer_scoS_tT`` targets (``dv/top/timing.mk``) run the
 ``top_mer`` measurement with a sample-clock error and an initial sampling
-offset, for example ``top_mer_sco100_t50`` at 100 ppm and half a symbol. The
+offset, for example ``top_mer_sco100_t50`` at 100 ppm and half a symbol. A
+negative error is written with an ``m``, so ``top_mer_scom100_t50`` runs at
+-100 ppm and half a symbol. The
 sync probe (``dv/top/top_sync_probe.svh``, bound into ``hfs_rsmp``) prints a
 ``SYNC:`` line and writes a record of ``sync.txt`` for every locked frame: the
 fractional timing error of the strongest path at the on-time sample (from the
@@ -355,8 +358,31 @@ job wrote or read must equal the input word of the body transform of that
 frame and antenna (row ``a + m`` is input word a), and the equalizer must read
 the output words and exponents of the body and channel transforms of its frame
 and every antenna. The FFT probe names the frame and antenna of each job in
-``fft/fft_frames.txt`` for this. Rows that PN removal never touches, most of
-the body, come straight from the writer and are not compared here.
+``fft/fft_frames.txt`` for this. A probe in the scheduler records every row
+the frame-store writer puts down, so each row that PN removal reads is
+compared with it, and the rows that PN removal never touches (most of the
+body) are compared with the writer's row.
+
+Two more runs use the large chain model (``make test-top_bittrue_echo_large``
+and ``make test-top_occupancy_fh945``):
+
+============================ ============================================ ==============================
+target                       stimulus                                     pass figure
+============================ ============================================ ==============================
+``top_bittrue_echo_large``   the stimulus of ``top_bittrue_echo`` on the  0 mismatches in every unit and
+                             large build, both antennas                   connection
+``top_occupancy_fh945``      seed 262, FH945, 25 dB, -6 dB echo at 800,   every shared resource busy at
+                             both antennas, 64 taps, long-echo scan on,   most 213,333 cycles in each
+                             busy probes on (``+occupancy``)              of 8 locked frame windows
+============================ ============================================ ==============================
+
+The occupancy probes count the busy cycles of the correlator, the FFT, the
+job units and every RAM port from one locked head to the next. The reader
+tables of the register block are single-reader RAMs with the enable tied
+high, so they read busy on every cycle. They are listed in the report and
+left out of the verdict. A run in which the correlator, FFT or frame-store
+probes measured nothing fails. The measured windows are given in the budgets
+section.
 
 Rotating heads and head-mode commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,6 +416,10 @@ target                  stimulus                                    pass figure
                         and FH945 with 200 entries (seeds 221 to    frames in 19 of 20 seeds of
                         240), 20 dB, 200 kHz, 50 ppm                each mode, every delivered
                                                                     frame with its own phase
+``top_rotating_long``   as ``top_rotating`` with seeds 401 to 440   first valid frame within 12
+                        (FH420) and 441 to 480 (FH945), run on      frames in 38 of 40 seeds of
+                        request only                                each mode, every delivered
+                                                                    frame with its own phase
 ``top_fh945``           FH945, one entry: seed 31 at 25 dB without  MER loss at most 0.25 dB over
                         offsets, seed 32 at 20 dB, 200 kHz, 50 ppm  8 locked frames, at most 3 Hz
                                                                     RMS over 16 locked frames
@@ -408,7 +438,9 @@ After the first commit the rotating, table and mode-change tests set
 more than ``TABLE_STATUS.AMB_RUN``, at least 4, as software would. With a
 rotating table the alias check measures only heads whose window lies inside
 the head, so four of them can take seven frames. The three table tests run at
-20 dB, 200 kHz and 50 ppm. The rotating seeds are placed like those of
+20 dB, 200 kHz and 50 ppm. Both modes of a rotating test share one pool of
+``HEADS_JOBS`` jobs. ``top_rotating_long`` is not part of ``make test``,
+because its 80 seeds take several CPU hours. The rotating seeds are placed like those of
 ``top_acq``, and seed n starts its table at index 53 n modulo the table
 length, so some seeds cross the wrap. A run goes on until its stimulus ends,
 and every frame it delivers is checked. After the run ``top_eval`` matches
@@ -448,11 +480,15 @@ The sink checks that no partial frame appears on the stream.
 
 ``top_false_lock`` holds the carrier NCO one frame rate (1,800 Hz) above the
 offset of the stimulus (``TRK_CTRL.NCO_HOLD``, ``TRK_HOLD_FREQ``), bypasses
-the coarse stages, turns the alias check off (``ACQ_ALIAS.HEADS`` = 0) and
-programs ``ACQ_MER`` with 12 dB (1,021) and three frames. The testbench
-checks that the block locks with a residual of -1,800 Hz within 200 Hz. It
-then releases the hold and the bypass with a commit while locked. The MER
-rule must drop the lock, ``FALSE_LOCK_COUNT`` must grow by one,
+the coarse stages, turns the alias check of acquisition off
+(``ACQ_ALIAS.HEADS`` = 0) and programs ``ACQ_MER`` with 12 dB (1,021) and
+three frames. ``ACQ_ALIAS_EXIT`` keeps its reset value of four heads. The
+testbench checks that the block locks with a residual of -1,800 Hz within
+200 Hz. It then releases the hold and the bypass with a commit while locked.
+The alias exit rule must drop the lock, because the alias windows of four
+locked heads in a row see the frame-rate offset. The MER rule cannot, since a
+lock one frame rate off reads above its threshold (see the results below).
+After the drop ``FALSE_LOCK_COUNT`` must grow by one,
 ``IRQ_STATUS.FALSE_LOCK`` and ``irq`` must be set, a coarse stage must be
 seen before the next lock, and every locked estimate after that lock must be
 within 450 Hz of the offset. ``top_eval`` then requires every frame delivered
@@ -489,6 +525,9 @@ profile                 paths (delay in symbols, gain in dB) and schedule
 ``echo_guard_420``      0, 0; 300, -6
 ``echo_guard_945``      FH945, 0, 0; 800, -6
 ``echo_beyond``         0, 0; 450, -6
+``prepath_strong``      0, 0; -12, +6 (a static pre-echo above the main
+                        path)
+``span_beyond``         ``three_path`` and 200, -6
 ``six_path_420``,       six paths with a pre-echo, a 0 dB echo and echoes at
 ``six_path_945``        250 and 400 (FH420) or 800 symbols (FH945), for the
                         model only
@@ -496,28 +535,29 @@ profile                 paths (delay in symbols, gain in dB) and schedule
 
 The testbench reads ``ACQ_STATE``, ``LOSS_COUNT`` and ``IRQ_STATUS`` after
 every locked frame event and writes them to ``top_channel.txt``. Unless a test
-says otherwise it requires one lock that holds to the end, ``LOSS_COUNT`` at
-0, no drop or frame-index gap and the long-echo flag clear. The span warning
-is not required to stay clear inside the span, because a retained noise tap
-past ``G - L - m`` raises it by definition. Two of the three
-``top_multipath`` seeds saw it, and the double model retains such a tap in
-about one frame in thirty. The general checks of every
+says otherwise it requires one lock with no exit from it to the end,
+``LOSS_COUNT`` and ``FALSE_LOCK_COUNT`` at 0, no drop or frame-index gap and
+the long-echo flag clear. Any exit from lock fails the test, even one that is
+taken again at once. A lag past the clean span raises the span warning only
+above four times the tap threshold, so a retained noise tap no longer raises
+it. ``top_span_clean`` requires it to stay clear, and the other tests inside
+the span do not check it. The general checks of every
 run also apply, among them that locked heads are spaced by exactly their move
-and that the move log read over APB holds every move. ``top_multipath`` and
-the echo tests turn the long-echo scan on (``ACQ_LOSS.SCAN_ENABLE``) with a
-second commit before lock. ``top_fade_all`` and ``top_echo_beyond`` also turn
-the frame-rate alias check on (``ACQ_ALIAS`` 2 heads) in that commit, since
-their coarse estimates can land one frame rate off, and the MER rule cannot
-see such a lock.
+and that the move log read over APB holds every move. ``top_multipath``,
+the echo and span tests and ``top_prepath_strong`` turn the long-echo scan on
+(``ACQ_LOSS.SCAN_ENABLE``) with a second commit before lock.
+``top_fade_all``, ``top_echo_beyond`` and ``top_prepath_strong`` also turn the
+frame-rate alias check on (``ACQ_ALIAS`` 2 heads) in that commit, since their
+coarse estimates can land one frame rate off.
 
 ======================= ====================================== =================================
 target                  stimulus                               pass figure
 ======================= ====================================== =================================
 ``top_multipath``       ``three_path``, seeds 211 to 213       MER loss at most 0.25 dB over 8
                                                                locked frames
-``top_fading``          ``three_path`` at 100 Hz Doppler,      lock held, no frame lost, MER
-                        seeds 221 to 223                       loss at most 0.25 dB over 50
-                                                               frames
+``top_fading``          ``three_path`` at 100 Hz Doppler       lock held, no frame lost, MER
+                        (seeds 221 to 223), 10 Hz (seed 224)   loss at most 0.25 dB over 50
+                        and 50 Hz (seed 225)                   frames, each seed
 ``top_prepath_fade``    ``prepath_fade``, windows of 120       the boundary slews exactly
                         symbols, seeds 231 and 232             ``margin / 2`` = 10 symbols late
                                                                and returns within one, MER loss
@@ -529,7 +569,9 @@ target                  stimulus                               pass figure
                                                                third head in a row past the
                                                                switch margin
 ``top_fade_all``        ``fade_all``, seeds 251 and 252        lock held at frame 19, then lost
-                                                               and taken again, 2 frames after
+                                                               and taken again, first valid
+                                                               frame within 12 frames of the
+                                                               signal's return, 2 frames after
                                                                the new lock
 ``top_echo_guard``      ``echo_guard_420`` (seed 261) and      span warning raised, long-echo
                         ``echo_guard_945`` (seed 262)          flag clear, MER loss at most
@@ -537,6 +579,21 @@ target                  stimulus                               pass figure
                                                                the true channel
 ``top_echo_beyond``     ``echo_beyond``, seed 271              long-echo flag and ``irq``
                                                                raised, lock held, 6 frames
+                                                               delivered
+``top_mer_long``        AWGN, seed 28, 50 frames               MER loss at most 0.25 dB over
+                                                               every delivered frame
+``top_prepath_strong``  ``prepath_strong``, seed 291,          MER loss at most 0.25 dB over
+                        200 kHz                                every one of 8 delivered frames
+``top_echo_fh420_D``    one -6 dB echo at D = 170, 250, 350    span warning raised, long-echo
+                        and 410 (seeds 281 to 284)             flag clear, MER loss at most
+                                                               0.25 dB against the true channel
+                                                               over every one of 8 delivered
+                                                               frames
+``top_echo_fh945_D``    FH945, one -6 dB echo at D = 450, 600  as ``top_echo_fh420_D``
+                        and 900 (seeds 285 to 287)
+``top_span_clean``      ``three_path``, seed 301, 50 frames    span warning never raised
+``top_span_beyond``     ``span_beyond``, seed 302              span warning raised by the
+                                                               second locked head, 8 frames
                                                                delivered
 ``model_fading``        the fading statistics and true-channel see the model section
                         checks of the model
@@ -546,6 +603,16 @@ The MER loss is taken as in ``top_mer``, against ``hfs_ref`` with the
 testbench's configuration (margin 20, 32 taps, threshold 8, no averaging).
 For the echoes the double model uses the true channel, because its own
 estimate cannot place a path past the clean span.
+
+Where a pass figure says every delivered frame, ``top_eval`` takes every frame
+of the run, requires it to match the generated frame that its index points
+to, and compares the MER over all of them with the double model on the same
+frames. With the long-echo scan on, frame delivery is held until the scan has
+published its delays and the far taps are in use, so no delivered frame is
+built on the circular image of an echo and the first frames count as well.
+The echo sweep runs one seven-target family (``top_echo_fh420_170`` to
+``top_echo_fh945_900``) on one testbench scenario, each target with its own
+delay.
 
 ``top_prepath_fade`` widens both search windows to 120 symbols with a commit
 before lock, so that path B stays inside the tracking window. While A is
@@ -565,6 +632,9 @@ earlier.
 
 ``top_fade_all`` checks the hold at frame 19, after the common fade and the
 three-head fade (``ACQ_LOSS`` count 4), then waits for the second lock. The
+signal returns at frame 27.52 of the schedule, and the first valid frame must
+follow within 12 frames of that, as after a reset. The run goes on to frame 44,
+so a late relock still shows its figure. The
 frame times of the testbench count from the core reset and run about a
 quarter frame behind the generator's, which start at the first head.
 
@@ -587,7 +657,10 @@ target                  measured                                         verdict
                         14 Hz
 ``top_fading``          seeds 221 to 223: lock held, no frame lost,      fail
                         13.44, 13.55 and 12.80 dB against 14.34, 14.86
-                        and 13.66 dB, loss 0.895, 1.310 and 0.864 dB
+                        and 13.66 dB, loss 0.895, 1.310 and 0.864 dB.
+                        Seed 224 (10 Hz): loss 0.045 dB. Seed 225
+                        (50 Hz): loss 0.827 dB. Both held lock with no
+                        exit
 ``top_prepath_fade``    seeds 231 and 232: the boundary slews exactly    pass
                         10 symbols late and returns to 0, lock held,
                         18.66 and 18.68 dB against 18.75 dB, loss 0.092
@@ -596,12 +669,12 @@ target                  measured                                         verdict
                         log in order, switch at head 32 against 31
                         expected (the pre-echo passes the main path at
                         head 27), lock held, carrier within 7 Hz
-``top_fade_all``        seeds 251 and 252 with the alias check: lock     fail
-                        held through the common fade and the three-head
-                        fade and lost in the eight-head fade. Seed 251
-                        has not locked again by frame 40, and seed 252
-                        locks again at frame 38.34, too late to deliver
-                        a frame before the stimulus ends
+``top_fade_all``        seeds 251 and 252: both lock again at frame      fail
+                        30.36, first valid frame 5.90 frames after the
+                        signal's return, but the locked carrier
+                        estimate reads 659 and -676 Hz during the
+                        common and three-head fades, past the 450 Hz
+                        limit
 ``top_echo_guard``      seeds 261 (FH420) and 262 (FH945): span warning  fail
                         raised, long-echo flag clear, lock held, 10.81
                         and 9.03 dB against 22.44 and 21.96 dB with the
@@ -609,6 +682,18 @@ target                  measured                                         verdict
 ``top_echo_beyond``     seed 271 with the alias check: long-echo flag    pass
                         and ``irq`` raised, 6 frames, lock held, carrier
                         within 22 Hz
+``top_mer_long``        seed 28: loss 0.140 dB over all 50 frames, one   pass
+                        lock, no exit
+``top_prepath_strong``  seed 291: loss 0.148 dB, no frame at a wrong     pass
+                        index
+``top_echo_fh420_D``    D = 170, 250, 350 and 410: loss 2.458, 10.615,   fail
+                        9.431 and 13.221 dB
+``top_echo_fh945_D``    D = 450, 600 and 900: loss 9.864, 12.833 and     fail
+                        10.908 dB
+``top_span_clean``      seed 301: no span warning, but locked 1,800 Hz   fail
+                        off on all 51 heads (residual 1,794 to
+                        1,801 Hz)
+``top_span_beyond``     seed 302: span warning at locked head 2          pass
 ======================= ================================================ ==========
 
 The fading loss comes from the fine carrier loop. It measures the phase
@@ -624,11 +709,19 @@ fade's amplitude within the frame. The steadier AGC that fixed the static
 cases no longer does, which is why the figures above are worse than that
 run's 0.55, 1.02 and 0.71 dB.
 
-In ``top_echo_guard`` the far taps now carry the echo at its true delay, but
-the noise variance of the channel estimate reads about 50 times too high.
 With an echo past ``L - m`` the off-window lags hold the echo's previous body
-and its partial head, so the floor there is no longer noise, and the MMSE
-equalizer leans too far toward zero.
+and its partial head, so the floor there is not noise. The channel estimate
+therefore takes its noise from the residual of the rebuilt window samples on
+such heads. In the echo sweep runs above, the first one to three frames of a
+lock were still built on the circular image of the echo, and settled frames
+stayed 0.6 to 3 dB low. Frame delivery now waits for the scan, as described
+above, and the sweep has not been run since.
+
+The lock of ``top_span_clean`` one frame rate off is the case that the alias
+exit rule drops (see ``top_false_lock``), and the test has not been run since
+that rule came in. The carrier excursions of ``top_fade_all`` come from the
+drift reports of the channel estimate, which are now off at reset, and that
+test has not been run since either.
 
 Measured results
 ----------------
@@ -638,29 +731,30 @@ about 80,000 core cycles a second on a loaded machine, about 2.7 s per frame.
 ``top_acq`` was run with ``NPROC=2``, which changes only how many seeds run
 at a time.
 
-==================== ============================================ ==========
-target               measured                                     verdict
-==================== ============================================ ==========
-``top_smoke``        lock at frame 5.4, 3 whole frames by 9.7     pass
-``top_bittrue``      every unit and connection on 7 delivered     pass
-                     frames, no mismatch (counts below)
-``top_bittrue_echo`` every unit and connection on 8 delivered     pass
-                     frames with the echo at 300 symbols, no
-                     mismatch. The scan published delay 300, the
-                     far slot took 8 measurements and 7 heads
-                     sent the echo as a tap at 300.
-``top_mer``          22.32 dB against 24.69 dB, loss 2.37 dB      fail
-``top_acq``          20 of 20 seeds, from 7.05 to 7.99 frames     pass
-``top_cfo``          5.64 Hz RMS, worst 19.0 Hz (first locked     fail
-                     frame)
-``top_stall``        0.9 and 1.6 frames: no drop, 2.2 frames: one pass
-                     drop and one index gap, 64,260 streamed
-                     carriers equal to the equalizer's words
-``top_reset_adc``    lock again 5.7 frames after the reset, two   pass
-                     more whole frames 9.0 frames after it
-``top_reset_core``   lock again 5.7 frames after the reset, two   pass
-                     more whole frames 9.0 frames after it
-==================== ============================================ ==========
+======================== ============================================ ==========
+target                   measured                                     verdict
+======================== ============================================ ==========
+``top_smoke``            lock at frame 5.4, 3 whole frames by 9.7     pass
+``top_bittrue``          every unit and connection on 7 delivered     pass
+                         frames, no mismatch (counts below)
+``top_bittrue_echo``     every unit and connection on 8 delivered     pass
+                         frames with the echo at 300 symbols, no
+                         mismatch. The scan published delay 300, the
+                         far slot took 8 measurements and 7 heads
+                         sent the echo as a tap at 300.
+``top_mer``              loss 0.072 dB                                pass
+``top_mer_scom100_t50``  24.083 dB against 24.645 dB, loss 0.562 dB   fail
+``top_acq``              20 of 20 seeds, from 7.05 to 7.99 frames     pass
+``top_cfo``              5.64 Hz RMS, worst 19.0 Hz (first locked     fail
+                         frame)
+``top_stall``            0.9 and 1.6 frames: no drop, 2.2 frames: one pass
+                         drop and one index gap, 64,260 streamed
+                         carriers equal to the equalizer's words
+``top_reset_adc``        lock again 5.7 frames after the reset, two   pass
+                         more whole frames 9.0 frames after it
+``top_reset_core``       lock again 5.7 frames after the reset, two   pass
+                         more whole frames 9.0 frames after it
+======================== ============================================ ==========
 
 The values that ``top_bittrue`` compared, per checker, were these:
 
@@ -715,9 +809,14 @@ target                  measured                                     verdict
 ``top_table_ambiguous`` first valid frame at 10.63 frames, 8 frames  pass
                         delivered and checked, none with a wrong
                         phase, none unmatched, out of order or late
-``top_false_lock``      lock at 3.36 frames, 1,800.0 Hz off, never   fail
-                        dropped in 26 frames (MER estimate 16.6 to
-                        16.9 dB against the 12 dB threshold)
+``top_false_lock``      the lock 1,800 Hz off dropped by the alias   pass
+                        exit rule at frame 6.39, relock at 11.35,
+                        worst residual 1.5 Hz after it
+``top_rotating_long``   25 of 40 seeds per mode run (401 to 425 and  fail
+                        441 to 465). FH420: first valid frame within
+                        12 frames in 25 of 25, but seeds 406 and
+                        417 delivered 9 wrong frames of 147. FH945:
+                        25 of 25, none of 148 frames wrong
 ======================= ============================================ ==========
 
 The false lock is invisible to the MER estimate. At FH420 the frame rate of
@@ -726,17 +825,22 @@ by one carrier with little interference. A NumPy check of two delivered
 frames against the sent carriers gives 12.5 dB with a shift of one carrier
 and -3 dB without, and the 64QAM decisions stay clean, so the decision MER
 reads 16.8 dB at 20 dB SNR against about 19 dB for a right lock. No threshold
-below the operating MER catches it. In ``top_rotating`` the first frame after
+below the operating MER catches it, which is why the alias exit rule, and not
+the MER rule, drops such a lock. Before that rule, ``top_false_lock`` held the
+lock for 26 frames with an MER estimate of 16.6 to 16.9 dB against the 12 dB
+threshold. In ``top_rotating`` the first frame after
 lock is delivered before the alias check has measured its two heads, because
 a rotating table only allows the check on heads whose window lies inside the
 head.
 
-The MER and CFO misses share one cause as far as we can see from the ports.
-The timing error is formed from the correlation powers one symbol either
-side of the peak, and for a Nyquist pulse both of those are the square of
-the same small value, so the error has no first-order gain. With no clock
-offset in the stimulus the sampling phase still walks by about 0.06 symbol
-per frame, and the SCO estimate swings slowly around its target.
+The timing detector takes its early and late values from the correlator's
+half-symbol outputs, half a symbol either side of the lag, and scales the
+error by 25721 / 2^15 to keep the S-curve slope at 1 (``trk_ted`` checks it
+against the generator's off-time samples). The first detector used the
+correlation powers one symbol either side of the peak. For a Nyquist pulse
+both of those are the square of the same small value, so its error had no
+first-order gain and the sampling phase walked by about 0.06 symbol per
+frame. The ``top_cfo`` figure above was measured with that detector.
 
 Files
 -----
@@ -781,21 +885,111 @@ These cases are planned and not yet run:
    first fading. The boundary must slew at most 20 symbols toward the second
    path and stop, every move logged, and return when the first path comes
    back.
-2. The carrier loop locking 1,800 Hz off: a D = 50 residual beyond the
-   +/-900 Hz fine range. With ``ACQ_ALIAS`` at 4 the alias check must remove
-   the whole 1,800 Hz step within the first four locked heads, and no frame
-   may be delivered with the error. The tests above leave ``ACQ_ALIAS`` at 0.
-3. An echo inside the guard but beyond ``L - m``: margin 20 and a -6 dB echo
-   at 300 symbols. The span warning and its interrupt must be raised.
-4. A configuration staged while a commit is pending: writes to frozen
+2. A configuration staged while a commit is pending: writes to frozen
    registers answer ``PSLVERR`` and the pending commit takes effect whole at
    the next boundary.
+
+Unit tests, proofs, coverage and gate level
+-------------------------------------------
+
+The unit pages describe their own testbenches. The unit tests below cover
+behaviour that the top-level runs above depend on.
+
+======================== ============================================= ================================
+target                   stimulus                                      pass figure
+======================== ============================================= ================================
+``trk_hold``             ``hfs_trk`` alone, nine heads, measurements   every update equal to the trk
+                         back to back, behind a coarse measurement,    checker, the lost report
+                         in the same cycle, and one lost               counted
+``acq_alias_exit``       seed 44, 200 kHz, lock one frame rate off,    the lock dropped by the alias
+                         MER rule off, ``alias_exit`` = 4              exit rule where the acq checker
+                                                                       places it
+``acq_fade_eight``       seed 56, 200 kHz, eight heads at -60 dB       lock lost in the fade and taken
+                         after lock, loss count 4                      again within 12 frames of its
+                                                                       end
+``echo_fh420_strong``    echo at 500 symbols, +3 dB, 29 taps           only the long echo published,
+                                                                       not its pre-amble image
+``pnr_fh945_guard``      64 taps, FH945, echo at 945, margin 40        every store row equal to the
+                                                                       pnr checker
+``pnr_fh945_guard_full`` as ``pnr_fh945_guard`` with a full tap list   as ``pnr_fh945_guard``
+``eq_scale``             small channel words under large received      every word, CSI and MER equal
+                         words, output shifts of 16 and more, one      to the eq checker
+                         antenna, one job with the denominator
+                         exponent at 0
+``eq_scale_large``       as ``eq_scale`` with two antennas             as ``eq_scale``
+======================== ============================================= ================================
+
+``trk_ted`` is the test of the half-symbol timing detector described with the
+results above.
+
+``make test`` runs three formal targets alongside the simulations. Every
+FIFO and scheduler proof is unbounded, and the formal proofs page gives the
+harnesses and run times.
+
+======================= ===================================================================
+target                  proves
+======================= ===================================================================
+``formal_fifo_flush``   no word written before a clear of the asynchronous FIFO is read
+                        after the read side has seen the flush (PDR, unbounded)
+``formal_regs_entry``   a phase-table commit reports an entry error exactly when the base
+                        state or an entry below the count is zero or too wide for the
+                        degree, from any state of ``hfs_regs_commit`` (k-induction)
+``formal_sva_regs``     the same rule as a concurrent assertion bound into
+                        ``hfs_regs_commit``, in simulation on the register testbench's
+                        table scenario (44 commits, one with 257 entries)
+======================= ===================================================================
+
+``make formal`` adds the break-mark property of the FIFO (``fifo_mark``), which
+PDR closes in about ten minutes.
+
+``make coverage`` builds every model with line, branch and covergroup points
+(testbench files excluded), runs ``make test`` on them in its own build
+folder and tabulates the merged database per unit. Coverage files of earlier
+runs are removed first. A unit passes at 90% of its blocks and of its
+branches. Points that no test can reach are listed in
+``dv/coverage/uncovered.txt``, each with the design fact behind it, and leave
+the count. An unreached point without a reason fails the table, and so does a
+listed line whose points are all reached. The top-level testbench adds these
+covergroups:
+
+============================= ==============================================================
+covergroup                    bins
+============================= ==============================================================
+acquisition state             the seven states of ``hfs_acq`` (``dv/top/top_cover.sv``)
+state change                  the 20 transitions between them that the design can take
+relock path                   the cause of each exit from lock: missed heads, the
+                              re-acquisition limit, a false lock, a stream break, other
+head mode                     FH420 and FH945 by one, 2 to 16, 17 to 255 and 256 entries
+                              by build, at every lock (``dv/top/tb_top_cover.svh``)
+interrupt cause               the 16 ``IRQ_STATUS`` flags
+bus error                     ``PSLVERR`` on an unmapped read or write, a write to a
+                              read-only or frozen word, a commit while one is busy
+commit                        the acquisition state in which each commit request is taken
+============================= ==============================================================
+
+``make gate-<unit>`` replays the start of a unit test on the unit's netlist
+from ``make synth-<unit>`` in Icarus. The netlist starts from power-on with
+every flop unknown and is driven with the inputs traced in the RTL run, and
+every output must equal the RTL's before each rising clock edge once the
+resets are released. ``make gate`` runs all four.
+
+=============== ======================================================================
+target          replayed stretch (large build)
+=============== ======================================================================
+``gate-fe``     the front end's bit-true scenario, every loop on with configuration
+                changes, first 40 us
+``gate-eq``     the equalizer test, two antennas, first 30,000 cycles
+``gate-sched``  the scheduler test, random job timing and backpressure, first 10,000
+                cycles
+``gate-trk``    tracking loops on generated frames for two antennas (seed 31, 20 dB,
+                20 kHz, 50 ppm), first 100,000 cycles
+=============== ======================================================================
 
 Planted faults
 --------------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one line
-each, drawn once by ``scripts/mutants.py draw`` with ``shuf`` across the units,
+The table ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, one line
+each, drawn by ``scripts/mutants.py draw`` with ``shuf`` across the units,
 half in control logic. Each row gives the file, the old and new text and the
 test that must catch it. ``make mutants`` applies every row to its own copy of
 the tree, runs that test, and sorts the outcome:
@@ -827,18 +1021,21 @@ The last run of ``make mutants`` gave:
 ========== =============================================================
 outcome    rows
 ========== =============================================================
-killed     25 of the 31 counted rows
+killed     31 of the 35 counted rows
 proved     M17 (phasor shift) and M21 (equalizer operand width)
 waived     M20 (matched-filter half span: equal arms at equality, the proof
            on the 129-tap history did not finish in 20 minutes) and M28 (FFT
            read flag's reset value, overwritten at every pass start)
-listed     M31 (entry-rule loop one pass too long, reaches only a count the
-           count rule rejects) and M33 (saturating arm of the equalizer's
-           output scaling, which no job reaches)
+listed     none
 left out   M05 and M08 (their lines were rewritten), M19 (does not build)
 ========== =============================================================
 
-Rows M31 to M34 come from a later draw, after M05 and M08 had left the count.
+Rows M31 to M34 come from a later draw, after M05 and M08 had left the count,
+and M35 to M38 from a third draw, committed before their first run. M31 (the
+entry-rule loop one pass too long) is killed by ``formal_regs_entry``.
+Verilator masks the index to 8 bits, so the read of entry 256 returns entry 0
+and no simulation shows the fault. M33 and M38 are killed by ``eq_scale``,
+whose jobs reach output shifts of 16 and more.
 M32 (the PN-removal response taken on every cycle but the last) survived
 ``pnr_fh420`` until its testbench checked that the response holds between
 completion pulses, as the PN-removal specification states.
