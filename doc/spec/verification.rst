@@ -610,9 +610,9 @@ to, and compares the MER over all of them with the double model on the same
 frames. With the long-echo scan on, frame delivery is held until the scan has
 published its delays and the far taps are in use, so no delivered frame is
 built on the circular image of an echo and the first frames count as well.
-The echo sweep runs one seven-target family (``top_echo_fh420_170`` to
-``top_echo_fh945_900``) on one testbench scenario, each target with its own
-delay.
+The seven echo-sweep targets (``top_echo_fh420_170`` to
+``top_echo_fh945_900``) share one testbench scenario and differ only in head
+mode, delay and seed.
 
 ``top_prepath_fade`` widens both search windows to 120 symbols with a commit
 before lock, so that path B stays inside the tracking window. While A is
@@ -898,9 +898,10 @@ behaviour that the top-level runs above depend on.
 ======================== ============================================= ================================
 target                   stimulus                                      pass figure
 ======================== ============================================= ================================
-``trk_hold``             ``hfs_trk`` alone, nine heads, measurements   every update equal to the trk
-                         back to back, behind a coarse measurement,    checker, the lost report
-                         in the same cycle, and one lost               counted
+``trk_hold``             ``hfs_trk`` alone, nine heads, measurements   every update and skip equal to
+                         back to back, behind a coarse measurement     the trk checker, exactly one
+                         and in the same cycle, the last three heads   ``report_lost`` pulse
+                         with drift reports
 ``acq_alias_exit``       seed 44, 200 kHz, lock one frame rate off,    the lock dropped by the alias
                          MER rule off, ``alias_exit`` = 4              exit rule where the acq checker
                                                                        places it
@@ -909,9 +910,10 @@ target                   stimulus                                      pass figu
                                                                        end
 ``echo_fh420_strong``    echo at 500 symbols, +3 dB, 29 taps           only the long echo published,
                                                                        not its pre-amble image
-``pnr_fh945_guard``      64 taps, FH945, echo at 945, margin 40        every store row equal to the
-                                                                       pnr checker
-``pnr_fh945_guard_full`` as ``pnr_fh945_guard`` with a full tap list   as ``pnr_fh945_guard``
+``pnr_fh945_guard``      3 taps, FH945, echo at 945, margin 40         every store row equal to the
+                                                                       pnr checker, job within
+                                                                       33,000 cycles
+``pnr_fh945_guard_full`` as ``pnr_fh945_guard`` with 64 taps           as ``pnr_fh945_guard``
 ``eq_scale``             small channel words under large received      every word, CSI and MER equal
                          words, output shifts of 16 and more, one      to the eq checker
                          antenna, one job with the denominator
