@@ -289,7 +289,7 @@ checker         files                 compared
 =============== ===================== ==========================================================
 ``top_fe``      ``fe0/``              the gain word and the FIFO word of every ADC cycle
 ``rsmp``        ``rsmp/``             every half and symbol sample
-``corr``        ``corr/``             every correlator beat
+``corr``        ``corr/``             every correlator beat, with its half-symbol value
 ``acq``         ``acq/``              coarse measurements, peak reports, moves and frame events
 ``trk``         ``trk/``              every carrier and timing update and every skip
 ``chest``       ``chest/``            every tap and ``cir_done`` beat, with the far-slot
@@ -359,9 +359,10 @@ frame and antenna (row ``a + m`` is input word a), and the equalizer must read
 the output words and exponents of the body and channel transforms of its frame
 and every antenna. The FFT probe names the frame and antenna of each job in
 ``fft/fft_frames.txt`` for this. A probe in the scheduler records every row
-the frame-store writer puts down, so each row that PN removal reads is
-compared with it, and the rows that PN removal never touches (most of the
-body) are compared with the writer's row.
+the frame-store writer puts down. Each row that PN removal reads must equal
+the writer's row, and every input point of the body transform must equal the
+store after PN removal, taken from the writer's row where PN removal never
+touched it (most of the body).
 
 Two more runs use the large chain model (``make test-top_bittrue_echo_large``
 and ``make test-top_occupancy_fh945``):
@@ -924,9 +925,11 @@ target                   stimulus                                      pass figu
 ``trk_ted`` is the test of the half-symbol timing detector described with the
 results above.
 
-``make test`` runs three formal targets alongside the simulations. Every
-FIFO and scheduler proof is unbounded, and the formal proofs page gives the
-harnesses and run times.
+``make test`` runs every proof of the formal proofs page except the break
+mark of the FIFO (``fifo_mark``), which only ``make formal`` runs because PDR
+takes about ten minutes to close it. Every FIFO and scheduler proof is
+unbounded. The formal proofs page gives the harnesses and run times, and
+these targets cover the flush and the table commits:
 
 ======================= ===================================================================
 target                  proves
@@ -941,17 +944,14 @@ target                  proves
                         table scenario (44 commits, one with 257 entries)
 ======================= ===================================================================
 
-``make formal`` adds the break-mark property of the FIFO (``fifo_mark``), which
-PDR closes in about ten minutes.
-
 ``make coverage`` builds every model with line, branch and covergroup points
 (testbench files excluded), runs ``make test`` on them in its own build
 folder and tabulates the merged database per unit. Coverage files of earlier
 runs are removed first. A unit passes at 90% of its blocks and of its
 branches. Points that no test can reach are listed in
 ``dv/coverage/uncovered.txt``, each with the design fact behind it, and leave
-the count. An unreached point without a reason fails the table, and so does a
-listed line whose points are all reached. The top-level testbench adds these
+the count. An unreached point without a reason fails the table, and so do a
+listed line whose points are all reached and a unit without any points. The top-level testbench adds these
 covergroups:
 
 ============================= ==============================================================
