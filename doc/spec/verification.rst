@@ -441,7 +441,8 @@ rotating table the alias check measures only heads whose window lies inside
 the head, so four of them can take seven frames. The three table tests run at
 20 dB, 200 kHz and 50 ppm. Both modes of a rotating test share one pool of
 ``HEADS_JOBS`` jobs. ``top_rotating_long`` is not part of ``make test``,
-because its 80 seeds take several CPU hours. The rotating seeds are placed like those of
+because its 80 seeds take several CPU hours. The rotating seeds are placed
+like those of
 ``top_acq``, and seed n starts its table at index 53 n modulo the table
 length, so some seeds cross the wrap. A run goes on until its stimulus ends,
 and every frame it delivers is checked. After the run ``top_eval`` matches
@@ -634,10 +635,10 @@ earlier.
 ``top_fade_all`` checks the hold at frame 19, after the common fade and the
 three-head fade (``ACQ_LOSS`` count 4), then waits for the second lock. The
 signal returns at frame 27.52 of the schedule, and the first valid frame must
-follow within 12 frames of that, as after a reset. The run goes on to frame 44,
-so a late relock still shows its figure. The
-frame times of the testbench count from the core reset and run about a
-quarter frame behind the generator's, which start at the first head.
+follow within 12 frames of that, as after a reset. The run goes on to frame
+44, so a late relock still shows its figure. The frame times of the testbench
+count from the core reset and run about a quarter frame behind the
+generator's, which start at the first head.
 
 Results of the channel tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -922,8 +923,8 @@ target                   stimulus                                      pass figu
 ``eq_scale_large``       as ``eq_scale`` with two antennas             as ``eq_scale``
 ======================== ============================================= ================================
 
-``trk_ted`` is the test of the half-symbol timing detector described with the
-results above.
+``trk_ted`` checks the half-symbol timing detector, which is described after
+the results of the head tests.
 
 ``make test`` runs every proof of the formal proofs page except the break
 mark of the FIFO (``fifo_mark``), which only ``make formal`` runs because PDR
@@ -951,8 +952,8 @@ runs are removed first. A unit passes at 90% of its blocks and of its
 branches. Points that no test can reach are listed in
 ``dv/coverage/uncovered.txt``, each with the design fact behind it, and leave
 the count. An unreached point without a reason fails the table, and so do a
-listed line whose points are all reached and a unit without any points. The top-level testbench adds these
-covergroups:
+listed line whose points are all reached and a unit without any points. The
+top-level testbench adds these covergroups:
 
 ============================= ==============================================================
 covergroup                    bins
