@@ -86,34 +86,53 @@ and come from one RTL tree through the configuration struct.
   own-phase confirmation), locked tracking with search windows, a boundary
   that follows the earliest path, loss of lock and re-acquisition, frame-rate
   alias resolution with frame delivery held until it has measured its heads,
-  a false-lock exit on a low MER estimate, coarse windows that restart on
-  noise so a relock starts from the held carrier word, and head-mode commits
-  that discard the frames in flight and restart code search.
+  a false-lock exit on a low MER estimate, alias windows at the reference
+  path on every locked head with a false-lock exit after a programmed number
+  of alias readings in a row (`ACQ_ALIAS_EXIT`), coarse windows that restart
+  on noise and a search timeout after a loss that restarts code search on the
+  held carrier word, frame delivery held until the long-echo scan has
+  settled, and head-mode commits that discard the frames in flight and
+  restart code search.
 - Long-echo scan (`ACQ_LOSS.SCAN_ENABLE`): paired linear correlations over the
   circular lag range and, at L = 255, a third rank reaching 744 symbols, one
   chunk per locked head. It raises the span warning and the long-echo flag with
   their interrupts, publishes the true delays of up to four paths beyond
   L - m, and measures each of them every head with a one-lag correlation.
+- Correlator half values: each ring entry holds its symbol and the off-time
+  2-sps sample half a symbol before it, and the search and tracking passes
+  also return the correlation half a symbol before each lag.
 - Tracking: fine offset into a first-order DPLL and a PI timing loop, both
   running from the first code-search peaks at full gain until they settle,
   with a first alignment-only timing step, updates that carry their symbol
   index, and a sticky deadline error. The fine offset removes the share of a
   carrier update that falls inside its measurement, the confirmation head
   carries early and late values, and every timing step turns the carrier
-  phase with it.
+  phase with it. The timing error comes from the half-symbol early-late
+  detector. One coarse measurement and one peak report that arrive while the
+  engine is busy are held and served in order; a third is counted as lost
+  (`REPORT_LOST_COUNT`, interrupt bit 15). Drift reports of the channel
+  estimate (the frame-to-frame correlation of every lag over the antennas)
+  can carry the locked carrier loop, and the locked loop can narrow once it
+  has settled (`TRK_NARROW`); both are off at reset.
 - Channel estimate: bias from the retained taps, phase-aligned and
   boundary-re-indexed averaging, noise floor, threshold and streaming top-N
   selection, noise variance and the span warning, and four far slots per
   antenna that send a long echo's tap at its true delay in place of its
-  circular image.
+  circular image. When a path may lie past the clean span, the noise
+  variance comes from the window residual (the last 16 window samples less
+  the estimate rebuilt from the head's chips) instead of the off-window
+  floor, and a lag past the span raises the span warning only above four
+  times the tap threshold.
 - PN removal in four lanes at both body ends, with overlap-add, reaching the
-  latest tap of either head (up to the guard).
+  latest tap of either head (up to the guard), with the reads, taps and
+  writes of successive blocks overlapped.
 - 3780-point FFT (4x3x3x3x5x7, Winograd kernels) with 16-bit block floating
   point and 18-bit twiddles, for bodies and channel responses.
 - MMSE equalizer with noise-weighted maximal-ratio combining, Newton-Raphson
   reciprocal, 8-bit CSI and an MER estimate that reads 0 until the first
   equalized frame.
-- Scheduler with two frame stores and one channel buffer per antenna, one FFT
+- Scheduler with two frame stores of 5,159 rows (body, longest head and
+  largest margin, so an echo at the guard fits) and one channel buffer per antenna, one FFT
   scratch and one output buffer, the per-frame configuration snapshot, the
   AXI4-Stream output with registered events, the whole-frame drop policy and
   the count of frames discarded by a head-mode commit.
@@ -140,163 +159,209 @@ of every connection in `hfs_top`. The generator makes rotating heads, static
 multipath, Rayleigh fading with the classic Doppler spectrum, CFO, SCO and
 AWGN. `make formal` runs the SymbiYosys proofs (the fast ones also run in
 `make test`), `make mutants` runs the planted faults and proves the surviving
-ones equivalent, and `make synth` synthesizes and times each unit on ASAP7
-before placement (see `doc/synthesis.rst`).
+ones equivalent, and `make coverage` runs the tests on coverage models and
+prints line and branch coverage per unit. `make synth` synthesizes and times
+each unit on ASAP7 before placement, `make synth-hfs_top` times the whole
+block over the unit netlists, `make pnr-<unit>` lays a unit out with the
+stock flow, and `make gate-<unit>` replays a unit test on its netlist in
+Icarus Verilog from power-on (see `doc/synthesis.rst`). None of these four
+runs in CI.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. Unless a row says
+otherwise, the figures come from one clean-clone run of `.ci/run` on this
+8-core machine.
 
 | figure | requirement | measured | target |
 | --- | --- | --- | --- |
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
 | First valid frame, 200 kHz, 50 ppm, 20 dB | within 12 frames in 19 of 20 seeds | 20 of 20 (20 of 20 on the large build) | `make test-top_acq`, `make test-top_acq_large` |
-| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.072 dB (24.61 against 24.69 dB); 0.159 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
-| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol | at most 0.25 dB | 0.117 to 0.183 dB in four cases (0 ppm at 0 and 0.25, 50 ppm at 0.25 and 0.5); 0.271 to 0.538 dB in the other five (fail) | `make test-top_mer_scoS_tT` |
-| MER loss, FH945 | at most 0.25 dB | 0.078 dB | `make test-top_fh945` |
-| MER loss, static three paths | at most 0.25 dB | 0.062, 0.089 and 0.177 dB over three seeds | `make test-top_multipath` |
-| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.092 and 0.071 dB over 30 frames | `make test-top_prepath_fade` |
-| MER loss, three paths at 100 Hz Doppler, 50 frames | at most 0.25 dB | 0.864 to 1.310 dB, lock held and no frame lost (fails) | `make test-top_fading` |
-| MER loss, -6 dB echo at 300 symbols (FH420) and 800 (FH945) | at most 0.25 dB | 11.63 and 12.92 dB (fails) | `make test-top_echo_guard` |
-| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.031 Hz (worst 5.64 Hz); 1.702 Hz on the large build; 2.277 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
-| Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, 57 connections and the frame-store and equalizer buffers, on both builds and with a -6 dB echo at 300 symbols | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo` |
-| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, no wrong frame in 111; FH945 20 of 20, but seed 240 delivers 6 wrong frames (fails) | `make test-top_rotating` |
+| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.069 dB (24.616 against 24.686 dB); 0.152 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
+| The same over 50 frames, lock never left | at most 0.25 dB | 0.125 dB, one lock | `make test-top_mer_long` |
+| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.118 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.326 dB at 50 ppm and 0, 0.468 to 0.516 dB at 100 ppm, 0.558 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
+| MER loss, FH945 | at most 0.25 dB | 0.073 dB | `make test-top_fh945` |
+| MER loss, static three paths | at most 0.25 dB | 0.057, 0.124 and 0.199 dB over three seeds | `make test-top_multipath` |
+| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.062 dB over 30 frames | `make test-top_prepath_fade` |
+| MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.150 dB, none at a wrong index | `make test-top_prepath_strong` |
+| MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.061 dB at 10 Hz; 0.808 dB at 50 Hz and 0.861 to 1.444 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
+| MER loss, -6 dB echo at 300 symbols (FH420) and 800 (FH945) | at most 0.25 dB | 5.054 and 5.710 dB (fail; 11.63 and 12.92 dB before the window-residual noise estimate) | `make test-top_echo_guard` |
+| MER loss, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | at most 0.25 dB | 2.394, 5.299, 5.949, 13.080; 1.379, 6.731, 5.806 dB (fail) | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
+| Relock after all paths fade for eight heads | first valid frame within 12 frames of the signal's return | 5.90 frames (both seeds) | `make test-top_fade_all` |
+| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.051 Hz (worst 5.766 Hz); 1.688 Hz on the large build; 2.314 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
+| Lock one frame rate (1,800 Hz) off | dropped, relock right | dropped at frame 15.68 by the alias exit rule, worst residual 1.2 Hz after the relock | `make test-top_false_lock` |
+| Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, 57 connections and the frame-store and equalizer buffers, on both builds; with a -6 dB echo at 300 symbols every checker but acquisition matches on both builds (2 of 362 acquisition values differ, see known issues) | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo`, `make test-top_bittrue_echo_large` |
+| Busiest shared resource per frame, FH945, 64 taps, echo at 800, two antennas | within 213,333 cycles | the FFT, 91,268 cycles | `make test-top_occupancy_fh945` |
+| PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
+| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 111 frames wrong; FH945 20 of 20, but seed 240 delivers one wrong frame of 116 (fails) | `make test-top_rotating` |
 | Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
-| Head-mode commits while locked | relock within 12 frames, discards counted | relock after 5.51, 5.39 and 7.39 frames; every missing frame counted as a discard or as held by the alias check | `make test-top_mode_change` |
+| Head-mode commits while locked | relock within 12 frames, discards counted | first frame of the new mode after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
-| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.83 dB against 23.35 dB for the better antenna alone; loss 0.184 dB | `make test-top_large_mrc` |
-| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps | MER within 0.25 dB of the clean run, gain word within 32 codes | 19.233 against 19.250 dB (19.939 against 19.935 dB on the large build) | `make test-top_frontend`, `make test-top_frontend_large` |
+| Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel | flagged at locked head 2; on the clean channel no warning, but the run locks 1,800 Hz off (fails, see known issues) | `make test-top_span_beyond`, `make test-top_span_clean` |
+| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.822 dB against 23.350 dB for the better antenna alone; loss 0.196 dB | `make test-top_large_mrc` |
+| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps | MER within 0.25 dB of the clean run, gain word within 32 codes | 19.234 against 19.260 dB, gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
-| First locked head, 8-entry rotating table, 200 kHz, 20 dB | | 5.29 frames | `make test-acq_rotate` |
-| Timing detector S-curve and noise at 10 and 20 dB, unit level | slope 1, noise as the formula | slope 1.004, 0.0031 and 0.0097 symbol | `make test-trk_ted` |
+| Half-symbol timing detector, unit level | bias at most 0.02 symbol with a -6 dB path at 1.5 symbols, slope within 5% of 1, noise as the formula | bias 0.00003 symbol, slope 1.0043, noise 0.00243 and 0.00767 symbol at 20 and 10 dB against 0.00246 and 0.00777 | `make test-trk_ted` |
 | Correlator search occupancy at L = 511 | about 44% | 41.5% | `make test-acq_fh945` |
 | Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,956 and 13,189 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
 | Two antennas at 25 and 15 dB, equalizer alone | at least the better antenna | 25.36 dB against 24.94 dB | `make test-eq_large` |
-| Output stall with nothing lost, small build | 0.9 frame | 0.9 and 1.6 frames, none lost | `make test-top_stall` |
+| Output stall with nothing lost, small build | 0.9 frame | 0.9 frame none lost; 1.6 frames, one frame dropped and counted | `make test-top_stall` |
 | Fading statistics at 10, 50 and 100 Hz (J0 within 0.03, Rayleigh KS within 0.02) | | 0.0098, 0.0040, 0.0027, KS 0.0105 | `make test-model_fading` |
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
-| Register block area, ASAP7 before placement | | 11,772 um2 (19,044 before the tables moved to RAMs) | `make synth-hfs_regs` |
-| Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 25 of 31 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived; M31 and M33 survive and are listed (miss) | `make mutants` |
+| Whole-block setup slack before placement, large build (units' netlists linked) | met at 384 MHz | 530.7 ps at WC, 1,209.3 ps at BC; hold 1.4 ps at BC; none unconstrained (small build not run) | `make synth-hfs_top` |
+| Layout of `hfs_fe`, both clocks | routed, DRC clean, setup and hold met at WC and BC | setup 1,072.4 ps (WC), hold 23.1 ps (BC), 0 DRC, 19,139 cells (the other units not laid out) | `make pnr-hfs_fe` |
+| Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 31 of 35 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived, none surviving | `make mutants` |
+| Line and branch coverage per unit | at least 90% | 87.0 to 100% over 47 unit-test runs (tracking blocks and acquisition, equalizer and scheduler branches below 90%), top-level runs not measured (fails) | `make coverage` |
+
 
 ## Known issues
 
 Failing tests, kept in the suite and listed with their figures in
 `dv/known_failures.txt`:
 
-- `trk_ted`: timing detector bias 0.144 symbol with a second path at 1.5
-  symbols, -6 dB (limit 0.02); the symbol-spaced early-late detector reads the
-  echo skirt.
-- `top_fade_all`: lock holds through the common and the three-head fade and is
-  lost in the eight-head fade, but seed 251 has not locked again by frame 40
-  (12.5 frames after the signal returns) and seed 252 locks again only at
-  frame 38.34, so neither delivers a frame after the relock (a cold start
-  locks at frame 5.36).
-- `top_echo_guard`: MER 11.63 dB (FH420, echo at 300) and 12.92 dB (FH945,
+- `top_echo_guard`: MER 5.054 dB (FH420, echo at 300) and 5.710 dB (FH945,
   echo at 800) below the double model with the true channel (limit 0.25 dB);
-  the far taps now carry the echo at its true delay, but the noise variance of
-  the channel estimate reads about 50 times too high, because with an echo
-  past L - m the off-window lags hold the echo's previous body and partial
-  head.
-- `top_false_lock`: a lock exactly one frame rate (1,800 Hz) off is never
-  dropped by the MER rule: the body lands one carrier off with clean
-  decisions, so the MER register reads 16.8 dB at 20 dB SNR against the 12 dB
-  threshold.
-- `top_rotating`: FH945 seed 240: the carrier and timing loops run away after
-  lock (residual 404 to 1,205 Hz over five frames, timing errors up to 0.49
-  symbol), so its 6 delivered frames match nothing (6 of 122 FH945 frames
-  wrong); the first valid frame comes within 12 frames in 19 of 20 FH420
-  seeds, with none of 111 frames wrong, and in 20 of 20 FH945 seeds, and no
-  frame is delivered before the frame-rate alias check.
-- `top_fading`: three paths at 100 Hz Doppler, 25 dB, 50 frames: lock held and
-  no frame lost, but MER 0.895, 1.310 and 0.864 dB below the double-precision
-  model, seeds 221 to 223 (limit 0.25 dB). The fine carrier loop follows the
-  Rayleigh phase of the reference path (the carrier word swings by up to 386
-  Hz with no offset), which the double model at the generator's carrier does
-  not do; replaying the recorded carrier and AGC words in the double model
-  reproduced an earlier run of seed 221 within 0.02 dB, on which the per-block
-  AGC had gained 0.3 dB.
-- `top_mer_sco100_t50`: MER 0.538 dB below the double model at 100 ppm and
-  half a symbol (limit 0.25 dB); the timing integral is still about 15 % short
-  at lock at 100 ppm (the drift between a measured head and its update is not
-  stepped away) and the first two locked frames lose most of it.
-- `top_mer_sco0_t50`: MER 0.271 dB below the double model at 0 ppm and half a
-  symbol (limit 0.25 dB); the clipped first timing step leaves an offset that
-  the second measurement takes for drift, and the locked loop removes it over
-  three frames.
-- `top_mer_sco50_t00`: MER 0.334 dB below the double model at 50 ppm and 0
-  symbol (limit 0.25 dB); the timing integral is short at lock as at 100 ppm,
-  and the other 50 ppm cells pass (0.168 and 0.117 dB).
-- `top_mer_sco100_t00`: MER 0.483 dB below the double model at 100 ppm and 0
-  symbol (limit 0.25 dB); the timing integral is still about 15 % short at
-  lock at 100 ppm (the drift between a measured head and its update is not
-  stepped away) and the first two locked frames lose most of it.
-- `top_mer_sco100_t25`: MER 0.533 dB below the double model at 100 ppm and a
-  quarter symbol (limit 0.25 dB); the timing integral is still about 15 %
-  short at lock at 100 ppm (the drift between a measured head and its update
-  is not stepped away) and the first two locked frames lose most of it.
-- `pnr_fh945_full`: 64 nonzero taps in both heads and an echo at 800 at FH945:
-  PN removal takes 34,907 cycles against the 33,000 budget, because both
-  passes lengthen to 820 rows and every block still streams its taps between
-  separate reads and writes.
+  the noise variance now comes from the window residual and reads 1.3 to 1.5
+  times the true noise, but one far-slot measurement per head is only about 18
+  dB clean because the main path's body fills its window, so settled frames
+  stay 0.6 to 3 dB low.
+- `top_rotating`: FH945 seed 240: the pre-lock timing loop steps the wrong way
+  from its first reports (the half-symbol alignment takes the error from
+  -0.217 to +0.283 symbol and the next step to -0.453), the timing integral
+  sits at +117 ppm against the 50 ppm stimulus at lock and the locked carrier
+  residual runs 409 to 716 Hz, so its one delivered frame matches nothing (1
+  of 116 FH945 frames wrong); FH945 20 of 20 and FH420 19 of 20 seeds within
+  12 frames, none of 111 FH420 frames wrong; the heads are placed and
+  identified right.
+- `top_fading`: three paths, 25 dB, 50 frames: lock held and no frame lost,
+  but MER 0.900, 1.444 and 0.861 dB below the double model at 100 Hz (seeds
+  221 to 223) and 0.808 dB at 50 Hz (seed 225), 0.061 dB at 10 Hz (seed 224),
+  limit 0.25 dB; with the drift reports and the loop narrowing off at reset
+  (their defaults) the fine carrier loop follows the Rayleigh phase of the
+  reference path; with both on, the 100 and 50 Hz seeds read 0.308 to 0.794 dB
+  on an earlier tree, because the drift phase sums every lag, noise-only lags
+  and deep fades included.
+- `top_mer_sco50_t00`: MER 0.326 dB below the double model at 50 ppm and 0
+  symbol (limit 0.25 dB); before lock a search update lands about a frame
+  after its peak, so the drift in between pushes the offset past half a
+  symbol, the reference lag moves by one and the fractional reading misses the
+  whole symbol.
+- `top_mer_sco100_t00`: MER 0.468 dB below the double model at 100 ppm and 0
+  symbol (limit 0.25 dB); the timing integral is short at lock, for the same
+  pre-lock cause as at 50 ppm.
+- `top_mer_sco100_t25`: MER 0.486 dB below the double model at 100 ppm and a
+  quarter symbol (limit 0.25 dB); the timing integral is short at lock, for
+  the same pre-lock cause as at 50 ppm.
+- `top_mer_sco100_t50`: MER 0.516 dB below the double model at 100 ppm and
+  half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
+  same pre-lock cause as at 50 ppm.
+- `top_mer_scom100_t50`: MER 0.558 dB below the double model at -100 ppm and
+  half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
+  same pre-lock cause as at +50 and +100 ppm.
+- `top_echo_fh420_170`: MER 2.394 dB below the true-channel double model, -6
+  dB echo at 170 symbols (limit 0.25 dB); the circular tap keeps only (G - m -
+  p)/L of the echo's amplitude (0.90 here) and the rescaling by L/(G - m - p)
+  is not built.
+- `top_echo_fh420_250`: MER 5.299 dB below the true-channel double model, echo
+  at 250 (limit 0.25 dB); the loss is spread over all 8 frames; by a
+  calculation, not a measurement, one far-slot measurement per head is only
+  about 18 dB clean because the main path's body fills its window.
+- `top_echo_fh420_350`: MER 5.949 dB below the true-channel double model, echo
+  at 350 (limit 0.25 dB); as top_echo_fh420_250.
+- `top_echo_fh420_410`: MER 13.080 dB below the true-channel double model,
+  echo at 410 (limit 0.25 dB); past G - m - 16 no clean window sample is left,
+  so the noise variance reads 60 to 150 times the true noise.
+- `top_echo_fh945_450`: MER 1.379 dB below the true-channel double model, echo
+  at 450 (limit 0.25 dB); as top_echo_fh420_170 (circular tap 0.93 of the
+  echo).
+- `top_echo_fh945_600`: MER 6.731 dB below the true-channel double model, echo
+  at 600 (limit 0.25 dB); as top_echo_fh420_250.
+- `top_echo_fh945_900`: MER 5.806 dB below the true-channel double model, echo
+  at 900 (limit 0.25 dB); as top_echo_fh420_250, and past G - m - 16 the noise
+  variance comes from no clean window sample.
+- `top_span_clean`: the run locks 1,800 Hz off at frame 5.36 with the alias
+  check off, the alias exit rule drops it (one false lock, one loss), but the
+  relock at frame 13.34 is again 1,800 Hz off and stays there for the
+  remaining heads (worst residual 1,794.8 Hz over 53 locked heads); no span
+  warning is raised.
+- `top_bittrue_echo`: every unit but acquisition matches the model bit for bit
+  (channel estimate 360 values, PN removal, FFT, equalizer, stream and 4.17
+  million connection values), but the acquisition checker does not model the
+  hold of frame delivery until the long-echo scan has settled, so the first
+  two locked events read 'not delivered' against the model's 'delivered' (2 of
+  362 values).
+- `top_bittrue_echo_large`: as top_bittrue_echo, large build.
 
 Not built yet:
 
-- A noise estimate that leaves out the interference of an echo past L - m.
-  The far taps carry such an echo at its true delay with the right gain, but
-  the noise variance reads about 50 times too high, so the MMSE weights shrink
-  the carriers (`top_echo_guard`). The first one or two delivered frames of a
-  lock still use the circular image, because the scan publishes after lock.
-- A carrier loop that does not follow the Rayleigh phase of its reference path
-  in fading (`top_fading`), and a timing integral that has settled at lock at
-  100 ppm (`top_mer_sco100_*`).
-- The half-symbol early-late timing detector on the two-samples-per-symbol
-  stream (`trk_ted`).
-- A false-lock rule that sees a lock exactly one frame rate off with the alias
-  check switched off (`top_false_lock`). Keeping the alias measurement running
-  on every locked head is the planned rule.
-- Coverage measurement, and `make pnr` (placement, routing and the gate-level
-  X check). `make synth-hfs_top` ran in both builds for over four hours and was
-  still in technology mapping when it was stopped, so the whole block has not
-  been timed.
+- A channel estimate that meets the MER target with an echo past the clean
+  span. The far taps carry the echo at its true delay and the noise variance
+  comes from the window residual, but one far-slot measurement per head is
+  only about 18 dB clean (a calculation), a circular tap between the clean
+  span and L - m is not rescaled by L/(G - m - p), and past G - m - 16 no
+  clean window sample is left for the noise estimate (`top_echo_guard`, the
+  echo sweep).
+- A pre-lock timing loop that keeps its sign and its integral: before lock a
+  search update lands about a frame after its peak, so at 50 and 100 ppm the
+  drift in between pushes the offset past half a symbol and the reference lag
+  moves by one (`top_mer_sco50_t00`, `top_mer_sco100_*`,
+  `top_mer_scom100_t50`, `top_rotating` seed 240). Two attempts at stepping
+  the drift away made the figure worse and were not kept.
+- A carrier loop for fading. The drift reports and the narrowed locked loop
+  are built and tested bit for bit, but stay off at reset, because with them
+  on the 100 Hz seeds still read 0.31 to 0.74 dB (`top_fading`). Summing the
+  drift over the retained lags only is the next step.
+- Line and branch coverage of at least 90% in every unit, and the top-level
+  runs in `make coverage`. The last measurement (47 unit-test runs) reads
+  87.0 to 100%, and 193 unreached points have no reason yet, so
+  `make coverage` fails.
+- `make pnr` for every unit but `hfs_fe`, the sub-unit layouts of the units
+  past about 40,000 cells, the post-route hold check of the 1.4 to 2.1 ps
+  paths into macro pins in `hfs_corr`, `hfs_sched` and `hfs_regs`, and the
+  small build's whole-block timing. None of these was run.
+- The gate-level reset check passes for `hfs_fe` only. `gate-sched` finds
+  `m_axis_tdata`, `m_axis_tuser` and `fft_scr_rdata` unknown while nothing is
+  valid (the output-stage registers have no reset and the scratch read data
+  goes straight to the port), `gate-eq` was run for 25 cycles before the fix
+  of the equalizer's output word and not since, and `gate-trk` did not finish.
 
 Weaknesses found and left:
 
-- Planted faults M31 and M33 survive their tests and are listed in
-  `dv/mutants/surviving.txt`. M31 reads one phase-table entry past the end
-  only for a count above 256, which the count rule already rejects. M33 breaks
-  the saturating arm of the equalizer's output scaling, which no equalizer job
-  reaches (an output shift of 16 or more). M05 and M08 left the table because
-  their lines were rewritten, and M19 does not build, so 31 of the 34 rows
-  count.
-- `hfs_trk` drops a peak report that arrives while its engine is busy, and it
-  scales a summed alias phase by the span of the last report only.
-- The alias windows sit at the boundary rather than at the reference path, so
-  with a strong pre-echo they measure the weaker path.
-- A path found by the third scan rank whose image in the far rank passes the
-  path test is also published as a far path.
-- At FH945 an echo within m - 11 symbols of G spills partly beyond the last
-  frame-store row, and that part is not folded back.
-- `top_bittrue_echo` runs on the small build only, and the buffer check of the
-  chain does not cover the body rows written into the frame store directly.
+- `hfs_acq` keeps 200.8 ps of setup slack before placement and `hfs_trk`
+  285.8 ps, below the 300 ps margin the team keeps for wire load and skew
+  (`make synth-hfs_acq`, `make synth-hfs_trk`). In `hfs_acq` the correlator
+  value drives the squarer of its own metric without a register.
+- The acquisition checker of the chain does not model the hold of frame
+  delivery until the long-echo scan has settled (`top_bittrue_echo`).
+- The drift reports are compared at the tracking end only, not against a
+  model of the channel estimate, and a held report that misses its deadline
+  can be logged against the wrong sequence number by the tracking probe.
+- In `top_mode_change` the timing error reads -0.19 to -0.36 symbol in the
+  locked frames 37 to 40 after the second commit; the test does not check it.
+- A full tap list with an echo at G takes more than the 33,000 PN-removal
+  cycles once the margin is above about 50 symbols.
+- The three reader tables of the register block are RAMs with their enable
+  held high, so they read every cycle.
+- The correlator ring is 2,048 x 64 bits per antenna since it holds the
+  off-time samples, twice its earlier macro area.
+- `rtl/hfs_trk.sv` (about 930 lines of logic) and `rtl/hfs_chest_lane.sv`
+  (about 870 lines) are past the 600-line split size.
 - The matched filter takes a sample every 25 cycles against one every 25.40,
   a margin of 1.6%. Bunching far beyond the tested model could fill the FIFOs.
 - The Farrow interpolator's own error reaches about 43 dB at the band edge
   against its 45 dB share (a NumPy calculation, not a test).
-- A single noise tap beyond G - L - m raises the span warning on a clean
-  three-path channel, because the flag is defined per retained tap.
-- `hfs_acq` keeps exactly 300 ps of setup slack before placement, the margin
-  the team keeps for wire load and skew, and the registers' high-fanout nets
-  are unbuffered before placement (hold slack 1.4 ps in `hfs_regs`).
-- Several testbenches repeat their clock, reset and correlator-model code
-  (`dv/acq`, `dv/sync`, `dv/echo`), and the two scheduler proof harnesses
-  share their instantiation code. In the RTL the long-echo scan keeps two
-  copies of its sorted slot list (near and far rank), and the far slots of
-  the channel estimate repeat the lane's beat scaling.
-- CI is slower than the 30 minutes asked of it. On a clean clone `.ci/run`
-  (lint, test, elaboration and mutants) took 1,953 s on this 8-core machine,
-  with 139 tests passing and the 12 listed failures, while a synthesis run
-  shared the machine for part of it. The top-level models take about 9
-  minutes each to compile, most of it in the testbench's inlined tasks.
+- The covergroup of PSLVERR causes classifies a write by its address range,
+  so a write into an unmapped hole counts as that range's cause.
+- The testbenches of `dv/acq`, `dv/sync` (with `tb_trk`) and `dv/echo` repeat
+  their clock, reset and correlator-model code, the scheduler proof harness
+  repeats the unit testbench's instantiation, and the lane of the channel
+  estimate repeats its rotate and residual step counters.
+- CI is slower than the 30 minutes asked of it: on a clean clone `make test`
+  took about 47 minutes on this 8-core machine, with 158 tests passing and
+  the listed failures, while a layout shared the machine. The top-level models
+  now compile in about 3 minutes of processor time each (about 10 before),
+  but the new channel tests run up to 8 seeds each and `top_span_clean` alone
+  simulates for about 15 minutes.
