@@ -359,9 +359,10 @@ Weaknesses found and left:
   their clock, reset and correlator-model code, the scheduler proof harness
   repeats the unit testbench's instantiation, and the lane of the channel
   estimate repeats its rotate and residual step counters.
-- CI is slower than the 30 minutes asked of it: on a clean clone `make test`
-  took about 47 minutes on this 8-core machine, with 158 tests passing and
-  the listed failures, while a layout shared the machine. The top-level models
+- CI is slower than the 30 minutes asked of it: on a clean clone `.ci/run`
+  took 55.5 minutes on this 8-core machine (`make test` about 47 of them,
+  with 158 tests passing and the listed failures, then `make mutants` about
+  9), while a layout shared the machine. The top-level models
   now compile in about 3 minutes of processor time each (about 10 before),
   but the new channel tests run up to 8 seeds each and `top_span_clean` alone
   simulates for about 15 minutes.
