@@ -204,7 +204,7 @@ With the estimate
 
 ::
 
-  y(i) = h(i)   retained lag, the output value with the bias added
+  y(i) = h'(i)  retained lag, the output value with bias and gain
   y(i) = f      image lag of a sent far slot, its rotated value
   y(i) = 0      every other lag
 
@@ -223,17 +223,36 @@ for q = 0 to 15
 to its sign. This works because the circular correlation with an m-sequence
 inverts by summing the lags whose chip takes the value that occurs once more
 than the other, and the chip polarity only flips the sign. ``Y`` puts back the
-m-sequence bias that this sum of the estimate leaves out.
+m-sequence bias that this sum of the estimate leaves out. A retained lag past
+the clean span enters with its gain, because the last window samples hold the
+whole path.
 
 Sixteen complex samples give the variance within about 25% RMS. That is
 plenty, because for a -6 dB echo at 25 dB SNR the MMSE weights lose less than
 0.03 dB anywhere between half and twice the true variance. The samples stay
 clean for paths up to ``G - m - 16`` (384 symbols at FH420 and 909 at FH945
-with m = 20). A later path brings its previous body into them too, and the
-variance then reads high as before (an echo at 410 at FH420). Note that the
-residual also holds whatever the estimate misses. On the head before a
-published delay is first sent, its circular tap is retained with only part
-of the echo, so that head reads high.
+with m = 20). A later path brings its previous body into them too, and no
+estimate can take that out. Such a head holds the variance instead (see Late
+echoes below). Note that the residual also holds whatever the estimate
+misses. On the head before a published delay is first sent, its circular tap
+is retained with only part of the echo, so that head reads high.
+
+Late echoes
+~~~~~~~~~~~
+
+A head is *late* when, on its first beat, some ``far_paths.valid[j]`` is set
+with ``far_paths.delay[j] > G - m - 16``. On a late head that uses the window
+residual, the lane sends the ``noise_var`` of its last head that used the
+window residual and was not late. Only when the lane has had no such head
+since reset does it send the value computed from its own residual. The held
+value is kept through restarts of the average, and every head that uses the
+window residual and is not late replaces it. The residual pass runs on late
+heads as well, so the timing does not change.
+
+An echo that is already late on the first locked head (410 at FH420 with
+m = 20) leaves nothing to hold, so its variance still reads 60 to 150 times the
+noise. The off-window floor of earlier heads is no substitute, because an
+unpublished long echo lifts it just as much.
 
 Threshold and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -271,7 +290,35 @@ four fixed-point iterations, per part:
   b0 = 0
   b(j+1) = (S + n b(j) + 2^(d-1)) >>> d,   j = 0 .. 3
 
-and outputs every retained tap as ``h(i) = sat18(a(i) + b4)``.
+and forms every retained tap as ``h(i) = sat18(a(i) + b4)``.
+
+Circular taps past the clean span
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path of delay p between the clean span and ``L - m`` puts its head chips
+into only the last ``G - m - p`` window samples, and the rest of the window
+holds its previous body. Its circular tap therefore carries ``(G - m - p) / L``
+of the path (0.90 for an echo at 170 at FH420 and 0.93 for one at 450 at
+FH945, both with m = 20). We scale it back up on the way out. For a retained
+lag past the clean span (``i > G - L``) the unit takes ``k = max(G - i, (L + 1)
+/ 2)`` and the gain
+
+::
+
+  r(k)  = (2^15 L + k) div (2 k)              (Q2.14, unsigned 16-bit)
+  h'(i) = sat18(rnd(h(i) r(k), 14))
+
+and every other retained lag keeps ``h'(i) = h(i)``. ``div`` is the integer
+quotient, so ``r(k)`` is ``2^14 L / k`` rounded half up. The gains come from
+a constant table indexed by k, which runs from 128 to 254 at L = 255 and from
+256 to 510 at L = 511. The lower bound on k limits the gain to two. It never
+applies at FH420 and FH945, where k is at least 166 and 435, and FH595 has no
+lag past the clean span.
+
+The gain applies to every retained lag past the span, whether or not
+``span_echo`` or a published delay points at it. A noise lag that passes the
+threshold there is scaled as well, which costs nothing measurable because
+its tap is small.
 
 Output
 ------
@@ -279,7 +326,7 @@ Output
 For antenna 0 and then for antenna 1, the unit sends the n retained taps in
 insertion-register order, as ``hfs_tap_beat_t`` beats on consecutive cycles:
 ``frame`` of the CIR beats, ``antenna``, ``index`` 0 to n - 1, ``pos = i - m``,
-``value = h(i)`` and ``last`` on index n - 1. The ``cir_done`` beat follows in
+``value = h'(i)`` and ``last`` on index n - 1. The ``cir_done`` beat follows in
 the next cycle with ``noise_var``, ``taps = n``, ``span_warn`` and
 ``long_echo``. When n is 0, only the ``cir_done`` beat is sent. Far taps of
 echoes past ``L - m`` come after the n taps and before the ``cir_done``
@@ -326,7 +373,7 @@ Timing
 
 A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
-FH945 with 64 taps), and ``n + 2`` cycles of output per antenna. A head that
+FH945 with 64 taps), and ``n + 4`` cycles of output per antenna. A head that
 uses the window residual takes ``2 L + 27`` cycles more. The far slots of a
 head are rotated while the lanes average, so they cost no time there, and
 each far tap adds one cycle of output. The lanes of both antennas work at the same time.
@@ -345,9 +392,8 @@ Reset
 -----
 
 A reset drops the head in processing without output, clears ``overrun`` and
-forgets the average, the far slots and the chip state, so the next head
-restarts them. The
-core reset also resets the correlator, so no pass continues across it.
+forgets the average, the far slots, the chip state and the held noise
+variance, so the next head restarts them. The core reset also resets the correlator, so no pass continues across it.
 
 Memories
 --------
