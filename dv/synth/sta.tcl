@@ -72,6 +72,25 @@ foreach scene {WC BC} {
     -slack_max 0 -format end > $report_dir/hold_violations_$corner.rpt
 }
 
+# Hold at macro pins, which a port or a flop can drive with no logic between
+set macro_pins {}
+set macro_cells [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
+if {[llength $macro_cells] > 0} {
+  set macro_pins [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
+}
+foreach scene {WC BC} {
+  set corner [string tolower $scene]
+  if {[llength $macro_pins] > 0} {
+    report_checks -path_delay min -scenes $scene -to $macro_pins -group_path_count 10 \
+      -endpoint_path_count 1 -sort_by_slack -fields {fanout capacitance slew} -digits 1 \
+      > $report_dir/hold_macro_$corner.rpt
+  } else {
+    set handle [open $report_dir/hold_macro_$corner.rpt w]
+    puts $handle "No macro input pins."
+    close $handle
+  }
+}
+
 # Clock domain crossings
 #
 # Every crossing must end in an hfs_sync chain (only its first stage can be
