@@ -110,7 +110,9 @@ Phase alignment
 
 Let ``a_old(i)`` be the stored average of the previous head and
 ``i' = (i + D) mod L``, the same physical delay against the new boundary.
-Unless the average restarts, the unit forms
+A head is *aligned* when it is not the first head after reset and degree,
+pre_len, post_len and margin equal those of the previous completed pass. Every
+aligned head forms
 
 ::
 
@@ -136,7 +138,9 @@ and normalizes z to a unit phasor ``w`` in Q2.14:
 
    which pull ``|w|`` to 1 from anywhere between 0.5 and 1.42.
 
-The previous average is then rotated by w:
+An aligned head restarts its average only for a discard, and then it needs w
+for its far slots alone. Unless the average restarts, the previous average is
+then rotated by w:
 
 ::
 
@@ -454,9 +458,16 @@ Per head
 
 On the first beat of a CIR pass, slot j is *kept* when all of these hold:
 
-* the average does not restart on this head and D is 0,
+* the head is aligned and D is 0,
 * ``far_paths.valid[j]`` is set, the slot is valid and measured,
 * ``far_paths.delay[j]`` equals the delay of the slot.
+
+A discard does not drop a kept slot. The first delivered event of a lock
+carries the discard of the stream break at reset, and dropping the slots there
+would leave the first delivered frame with the partial circular image. A slot
+measured before a loss of lock is not carried into the next lock, because the
+scan clears its published delays on the loss and a CIR pass that finds its
+delay unpublished drops it.
 
 The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
 slot that is not kept is no longer measured. Once the phasor w of the head
