@@ -276,6 +276,163 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
   return 1;
 }
 
+// Long-echo scan of the locked heads, as far as frame delivery waits for it
+#define SCAN_CHUNK 264
+#define SCAN_LIST 8
+#define SCAN_SLOTS 4
+
+typedef struct {
+  int enabled, chunk, settled, pending;
+  int valid[SCAN_SLOTS], delay[SCAN_SLOTS];
+  int found_valid[SCAN_SLOTS], found_delay[SCAN_SLOTS];
+  long scanned, measures;
+} scan_state_t;
+
+typedef struct {
+  int count, partner[SCAN_LIST];
+  int64_t power[SCAN_LIST];
+} scan_list_t;
+
+static void scan_offer(scan_list_t *list, int partner, int64_t power) {
+  int at = 0;
+  while (at < list->count && list->power[at] >= power) at++;
+  if (at == SCAN_LIST) return;
+  int last = list->count < SCAN_LIST ? list->count : SCAN_LIST - 1;
+  for (int k = last; k > at; k--) {
+    list->partner[k] = list->partner[k - 1];
+    list->power[k] = list->power[k - 1];
+  }
+  list->partner[at] = partner;
+  list->power[at] = power;
+  if (list->count < SCAN_LIST) list->count++;
+}
+
+static int scan_holds(const scan_list_t *list, int partner, int64_t power) {
+  for (int k = 0; k < list->count; k++)
+    if (list->partner[k] == partner && list->power[k] >= power) return 1;
+  return 0;
+}
+
+// Scan requests of one locked head follow its CIR request, at first = t0 + pre_len: the ranks
+// of the chunk, then one single-lag request per delay published when the head was accepted.
+// Returns -1 when the head's requests or beats are missing.
+static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *scan, uint32_t t0,
+                     long track, int64_t level, int post, int margin) {
+  int len = in->len, head = in->frame_len - HFS_BODY_LEN;
+  int chunks = len > SCAN_CHUNK ? 2 : 1, ranks = chunks == 1 ? 3 : 2;
+  uint32_t cir_first = t0 + (uint32_t)(in->pre + post - margin), first = t0 + (uint32_t)in->pre;
+  long cir = -1, rank_row[3], measure_row[SCAN_SLOTS + 1];
+  int rank_count = 0, measure_count = 0;
+  for (long r = track + 1; r < in->req->records; r++) {
+    int pass = (int)hfs_vec_at(in->req, r, in->qf[1]);
+    uint32_t at = (uint32_t)hfs_vec_at(in->req, r, in->qf[2]);
+    if (cir < 0) {
+      if (pass == PASS_CIR && at == cir_first) cir = r;
+      continue;
+    }
+    if (pass != PASS_TRACK) continue;
+    if (at != first) break;
+    if (hfs_vec_at(in->req, r, in->qf[4]) == 1) {
+      if (measure_count <= SCAN_SLOTS) measure_row[measure_count++] = r;
+    } else if (rank_count < 3 && measure_count == 0) {
+      rank_row[rank_count++] = r;
+    }
+  }
+  if (cir < 0) return -1;
+  if (!scan->enabled) {
+    report->compared++;
+    if (rank_count || measure_count)
+      hfs_error(report, "head at %u: scan request while the scan is off", t0);
+    return 0;
+  }
+
+  // One single-lag request per published delay, in slot order
+  int want_measures = 0, last_issued = 0;
+  for (int j = 0; j < SCAN_SLOTS; j++) {
+    if (!scan->valid[j]) continue;
+    report->compared++;
+    if (want_measures < measure_count &&
+        hfs_vec_at(in->req, measure_row[want_measures], in->qf[3]) != scan->delay[j])
+      hfs_mismatch(report, measure_row[want_measures], "scan measurement lag", scan->delay[j],
+                   hfs_vec_at(in->req, measure_row[want_measures], in->qf[3]));
+    last_issued = want_measures < measure_count;
+    want_measures++;
+  }
+  report->compared++;
+  if (measure_count != want_measures)
+    hfs_error(report, "head at %u: %d scan measurements for %d published delays", t0,
+              measure_count, want_measures);
+  scan->measures += measure_count;
+  if (scan->pending && want_measures > 0 && last_issued) {
+    scan->settled = 1;
+    scan->pending = 0;
+  }
+
+  // A head without its ranks was not scanned
+  if (rank_count == 0) return 0;
+  if (rank_count != ranks) return -1;
+  int first_lag = -margin + SCAN_CHUNK * scan->chunk;
+  int lags = len - SCAN_CHUNK * scan->chunk < SCAN_CHUNK ? len - SCAN_CHUNK * scan->chunk
+                                                          : SCAN_CHUNK;
+  static window_t beats[3];
+  for (int k = 0; k < ranks; k++) {
+    long r = rank_row[k];
+    report->compared += 2;
+    if (hfs_vec_at(in->req, r, in->qf[3]) != first_lag + k * len)
+      hfs_mismatch(report, r, "scan lag_first", first_lag + k * len,
+                   hfs_vec_at(in->req, r, in->qf[3]));
+    if (hfs_vec_at(in->req, r, in->qf[4]) != lags)
+      hfs_mismatch(report, r, "scan lags", lags, hfs_vec_at(in->req, r, in->qf[4]));
+    beats[k].lags = lags;
+    beats[k].lag_first = first_lag + k * len;
+    if (load_window(in->rsp, in->rf, in->antennas, hfs_vec_at(in->req, r, in->qf[0]), &beats[k]))
+      return -1;
+  }
+
+  // Near paths, far paths against their partners, and at L = 255 the third rank
+  if (scan->chunk == 0) memset(scan->found_valid, 0, sizeof scan->found_valid);
+  scan_list_t near = {0}, far = {0};
+  for (int i = 0; i < lags; i++)
+    if (beats[0].power[i] * 256 >= (int64_t)in->cfg->path_thr * level)
+      scan_offer(&near, first_lag + len + i, beats[0].power[i]);
+  for (int i = 0; i < lags; i++) {
+    int lag = first_lag + len + i;
+    int64_t p = beats[1].power[i];
+    int pass = p * 256 >= (int64_t)in->cfg->path_thr * level;
+    if (ranks == 3 && pass) scan_offer(&far, lag + len, p);
+    if (!pass || scan_holds(&near, lag, p) || lag > head) continue;
+    for (int j = 0; j < SCAN_SLOTS; j++)
+      if (!scan->found_valid[j]) {
+        scan->found_valid[j] = 1;
+        scan->found_delay[j] = lag;
+        break;
+      }
+  }
+  for (int i = 0; ranks == 3 && i < lags; i++) {
+    int lag = first_lag + 2 * len + i;
+    int64_t p = beats[2].power[i];
+    if (p * 256 < (int64_t)in->cfg->path_thr * level || scan_holds(&far, lag, p)) continue;
+    for (int j = 0; j < SCAN_SLOTS; j++)
+      if (scan->found_valid[j] && scan->found_delay[j] == lag - len) scan->found_valid[j] = 0;
+  }
+  scan->scanned++;
+  if (++scan->chunk < chunks) return 0;
+
+  // Publication; delivery waits until the last published delay has been asked for
+  scan->chunk = 0;
+  int any = 0;
+  for (int j = 0; j < SCAN_SLOTS; j++) {
+    scan->valid[j] = scan->found_valid[j];
+    scan->delay[j] = scan->found_delay[j];
+    any |= scan->valid[j];
+  }
+  if (!scan->settled && !scan->pending) {
+    scan->settled = !any;
+    scan->pending = any;
+  }
+  return 0;
+}
+
 // Coarse windows into coarse measurements, search windows into peak reports, up to lock_req
 static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock_req, long *coarse,
                           long *search) {
@@ -457,6 +614,18 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
     }
     q += per_window;
   }
+}
+
+// The scan switch, from acq_cfg.txt where the record has it, -1 otherwise
+static int scan_enable_field(const char *dir) {
+  hfs_vec_t acfg;
+  char path[1024];
+  snprintf(path, sizeof path, "%s/acq_cfg.txt", dir);
+  if (hfs_vec_read(&acfg, path) != 0) return -1;
+  int field = hfs_vec_find(&acfg, "scan_enable");
+  int value = field >= 0 && acfg.records == 1 ? (int)hfs_vec_at(&acfg, 0, field) != 0 : -1;
+  hfs_vec_free(&acfg);
+  return value;
 }
 
 // Records written before the alias exit rule lack its field, which then reads as 0 (off)
@@ -642,6 +811,27 @@ int hfs_check_acq(const char *dir) {
       }
   }
 
+  // Frame delivery also waits for the long-echo scan, whose switch older records lack. Their
+  // runs are taken to scan when a locked head asks for lags after its CIR request.
+  scan_state_t scan = {0};
+  scan.enabled = scan_enable_field(dir);
+  for (long e = first_locked; scan.enabled < 0; e++) {
+    if (e >= frames.records || (!hfs_vec_at(&frames, e, ff[3]) && hfs_vec_at(&frames, e, ff[5]))) {
+      scan.enabled = 0;
+      break;
+    }
+    uint32_t head_t0 = (uint32_t)hfs_vec_at(&frames, e, ff[0]);
+    uint32_t cir_first = head_t0 + (uint32_t)(pre + post - margin);
+    int after_cir = 0;
+    for (long r = 0; r < req.records && scan.enabled < 0; r++) {
+      int pass = (int)hfs_vec_at(&req, r, qf[1]);
+      uint32_t at = (uint32_t)hfs_vec_at(&req, r, qf[2]);
+      if (pass == PASS_CIR && at == cir_first) after_cir = 1;
+      if (after_cir && pass == PASS_TRACK && at == head_t0 + (uint32_t)pre) scan.enabled = 1;
+    }
+  }
+  scan.settled = !scan.enabled;
+
   // Locked heads in order
   long trk_row = 0, heads = 0, reports = 0;
   alias_state_t alias = {cfg.alias_heads, 0, 0, 0, 0, 0};
@@ -662,9 +852,9 @@ int hfs_check_acq(const char *dir) {
     if (!hfs_vec_at(&frames, e, ff[3]) && hfs_vec_at(&frames, e, ff[5])) break;
     t0 = (uint32_t)hfs_vec_at(&frames, e, ff[0]);
     report.compared++;
-    if (hfs_vec_at(&frames, e, ff[3]) != alias_done)
-      hfs_mismatch(&report, e, "event locked (delivered after the alias check)", alias_done,
-                   hfs_vec_at(&frames, e, ff[3]));
+    if (hfs_vec_at(&frames, e, ff[3]) != (alias_done && scan.settled))
+      hfs_mismatch(&report, e, "event locked (delivered after the alias check and the scan)",
+                   alias_done && scan.settled, hfs_vec_at(&frames, e, ff[3]));
     track = find_track(&req, qf, t0 + (uint32_t)pre, track < 0 ? 0 : track);
     if (track < 0) {
       if (e + 1 < frames.records) hfs_error(&report, "head at %u has no TRACK request", t0);
@@ -715,6 +905,10 @@ int hfs_check_acq(const char *dir) {
     int64_t p_ls = at_lag(&w, w.power, ls), p_lr = at_lag(&w, w.power, lr);
     int hit = significant(&cfg, degree, pm, p_ls, at_lag(&w, w.energy, ls));
     pm += (p_ls - pm) >> cfg.thr_avg_shift;
+
+    // The scan tests its beats against the level as the CIR pass ends
+    if (scan_head(&report, &files, &scan, t0, track, pm, post, margin) < 0 && e + 1 < frames.records)
+      hfs_error(&report, "head at %u: scan requests or beats missing", t0);
 
     // Reference switch and boundary move
     int lr_next = lr;
@@ -808,6 +1002,9 @@ int hfs_check_acq(const char *dir) {
          "%ld alias reports, %d alias readings, %d alias exits\n",
          coarse_checked, search_checked, heads, reports, alias.reports, alias.readings,
          alias.exits);
+  if (scan.enabled)
+    printf("acq: long-echo scan on %ld heads, %ld measurements, settled %s\n", scan.scanned,
+           scan.measures, scan.settled ? "within the lock" : "never");
   if (heads == 0) hfs_error(&report, "no locked head could be checked");
   return hfs_report_finish(&report);
 }
