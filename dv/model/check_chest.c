@@ -88,6 +88,8 @@ typedef struct {
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
   int64_t fr[2][FAR_SLOTS], fi[2][FAR_SLOTS];
+  int held_valid[2];
+  int64_t held_noise[2];
 } state_t;
 
 // Noise of the last RESID_SAMPLES window samples, rebuilt from the raw lags less the
@@ -143,8 +145,14 @@ static void far_beat(state_t *st, int antennas, int lag, const int64_t *re, cons
   }
 }
 
+// Gain of a circular tap past the clean span, 2^14 L / k rounded half up
+static int64_t span_gain(int len, int head, int i) {
+  int k = head - i > (len + 1) / 2 ? head - i : (len + 1) / 2;
+  return ((1ll << 15) * len + k) / (2 * k);
+}
+
 // One antenna lane of one head; kept and sent mark the far slots of the head
-static int lane(const pass_t *p, state_t *st, int a, int restart, int residual,
+static int lane(const pass_t *p, state_t *st, int a, int restart, int residual, int late,
                 const int *kept_far, const int *sent_far, int far_count, const int64_t *cr,
                 const int64_t *ci, out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
@@ -247,11 +255,23 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, int residual,
     bi = (si + n * bi + (1ll << (d - 1))) >> d;
   }
 
+  // Output values, with the gain of a lag past the clean span
+  int64_t hr[TAPS_MAX], hi[TAPS_MAX];
+  for (int k = 0; k < n; k++) {
+    hr[k] = sat18(ar[kept[k]] + br);
+    hi[k] = sat18(ai[kept[k]] + bi);
+    if (kept[k] > head - len) {
+      int64_t gain = span_gain(len, head, kept[k]);
+      hr[k] = sat18(rnd(hr[k] * gain, 14));
+      hi[k] = sat18(rnd(hi[k] * gain, 14));
+    }
+  }
+
   if (residual) {
     int64_t model_r[LAG_MAX] = {0}, model_i[LAG_MAX] = {0};
     for (int k = 0; k < n; k++) {
-      model_r[kept[k]] = sat18(ar[kept[k]] + br);
-      model_i[kept[k]] = sat18(ai[kept[k]] + bi);
+      model_r[kept[k]] = hr[k];
+      model_i[kept[k]] = hi[k];
     }
     for (int j = 0; j < FAR_SLOTS; j++) {
       if (!sent_far[j]) continue;
@@ -259,14 +279,19 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, int residual,
       model_i[image[j]] = st->fi[a][j];
     }
     noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
+
+    // A late echo fills the last window samples with its previous body, so the lane sends the
+    // variance of its last residual head that was not late
+    if (!late) {
+      st->held_noise[a] = noise_var;
+      st->held_valid[a] = 1;
+    } else if (st->held_valid[a]) {
+      noise_var = st->held_noise[a];
+    }
   }
 
   int records = 0;
-  for (int k = 0; k < n; k++) {
-    int pos = kept[k] - m;
-    int64_t hr = sat18(ar[kept[k]] + br), hi = sat18(ai[kept[k]] + bi);
-    out[records++] = (out_t){0, a, k, pos, hr, hi, 0, 0, 0, 0};
-  }
+  for (int k = 0; k < n; k++) out[records++] = (out_t){0, a, k, kept[k] - m, hr[k], hi[k], 0, 0, 0, 0};
   int index = n;
   for (int j = 0; j < FAR_SLOTS; j++) {
     if (!sent_far[j]) continue;
@@ -406,10 +431,13 @@ int hfs_check_chest(const char *dir) {
                 (long long)p.seq);
       break;
     }
+    int late = 0, head_len = p.pre + len + p.post;
+    for (int j = 0; j < FAR_SLOTS; j++)
+      late |= p.far_valid[j] && p.far_delay[j] > head_len - p.margin - RESID_SAMPLES;
     int count = 0;
     for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, restart, residual, kept_far, sent_far, far_count, cr[a], ci[a],
-                    want + count);
+      count += lane(&p, &st, a, restart, residual, late, kept_far, sent_far, far_count, cr[a],
+                    ci[a], want + count);
     st.valid = 1;
     st.avg_shift = p.avg_shift;
     st.degree = p.degree;
