@@ -8,6 +8,10 @@
 #define TAPS_MAX 64
 #define CIR_MAX 512
 #define GENIE_REACH 48
+#define FAR_SLOTS 4
+#define SCAN_CHUNK 264
+#define SCAN_LIST 8
+#define RESID_SAMPLES 16
 
 typedef struct {
   const char *dir;
@@ -28,6 +32,11 @@ typedef struct {
   double sample_offset;
   int genie;
   double mer_slack;
+  int scan;
+  int lock_frame;
+  const char *lock_file;
+  int discards, discard[16];
+  int path_thr;
 } options_t;
 
 typedef struct {
@@ -37,12 +46,36 @@ typedef struct {
   double noise_var;
 } cir_t;
 
+// Far slots of the long-echo path, shared delays and one average per antenna
+typedef struct {
+  int valid, delay, measured, count;
+  cplx value[MAX_ANTENNAS];
+} far_slot_t;
+
+// Results of the last complete scan and the scan in progress
+typedef struct {
+  int valid[FAR_SLOTS], delay[FAR_SLOTS], span_echo;
+  int chunk, any, first, last, span_found;
+  int found_valid[FAR_SLOTS], found_delay[FAR_SLOTS], found_span[FAR_SLOTS];
+  far_slot_t slot[FAR_SLOTS];
+} echo_t;
+
+// What the long-echo path hands one head's estimate. A late head has a published delay past
+// G - m - 16 and sends the held noise variance of the last residual head that was not late.
+typedef struct {
+  int sent[FAR_SLOTS], sent_count, span_echo, late;
+  const echo_t *echo;
+  int antenna;
+  double *held;
+  int *held_valid;
+} head_far_t;
+
 static void usage(void) {
   fprintf(stderr,
           "usage: hfs_ref DIR [--margin M] [--taps N] [--threshold T] [--avg-shift S] "
           "[--first-frame K] [--debias 0|1] [--antenna A]\n"
           "  [--mer-min DB] [--mer-max DB] [--mer-min-file FILE [--mer-slack DB]]\n"
-          "  [--mer-out FILE]\n"
+          "  [--mer-out FILE] [--scan 0|1 [--lock-frame K | --lock-file FILE] [--path-thr T]]\n"
           "  [--mf-span SYMBOLS] [--sample-offset SYMBOLS] [--channel estimated|true]\n"
           "  [--rtl AXIS_FILE [--loss-max DB] [--frames-min N]]\n");
   exit(2);
@@ -87,9 +120,37 @@ static cplx *symbols(const hfs_params_t *p, const hfs_vec_t *samples, int antenn
   return r;
 }
 
+// Linear correlation of the head's PN section at one lag, in the units of a circular tap
+static cplx linear_tap(const hfs_pn_t *pn, const cplx *r, long count, long t0, const int *chips,
+                       int lag, double amp) {
+  int len = hfs_pn_len(pn);
+  long first = t0 + pn->pre_len + lag;
+  if (first < 0 || first + len > count) return 0;
+  cplx c = 0;
+  for (int j = 0; j < len; j++) c += chips[pn->pre_len + j] * r[first + j];
+  return c / ((len + 1) * amp);
+}
+
+// Noise of the last window samples less the estimate rebuilt from the head's chips
+static double residual_noise(const hfs_pn_t *pn, int margin, double amp, const cplx *r, long t0,
+                             const int *chips, const cplx *estimate) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn);
+  long window = t0 + pn->pre_len + pn->post_len - margin;
+  double energy = 0;
+  for (int q = 0; q < RESID_SAMPLES; q++) {
+    cplx rebuilt = 0;
+    for (int i = 0; i < len; i++)
+      if (estimate[i] != 0) rebuilt += estimate[i] * chips[head - 1 - q - i];
+    cplx e = r[window + len - 1 - q] - amp * rebuilt;
+    energy += creal(e * conj(e));
+  }
+  return energy / (RESID_SAMPLES * amp * amp);
+}
+
 // Channel estimate
 static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r, long t0,
-                         const int *chips, cplx *average, int restart, cir_t *cir) {
+                         const int *chips, cplx *average, int restart, const head_far_t *far,
+                         cir_t *cir) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn), m = opt->margin;
   int q = pn->pre_len + pn->post_len - m;
   cplx x[HFS_PN_MAX_LEN];
@@ -121,11 +182,19 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   }
   cir->noise_var = raw * (len + 1) * (len + 1) / len;
 
+  // Image lags of the far taps are never candidates
+  int image[FAR_SLOTS], far_count = far ? far->sent_count : 0;
+  for (int j = 0; j < FAR_SLOTS; j++)
+    image[j] = far && far->sent[j] ? far->echo->slot[j].delay - len + m : -1;
+
   int order[HFS_PN_MAX_LEN], n = 0;
-  for (int i = 0; i < len; i++)
-    if (creal((average[i] - (opt->debias ? avg_mean : 0)) *
-              conj(average[i] - (opt->debias ? avg_mean : 0))) > opt->threshold * avg)
+  for (int i = 0; i < len; i++) {
+    int skip = 0;
+    for (int j = 0; j < FAR_SLOTS; j++) skip |= image[j] == i;
+    if (!skip && creal((average[i] - (opt->debias ? avg_mean : 0)) *
+                       conj(average[i] - (opt->debias ? avg_mean : 0))) > opt->threshold * avg)
       order[n++] = i;
+  }
   for (int a = 1; a < n; a++)
     for (int b = a; b > 0; b--) {
       double pb = creal(average[order[b]] * conj(average[order[b]]));
@@ -135,7 +204,7 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
       order[b] = order[b - 1];
       order[b - 1] = t;
     }
-  if (n > opt->taps) n = opt->taps;
+  if (n > opt->taps - far_count) n = opt->taps - far_count;
 
   cplx sum = 0;
   for (int k = 0; k < n; k++) sum += average[order[k]];
@@ -144,6 +213,185 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   for (int k = 0; k < n; k++) {
     cir->pos[k] = order[k] - m;
     cir->value[k] = average[order[k]] + bias;
+  }
+  if (!far) return;
+
+  // A circular tap past the clean span holds only (G - m - p) / L of its path, and the gain
+  // stops at two
+  for (int k = 0; k < n; k++) {
+    int i = order[k];
+    if (i > head - len) cir->value[k] *= (double)len / (head - i > (len + 1) / 2 ? head - i
+                                                                                  : (len + 1) / 2);
+  }
+
+  // Far taps follow the circular ones, at their true delays
+  cplx estimate[HFS_PN_MAX_LEN] = {0};
+  for (int k = 0; k < n; k++) estimate[order[k]] = cir->value[k];
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    if (!far->sent[j]) continue;
+    cir->pos[cir->count] = far->echo->slot[j].delay;
+    cir->value[cir->count] = far->echo->slot[j].value[far->antenna];
+    cir->count++;
+    estimate[image[j]] = far->echo->slot[j].value[far->antenna];
+  }
+  if ((far_count > 0 || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
+    cir->noise_var = residual_noise(pn, m, opt->head_amp, r, t0, chips, estimate);
+    if (!far->late) {
+      *far->held = cir->noise_var;
+      *far->held_valid = 1;
+    } else if (*far->held_valid) {
+      cir->noise_var = *far->held;
+    }
+  }
+}
+
+// Far slots kept and sent on a head, from the delays published before it. A restart of the
+// average drops every slot.
+static void far_select(const options_t *opt, const hfs_pn_t *pn, int restart, echo_t *echo,
+                       head_far_t *far) {
+  int kept_count = 0, late_from = hfs_head_len(pn) - opt->margin - RESID_SAMPLES;
+  far->sent_count = 0;
+  far->span_echo = echo->span_echo;
+  far->echo = echo;
+  far->late = 0;
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    far_slot_t *slot = &echo->slot[j];
+    far->late |= echo->valid[j] && echo->delay[j] > late_from;
+    int kept = !restart && echo->valid[j] && slot->valid && slot->measured &&
+               slot->delay == echo->delay[j];
+    far->sent[j] = kept && kept_count < opt->taps - 1;
+    kept_count += kept;
+    far->sent_count += far->sent[j];
+    slot->valid = echo->valid[j];
+    slot->delay = echo->delay[j];
+    slot->measured = kept;
+  }
+}
+
+// One-lag measurement of every published delay, averaged into its slot
+static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
+                        long count, long t0, const int *chips, echo_t *echo) {
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    far_slot_t *slot = &echo->slot[j];
+    if (!echo->valid[j] || !slot->valid || slot->delay != echo->delay[j]) continue;
+    int depth = slot->count >= 8 ? 4 : slot->count >= 4 ? 3 : slot->count >= 2 ? 2 : 1;
+    double weight = ldexp(1.0, -(opt->avg_shift > depth ? opt->avg_shift : depth));
+    for (int a = 0; a < antennas; a++) {
+      cplx x = linear_tap(pn, r[a], count, t0, chips, slot->delay, opt->head_amp);
+      slot->value[a] = slot->measured ? slot->value[a] + (x - slot->value[a]) * weight : x;
+    }
+    slot->count = !slot->measured ? 1 : slot->count < 15 ? slot->count + 1 : 15;
+    slot->measured = 1;
+  }
+}
+
+// Insertion behind every entry of at least the same power, at most SCAN_LIST entries
+typedef struct {
+  int count, partner[SCAN_LIST];
+  double power[SCAN_LIST];
+} scan_list_t;
+
+static void scan_offer(scan_list_t *list, int partner, double power) {
+  int at = 0;
+  while (at < list->count && list->power[at] >= power) at++;
+  if (at == SCAN_LIST) return;
+  int last = list->count < SCAN_LIST ? list->count : SCAN_LIST - 1;
+  for (int k = last; k > at; k--) {
+    list->partner[k] = list->partner[k - 1];
+    list->power[k] = list->power[k - 1];
+  }
+  list->partner[at] = partner;
+  list->power[at] = power;
+  if (list->count < SCAN_LIST) list->count++;
+}
+
+static int scan_holds(const scan_list_t *list, int partner, double power) {
+  for (int k = 0; k < list->count; k++)
+    if (list->partner[k] == partner && list->power[k] >= power) return 1;
+  return 0;
+}
+
+static void scan_path(echo_t *echo, int delay) {
+  if (!echo->any || delay < echo->first) echo->first = delay;
+  if (!echo->any || delay > echo->last) echo->last = delay;
+  echo->any = 1;
+}
+
+// One chunk of the long-echo scan on a head, with the linear correlations in double
+static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
+                      long count, long t0, const int *chips, echo_t *echo) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn), m = opt->margin;
+  int chunks = len > SCAN_CHUNK ? 2 : 1, ranks = chunks == 1 ? 3 : 2;
+  int span_end = head - len - m;
+  static double power[3][SCAN_CHUNK];
+
+  // The main path's power sets the level, as the tracking window sees it
+  double level = 0;
+  for (int lag = -m; lag <= m; lag++) {
+    double p = 0;
+    for (int a = 0; a < antennas; a++) {
+      cplx v = linear_tap(pn, r[a], count, t0, chips, lag, opt->head_amp);
+      p += creal(v * conj(v));
+    }
+    if (p > level) level = p;
+  }
+  double threshold = level * opt->path_thr / 256.0;
+
+  if (echo->chunk == 0) {
+    memset(echo->found_valid, 0, sizeof echo->found_valid);
+    memset(echo->found_span, 0, sizeof echo->found_span);
+    echo->any = echo->span_found = 0;
+  }
+  int first_lag = -m + SCAN_CHUNK * echo->chunk;
+  int lags = len - SCAN_CHUNK * echo->chunk < SCAN_CHUNK ? len - SCAN_CHUNK * echo->chunk
+                                                          : SCAN_CHUNK;
+  for (int rank = 0; rank < ranks; rank++)
+    for (int i = 0; i < lags; i++) {
+      power[rank][i] = 0;
+      for (int a = 0; a < antennas; a++) {
+        cplx v = linear_tap(pn, r[a], count, t0, chips, first_lag + rank * len + i,
+                            opt->head_amp);
+        power[rank][i] += creal(v * conj(v));
+      }
+    }
+
+  scan_list_t near = {0}, far = {0};
+  for (int i = 0; i < lags; i++)
+    if (power[0][i] >= threshold) scan_offer(&near, first_lag + i + len, power[0][i]);
+  for (int i = 0; i < lags; i++) {
+    int lag = first_lag + len + i;
+    double p = power[1][i];
+    int pass = p >= threshold;
+    if (ranks == 3 && pass) scan_offer(&far, lag + len, p);
+    int near_wins = scan_holds(&near, lag, p), far_wins = pass && !near_wins;
+    if (near_wins || far_wins) scan_path(echo, near_wins ? lag - len : lag);
+    int late = far_wins && lag <= head;
+    int span = (late && lag > span_end) || (near_wins && lag > head - m);
+    int placed = 0;
+    for (int j = 0; late && j < FAR_SLOTS && !placed; j++)
+      if (!echo->found_valid[j]) {
+        echo->found_valid[j] = 1;
+        echo->found_delay[j] = lag;
+        echo->found_span[j] = span;
+        placed = 1;
+      }
+    if (span && !placed) echo->span_found = 1;
+  }
+  for (int i = 0; ranks == 3 && i < lags; i++) {
+    int lag = first_lag + 2 * len + i;
+    if (power[2][i] < threshold || scan_holds(&far, lag, power[2][i])) continue;
+    scan_path(echo, lag);
+    for (int j = 0; j < FAR_SLOTS; j++)
+      if (echo->found_valid[j] && echo->found_delay[j] == lag - len) echo->found_valid[j] = 0;
+  }
+
+  if (++echo->chunk < chunks) return;
+  echo->chunk = 0;
+  echo->span_echo = echo->span_found;
+  for (int j = 0; j < FAR_SLOTS; j++) {
+    echo->valid[j] = echo->found_valid[j];
+    echo->delay[j] = echo->found_delay[j];
+    if (echo->found_valid[j] && echo->found_span[j]) echo->span_echo = 1;
   }
 }
 
@@ -329,7 +577,8 @@ int main(int argc, char **argv) {
                    .loss_max = 1000,
                    .frames_min = 8,
                    .mer_min = -1000,
-                   .mer_max = 1000};
+                   .mer_max = 1000,
+                   .path_thr = 32};
   for (int i = 1; i < argc; i++) {
     if (argv[i][0] != '-') {
       opt.dir = argv[i];
@@ -371,6 +620,14 @@ int main(int argc, char **argv) {
       opt.debias = atoi(value);
     else if (strcmp(key, "--first-frame") == 0)
       opt.first_frame = atoi(value);
+    else if (strcmp(key, "--scan") == 0)
+      opt.scan = atoi(value);
+    else if (strcmp(key, "--lock-frame") == 0)
+      opt.lock_frame = atoi(value);
+    else if (strcmp(key, "--lock-file") == 0)
+      opt.lock_file = value;
+    else if (strcmp(key, "--path-thr") == 0)
+      opt.path_thr = atoi(value);
     else if (strcmp(key, "--channel") == 0 && strcmp(value, "true") == 0)
       opt.genie = 1;
     else if (strcmp(key, "--channel") == 0 && strcmp(value, "estimated") == 0)
@@ -378,7 +635,8 @@ int main(int argc, char **argv) {
     else
       usage();
   }
-  if (!opt.dir || opt.taps < 1 || opt.taps > TAPS_MAX || opt.avg_shift < 0 || opt.first_frame < 0)
+  if (!opt.dir || opt.taps < 1 || opt.taps > TAPS_MAX || opt.avg_shift < 0 || opt.first_frame < 0 ||
+      opt.lock_frame < 0 || opt.path_thr < 1 || opt.path_thr > 255)
     usage();
 
   hfs_params_t p;
@@ -412,6 +670,17 @@ int main(int argc, char **argv) {
     }
   }
   if (opt.antenna >= 0) p.antennas = 1;
+  if (opt.lock_file) {
+    FILE *f = fopen(opt.lock_file, "r");
+    if (!f || fscanf(f, "%d", &opt.lock_frame) != 1 || opt.lock_frame < 0) {
+      fprintf(stderr, "hfs_ref: cannot read the lock frame from %s\n", opt.lock_file);
+      return 2;
+    }
+
+    // Heads whose events carried discard follow the lock frame
+    while (opt.discards < 16 && fscanf(f, "%d", &opt.discard[opt.discards]) == 1) opt.discards++;
+    fclose(f);
+  }
   if (opt.mer_min_file) {
     FILE *f = fopen(opt.mer_min_file, "r");
     if (!f || fscanf(f, "%lf", &opt.mer_min) != 1) {
@@ -440,13 +709,30 @@ int main(int argc, char **argv) {
     snprintf(path, sizeof path, "%s/channel.txt", opt.dir);
     if (hfs_vec_read(&channel, path) != 0) return 1;
   }
+  static echo_t echo;
+  double held[MAX_ANTENNAS] = {0};
+  int held_valid[MAX_ANTENNAS] = {0};
   for (int f = 0; f < p.frames; f++) {
     int phase = (int)hfs_vec_at(&frames, f, phase_field);
+    long t0 = hfs_vec_at(&frames, f, t0_field);
+    const int *head_chips = chips[f % HFS_PHASE_MAX];
     hfs_head_chips(&pn, phase, chips[f % HFS_PHASE_MAX]);
+
+    // The scan runs from the first locked head on
+    int scanned = opt.scan && !opt.genie && f >= opt.lock_frame;
+    int restart = f == 0;
+    for (int k = 0; k < opt.discards; k++) restart |= opt.discard[k] == f;
+    head_far_t far[MAX_ANTENNAS];
+    memset(far, 0, sizeof far);
+    if (scanned) far_select(&opt, &pn, restart, &echo, &far[0]);
     for (int a = 0; a < p.antennas; a++) {
       if (!opt.genie) {
-        estimate_cir(&opt, &pn, r[a], hfs_vec_at(&frames, f, t0_field), chips[f % HFS_PHASE_MAX],
-                     average[a], f == 0, &cir[f * MAX_ANTENNAS + a]);
+        far[a] = far[0];
+        far[a].antenna = a;
+        far[a].held = &held[a];
+        far[a].held_valid = &held_valid[a];
+        estimate_cir(&opt, &pn, r[a], t0, head_chips, average[a], restart,
+                     scanned ? &far[a] : NULL, &cir[f * MAX_ANTENNAS + a]);
         continue;
       }
 
@@ -460,6 +746,10 @@ int main(int argc, char **argv) {
         fprintf(stderr, "hfs_ref: %s/channel.txt lacks frame %d antenna %d\n", opt.dir, f, source);
         return 1;
       }
+    }
+    if (scanned) {
+      far_measure(&opt, &pn, r, p.antennas, count, t0, head_chips, &echo);
+      scan_head(&opt, &pn, r, p.antennas, count, t0, head_chips, &echo);
     }
   }
 
