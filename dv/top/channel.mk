@@ -6,6 +6,7 @@ channel_profile = $(shell grep -v '^\#' $(CHANNEL_CASES)/$(1).txt)
 # clean span
 CHANNEL_REF := --margin 20 --taps 32 --threshold 8 --avg-shift 0 --first-frame 1
 CHANNEL_REF_TRUE := $(CHANNEL_REF) --channel true
+CHANNEL_REF_SCAN := $(CHANNEL_REF) --scan 1 --path-thr 32
 
 # Seeds of one test in parallel: name, seeds, generator flags, plusargs, double-model flags,
 # and the testbench scenario when it is not the name without its prefix. Each seed writes its
@@ -14,6 +15,18 @@ channel_seeds = printf '%s\n' $(2) | xargs -P $(NPROC) -I@ sh -c '$(call top_run
   $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(or $(6),$(patsubst top_%,%,$(1))) +seed=@ $(4)) \
   >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; cd $(CURDIR) && $(MODEL_OUT)/hfs_ref \
   $(BUILD)/$(1)/seed@/gen $(5) >$(BUILD)/$(1)/seed@/ref.txt 2>$(BUILD)/$(1)/seed@/ref.log; true'
+
+# Echo runs record the equalizer jobs for the noise check. The double model with the long-echo
+# path starts its scan on the generated frame of the run's first locked head, so both average
+# their far slots over the same heads, and the true-channel model runs beside it.
+echo_seeds = printf '%s\n' $(2) | xargs -P $(NPROC) -I@ sh -c '$(call top_run,$(1),\
+  $(abspath $(BUILD)/$(1))/seed@,--seed @ $(3),+test=$(or $(5),$(patsubst top_%,%,$(1))) +seed=@ \
+  +probe $(4)) >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; cd $(CURDIR) && \
+  $(TOP_EVAL) lockframe $(BUILD)/$(1)/seed@ $(BUILD)/$(1)/seed@/lock.txt \
+  >$(BUILD)/$(1)/seed@/ref.log 2>&1 && $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed@/gen \
+  $(CHANNEL_REF_SCAN) --lock-file $(BUILD)/$(1)/seed@/lock.txt >$(BUILD)/$(1)/seed@/ref.txt \
+  2>>$(BUILD)/$(1)/seed@/ref.log; $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed@/gen $(CHANNEL_REF_TRUE) \
+  >$(BUILD)/$(1)/seed@/ref_true.txt 2>>$(BUILD)/$(1)/seed@/ref.log; true'
 
 CHANNEL_MULTIPATH_SEEDS := 211 212 213
 $(eval $(call hfs_cmd_test,top_multipath,$(TOP_BUILD),\
@@ -63,11 +76,18 @@ $(eval $(call hfs_cmd_test,top_fade_all,$(TOP_BUILD),\
 
 # FH420 with an echo at 300 (seed 261) and FH945 with an echo at 800 (seed 262), side by side
 $(eval $(call hfs_cmd_test,top_echo_guard,$(TOP_BUILD),\
-  $(call channel_seeds,top_echo_guard,261,--phases const --frames 22 --snr 25 \
-    $(call channel_profile,echo_guard_420),+frames=8 +max_frames=22 +scan=1,$(CHANNEL_REF_TRUE)) & \
-  $(call channel_seeds,top_echo_guard,262,--phases const --frames 22 --snr 25 \
-    $(call channel_profile,echo_guard_945),+frames=8 +max_frames=25 +scan=1,$(CHANNEL_REF_TRUE)) & \
-  wait && $(TOP_EVAL) channel $(BUILD)/top_echo_guard mer 8 261 262))
+  $(call echo_seeds,top_echo_guard,261,--phases const --frames 22 --snr 25 \
+    $(call channel_profile,echo_guard_420),+frames=8 +max_frames=22 +scan=1) & \
+  $(call echo_seeds,top_echo_guard,262,--phases const --frames 22 --snr 25 \
+    $(call channel_profile,echo_guard_945),+frames=8 +max_frames=25 +scan=1) & \
+  wait && $(TOP_EVAL) channel $(BUILD)/top_echo_guard echo 8 261 262))
+
+# The FH420 guard case over 24 delivered frames, which shows how the far slots settle: the
+# true-channel loss is printed over delivered frames 1 to 8 and 17 to 24
+$(eval $(call hfs_cmd_test,top_echo_guard_long,$(TOP_BUILD),\
+  $(call echo_seeds,top_echo_guard_long,261,--phases const --frames 40 --snr 25 \
+    $(call channel_profile,echo_guard_420),+frames=24 +max_frames=40 +scan=1,echo_guard) && \
+  $(TOP_EVAL) channel $(BUILD)/top_echo_guard_long echolong 24 261))
 
 $(eval $(call hfs_cmd_test,top_echo_beyond,$(TOP_BUILD),\
   $(call channel_seeds,top_echo_beyond,271,--phases const --frames 16 --snr 25 \
@@ -90,13 +110,12 @@ $(eval $(call hfs_cmd_test,top_prepath_strong,$(TOP_BUILD),\
   $(TOP_EVAL) channel $(BUILD)/top_prepath_strong every 8 291))
 
 # One -6 dB echo per run past the clean span: name, seed, head mode, delay, frame limit.
-# The double model uses the true channel, and every delivered frame counts.
+# Every delivered frame counts.
 define channel_echo_case
 $$(eval $$(call hfs_cmd_test,$(1),$$(TOP_BUILD),\
-  $$(call channel_seeds,$(1),$(2),--phases const --frames 22 --snr 25 --head $(3) \
-    --paths 0:0:0$$(comma)$(4):-6:45,+frames=8 +max_frames=$(5) +scan=1,\
-    $$(CHANNEL_REF_TRUE),echo_sweep) && \
-  $$(TOP_EVAL) channel $$(BUILD)/$(1) every 8 $(2)))
+  $$(call echo_seeds,$(1),$(2),--phases const --frames 22 --snr 25 --head $(3) \
+    --paths 0:0:0$$(comma)$(4):-6:45,+frames=8 +max_frames=$(5) +scan=1,echo_sweep) && \
+  $$(TOP_EVAL) channel $$(BUILD)/$(1) echo 8 $(2)))
 CHANNEL_ECHO_TESTS += $(1)
 endef
 
@@ -148,6 +167,6 @@ $(eval $(call hfs_cmd_test,model_fading,ls $(MODEL_TOOLS),\
   $(MODEL_OUT)/hfs_ref $(MODEL_CHANNEL_DIR)/six945 --channel true --mer-min 45))
 
 CHANNEL_TESTS := top_multipath top_fading top_prepath_fade top_switch top_fade_all top_echo_guard \
-  top_echo_beyond model_fading top_mer_long top_prepath_strong top_span_clean top_span_beyond \
+  top_echo_guard_long top_echo_beyond model_fading top_mer_long top_prepath_strong top_span_clean top_span_beyond \
   $(CHANNEL_ECHO_TESTS)
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(CHANNEL_TESTS))): $(MODEL_TOOLS)

@@ -700,6 +700,212 @@ static int channel_every(const char *run, int wanted) {
   return ref_mer - mer <= 0.25 && misplaced == 0;
 }
 
+// One numeric setting of the generator's params.txt
+static double gen_setting(const char *gen, const char *name, double fallback) {
+  char path[1024], key[64], value[64];
+  snprintf(path, sizeof path, "%s/params.txt", gen);
+  FILE *file = fopen(path, "r");
+  if (!file) return fallback;
+  double result = fallback;
+  while (fscanf(file, "%63s %63s", key, value) == 2)
+    if (strcmp(key, name) == 0) result = atof(value);
+  fclose(file);
+  return result;
+}
+
+// Per-frame MER of one hfs_ref output, -1000 where it has no record
+static double ref_frame(const hfs_vec_t *ref, int frame) {
+  for (long r = 0; r < ref->records; r++)
+    if (hfs_vec_at(ref, r, 0) == frame) return hfs_vec_at(ref, r, 1) / 1000.0;
+  return -1000;
+}
+
+// Noise variance the equalizer took for a frame against the true one. The true noise is the
+// stimulus SNR applied to the body power, which is measured on the job's own body transform:
+// mean |Y|^2 = 3780 P (1 + 10^(-SNR/10)) for a body power P per sample, and noise_var is a
+// sixteenth of the sample noise.
+static int noise_ratio(const hfs_vec_t *jobs, const hfs_vec_t *body, int frame, int antenna,
+                       double snr_db, double *ratio) {
+  char name[16];
+  snprintf(name, sizeof name, "nv%d", antenna);
+  int jf = hfs_vec_field(jobs, "frame"), js = hfs_vec_field(jobs, "seq");
+  int jn = hfs_vec_find(jobs, name);
+  snprintf(name, sizeof name, "ey%d", antenna);
+  int je = hfs_vec_find(jobs, name);
+  snprintf(name, sizeof name, "yr%d", antenna);
+  int yr = hfs_vec_find(body, name);
+  snprintf(name, sizeof name, "yi%d", antenna);
+  int yi = hfs_vec_find(body, name);
+  if (jn < 0 || je < 0 || yr < 0 || yi < 0) return -1;
+  long job = -1;
+  for (long j = 0; j < jobs->records; j++)
+    if (hfs_vec_at(jobs, j, jf) == (frame & 0xFFFF)) job = j;
+  if (job < 0) return -1;
+  int64_t seq = hfs_vec_at(jobs, job, js);
+  double scale = ldexp(1.0, (int)hfs_vec_at(jobs, job, je)), power = 0;
+  long carriers = 0;
+  for (long r = 0; r < body->records; r++) {
+    if (hfs_vec_at(body, r, 0) != seq) continue;
+    double re = hfs_vec_at(body, r, yr) * scale, im = hfs_vec_at(body, r, yi) * scale;
+    power += re * re + im * im;
+    carriers++;
+  }
+  if (carriers != HFS_BODY_LEN) return -1;
+  double n0 = pow(10.0, -snr_db / 10.0);
+  double true_var = n0 * power / ((double)HFS_BODY_LEN * HFS_BODY_LEN) / (1.0 + n0) / 16.0;
+  *ratio = (double)hfs_vec_at(jobs, job, jn) / true_var;
+  return 0;
+}
+
+// Echo runs: every delivered frame against the double model with the long-echo path (ref.txt),
+// the loss against the true channel (ref_true.txt) beside it, and the noise variance of every
+// delivered frame within a factor of 2 of the true one
+#define ECHO_NOISE_FACTOR 2.0
+#define ECHO_TRUE_NOTE 1.0
+
+static int channel_echo(const char *run, int wanted, int from_a, int to_a, int from_b, int to_b) {
+  char gen[960], eq[960];
+  hfs_vec_t carriers, sent, ref, ref_true, jobs, body;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  snprintf(eq, sizeof eq, "%s/eq", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt") || load(&ref_true, run, "ref_true.txt") ||
+      load(&jobs, eq, "eq_job.txt") || load(&body, eq, "eq_in.txt"))
+    return 0;
+  if (delivered_frames(&carriers, &got) < wanted) {
+    printf("%s: %d frames delivered, %d needed\n", run, got.count, wanted);
+    return 0;
+  }
+  int antennas = hfs_vec_find(&jobs, "nv1") >= 0 ? 2 : 1;
+  double snr[2] = {gen_setting(gen, "snr_db", 1e9), gen_setting(gen, "snr1_db", 1e9)};
+  int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
+  double signal = 0, error = 0, ref_error = 0, true_error = 0, worst_ratio = 1;
+  double part_signal[2] = {0}, part_error[2] = {0}, part_true[2] = {0};
+  int covered = 0, misplaced = 0, noise_bad = 0, part_frames[2] = {0};
+  for (int n = 0; n < got.count; n++) {
+    int g = base + (int)(uint16_t)(got.index[n] - got.index[0]);
+    if (g >= frames_sent) {
+      printf("%s: delivered frame %d beyond the stimulus\n", run, got.index[n]);
+      return 0;
+    }
+    int best = -1;
+    double best_mer = -1e9, s, e;
+    for (int k = 0; k < frames_sent; k++) {
+      frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, k, &s, &e);
+      double mer = 10.0 * log10(s / (e > 0 ? e : 1e-30));
+      if (mer > best_mer) {
+        best_mer = mer;
+        best = k;
+      }
+    }
+    if (best != g) {
+      printf("frame %d: index points to generated frame %d, carriers match frame %d\n",
+             got.index[n], g, best);
+      misplaced++;
+    }
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    double with_scan = ref_frame(&ref, g), with_truth = ref_frame(&ref_true, g);
+    if (with_scan > -1000 && with_truth > -1000) covered++;
+    signal += s;
+    error += e;
+    ref_error += pow(10.0, -with_scan / 10.0);
+    true_error += pow(10.0, -with_truth / 10.0);
+    for (int k = 0; k < 2; k++)
+      if (n + 1 >= (k ? from_b : from_a) && n + 1 <= (k ? to_b : to_a)) {
+        part_signal[k] += s;
+        part_error[k] += e;
+        part_true[k] += pow(10.0, -with_truth / 10.0);
+        part_frames[k]++;
+      }
+    printf("frame %d (generated %d): MER %.3f dB, double model %.3f dB, true channel %.3f dB",
+           got.index[n], g, 10.0 * log10(s / e), with_scan, with_truth);
+    for (int a = 0; a < antennas; a++) {
+      double ratio = 0;
+      if (noise_ratio(&jobs, &body, got.index[n], a, snr[a], &ratio)) {
+        printf(", antenna %d noise unknown", a);
+        noise_bad++;
+        continue;
+      }
+      printf(", noise %.2f of true", ratio);
+      if (ratio > ECHO_NOISE_FACTOR || ratio < 1.0 / ECHO_NOISE_FACTOR) noise_bad++;
+      if (fabs(log(ratio)) > fabs(log(worst_ratio))) worst_ratio = ratio;
+    }
+    printf("\n");
+  }
+  if (covered != got.count) {
+    printf("%s: the double models cover %d of the %d delivered frames\n", run, covered,
+           got.count);
+    return 0;
+  }
+  double mer = 10.0 * log10(signal / error);
+  double ref_mer = -10.0 * log10(ref_error / got.count);
+  double true_mer = -10.0 * log10(true_error / got.count);
+  printf("%s: MER %.3f dB, double model %.3f dB, loss %.3f dB over all %d delivered frames "
+         "(limit 0.25), %d at a wrong index\n",
+         run, mer, ref_mer, ref_mer - mer, got.count, misplaced);
+  printf("%s: true-channel double model %.3f dB, loss %.3f dB against it%s\n", run, true_mer,
+         true_mer - mer, true_mer - mer > ECHO_TRUE_NOTE ? " (above 1 dB)" : "");
+  for (int k = 0; k < 2; k++)
+    if (part_frames[k] > 0)
+      printf("%s: delivered frames %d to %d: MER %.3f dB, true-channel loss %.3f dB\n", run,
+             k ? from_b : from_a, k ? to_b : to_a,
+             10.0 * log10(part_signal[k] / part_error[k]),
+             -10.0 * log10(part_true[k] / part_frames[k]) -
+                 10.0 * log10(part_signal[k] / part_error[k]));
+  printf("%s: noise variance %.2f of the true one at worst, %d frames beyond a factor of %.0f\n",
+         run, worst_ratio, noise_bad, ECHO_NOISE_FACTOR);
+  return ref_mer - mer <= 0.25 && misplaced == 0 && noise_bad == 0;
+}
+
+// Generated frame of the first head of the lock that delivered the first frame, which is where
+// the double model starts its long-echo scan
+static int echo_lock_frame(const char *run, const char *out) {
+  char gen[1024];
+  hfs_vec_t carriers, sent, events;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&events, run, "top_events.txt") || delivered_frames(&carriers, &got) == 0) {
+    fprintf(stderr, "%s: no delivered frame\n", run);
+    return 1;
+  }
+  int base = align(&carriers, &got, &sent);
+  int ff = hfs_vec_field(&events, "frame"), fl = hfs_vec_field(&events, "locked");
+  long at = -1;
+  for (long r = 0; r < events.records && at < 0; r++)
+    if (hfs_vec_at(&events, r, ff) == got.index[0] && hfs_vec_at(&events, r, fl)) at = r;
+  if (at < 0) {
+    fprintf(stderr, "%s: no event of frame %d\n", run, got.index[0]);
+    return 1;
+  }
+
+  // Held events of the same lock come right before it, with consecutive frame indices
+  while (at > 0 && !hfs_vec_at(&events, at - 1, fl) &&
+         (uint16_t)(hfs_vec_at(&events, at, ff) - hfs_vec_at(&events, at - 1, ff)) == 1)
+    at--;
+  int lock = base - (int)(uint16_t)(got.index[0] - hfs_vec_at(&events, at, ff));
+  if (lock < 0) {
+    fprintf(stderr, "%s: the lock starts before the stimulus\n", run);
+    return 1;
+  }
+  FILE *file = fopen(out, "w");
+  if (!file) return 1;
+  fprintf(file, "%d\n", lock);
+  printf("%s: the lock starts at generated frame %d\n", run, lock);
+
+  // Heads whose events carry discard restart the channel estimate, the first delivered one too
+  int fd = hfs_vec_field(&events, "discard");
+  for (long r = at; r < events.records; r++) {
+    if (!hfs_vec_at(&events, r, fd)) continue;
+    int g = lock + (int)(uint16_t)(hfs_vec_at(&events, r, ff) - hfs_vec_at(&events, at, ff));
+    fprintf(file, "%d\n", g);
+    printf("%s: discard on generated frame %d\n", run, g);
+  }
+  fclose(file);
+  return 0;
+}
+
 // Boundary displacement since lock, in symbols, from the frame events
 typedef struct {
   int count;
@@ -864,6 +1070,8 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     if (strcmp(kind, "every") == 0) ok = channel_every(run, wanted) && ok;
     if (strcmp(kind, "prepath") == 0) ok = channel_prepath(run, wanted) && ok;
     if (strcmp(kind, "switch") == 0) ok = channel_switch(run, wanted) && ok;
+    if (strcmp(kind, "echo") == 0) ok = channel_echo(run, wanted, 1, 8, 0, -1) && ok;
+    if (strcmp(kind, "echolong") == 0) ok = channel_echo(run, wanted, 1, 8, 17, 24) && ok;
     printf("seed %s: %s\n", names[s], ok ? "passed" : "failed");
     passed += ok;
   }
@@ -943,11 +1151,13 @@ int main(int argc, char **argv) {
     return heads_run(argv[2], argv[3], argc - 4, argv + 4, 4);
   if (argc >= 5 && strcmp(argv[1], "rotating") == 0)
     return eval_rotating(argv[2], argv[3], argc - 4, argv + 4);
+  if (argc >= 4 && strcmp(argv[1], "lockframe") == 0) return echo_lock_frame(argv[2], argv[3]);
   if (argc >= 6 && strcmp(argv[1], "channel") == 0)
     return eval_channel(argv[2], argv[3], atoi(argv[4]), argc - 5, argv + 5);
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
-                  "       channel DIR mer|every|prepath|switch|none N SEED...\n");
+                  "       channel DIR mer|every|echo|echolong|prepath|switch|none N SEED...\n"
+                  "       lockframe RUN FILE\n");
   return 2;
 }
