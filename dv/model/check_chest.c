@@ -152,9 +152,9 @@ static int64_t span_gain(int len, int head, int i) {
 }
 
 // One antenna lane of one head; kept and sent mark the far slots of the head
-static int lane(const pass_t *p, state_t *st, int a, int restart, int residual, int late,
-                const int *kept_far, const int *sent_far, int far_count, const int64_t *cr,
-                const int64_t *ci, out_t *out) {
+static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, int residual,
+                int late, const int *kept_far, const int *sent_far, int far_count,
+                const int64_t *cr, const int64_t *ci, out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
   int64_t xr[LAG_MAX], xi[LAG_MAX], x16r[LAG_MAX], x16i[LAG_MAX];
   for (int i = 0; i < len; i++) {
@@ -164,12 +164,10 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, int residual, 
     x16i[i] = xi[i] >> 2;
   }
 
-  // Aligned recursive average
-  int64_t ar[LAG_MAX], ai[LAG_MAX];
-  if (restart) {
-    memcpy(ar, xr, sizeof(int64_t) * (size_t)len);
-    memcpy(ai, xi, sizeof(int64_t) * (size_t)len);
-  } else {
+  // Phase of an aligned head against the previous average, which a discard restart still
+  // needs for its far slots
+  int64_t wr = 16384, wi = 0;
+  if (aligned) {
     int64_t zr = 0, zi = 0;
     for (int i = 0; i < len; i++) {
       int j = ((i + p->move) % len + len) % len;
@@ -177,7 +175,6 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, int residual, 
       zr += rnd(x16r[i] * or16 + x16i[i] * oi16, 10);
       zi += rnd(x16i[i] * or16 - x16r[i] * oi16, 10);
     }
-    int64_t wr, wi;
     unit_phasor(zr, zi, &wr, &wi);
     for (int j = 0; j < FAR_SLOTS; j++) {
       if (!kept_far[j]) continue;
@@ -186,6 +183,14 @@ static int lane(const pass_t *p, state_t *st, int a, int restart, int residual, 
       st->fr[a][j] = rr;
       st->fi[a][j] = ri;
     }
+  }
+
+  // Recursive average
+  int64_t ar[LAG_MAX], ai[LAG_MAX];
+  if (restart) {
+    memcpy(ar, xr, sizeof(int64_t) * (size_t)len);
+    memcpy(ai, xi, sizeof(int64_t) * (size_t)len);
+  } else {
     for (int i = 0; i < len; i++) {
       int j = ((i + p->move) % len + len) % len;
       int64_t rr = sat18(rnd(st->ar[a][j] * wr - st->ai[a][j] * wi, 14));
@@ -408,13 +413,14 @@ int hfs_check_chest(const char *dir) {
       break;
     }
 
-    int restart = !st.valid || p.discard || p.degree != st.degree || p.pre != st.pre ||
-                  p.post != st.post || p.margin != st.margin;
+    int aligned = st.valid && p.degree == st.degree && p.pre == st.pre && p.post == st.post &&
+                  p.margin == st.margin;
+    int restart = !aligned || p.discard;
     // Far slots kept and sent on this head
     int n_max = (p.taps >= 1 && p.taps <= p.cir_taps) ? p.taps : p.cir_taps;
     int kept_far[FAR_SLOTS], sent_far[FAR_SLOTS], far_count = 0, kept_count = 0;
     for (int j = 0; j < FAR_SLOTS; j++) {
-      kept_far[j] = !restart && p.move == 0 && p.far_valid[j] && st.far_valid[j] &&
+      kept_far[j] = aligned && p.move == 0 && p.far_valid[j] && st.far_valid[j] &&
                     st.far_measured[j] && p.far_delay[j] == st.far_delay[j];
       sent_far[j] = kept_far[j] && kept_count < n_max - 1;
       kept_count += kept_far[j];
@@ -436,8 +442,8 @@ int hfs_check_chest(const char *dir) {
       late |= p.far_valid[j] && p.far_delay[j] > head_len - p.margin - RESID_SAMPLES;
     int count = 0;
     for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, restart, residual, late, kept_far, sent_far, far_count, cr[a],
-                    ci[a], want + count);
+      count += lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far, far_count,
+                    cr[a], ci[a], want + count);
     st.valid = 1;
     st.avg_shift = p.avg_shift;
     st.degree = p.degree;

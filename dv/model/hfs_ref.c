@@ -245,9 +245,9 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   }
 }
 
-// Far slots kept and sent on a head, from the delays published before it. A restart of the
-// average drops every slot.
-static void far_select(const options_t *opt, const hfs_pn_t *pn, int restart, echo_t *echo,
+// Far slots kept and sent on a head, from the delays published before it. A discard restarts
+// the average but keeps the slots, and only the first head drops them.
+static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, echo_t *echo,
                        head_far_t *far) {
   int kept_count = 0, late_from = hfs_head_len(pn) - opt->margin - RESID_SAMPLES;
   far->sent_count = 0;
@@ -257,7 +257,7 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int restart, ec
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     far->late |= echo->valid[j] && echo->delay[j] > late_from;
-    int kept = !restart && echo->valid[j] && slot->valid && slot->measured &&
+    int kept = aligned && echo->valid[j] && slot->valid && slot->measured &&
                slot->delay == echo->delay[j];
     far->sent[j] = kept && kept_count < opt->taps - 1;
     kept_count += kept;
@@ -724,7 +724,7 @@ int main(int argc, char **argv) {
     for (int k = 0; k < opt.discards; k++) restart |= opt.discard[k] == f;
     head_far_t far[MAX_ANTENNAS];
     memset(far, 0, sizeof far);
-    if (scanned) far_select(&opt, &pn, restart, &echo, &far[0]);
+    if (scanned) far_select(&opt, &pn, f > 0, &echo, &far[0]);
     for (int a = 0; a < p.antennas; a++) {
       if (!opt.genie) {
         far[a] = far[0];
