@@ -154,7 +154,7 @@ static int64_t span_gain(int len, int head, int i) {
 // One antenna lane of one head; kept and sent mark the far slots of the head
 static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, int residual,
                 int late, const int *kept_far, const int *sent_far, int far_count,
-                const int64_t *cr, const int64_t *ci, out_t *out) {
+                const int64_t *cr, const int64_t *ci, int64_t *z, out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
   int64_t xr[LAG_MAX], xi[LAG_MAX], x16r[LAG_MAX], x16i[LAG_MAX];
   for (int i = 0; i < len; i++) {
@@ -176,6 +176,8 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       zi += rnd(x16i[i] * or16 - x16r[i] * oi16, 10);
     }
     unit_phasor(zr, zi, &wr, &wi);
+    z[0] = zr;
+    z[1] = zi;
     for (int j = 0; j < FAR_SLOTS; j++) {
       if (!kept_far[j]) continue;
       int64_t rr = sat18(rnd(st->fr[a][j] * wr - st->fi[a][j] * wi, 14));
@@ -307,9 +309,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   return records;
 }
 
-int hfs_check_chest(const char *dir) {
+// Replay of the channel estimate; with drift set the drift reports are compared instead of the
+// output records
+static int chest_replay(const char *dir, int drift) {
   hfs_report_t report;
-  hfs_report_init(&report, "chest");
+  hfs_report_init(&report, drift ? "drift" : "chest");
   hfs_vec_t passes, beats, outs, fars;
   int pf[23], bf[6], of[11], ff[6];
   if (hfs_load(&report, &passes, dir, "chest_pass.txt",
@@ -340,6 +344,19 @@ int hfs_check_chest(const char *dir) {
     fclose(chips_file);
     if (hfs_load(&report, &chips, dir, "chest_chips.txt", "seq taps state", cf))
       return hfs_report_finish(&report);
+  }
+
+  // Drift reports: one per pass that keeps its average, none for the others
+  hfs_vec_t reports = {0};
+  int df[6];
+  long reports_seen = 0;
+  if (drift) {
+    if (hfs_load(&report, &reports, dir, "chest_drift.txt", "seq pos last_idx re im taken", df))
+      return hfs_report_finish(&report);
+    if (reports.records == 0 && passes.records > 0) {
+      hfs_error(&report, "chest_drift.txt holds no report for %ld passes", passes.records);
+      return hfs_report_finish(&report);
+    }
   }
 
   static state_t st;
@@ -441,9 +458,10 @@ int hfs_check_chest(const char *dir) {
     for (int j = 0; j < FAR_SLOTS; j++)
       late |= p.far_valid[j] && p.far_delay[j] > head_len - p.margin - RESID_SAMPLES;
     int count = 0;
+    int64_t z[2][2] = {{0}};
     for (int a = 0; a < antennas; a++)
       count += lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far, far_count,
-                    cr[a], ci[a], want + count);
+                    cr[a], ci[a], z[a], want + count);
     st.valid = 1;
     st.avg_shift = p.avg_shift;
     st.degree = p.degree;
@@ -451,7 +469,35 @@ int hfs_check_chest(const char *dir) {
     st.post = p.post;
     st.margin = p.margin;
 
-    for (int k = 0; k < count; k++, out_row++) {
+    if (drift) {
+      long found = -1, extra = 0;
+      for (long d = 0; d < reports.records; d++) {
+        if (hfs_vec_at(&reports, d, df[0]) != p.seq) continue;
+        extra += found >= 0;
+        found = d;
+      }
+      report.compared++;
+      if (restart && found >= 0)
+        hfs_error(&report, "pass %lld restarts its average but sent a drift report",
+                  (long long)p.seq);
+      if (!restart && found < 0)
+        hfs_error(&report, "pass %lld keeps its average but sent no drift report",
+                  (long long)p.seq);
+      if (extra) hfs_error(&report, "pass %lld sent %ld drift reports", (long long)p.seq, extra + 1);
+      if (!restart && found >= 0) {
+        int64_t expected[3] = {(int64_t)len - 1 + 1024, z[0][0] + z[1][0], z[0][1] + z[1][1]};
+        int64_t seen[3] = {hfs_vec_at(&reports, found, df[2]) - hfs_vec_at(&reports, found, df[1]),
+                           hfs_vec_at(&reports, found, df[3]), hfs_vec_at(&reports, found, df[4])};
+        static const char *name[3] = {"drift last_idx - pos", "drift re", "drift im"};
+        for (int f = 0; f < 3; f++) {
+          report.compared++;
+          if (seen[f] != expected[f]) hfs_mismatch(&report, found, name[f], expected[f], seen[f]);
+        }
+        reports_seen++;
+      }
+    }
+
+    for (int k = 0; k < count && !drift; k++, out_row++) {
       if (out_row >= outs.records || hfs_vec_at(&outs, out_row, of[0]) != p.seq) {
         hfs_error(&report, "pass %lld: output ends after %d of %d records", (long long)p.seq, k,
                   count);
@@ -468,7 +514,7 @@ int hfs_check_chest(const char *dir) {
           hfs_mismatch(&report, out_row, name[f], expected[f], hfs_vec_at(&outs, out_row, of[f]));
       }
     }
-    while (out_row < outs.records && hfs_vec_at(&outs, out_row, of[0]) == p.seq) {
+    while (!drift && out_row < outs.records && hfs_vec_at(&outs, out_row, of[0]) == p.seq) {
       hfs_error(&report, "pass %lld: extra output record %ld", (long long)p.seq, out_row);
       out_row++;
     }
@@ -476,9 +522,19 @@ int hfs_check_chest(const char *dir) {
            restart ? "restart" : "average",
            count);
   }
-  if (out_row != outs.records)
+  if (!drift && out_row != outs.records)
     hfs_error(&report, "chest_out.txt holds %ld records, the passes give %ld", outs.records,
               out_row);
+  if (drift) {
+    for (long d = 0; d < reports.records; d++) {
+      int64_t seq = hfs_vec_at(&reports, d, df[0]);
+      int known = 0;
+      for (long r = 0; r < passes.records && !known; r++) known = hfs_vec_at(&passes, r, pf[0]) == seq;
+      if (!known) hfs_error(&report, "drift report %ld belongs to no recorded pass", d);
+    }
+    printf("drift: %ld reports of %ld passes compared\n", reports_seen, passes.records);
+    hfs_vec_free(&reports);
+  }
   if (beat_row != beats.records)
     hfs_error(&report, "chest_beats.txt holds %ld beats, the passes use %ld", beats.records,
               beat_row);
@@ -489,3 +545,7 @@ int hfs_check_chest(const char *dir) {
   if (chips_file) hfs_vec_free(&chips);
   return hfs_report_finish(&report);
 }
+
+int hfs_check_chest(const char *dir) { return chest_replay(dir, 0); }
+
+int hfs_check_drift(const char *dir) { return chest_replay(dir, 1); }

@@ -74,6 +74,7 @@ static const unit_t units[] = {
     {"rsmp", hfs_check_rsmp},
     {"fft", hfs_check_fft},
     {"chest", hfs_check_chest},
+    {"drift", hfs_check_drift},
     {"eq", hfs_check_eq},
     {"pnr", hfs_check_pnr},
     {"trk", hfs_check_trk},

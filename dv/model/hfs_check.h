@@ -30,6 +30,7 @@ int hfs_check_echo(const char *dir);
 int hfs_check_rsmp(const char *dir);
 int hfs_check_fft(const char *dir);
 int hfs_check_chest(const char *dir);
+int hfs_check_drift(const char *dir);
 int hfs_check_eq(const char *dir);
 int hfs_check_pnr(const char *dir);
 int hfs_check_trk(const char *dir);
