@@ -56,7 +56,9 @@ unit        files read                                              what is comp
 ``fft``     ``fft_vectors.txt``, ``fft_jobs.txt``                   every word and
                                                                     exponent
 ``corr``    ``cfg``, ``sym``, ``corr_req``, ``corr_rsp``            every beat
-``chest``   ``chest_pass``, ``chest_beats``, ``chest_out``          every output record
+``chest``   ``chest_pass``, ``chest_beats``, ``chest_far``,         every output record
+            ``chest_chips``, ``chest_out``
+``drift``   the files of ``chest`` and ``chest_drift``              every drift report
 ``pnr``     ``pnr_job``, ``pnr_taps``, ``pnr_store_in``,            every row
             ``pnr_store_out``
 ``eq``      ``eq_job``, ``eq_in``, ``eq_out``, ``eq_rsp``           every word, CSI
@@ -70,7 +72,8 @@ unit        files read                                              what is comp
 ``regs``    ``commits``, ``entries``, ``slip``                      verdicts, shifts,
                                                                     slip map
 ``acq``     ``cfg``, ``acq_cfg``, ``corr_req``, ``corr_rsp``,       measurements, peak
-            ``frame``, ``trk_in``                                   reports and moves
+            ``frame``, ``trk_in``                                   reports, moves and
+                                                                    delivery
 ``top_fe``  ``fe_adc``, ``fe_pop`` (joined into ``fe_vectors``)     as ``fe``
 ``stream``  ``sched/sched_axis``, ``eq/eq_job``, ``eq/eq_out``,     every stream beat
             ``eq/eq_rsp``
@@ -99,6 +102,27 @@ locked peak report, and ``pair`` of that report is not compared. The state
 sequence itself (timeouts, wrap steps, confirmations, losses) is not
 replayed.
 
+The acquisition checker also decides which events of the first lock are
+delivered. An event carries ``locked`` only once the frame-rate alias check
+has measured its heads and the long-echo scan has settled. For the scan it
+follows every locked head: the ranks of the head's chunk after its CIR
+request, their lag ranges, and one single-lag request per delay published
+when the head was accepted, in slot order. It forms the published delays
+from the recorded rank beats with the rules of the long-echo scan and the
+path level ``Pm`` as it stands after the head's tracking window. Delivery
+starts on the event after the first complete scan when that scan published
+no delay, and otherwise on the event after the head that asked for the last
+published delay. At FH420 with a -6 dB echo at 300 the first two locked events
+are held and the third is delivered (``make test-top_bittrue_echo``).
+
+The drift checker (``hfs_check drift``) replays the channel estimate like the
+``chest`` checker and compares the drift reports instead of the output
+records. Every pass that keeps its average must send exactly one report, with
+``re`` and ``im`` the sums over the antennas of the phase-alignment
+correlation z and ``last_idx - pos = L - 1 + 1024``, and a pass that restarts
+must send none. ``locked`` is not compared, because the channel-estimate files
+hold no frame event, and ``pos`` is checked only through ``last_idx``.
+
 A few readings were chosen where a section left room, and each was sent to
 the unit's designer:
 
@@ -116,7 +140,14 @@ the unit's designer:
   ``seq``, any prefix of its lags. The last two requests may also end early,
   because one runs and one waits when the simulation stops.
 * ``acq``: a miss neither moves the boundary nor continues a run of early or
-  late heads, and the reference switch counts hits only.
+  late heads, and the reference switch counts hits only. A record of
+  ``acq_cfg.txt`` without ``scan_enable`` is taken to have the scan on when a
+  head of the first lock asks for lags at its own ``t0 + pre_len`` after its
+  CIR request, and off otherwise. A locked head without rank requests counts
+  as a head the scan skipped.
+* ``chest``: the vector files do not mark a reset, so the noise variance held
+  for late echoes is cleared only at the start of the files. A run that resets
+  the unit while a late echo is published would need a marker.
 
 Stimulus generator
 ------------------
@@ -255,9 +286,52 @@ the same taps with the gains at the body centre. The noise variance is
 latest tap needs, up to G. Inside the clean span and on paths at whole-symbol
 delays both modes agree within 0.3 dB, which ``make test-model_fading``
 checks. At fractional delays the estimated chain loses more, because the
-spread taps of a path fall partly under the threshold. The echo
-tests of the top level use the true channel, every other MER target the
-estimated one.
+spread taps of a path fall partly under the threshold.
+
+Long echoes
+~~~~~~~~~~~
+
+A path past the clean span needs the long-echo path of the receiver, and
+``--scan 1`` gives it to the estimated chain in double precision. From the
+head given by ``--lock-frame`` (or the first number of ``--lock-file``) on,
+every head takes the next chunk of the scan: the near, far and, at L = 255,
+third ranks of linear correlations of the head's PN section, the path test
+against the strongest lag within the margin around the main path (ratio
+``--path-thr``, in units of 1/256, 32 as in the top-level runs), the pairing
+of lags L apart and the publication of up to four late paths after the last
+chunk. Each published delay is measured on every head with a one-lag linear
+correlation in the units of a circular tap, averaged into its far slot with
+the weight ``2^-max(s, min(4, bitlen(c)))``, and sent on the next head in place
+of its circular image. A retained circular lag past the clean span gets the
+gain ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
+has found a path past the span, the noise variance is the mean power of the
+last 16 window samples less the estimate rebuilt from the head's chips. A head
+with a published delay past ``G - m - 16`` takes the variance of the last such
+head that was not late. The rules are those of the channel-estimate and
+long-echo scan sections, with their arithmetic in double.
+
+The model follows the receiver's timing where it matters for the averages.
+The scan starts on the generated frame of the run's first locked head, and
+the heads whose frame events carried ``discard`` (listed after it in the
+lock file) restart the average, but keep their far slots, as in the
+channel-estimate section. ``top_eval lockframe RUN FILE`` writes that file
+from ``top_events.txt`` and the delivered frames. Every value is still
+computed from the samples, so a late or early delivery of the RTL does not
+move the model. The model removes the carrier exactly, so it needs no phase
+alignment of its far slots. The tracking level is the strongest lag near the
+main path of the same head rather than the running average of the acquisition
+unit, which makes no difference for a -6 dB echo against a ratio of 1/8.
+
+The echo tests of the top level (``top_echo_guard``, ``top_echo_guard_long``
+and the sweep ``top_echo_fh420_D``, ``top_echo_fh945_D``) hold every delivered
+frame to 0.25 dB against this model. They also print the loss against the
+true channel, which is the loss of the estimator itself, and the noise
+variance the equalizer took for every delivered frame against the true one,
+and fail when it is more than a factor of 2 away either way. The true variance
+comes from the body transform of the equalizer job: with ``Y`` in sample units
+``mean |Y|^2 = 3780 P (1 + 10^(-SNR/10))`` for a body power P per sample, and
+``noise_var`` is a sixteenth of ``P 10^(-SNR/10)``. Every other MER target of
+the top level uses the estimated chain without the long-echo path.
 
 ``--rtl FILE`` reads an output stream in the format of the scheduler's
 ``sched_axis.txt`` (fields ``frame exponent q i`` are used), scales each
