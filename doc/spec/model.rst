@@ -422,7 +422,9 @@ pre-echo at -15 symbols (each at least 55 dB), on AWGN at 25 dB SNR (24.0 to
 25.2 dB), the output-stream comparison on a stream 15 dB better (must pass)
 and one 0.8 dB worse than the double chain (must fail), and on two antennas at
 25 and 15 dB over three paths, whose combination must reach at least the MER
-of the better antenna alone.
+of the better antenna alone. It also runs clean -6 dB echoes at 300 (FH420)
+and 800 (FH945) symbols over frames 20 to 28, which must reach 25 dB with the
+long-echo path and stay below 10 dB without it.
 
 Measured results
 ----------------
@@ -451,5 +453,9 @@ double chain, clean pre-echo case                    model_chain           58.84
 double chain, AWGN at 25 dB SNR                      model_chain           24.75 dB
 double chain, three paths, antenna 0 alone (25 dB)   model_chain           21.68 dB
 double chain, same run, both antennas (25, 15 dB)    model_chain           22.79 dB
+clean echo at 300 (FH420), with and without the      model_chain           28.58 and
+long-echo path                                                             6.27 dB
+clean echo at 800 (FH945), with and without the      model_chain           28.08 and
+long-echo path                                                             6.49 dB
 head correlation loss at 10 kHz (formula 1.691 dB)   model_selftest        1.691 dB
 ==================================================== ===================== ==========
