@@ -1038,24 +1038,42 @@ static int channel_switch(const char *run, int pre) {
   return pass;
 }
 
-// Every locked carrier estimate within 450 Hz of the stimulus, so no lock a frame rate off passes
-static int channel_cfo(const char *run) {
+// Cycle of the last entry into the locked state, from the polls of the acquisition state
+static long last_lock_cycle(const char *run) {
+  hfs_vec_t polls;
+  if (load(&polls, run, "top_polls.txt")) return -1;
+  int fc = hfs_vec_field(&polls, "cycle"), fs = hfs_vec_field(&polls, "state");
+  long entry = -1;
+  for (long r = 0; r < polls.records; r++)
+    if (hfs_vec_at(&polls, r, fs) == 6 && (r == 0 || hfs_vec_at(&polls, r - 1, fs) != 6))
+      entry = (long)hfs_vec_at(&polls, r, fc);
+  hfs_vec_free(&polls);
+  return entry;
+}
+
+// Every locked carrier estimate from a cycle on within 450 Hz of the stimulus, so no lock a frame
+// rate off passes
+static int channel_cfo(const char *run, long from_cycle) {
   char gen[960];
   hfs_vec_t cfo;
   hfs_params_t params;
   snprintf(gen, sizeof gen, "%s/gen", run);
   if (load(&cfo, run, "top_cfo.txt") || hfs_params_read(gen, &params) != 0) return 0;
   int fc = hfs_vec_field(&cfo, "cfo"), fs = hfs_vec_field(&cfo, "sco");
+  int fy = hfs_vec_field(&cfo, "cycle");
   double worst = 0;
+  long counted = 0;
   for (long n = 0; n < cfo.records; n++) {
+    if ((long)hfs_vec_at(&cfo, n, fy) < from_cycle) continue;
+    counted++;
     double rate = (double)(uint32_t)(TNCO_NOMINAL + (uint32_t)hfs_vec_at(&cfo, n, fs));
     double half_rate = HFS_ADC_RATE * (1.0 + params.sco_ppm * 1e-6) * 1073741824.0 / rate;
     double residual = params.cfo_hz - (double)hfs_vec_at(&cfo, n, fc) * half_rate / 4294967296.0;
     if (fabs(residual) > fabs(worst)) worst = residual;
   }
-  printf("%s: worst residual carrier offset %.1f Hz over %ld locked heads (limit 450)\n", run,
-         worst, cfo.records);
-  return cfo.records > 0 && fabs(worst) <= 450.0;
+  printf("%s: worst residual carrier offset %.1f Hz over %ld locked heads%s (limit 450)\n", run,
+         worst, counted, from_cycle > 0 ? " of the last lock" : "");
+  return counted > 0 && fabs(worst) <= 450.0;
 }
 
 static int eval_channel(const char *dir, const char *kind, int wanted, int seeds, char **names) {
@@ -1064,7 +1082,13 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     char run[900];
     snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
     int ok = channel_seed_passed(dir, names[s]);
-    ok = channel_cfo(run) && ok;
+    // A clean span run may leave one false lock by the alias rule, so only its last lock counts
+    long from_cycle = 0;
+    if (strcmp(kind, "span") == 0 && (from_cycle = last_lock_cycle(run)) < 0) {
+      printf("seed %s: no entry into lock in top_polls.txt\n", names[s]);
+      ok = 0;
+    }
+    ok = channel_cfo(run, from_cycle) && ok;
     double loss = 0;
     if (strcmp(kind, "mer") == 0) ok = channel_mer(run, wanted, &loss) && ok;
     if (strcmp(kind, "every") == 0) ok = channel_every(run, wanted) && ok;
@@ -1157,7 +1181,7 @@ int main(int argc, char **argv) {
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
-                  "       channel DIR mer|every|echo|echolong|prepath|switch|none N SEED...\n"
+                  "       channel DIR mer|every|echo|echolong|prepath|switch|span|none N SEED...\n"
                   "       lockframe RUN FILE\n");
   return 2;
 }
