@@ -346,6 +346,14 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
     return 0;
   }
 
+  // A head without its ranks was not scanned and measures nothing
+  if (rank_count == 0) {
+    report->compared++;
+    if (measure_count)
+      hfs_error(report, "head at %u: scan measurements without the scan ranks", t0);
+    return 0;
+  }
+
   // One single-lag request per published delay, in slot order
   int want_measures = 0, last_issued = 0;
   for (int j = 0; j < SCAN_SLOTS; j++) {
@@ -368,8 +376,6 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
     scan->pending = 0;
   }
 
-  // A head without its ranks was not scanned
-  if (rank_count == 0) return 0;
   if (rank_count != ranks) return -1;
   int first_lag = -margin + SCAN_CHUNK * scan->chunk;
   int lags = len - SCAN_CHUNK * scan->chunk < SCAN_CHUNK ? len - SCAN_CHUNK * scan->chunk
