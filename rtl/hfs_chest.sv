@@ -82,6 +82,7 @@ module hfs_chest
   logic           [      MARGIN_W-1:0] margin_pass;
   logic           [   FRAME_IDX_W-1:0] frame_q;
   logic                                restart;
+  logic                                align;
   logic           [      ANTENNAS-1:0] lane_ready;
   logic           [      ANTENNAS-1:0] lane_idle;
   logic           [      ANTENNAS-1:0] lane_done;
@@ -171,8 +172,9 @@ module hfs_chest
   assign first_beat = cir_beat && !dropping
                     && ((state == ST_IDLE) || (state == ST_WRITE && corr_rsp.frame != frame_q));
   assign setup = first_beat;
-  assign restart    = !have_average || discard_seen || (mode_latest != mode_used)
-                   || (margin != margin_used);
+  // A discard restarts the average, but the old one still gives the phase for the far slots
+  assign align = have_average && (mode_latest == mode_used) && (margin == margin_used);
+  assign restart = !align || discard_seen;
   assign busy = (state != ST_IDLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,6 +286,22 @@ module hfs_chest
   logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
   logic [               3:0]               far_shift;
 
+  // A published path past G - m - 16 leaves no clean sample at the end of the window
+  logic                                    late_now;
+
+  always_comb begin
+    logic [LAG_W:0] head_len;
+    head_len = (LAG_W + 1)'(mode_latest.pre_len) + (LAG_W + 1)'(mode_latest.post_len)
+        + ((mode_latest.degree == PN_DEG_W'(8)) ? (LAG_W + 1)'(255) : (LAG_W + 1)'(511));
+    late_now = 1'b0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      if (far_paths.valid[j] && ((LAG_W + 1)'(far_paths.delay[j]) + (LAG_W + 1)'(margin)
+                                 + (LAG_W + 1)'(16) > head_len)) begin
+        late_now = 1'b1;
+      end
+    end
+  end
+
   assign tap_max = (cfg.taps == '0 || int'(cfg.taps) > CFG.cir_taps) ? COUNT_W'(CFG.cir_taps)
       : COUNT_W'(cfg.taps);
   assign lane_limit = tap_max - far_count_now;
@@ -293,7 +311,7 @@ module hfs_chest
     below         = '0;
     far_count_now = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      keep_now[j] = !restart && (move_sum == '0) && far_paths.valid[j] && slot_valid[j]
+      keep_now[j] = align && (move_sum == '0) && far_paths.valid[j] && slot_valid[j]
           && slot_measured[j] && (far_paths.delay[j] == slot_delay[j]);
       send_now[j] = keep_now[j] && (below + COUNT_W'(1) < tap_max);
       below = below + COUNT_W'(keep_now[j]);
@@ -431,7 +449,9 @@ module hfs_chest
         .tap_limit  (lane_limit),
         .move       (move_sum),
         .restart    (restart),
+        .align      (align),
         .residual   ((send_now != '0) || span_echo),
+        .late       (late_now),
         .chip_taps  (pn_taps),
         .chip_state (cir_state),
         .image_valid(image_valid),

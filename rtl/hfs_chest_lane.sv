@@ -27,7 +27,9 @@ module hfs_chest_lane
     input logic        [   TAP_IDX_W:0] tap_limit,
     input logic signed [           3:0] move,
     input logic                         restart,
+    input logic                         align,
     input logic                         residual,
+    input logic                         late,
     input logic        [PN_MAX_DEG-1:0] chip_taps,
     input logic        [PN_MAX_DEG-1:0] chip_state,
 
@@ -76,6 +78,7 @@ module hfs_chest_lane
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned NORM_CYCLES = 26;
   localparam int unsigned SAMPLES = 16;
+  localparam int unsigned OUT_DRAIN = 2;
   localparam logic [1:0] RAW_BANK = 2'd2;
 
   typedef logic signed [CIR_W-1:0] tap_t;
@@ -122,8 +125,10 @@ module hfs_chest_lane
   logic        [ COUNT_W-1:0] limit;
   logic signed [         3:0] move_used;
   logic                       restart_used;
+  logic                       align_used;
   logic        [MARGIN_W-1:0] margin_used;
   logic                       residual_used;
+  logic                       late_used;
   logic                       bank;
 
   always_ff @(posedge clk) begin
@@ -160,9 +165,11 @@ module hfs_chest_lane
       limit            <= (tap_limit == '0 || int'(tap_limit) > TAPS) ? COUNT_W'(TAPS) : tap_limit;
       move_used        <= move;
       restart_used     <= restart;
+      align_used       <= align;
       margin_used      <= margin;
       // The last SAMPLES window samples need chips from G - L - SAMPLES + 1 on
       residual_used    <= residual && (ambles >= (PN_LEN_W + 1)'(SAMPLES));
+      late_used        <= late;
     end
   end
 
@@ -211,7 +218,7 @@ module hfs_chest_lane
           if (setup) begin
             state <= ST_WRITE;
           end else if (write_end) begin
-            state <= restart_used ? ST_COMBINE : ST_ROTATE;
+            state <= align_used ? ST_ROTATE : ST_COMBINE;
             step  <= '0;
             slot  <= '0;
             micro <= '0;
@@ -305,7 +312,7 @@ module hfs_chest_lane
         end
         ST_OUT: begin
           step <= step + 1'b1;
-          if (step == (PN_LEN_W + 1)'(kept)) begin
+          if (step == (PN_LEN_W + 1)'(kept) + (PN_LEN_W + 1)'(OUT_DRAIN)) begin
             state <= ST_DONE;
           end
         end
@@ -466,8 +473,8 @@ module hfs_chest_lane
     end
   end
 
-  // A head whose average restarts skips the normalization, so it sends no z
-  assign z_valid = (state == ST_NORM) && (micro == 5'd0);
+  // A head whose average restarts sends no z, even when it is aligned for the far slots
+  assign z_valid = (state == ST_NORM) && (micro == 5'd0) && !restart_used;
 
   // Unit phasor from z
   logic signed [15:0] w_re;
@@ -818,35 +825,83 @@ module hfs_chest_lane
   );
 
   // Output pass: one tap per cycle, then the done beat
-  logic                 out_read_valid;
-  logic [ PN_LEN_W-1:0] out_index_1;
-  logic [TAP_IDX_W-1:0] out_count_1;
+  logic                        out_read_valid;
+  logic                        out_sum_valid;
+  logic                        out_product_valid;
+  logic        [ PN_LEN_W-1:0] out_index_1;
+  logic        [TAP_IDX_W-1:0] out_count_1;
+  logic        [TAP_IDX_W-1:0] out_count_2;
+  logic        [TAP_IDX_W-1:0] out_count_3;
+  logic        [    LAG_W-1:0] out_pos_2;
+  logic        [    LAG_W-1:0] out_pos_3;
+  tap_t                        out_sum_re;
+  tap_t                        out_sum_im;
+  logic        [         15:0] out_gain_1;
+  logic        [         15:0] out_gain_2;
+  logic signed [         34:0] out_product_re;
+  logic signed [         34:0] out_product_im;
+
+  hfs_chest_gain u_out_gain (
+      .nine  (nine),
+      .ambles(span_index),
+      .index (out_index_1),
+      .gain  (out_gain_1)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_read_valid <= 1'b0;
-      tap_valid      <= 1'b0;
-      done_valid     <= 1'b0;
+      out_read_valid    <= 1'b0;
+      out_sum_valid     <= 1'b0;
+      out_product_valid <= 1'b0;
+      tap_valid         <= 1'b0;
+      done_valid        <= 1'b0;
     end else begin
-      out_read_valid <= (state == ST_OUT) && step < (PN_LEN_W + 1)'(kept);
-      tap_valid      <= out_read_valid;
-      done_valid     <= (state == ST_DONE);
+      out_read_valid    <= (state == ST_OUT) && step < (PN_LEN_W + 1)'(kept);
+      out_sum_valid     <= out_read_valid;
+      out_product_valid <= out_sum_valid;
+      tap_valid         <= out_product_valid;
+      done_valid        <= (state == ST_DONE);
     end
   end
 
+  // Bias, then the gain of a lag past the clean span
   always_ff @(posedge clk) begin
-    out_index_1 <= entry_index[entry_pick];
-    out_count_1 <= TAP_IDX_W'(step);
-    if (out_read_valid) begin
-      tap.pos      <= LAG_W'(out_index_1) - LAG_W'(margin_used);
-      tap.value.re <= sat_tap(32'(ram_re) + 32'(bias_re));
-      tap.value.im <= sat_tap(32'(ram_im) + 32'(bias_im));
-      tap_index    <= out_count_1;
-      tap_last     <= (COUNT_W'(out_count_1) + COUNT_W'(1) == kept);
+    out_index_1    <= entry_index[entry_pick];
+    out_count_1    <= TAP_IDX_W'(step);
+    out_sum_re     <= sat_tap(32'(ram_re) + 32'(bias_re));
+    out_sum_im     <= sat_tap(32'(ram_im) + 32'(bias_im));
+    out_gain_2     <= out_gain_1;
+    out_pos_2      <= LAG_W'(out_index_1) - LAG_W'(margin_used);
+    out_count_2    <= out_count_1;
+    out_product_re <= 35'(out_sum_re) * 35'($signed({1'b0, out_gain_2}));
+    out_product_im <= 35'(out_sum_im) * 35'($signed({1'b0, out_gain_2}));
+    out_pos_3      <= out_pos_2;
+    out_count_3    <= out_count_2;
+    if (out_product_valid) begin
+      tap.pos      <= out_pos_3;
+      tap.value.re <= sat_tap(32'((out_product_re + 35'sd8192) >>> 14));
+      tap.value.im <= sat_tap(32'((out_product_im + 35'sd8192) >>> 14));
+      tap_index    <= out_count_3;
+      tap_last     <= (COUNT_W'(out_count_3) + COUNT_W'(1) == kept);
     end
   end
 
-  assign noise_var = residual_used ? resid_noise : noise_var_value;
+  // Noise variance held over late heads
+  logic               noise_held_valid;
+  logic [NOISE_W-1:0] noise_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_held_valid <= 1'b0;
+      noise_held       <= '0;
+    end else if (done_valid && residual_used && !late_used) begin
+      noise_held_valid <= 1'b1;
+      noise_held       <= resid_noise;
+    end
+  end
+
+  assign noise_var = !residual_used ? noise_var_value
+      : (late_used && noise_held_valid) ? noise_held : resid_noise;
   assign tap_count = kept;
   assign span_warn = span_seen;
 

@@ -79,11 +79,16 @@ module hfs_chest_resid
   logic        [HEAD_LEN_W-1:0] chip_prefill_last;
   logic                         chip_prefill;
   logic        [   SAMPLES-1:0] chip_window;
+  logic        [    PN_LEN_W:0] ambles_used;
   logic        [  PN_LEN_W-1:0] resid_index_1;
   logic        [  PN_LEN_W-1:0] resid_index_2;
   logic        [  PN_LEN_W-1:0] resid_index_3;
+  logic        [  PN_LEN_W-1:0] resid_index_4;
+  logic        [  PN_LEN_W-1:0] resid_index_5;
   logic                         resid_raw_valid;
   logic                         resid_model_valid;
+  logic                         resid_product_valid;
+  logic                         resid_scaled_valid;
   logic                         resid_diff_valid;
   tap_t                         resid_raw_re;
   tap_t                         resid_raw_im;
@@ -94,12 +99,22 @@ module hfs_chest_resid
   hfs_cir_t                     resid_far_1;
   tap_t                         resid_model_re;
   tap_t                         resid_model_im;
+  tap_t                         resid_raw_re_2;
+  tap_t                         resid_raw_im_2;
+  tap_t                         resid_raw_re_3;
+  tap_t                         resid_raw_im_3;
+  logic        [          15:0] resid_gain_1;
+  logic        [          15:0] resid_gain_2;
+  logic signed [          34:0] resid_product_re;
+  logic signed [          34:0] resid_product_im;
+  tap_t                         resid_scaled_re;
+  tap_t                         resid_scaled_im;
   logic signed [       CIR_W:0] resid_diff_re;
   logic signed [       CIR_W:0] resid_diff_im;
   tap_t                         resid_model_re_1;
   tap_t                         resid_model_im_1;
-  logic signed [   RESID_W-1:0] resid_sum_re       [SAMPLES];
-  logic signed [   RESID_W-1:0] resid_sum_im       [SAMPLES];
+  logic signed [   RESID_W-1:0] resid_sum_re        [SAMPLES];
+  logic signed [   RESID_W-1:0] resid_sum_im        [SAMPLES];
   logic signed [   RESID_W-1:0] resid_total_re;
   logic signed [   RESID_W-1:0] resid_total_im;
   logic                         resid_pick_valid;
@@ -129,6 +144,7 @@ module hfs_chest_resid
       logic [HEAD_LEN_W-1:0] ambles;
       ambles = HEAD_LEN_W'(pre_len) + HEAD_LEN_W'(post_len);
       chip_prefill_last <= ambles;
+      ambles_used       <= (PN_LEN_W + 1)'(ambles);
       chip_first        <= ambles - HEAD_LEN_W'(SAMPLES - 1);
       chip_head_len     <= ambles + (degree_nine ? HEAD_LEN_W'(511) : HEAD_LEN_W'(255));
       chip_taps_used    <= chip_taps;
@@ -138,7 +154,7 @@ module hfs_chest_resid
   end
 
   assign chip_prefill = chip_valid && (chip_index <= chip_prefill_last);
-  assign chip_ready   = chip_prefill || (resid_diff_valid && (resid_index_3 != '0) && in_pass);
+  assign chip_ready   = chip_prefill || (resid_diff_valid && (resid_index_5 != '0) && in_pass);
 
   hfs_chipgen u_chips (
       .clk       (clk),
@@ -164,13 +180,17 @@ module hfs_chest_resid
   // Two reads per lag, raw then average, in descending lag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resid_raw_valid   <= 1'b0;
-      resid_model_valid <= 1'b0;
-      resid_diff_valid  <= 1'b0;
+      resid_raw_valid     <= 1'b0;
+      resid_model_valid   <= 1'b0;
+      resid_product_valid <= 1'b0;
+      resid_scaled_valid  <= 1'b0;
+      resid_diff_valid    <= 1'b0;
     end else begin
-      resid_raw_valid   <= take_valid;
-      resid_model_valid <= resid_raw_valid;
-      resid_diff_valid  <= resid_model_valid;
+      resid_raw_valid     <= take_valid;
+      resid_model_valid   <= resid_raw_valid;
+      resid_product_valid <= resid_model_valid;
+      resid_scaled_valid  <= resid_product_valid;
+      resid_diff_valid    <= resid_scaled_valid;
     end
   end
 
@@ -195,10 +215,11 @@ module hfs_chest_resid
       end
     end
 
-    // Estimate at this lag: the retained tap with its bias, or the far tap at its image
+    // Estimate at this lag: the retained tap with its bias and gain, or the far tap at its image
     resid_index_2  <= resid_index_1;
     resid_raw_re_1 <= resid_raw_re;
     resid_raw_im_1 <= resid_raw_im;
+    resid_gain_2   <= resid_kept_1 ? resid_gain_1 : 16'd16384;
     if (resid_kept_1) begin
       resid_model_re <= sat_tap(32'(average_re) + 32'(bias_re));
       resid_model_im <= sat_tap(32'(average_im) + 32'(bias_im));
@@ -211,11 +232,30 @@ module hfs_chest_resid
     end
 
     resid_index_3    <= resid_index_2;
-    resid_diff_re    <= (CIR_W + 1)'(resid_raw_re_1) - (CIR_W + 1)'(resid_model_re);
-    resid_diff_im    <= (CIR_W + 1)'(resid_raw_im_1) - (CIR_W + 1)'(resid_model_im);
-    resid_model_re_1 <= resid_model_re;
-    resid_model_im_1 <= resid_model_im;
+    resid_raw_re_2   <= resid_raw_re_1;
+    resid_raw_im_2   <= resid_raw_im_1;
+    resid_product_re <= 35'(resid_model_re) * 35'($signed({1'b0, resid_gain_2}));
+    resid_product_im <= 35'(resid_model_im) * 35'($signed({1'b0, resid_gain_2}));
+
+    resid_index_4    <= resid_index_3;
+    resid_raw_re_3   <= resid_raw_re_2;
+    resid_raw_im_3   <= resid_raw_im_2;
+    resid_scaled_re  <= sat_tap(32'((resid_product_re + 35'sd8192) >>> 14));
+    resid_scaled_im  <= sat_tap(32'((resid_product_im + 35'sd8192) >>> 14));
+
+    resid_index_5    <= resid_index_4;
+    resid_diff_re    <= (CIR_W + 1)'(resid_raw_re_3) - (CIR_W + 1)'(resid_scaled_re);
+    resid_diff_im    <= (CIR_W + 1)'(resid_raw_im_3) - (CIR_W + 1)'(resid_scaled_im);
+    resid_model_re_1 <= resid_scaled_re;
+    resid_model_im_1 <= resid_scaled_im;
   end
+
+  hfs_chest_gain u_gain (
+      .nine  (nine),
+      .ambles(ambles_used),
+      .index (resid_index_1),
+      .gain  (resid_gain_1)
+  );
 
   always_ff @(posedge clk) begin
     if (clear) begin

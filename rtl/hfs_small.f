@@ -14,6 +14,8 @@ rtl/hfs_async_fifo.sv
 rtl/hfs_chest.sv
 rtl/hfs_chest_drift.sv
 rtl/hfs_chest_floor.sv
+rtl/hfs_chest_gain.sv
+rtl/hfs_chest_gain_rom.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
 rtl/hfs_chest_resid.sv
