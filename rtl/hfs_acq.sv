@@ -173,7 +173,10 @@ module hfs_acq
   logic                             frame_due;
   logic           [            2:0] alias_left;
   logic                             alias_report;
+  logic                             alias_reading;
+  logic                             alias_hit;
   logic                             alias_exit;
+  logic                             alias_exit_hit;
   logic           [  SYM_IDX_W-1:0] alias_origin;
   logic                             alias_beat;
   logic           [  SYM_IDX_W-1:0] head_t0;
@@ -259,16 +262,18 @@ module hfs_acq
   hfs_acq_alias #(
       .CFG(CFG)
   ) u_alias (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (state_change),
-      .exit_heads(alias_exit_heads),
-      .frame_len (frame_len),
-      .span      (alias_early ? alias_early_span : alias_late_span),
-      .head_start(frame_due),
-      .beat_valid(alias_beat),
-      .beat_value(beat_value),
-      .exit      (alias_exit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (state_change),
+      .exit_heads   (alias_exit_heads),
+      .frame_len    (frame_len),
+      .span         (alias_early ? alias_early_span : alias_late_span),
+      .head_start   (frame_due),
+      .beat_valid   (alias_beat),
+      .beat_value   (beat_value),
+      .reading      (alias_reading),
+      .reading_alias(alias_hit),
+      .exit         (alias_exit)
   );
 
   // Window bookkeeping and the peaks of each window
@@ -464,8 +469,9 @@ module hfs_acq
   end
 
   assign ident_enter = (state == HFS_ACQ_SEARCH) && (state_next == HFS_ACQ_IDENT);
-  assign loss_search = (state == HFS_ACQ_LOCKED) && (state_next == HFS_ACQ_SEARCH) && !false_lock_hit
-      && !mode_restart && !stream_break;
+  // The alias exit has corrected the held word, so its search keeps it like a search after a loss
+  assign loss_search = (state == HFS_ACQ_LOCKED) && (state_next == HFS_ACQ_SEARCH)
+      && (!false_lock_hit || alias_exit_hit) && !mode_restart && !stream_break;
   assign mode_restart = mode_commit_q && (state != HFS_ACQ_SETTLE);
   assign state_change = ((state_next != state) && !ident_enter) || stream_break || wrap_restart
       || coarse_restart || mode_restart;
@@ -512,7 +518,7 @@ module hfs_acq
       end
       HFS_ACQ_LOCKED: begin
         if (false_lock_hit) begin
-          state_next = cfg.coarse_bypass ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
+          state_next = (alias_exit_hit || cfg.coarse_bypass) ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
         end else if (window_close && !head_hit && (misses + 1'b1 >= loss_target)) begin
           state_next = ((losses + 1'b1 >= reacq_target) && !cfg.coarse_bypass) ?
               HFS_ACQ_COARSE1 : HFS_ACQ_SEARCH;
@@ -554,7 +560,8 @@ module hfs_acq
         if ((state_next == HFS_ACQ_COARSE1) && (state != HFS_ACQ_COARSE1)) begin
           losses <= '0;
         end
-        if ((state_next == HFS_ACQ_SEARCH) && (state == HFS_ACQ_LOCKED) && !mode_restart) begin
+        if ((state_next == HFS_ACQ_SEARCH) && (state == HFS_ACQ_LOCKED) && !mode_restart
+            && !alias_exit_hit) begin
           losses <= losses + 1'b1;
         end
       end
@@ -715,6 +722,8 @@ module hfs_acq
       .beat_value      (beat_value),
       .alias_left      (alias_left),
       .alias_report    (alias_report),
+      .alias_reading   (alias_reading),
+      .alias_hit       (alias_hit),
       .alias_exit      (alias_exit),
       .scan_settled    (echo_settled),
       .alias_t0        (alias_t0),
@@ -725,6 +734,7 @@ module hfs_acq
       .confirms        (confirms),
       .misses          (misses),
       .false_lock_hit  (false_lock_hit),
+      .alias_exit_hit  (alias_exit_hit),
       .head_t0         (head_t0),
       .alias_origin    (alias_origin),
       .phase           (phase),

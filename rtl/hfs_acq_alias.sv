@@ -19,6 +19,8 @@ module hfs_acq_alias
     input  logic                        head_start,
     input  logic                        beat_valid,
     input  hfs_acc_t [CFG.antennas-1:0] beat_value,
+    output logic                        reading,
+    output logic                        reading_alias,
     output logic                        exit
 );
 
@@ -203,7 +205,6 @@ module hfs_acq_alias
   // Stage 10: the reading and the run of alias heads
   logic [3:0] run;
   logic       reading_valid;
-  logic       reading_alias;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,6 +228,8 @@ module hfs_acq_alias
       end
     end
   end
+
+  assign reading = reading_valid;
 
 `ifndef SYNTHESIS
   a_exit_counted :

@@ -69,6 +69,8 @@ module hfs_acq_lock
     input  hfs_acc_t         [CFG.antennas-1:0] beat_value,
     input  logic             [             2:0] alias_left,
     input  logic                                alias_report,
+    input  logic                                alias_reading,
+    input  logic                                alias_hit,
     input  logic                                alias_exit,
     input  logic                                scan_settled,
     input  logic             [   SYM_IDX_W-1:0] alias_t0,
@@ -79,6 +81,7 @@ module hfs_acq_lock
     output logic             [             3:0] confirms,
     output logic             [     COUNT_W-1:0] misses,
     output logic                                false_lock_hit,
+    output logic                                alias_exit_hit,
     output logic             [   SYM_IDX_W-1:0] head_t0,
     output logic             [   SYM_IDX_W-1:0] alias_origin,
     output logic             [ PHASE_IDX_W-1:0] phase,
@@ -147,7 +150,7 @@ module hfs_acq_lock
 
   assign mer_counts = mer_valid_q && mer_recent_q && (state == HFS_ACQ_LOCKED);
   assign false_lock_hit = (mer_counts && mer_low && (mer_limit != '0)
-      && (mer_low_count + 1'b1 >= mer_limit)) || (alias_exit && (state == HFS_ACQ_LOCKED));
+      && (mer_low_count + 1'b1 >= mer_limit)) || alias_exit_hit;
 
   // Head start predicted from a paired search window
   logic signed [ PN_LEN_W+1:0] peak_offset;
@@ -431,6 +434,53 @@ module hfs_acq_lock
   logic     [SYM_IDX_W-1:0] alias_due_idx;
   logic     [SYM_IDX_W-1:0] alias_lead;
 
+  // Every alias report also waits for the head's own reading. With the exit rule on, a
+  // head past the alias check that reads an alias reports as well, so hfs_trk sums the
+  // run. The head that completes the run closes that sum, hfs_trk moves the held carrier
+  // by the multiple of the frame rate that was read, and the lock ends with that report.
+  // For an early pair the exit therefore waits up to about a head length.
+  logic                     reading_seen;
+  logic                     run_held;
+  logic                     run_reported;
+  logic                     exit_held;
+  logic                     alias_send;
+
+  assign alias_send = (alias_wait || run_held) && alias_due && reading_seen
+      && !(window_close && head_hit);
+  assign alias_exit_hit = alias_send && exit_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_seen <= 1'b0;
+      run_held     <= 1'b0;
+      exit_held    <= 1'b0;
+      run_reported <= 1'b0;
+    end else if (state_change) begin
+      reading_seen <= 1'b0;
+      run_held     <= 1'b0;
+      exit_held    <= 1'b0;
+      run_reported <= 1'b0;
+    end else if (frame_due || alias_send) begin
+      reading_seen <= 1'b0;
+      run_held     <= 1'b0;
+      exit_held    <= 1'b0;
+      if (alias_send && !alias_wait) begin
+        run_reported <= 1'b1;
+      end
+    end else begin
+      if (alias_reading) begin
+        reading_seen <= 1'b1;
+        run_held     <= alias_hit && (cfg.alias_exit != '0) && !alias_wait;
+        if (!alias_hit) begin
+          run_reported <= 1'b0;
+        end
+      end
+      if (alias_exit && (state == HFS_ACQ_LOCKED)) begin
+        exit_held <= 1'b1;
+      end
+    end
+  end
+
   assign alias_lead = latest - alias_due_idx;
 
   always_ff @(posedge clk) begin
@@ -493,10 +543,10 @@ module hfs_acq_lock
           // A tracking report in the same cycle goes first
           if (window_close && head_hit) begin
             send_track_report(prev_hit);
-          end else if (alias_wait && alias_due) begin
+          end else if (alias_send) begin
             alias_wait <= 1'b0;
             send_alias_report();
-            if (alias_left == '0) begin
+            if (alias_wait && (alias_left == '0)) begin
               alias_done <= 1'b1;
             end
           end
@@ -535,12 +585,13 @@ module hfs_acq_lock
     last_energy  <= best_energy;
   endtask
 
+  // Reports of a run past the check form a check of their own, which the exit closes
   task automatic send_alias_report();
     peak_valid      <= 1'b1;
     peak            <= '0;
     peak.alias_pair <= 1'b1;
-    peak.alias_last <= (alias_left == '0);
-    peak.pair       <= (alias_left == cfg.alias_heads - 1'b1);
+    peak.alias_last <= exit_held || (alias_wait && (alias_left == '0));
+    peak.pair       <= alias_wait ? (alias_left == cfg.alias_heads - 1'b1) : !run_reported;
     peak.frame_len  <= frame_len;
     peak.head_len   <= alias_early ? alias_early_span : alias_late_span;
     peak.pos        <= alias_t0;
@@ -602,6 +653,10 @@ module hfs_acq_lock
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_valid && (state == HFS_ACQ_LOCKED) |-> frame_event.t0 == head_t0)
   else $error("hfs_acq frame event and head disagree");
+
+  a_exit_within_head :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_held |-> !frame_due)
+  else $error("hfs_acq alias exit still waiting at the next head");
 
   a_false_lock_locked :
   assert property (@(posedge clk) disable iff (!rst_n) false_lock |-> $past(

@@ -373,9 +373,10 @@ False lock
 
 A lock that is off by a multiple of the frame rate (1,800 Hz at FH420)
 tracks the heads perfectly well, but the body carriers are ruined. Two rules
-catch it, and either one drops the lock: ``false_lock`` and ``lock_lost``
-pulse, the loops hold, and the unit returns to coarse stage 1 (code search
-with ``coarse_bypass``).
+catch it, and either one drops the lock with a pulse on ``false_lock`` and
+``lock_lost``. After the MER rule the loops hold and the unit returns to
+coarse stage 1 (code search with ``coarse_bypass``). The alias rule has read
+the offset, so it corrects the carrier word first and returns to code search.
 
 The alias rule runs while ``alias_exit`` is not 0, whatever ``alias_heads``
 holds. Every locked head, the confirmed one included, then gets the two alias
@@ -404,8 +405,28 @@ run as it is, and every state change clears it. At 20 dB a head with ``b = 0``
 reads about 270 Hz RMS against the 880 Hz threshold, so a right lock reads an
 alias on about one head in a thousand and four in a row practically never. A
 lock one frame rate off reads an alias on nearly every head and is left
-``alias_exit`` heads after it was gained. ``make test-acq_alias_exit`` drops a
-lock two frame rates off at 0 dB this way after three locked heads.
+``alias_exit`` heads after it was gained.
+
+While the rule is on, a head past the alias check that reads an alias sends
+its alias report to ``hfs_trk`` as well, with the fields of Frame-rate alias.
+The reports of one run form a check of their own: ``pair`` is set on the
+first one sent in the run, and the head that completes the run sets
+``alias_last``. When that head belongs to the alias check, its report closes
+the check instead, so the check heads of the run are summed too. ``hfs_trk``
+then moves the carrier word by the multiple of the frame rate that the run
+read, and the lock ends in the cycle that report leaves. The unit goes
+straight to code search on the corrected word, as after a loss of lock
+(Locked), and the exit does not count toward ``reacq_limit``. We skip the
+coarse stages because they measure the carrier afresh, and on a channel that
+pulls the D=50 estimate past half a frame rate they land on the same alias
+again. A relock that is still off is left by the same rule, which watches
+every lock. For example, ``make test-acq_alias_exit`` locks 3,577 Hz off at
+0 dB, the run of four heads moves the word to -23 Hz, and code search relocks
+without a coarse stage.
+
+Every alias report waits until the head's reading is complete and symbol
+``p + b + 2L - 1`` has been received. For an early pair that is up to ``L``
+symbols after the reading, and an exit waits with its report.
 
 The MER rule uses the MER of the equalized frames. While locked, each MER
 report whose frame index is at or after the first frame of the present lock is
@@ -426,9 +447,9 @@ symbol with clean decisions). The alias rule has no such gap.
 
 The frame-rate alias check below prevents most of these locks at the source.
 The two rules are the net under it, and the MER rule also catches a lock that
-is off for any other reason. Note that the relock rests on a fresh coarse
-estimate, which at 0 dB can land on an alias again, and the rule then drops
-that lock as well.
+is off for any other reason. Note that the relock after an MER drop rests on
+a fresh coarse estimate, which at 0 dB can land on an alias again, and the
+alias rule then drops that lock as well.
 
 Mode commit
 -----------
@@ -489,6 +510,7 @@ LOCKED      ``loss_count`` misses, at ``reacq_limit``      COARSE1
 LOCKED      ``mer_frames`` low MER reports                 COARSE1, or
                                                            SEARCH with
                                                            bypass
+LOCKED      ``alias_exit`` alias readings in a row         SEARCH
 COARSE1,    mode commit                                    the same
 COARSE2                                                    state
 SEARCH to   mode commit                                    SEARCH
@@ -555,9 +577,10 @@ The two beats go to ``hfs_trk`` as one alias report (``alias_pair`` set,
 ``value`` the second beat, ``value_next`` the first, ``head_len = S``,
 ``frame_len = F``, ``pos = pos_next = p``, ``last_idx = p + b + 2L - 1``
 on either side, ``pair`` set on the first report of the check and
-``alias_last`` on the last). Heads measured for the alias rule alone send no
-report. Every report is sent only once symbol ``p + b + 2L - 1`` has been
-received, even for an early pair whose beats are
+``alias_last`` on the last). Heads measured for the alias rule alone report
+only while they read an alias (False lock). Every report is sent only once
+symbol ``p + b + 2L - 1`` has been received, even for an early pair whose
+beats are
 ready sooner. Sent at once, its update could be presented while the tracking
 update of the same head still waits in the carrier NCO, which holds one
 update, and with the end of its own window as ``last_idx`` it missed its
@@ -690,8 +713,8 @@ acq_false_lock     200 kHz, 0 dB, ``alias_heads =     first lock a multiple of 1
                                                       rerun, no frame event after the relock
                                                       off by the alias
 acq_alias_exit     as ``acq_false_lock`` with         the same, the lock dropped by the alias
-                   ``mer_frames = 0`` and             rule
-                   ``alias_exit = 4``
+                   ``mer_frames = 0`` and             rule, and the relock reached from code
+                   ``alias_exit = 4``                 search without a coarse stage
 acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event, one loss,
                    commit after lock                  relock without the coarse stages, no
                                                       frame index taken by the discard

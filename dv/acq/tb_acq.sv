@@ -969,7 +969,12 @@ module tb_acq;
     end else if (mode == "false_lock" || mode == "alias_exit") begin
       check(false_seen >= 1, "the first lock sat a frame-rate alias away");
       check(false_locks >= 1, "the false lock was dropped");
-      check(state_entries[HFS_ACQ_COARSE1] >= 2, "the drop returned to the coarse stages");
+      if (mode == "false_lock") begin
+        check(state_entries[HFS_ACQ_COARSE1] >= 2, "the drop returned to the coarse stages");
+      end else begin
+        check(state_entries[HFS_ACQ_COARSE1] == 1,
+              "the alias exit relocked from code search without a coarse stage");
+      end
       check(false_lock_gained >= 1 && relocked_events >= 3, "locked again after the drop");
       check(bad_after_relock == 0, "no frame event after the relock carries the wrong offset");
       expected_checks += 5;
