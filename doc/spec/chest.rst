@@ -273,6 +273,14 @@ when ``P(i) > T``. Taking the off-window mean off first matters because,
 after a few heads of averaging, the floor falls below the power of the
 m-sequence bias, and every lag whose noise adds to the bias would pass.
 
+A lag past the clean span (``i > G - L``) must instead exceed the span level
+``T4 = min(2^32 - 1, 4 T)``. When a long echo brings its previous body into the
+window, the floor is that body rather than noise, and at T about one head in
+eight kept a lag of it past the span (FH420, echo at 300). Such a tap then
+took the gain of up to 1.5, and the window residual rebuilt with it read three
+times the noise. A real path past the span clears T4 easily, because the span
+warning already needs it.
+
 The candidates are offered in ascending i to an insertion register of
 ``n_max`` entries, kept in descending P. A candidate goes in
 behind every entry whose P is greater than or equal to its own, so on equal
@@ -337,7 +345,7 @@ echoes past ``L - m`` come after the n taps and before the ``cir_done``
 beat (see Echoes beyond ``L - m``).
 
 ``span_warn`` is set when a lag past the clean span (``i > G - L``, so
-``pos > G - L - m``) has ``P(i) > min(2^32 - 1, 4 T)`` on this head's average,
+``pos > G - L - m``) has ``P(i) > T4`` on this head's average,
 when the ``span_echo`` input is high, or when a far tap is sent. The factor
 of four keeps noise lags that only just pass T from raising the warning on a
 clean channel. A path past the span at least 6 dB above T is therefore flagged
