@@ -275,11 +275,11 @@ m-sequence bias, and every lag whose noise adds to the bias would pass.
 
 A lag past the clean span (``i > G - L``) must instead exceed the span level
 ``T4 = min(2^32 - 1, 4 T)``. When a long echo brings its previous body into the
-window, the floor is that body rather than noise, and at T about one head in
-eight kept a lag of it past the span (FH420, echo at 300). Such a tap then
-took the gain of up to 1.5, and the window residual rebuilt with it read three
-times the noise. A real path past the span clears T4 easily, because the span
-warning already needs it.
+window, the floor is that body rather than noise, and a lag of the body past
+the span can pass T. Such a tap would then take a gain of up to 1.5, and the
+window residual rebuilt with it would read several times the noise. A real
+path past the span clears T4 easily, because the span warning already needs
+it.
 
 The candidates are offered in ascending i to an insertion register of
 ``n_max`` entries, kept in descending P. A candidate goes in
