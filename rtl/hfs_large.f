@@ -1,6 +1,7 @@
 +define+HFS_BUILD_LARGE
 rtl/hfs_pkg.sv
 rtl/hfs_fft_pkg.sv
+rtl/hfs_trk_pkg.sv
 rtl/hfs_acq.sv
 rtl/hfs_acq_alias.sv
 rtl/hfs_acq_issue.sv
@@ -66,5 +67,8 @@ rtl/hfs_sched_load.sv
 rtl/hfs_sched_out.sv
 rtl/hfs_sched_taps.sv
 rtl/hfs_sync.sv
+rtl/hfs_trk_intake.sv
+rtl/hfs_trk_carrier.sv
+rtl/hfs_trk_timing.sv
 rtl/hfs_trk.sv
 rtl/hfs_top.sv

@@ -10,6 +10,21 @@ be presented in time is dropped with a sticky deadline error. One sequential
 engine with a CORDIC in vectoring mode and a divider serves all three,
 because each runs at most a few times per frame.
 
+The engine, the CORDIC and the divider sit in ``hfs_trk`` itself. The state
+that each function keeps between measurements sits in a module of its own,
+which follows the engine state and works on the engine's registered report:
+
+========================= ========================================================
+module                    content
+========================= ========================================================
+``hfs_trk_intake``        the two measurement slots, their order and the lost count
+``hfs_trk_carrier``       ``W``, the kept peak and drift report, the old word's share
+                          of a pair, settling and narrowing, the alias sums and the
+                          held word
+``hfs_trk_timing``        the early-late products, ``I``, the gains and the step
+``hfs_trk_pkg``           the engine states and the widths that the modules share
+========================= ========================================================
+
 Ports
 -----
 

@@ -1,10 +1,12 @@
 # Correlator, acquisition and tracking on generated frames
 comma := ,
+TRK_SOURCES := rtl/hfs_trk_pkg.sv rtl/hfs_trk_intake.sv rtl/hfs_trk_carrier.sv \
+  rtl/hfs_trk_timing.sv rtl/hfs_trk.sv
 SYNC_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
   rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \
   rtl/hfs_acq.sv rtl/hfs_acq_alias.sv rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv \
-  rtl/hfs_acq_search.sv rtl/hfs_trk.sv dv/sync/tb_sync.sv
+  rtl/hfs_acq_search.sv $(TRK_SOURCES) dv/sync/tb_sync.sv
 SYNC_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234
 SYNC_GEN_BASE := $(SYNC_GEN_COMMON) --taps 29
 SYNC_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
@@ -100,10 +102,10 @@ $(eval $(call hfs_sim_test,trk_dpll,tb_sync,$(SYNC_SOURCES),,+mode=dpll +frames=
 
 
 # Timing error detector on generated heads: S-curve, bias and noise against the formula
-$(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_trk.sv dv/sync/tb_ted.sv,,\
+$(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) dv/sync/tb_ted.sv,,\
   +dir=.,dv/sync/ted_prepare.sh $(BUILD)/model $(BUILD)/trk_ted,$(BUILD)/model/hfs_check ted $(BUILD)/trk_ted,\
   $(SYNC_TOOLS)))
 
 # Measurements back to back, behind a coarse measurement and in the same cycle, and one lost
-$(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv rtl/hfs_trk.sv dv/sync/tb_trk.sv,,,,\
+$(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) dv/sync/tb_trk.sv,,,,\
   $(BUILD)/model/hfs_check trk $(BUILD)/trk_hold,$(SYNC_TOOLS)))
