@@ -233,7 +233,7 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     int64_t er = sat16(a16r[i] - mu_r), ei = sat16(a16i[i] - mu_i);
     int64_t power = er * er + ei * ei;
     if (i > head - len && power > span_threshold) span_warn = 1;
-    if (power <= threshold) continue;
+    if (power <= (i > head - len ? span_threshold : threshold)) continue;
     int is_image = 0;
     for (int j = 0; j < FAR_SLOTS; j++) is_image |= image[j] == i;
     if (is_image) continue;

@@ -187,12 +187,14 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   for (int j = 0; j < FAR_SLOTS; j++)
     image[j] = far && far->sent[j] ? far->echo->slot[j].delay - len + m : -1;
 
+  // With the long-echo path a lag past the clean span must pass four times the threshold
   int order[HFS_PN_MAX_LEN], n = 0;
   for (int i = 0; i < len; i++) {
     int skip = 0;
     for (int j = 0; j < FAR_SLOTS; j++) skip |= image[j] == i;
+    double limit = opt->threshold * avg * (far && i > head - len ? 4 : 1);
     if (!skip && creal((average[i] - (opt->debias ? avg_mean : 0)) *
-                       conj(average[i] - (opt->debias ? avg_mean : 0))) > opt->threshold * avg)
+                       conj(average[i] - (opt->debias ? avg_mean : 0))) > limit)
       order[n++] = i;
   }
   for (int a = 1; a < n; a++)
