@@ -302,8 +302,9 @@ of lags L apart and the publication of up to four late paths after the last
 chunk. Each published delay is measured on every head with a one-lag linear
 correlation in the units of a circular tap, averaged into its far slot with
 the weight ``2^-max(s, min(4, bitlen(c)))``, and sent on the next head in place
-of its circular image. A retained circular lag past the clean span gets the
-gain ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
+of its circular image. A lag past the clean span is a candidate only above
+four times the threshold, a retained circular lag there gets the gain
+``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
 has found a path past the span, the noise variance is the mean power of the
 last 16 window samples less the estimate rebuilt from the head's chips. A head
 with a published delay past ``G - m - 16`` takes the variance of the last such
