@@ -212,7 +212,12 @@ fractional timing error of the strongest path at the on-time sample (from the
 generator's delay and the timing NCO's position), the residual carrier
 offset, and the share of the CIR energy outside the retained and the 16
 strongest taps for that error. It finds the input sample numbering by
-correlating the popped samples with the stimulus file.
+correlating the popped samples with the stimulus file. When the stimulus is
+several generator runs sent back to back (``gen/seams.txt``), each run starts
+its transmitter time again at its own first sample, so the probe times every
+sample from the run it came from. With ``+timing_bound=B`` every locked frame
+must read a timing error within B symbols. ``top_mode_change`` uses 0.1
+symbol, the bound that the synchronization testbench holds for locked heads.
 
 ``top_cfo`` reads ``TRK_CFO`` and ``TRK_SCO`` at each of the first 16 locked
 frame events (the acquisition probe flags them) and forms the RMS of the
@@ -297,6 +302,10 @@ checker         files                 compared
 ``pnr``         ``pnr/``              every store row of every job
 ``fft``         ``fft/``              every word and exponent of body and channel transforms
 ``eq``          ``eq/``               every output word, CSI and MER response
+``drift``       ``chest/``            every drift report of the channel estimate: ``re`` and
+                                      ``im`` against z of the phase alignment summed over the
+                                      antennas, ``last_idx``, ``pos`` from the frame's ``t0``,
+                                      and exactly one report per aligned pass
 ``stream``      ``sched/``, ``eq/``   every accepted beat: i, q, CSI and exponent, TUSER phase
                                       and start, and TLAST, against the equalizer job of the
                                       frame that TUSER names
@@ -326,13 +335,27 @@ result.
 
 A few other records are inferred at the ports:
 
-* ``trk``: ``deadline_miss`` does not say which update was skipped. After a
-  coarse measurement it is the carrier update, and after a peak report the
-  carrier update unless that one already came out.
+* ``trk``: ``deadline_miss`` does not say which update was skipped. The probe
+  keeps the measurements taken and not yet finished in arrival order (drift,
+  peak, coarse within one cycle), drops the newest on ``report_lost``, and
+  empties the list once ``busy`` has been low for three cycles. An issued
+  update belongs to the oldest listed measurement with its ``apply_at``, and
+  every older one has then finished without an update. A skip belongs to the
+  oldest listed measurement whose update would miss at the present symbol, so
+  a report that waited behind another one is logged with its own sequence
+  number. A peak report skips its carrier update first and then its timing
+  update, and every other kind has only a carrier update. A skip with no
+  measurement listed fails the run.
 * ``chest``: the move distance and the discard flag of a pass are kept as the
   channel-estimation section describes, from the frame events and the first
   and last beats. A pass whose first beat arrives while ``busy`` is high is
-  an overrun and is not recorded.
+  an overrun and is not recorded. ``chest_drift.txt`` holds one record per
+  drift report, ``seq locked pos last_idx re im taken t0``, where ``seq`` is
+  the latest pass recorded when the report appears, ``taken`` is 0 for a
+  report that a newer one replaced while it waited, and ``t0`` is that of the
+  latest frame event of the pass's frame. A report is replaced when
+  ``drift_valid`` stays high and ``pos`` changes, and every run must count as
+  many replacements as ``drift_lost`` pulses.
 * ``pnr``: the store before a job is the first read of each row and the store
   after it the last write. Rows the job neither reads nor writes are not
   visible at the port and are written as 0 in both files.
@@ -375,6 +398,12 @@ target                       stimulus                                     pass f
 ``top_occupancy_fh945``      seed 262, FH945, 25 dB, -6 dB echo at 800,   every shared resource busy at
                              both antennas, 64 taps, long-echo scan on,   most 213,333 cycles in each
                              busy probes on (``+occupancy``)              of 8 locked frame windows
+``top_occupancy_worst``      seed 263, FH945, 25 dB, -6 dB echo at 945    as above, every frame finds
+                             (G), margin 434, threshold factor 0, so      its store free, every PN
+                             every head keeps 64 taps, both antennas,     removal job within 33,000
+                             long-echo scan on                            cycles, every channel
+                                                                          estimate with 64 taps
+``top_occupancy_worst_scan`` as ``top_occupancy_worst`` with margin 76    as ``top_occupancy_worst``
 ============================ ============================================ ==============================
 
 The occupancy probes count the busy cycles of the correlator, the FFT, the
@@ -384,6 +413,30 @@ high, so they read busy on every cycle. They are listed in the report and
 left out of the verdict. A run in which the correlator, FFT or frame-store
 probes measured nothing fails. The measured windows are given in the budgets
 section.
+
+The two worst-case runs take the heaviest setting the commit accepts at FH945.
+The margin is at most ``pre_len + post_len`` = 434, and with the threshold
+factor at 0 every lag is a candidate, so both heads of every frame keep all 64
+taps. The long-echo scan reaches ``2L - m - 1``, which is 587 symbols at
+margin 434, so there the echo at 945 is never published and is carried by its
+circular image. Margin 76 is the largest at which the scan still publishes it
+(945 = 2L - 77), so the far tap at G reaches the channel estimate and PN
+removal, whose passes then cover the most rows. These runs add three
+measurements to the occupancy report:
+
+* store reuse: frame k is written into store ``k mod 2`` from its first row,
+  symbol ``t0 + G - m``, and frees it with its equalizer response. The slack
+  of a frame is the time from the release by the frame before it in that
+  store to its own first row, and a frame whose first row finds the store
+  still held (``top_store_reuse_probe`` in ``hfs_sched``) fails the run,
+* job length: the cycles from the acceptance of each PN-removal job to its
+  response (``top_job_probe``), held to the 33,000-cycle share of the
+  budgets section with ``+pnr_share``,
+* tap lists: every ``cir_done`` beat after the first lock must carry 64 taps
+  (``+full_taps``).
+
+The MER of these runs is not measured, because the noise taps that fill the
+lists cost several dB by design.
 
 Rotating heads and head-mode commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,6 +485,8 @@ target                  stimulus                                    pass figure
 ``top_mode_change``     four generator runs back to back, 25 dB,    every check listed below
                         10 kHz, 20 ppm
 ``top_false_lock``      FH420, seed 51, 20 dB, 20 kHz               every check listed below
+``top_alias_twice``     FH420, seed 52, 20 dB, 20 kHz               both alias locks left, final
+                                                                    lock within 3 Hz RMS
 ======================= =========================================== =============================
 
 After the first commit the rotating, table and mode-change tests set
@@ -477,6 +532,15 @@ the following:
 4. ``top_eval`` requires the first frame of each new run within 12 of its
    frames after the commit, and the phase check above on every frame, so the
    new table must be in use from the first frame after the commit.
+5. Every locked frame, before and after each commit, must read a timing
+   error within 0.1 symbol at the sync probe, and each run after a commit
+   must have at least three of them.
+6. The frames delivered from the relock after a commit up to the next commit
+   (for the last run, up to the end of its stimulus) are written to
+   ``top_carriers_seg<n>.txt``. For each of the three runs ``top_eval mer``
+   compares their MER with ``hfs_ref`` on that run's own generated frames,
+   with the configuration of ``top_mer``, and the loss must be at most
+   0.25 dB over at least three frames.
 
 The sink checks that no partial frame appears on the stream.
 
@@ -491,14 +555,35 @@ The alias exit rule must drop the lock, because the alias windows of four
 locked heads in a row see the frame-rate offset. The MER rule cannot, since a
 lock one frame rate off reads above its threshold (see the results below).
 After the drop ``FALSE_LOCK_COUNT`` must grow by one,
-``IRQ_STATUS.FALSE_LOCK`` and ``irq`` must be set, a coarse stage must be
-seen before the next lock, and every locked estimate after that lock must be
-within 450 Hz of the offset. ``top_eval`` then requires every frame delivered
-after the relock to match its generated frame.
+``IRQ_STATUS.FALSE_LOCK`` and ``irq`` must be set, and every locked estimate
+after the next lock must be within 450 Hz of the offset. ``top_eval`` then
+requires every frame delivered after the relock to match its generated frame.
+
+The way back to lock depends on the rule that dropped it. The alias rule moves
+the held carrier word by the frame-rate multiple that it read and searches the
+code again at once, while the MER rule leaves the word and starts over from
+coarse stage 1. The testbench therefore reads ``TRK_CFO`` right after the
+drop. When the residual is within a quarter of the frame rate, no coarse stage
+may come before the relock, and otherwise one must.
+
+``top_alias_twice`` (FH420, seed 52, 20 dB, 20 kHz, 44 frames) lands on the
+alias twice in a row. As in ``top_false_lock`` it holds the NCO one frame rate
+above the offset with the coarse stages bypassed and the alias check off,
+waits for the lock and releases the hold while locked, so that the alias rule
+must drop it. Right after that drop, while unlocked, it sets the hold at the
+alias again, which applies at once, so the code search locks on the alias a
+second time, and the release and drop are repeated. Both held locks must read
+-1,800 Hz within 200 Hz, and each drop must leave lock once, raise
+``FALSE_LOCK_COUNT`` by one and set ``IRQ_STATUS.FALSE_LOCK``. The relock after
+the second drop follows the rule above. The final lock must hold for its first
+eight locked heads with a residual of at most 3 Hz RMS over them, and
+``top_eval relock`` requires every frame delivered after it to match its
+generated frame.
 
 The testbench writes ``top_marks.txt`` (``kind cycle``) for ``top_eval``:
 kind 1 when a mode commit has finished, 2 for the commit of other fields, 3
-when the false lock is seen dropped and 4 at the next lock.
+when the false lock is seen dropped and 4 at the next lock (in
+``top_alias_twice`` at the lock after the second drop).
 
 Multipath, fading and echoes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,7 +628,13 @@ the long-echo flag clear. Any exit from lock fails the test, even one that is
 taken again at once. A lag past the clean span raises the span warning only
 above four times the tap threshold, so a retained noise tap no longer raises
 it. ``top_span_clean`` requires it to stay clear, and the other tests inside
-the span do not check it. The general checks of every
+the span do not check it. ``top_span_clean`` starts from 200 kHz with the
+frame-rate alias check off, so its first lock may land one frame rate off,
+which the alias exit rule is there to leave. It therefore allows at most two
+locks, with the one exit between them counted by ``FALSE_LOCK_COUNT`` and
+``LOSS_COUNT`` at most one, and requires the last lock to hold to the end
+with its first 16 locked heads within 3 Hz RMS of the offset (read from
+``TRK_CFO`` and ``TRK_SCO`` as ``top_cfo`` does). No drop is allowed. The general checks of every
 run also apply, among them that locked heads are spaced by exactly their move
 and that the move log read over APB holds every move. ``top_multipath``,
 the echo and span tests and ``top_prepath_strong`` turn the long-echo scan on
@@ -593,7 +684,10 @@ target                  stimulus                               pass figure
                                                                frames
 ``top_echo_fh945_D``    FH945, one -6 dB echo at D = 450, 600  as ``top_echo_fh420_D``
                         and 900 (seeds 285 to 287)
-``top_span_clean``      ``three_path``, seed 301, 50 frames    span warning never raised
+``top_span_clean``      ``three_path``, seed 301, 50 frames,   span warning never raised, at
+                        alias check off                        most one exit from lock, by the
+                                                               false-lock rule, and the last
+                                                               lock within 3 Hz RMS
 ``top_span_beyond``     ``span_beyond``, seed 302              span warning raised by the
                                                                second locked head, 8 frames
                                                                delivered
@@ -969,6 +1063,20 @@ bus error                     ``PSLVERR`` on an unmapped read or write, a write 
                               read-only or frozen word, a commit while one is busy
 commit                        the acquisition state in which each commit request is taken
 ============================= ==============================================================
+
+A refused transfer is classed by the rules of the interface document, with
+the access of every word taken from ``sw/regmap.yaml``. Every top-level run
+writes ``reset_values.txt`` with ``dv/top/reset_values.py`` (offset, reset
+value, whether the word has a writable field, whether it is frozen, name). A
+read is refused only off the map, and a write off the map, to a word without a
+writable field, or to a frozen word (``COMMIT`` counts as a commit while busy).
+A write into a hole between registers therefore counts as unmapped. A
+refused transfer that none of these rules allows fails the run, and so does a
+refusal when the map could not be read. ``top_registers`` writes into the
+first hole of the configuration range, reads it, writes and reads the
+unaligned address two bytes into ``EQ_CTRL``, and writes ``ID`` and the first
+other word without a writable field. Each must answer PSLVERR, the reads must
+return zero, and ``ID`` and ``EQ_CTRL`` must read as before.
 
 ``make gate-<unit>`` replays the start of a unit test on the unit's netlist
 from ``make synth-<unit>`` in Icarus. The netlist starts from power-on with

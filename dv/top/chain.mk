@@ -13,6 +13,7 @@ chain_test = rm -rf $(addprefix $(2)/,$(CHAIN_DIRS)) && mkdir -p $(addprefix $(2
     echo 'RESULT:' 'FAIL simulation exited non-zero'; }; \
   cd $(CURDIR) && $(foreach fe,$(CHAIN_FE_$(1)),$(call chain_check,top_fe,$(2)/$(fe)) &&) \
   $(foreach unit,$(CHAIN_UNITS),$(call chain_check,$(unit),$(2)/$(unit)) &&) \
+  $(call chain_check,drift,$(2)/chest) && \
   $(call chain_check,stream,$(2)) && $(call chain_check,links,$(2)) && \
   { $(TOP_EVAL) stream $(2) || echo 'RESULT:' 'FAIL top_eval stream'; }
 
@@ -59,3 +60,24 @@ $(eval $(call hfs_cmd_test,top_occupancy_fh945,$(call top_build_on,large_chain),
     $(OCCUPANCY_STIMULUS),$(OCCUPANCY_PLUSARGS))))
 
 $(BUILD)/results/top_occupancy_fh945.res: $(MODEL_TOOLS)
+
+# The same at the worst setting the commit accepts: an echo at G (945), the largest margin
+# (pre_len + post_len = 434) and the threshold factor at 0, so every head keeps all 64 taps.
+# PN removal is held to its 33,000-cycle share per job and every frame must find its store free.
+# The scan reaches 2L - m - 1, so at that margin it cannot publish the echo at G, and the second
+# run takes the largest margin at which it can (76), where PN removal reaches furthest.
+OCCUPANCY_WORST_STIMULUS := --phases const --frames 25 --seed 263 --snr 25 \
+  $(shell grep -v '^\#' dv/tests/cases/channel/echo_at_guard_945.txt)
+OCCUPANCY_WORST_PLUSARGS := +test=echo_guard +seed=263 +frames=8 +max_frames=25 +scan=1 \
+  +occupancy +thr_factor=0 +full_taps +pnr_share=33000
+
+$(eval $(call hfs_cmd_test,top_occupancy_worst,$(call top_build_on,large_chain),\
+  $(call top_run_on,large_chain,top_occupancy_worst,$(BUILD)/top_occupancy_worst,\
+    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=434)))
+
+$(eval $(call hfs_cmd_test,top_occupancy_worst_scan,$(call top_build_on,large_chain),\
+  $(call top_run_on,large_chain,top_occupancy_worst_scan,$(BUILD)/top_occupancy_worst_scan,\
+    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=76)))
+
+$(BUILD)/results/top_occupancy_worst.res $(BUILD)/results/top_occupancy_worst_scan.res: \
+  $(MODEL_TOOLS)

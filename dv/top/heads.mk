@@ -71,12 +71,29 @@ $(eval $(call hfs_cmd_test,top_table_ambiguous,$(TOP_BUILD),\
     +test=rotating +seed=43 +frames=2 +max_frames=18) && \
   cd $(CURDIR) && $(TOP_EVAL) heads top_table_ambiguous $(BUILD)/top_table_ambiguous gen))
 
-# FH420 constant, FH945 rotating, FH420 constant again, then a new FH420 table, sent back to back
+# FH420 constant, FH945 rotating, FH420 constant again, then a new FH420 table, sent back to back.
+# Every locked frame is sampled within a tenth of a symbol, and the frames of each segment after
+# its commit are held against the double model of that segment.
 HEADS_MODE := $(abspath $(BUILD))/top_mode_change
 HEADS_MODE_GEN := $(MODEL_OUT)/hfs_gen $(TOP_GEN_FLAGS) --antennas 1 --snr 25 --cfo 10000 --sco 20
+HEADS_MODE_SEGMENTS := 1 2 3
+
+# MER of one segment's frames after its relock: segment number
+heads_mode_mer = frames=-1; mkdir -p $(HEADS_MODE)/mer_seg$(1) && \
+  ln -sfn ../seg$(1) $(HEADS_MODE)/mer_seg$(1)/gen && \
+  cp $(HEADS_MODE)/top_carriers_seg$(1).txt $(HEADS_MODE)/mer_seg$(1)/top_carriers.txt && \
+  $(MODEL_OUT)/hfs_ref $(HEADS_MODE)/seg$(1) --margin 20 --taps $(TOP_TAPS_small) --threshold 8 \
+    --avg-shift 0 --first-frame 1 >$(HEADS_MODE)/mer_seg$(1)/ref.txt && \
+  frames=\$$$$(awk '\$$$$2 == 3779' $(HEADS_MODE)/mer_seg$(1)/top_carriers.txt | wc -l); \
+  echo segment $(1): \$$$$frames whole frames after the relock; \
+  if [ \$$$$frames -ge 3 ]; then $(TOP_EVAL) mer $(HEADS_MODE)/mer_seg$(1) \$$$$frames; \
+    [ \$$$$? -le 1 ] || echo 'RESULT:' 'FAIL top_eval stopped on segment $(1)'; \
+  elif [ \$$$$frames -ge 0 ]; then echo 'RESULT:' 'FAIL segment $(1) has fewer than 3 frames'; \
+  else echo 'RESULT:' 'FAIL MER of segment $(1) not measured'; fi
+
 $(eval $(call hfs_cmd_test,top_mode_change,$(TOP_BUILD),\
-  rm -rf $(HEADS_MODE)/seg* $(HEADS_MODE)/eq $(HEADS_MODE)/rsmp $(HEADS_MODE)/fft \
-    $(HEADS_MODE)/top_*.txt && \
+  rm -rf $(HEADS_MODE)/seg* $(HEADS_MODE)/mer_seg* $(HEADS_MODE)/eq $(HEADS_MODE)/rsmp \
+    $(HEADS_MODE)/fft $(HEADS_MODE)/top_*.txt && \
   mkdir -p $(HEADS_MODE)/seg0 $(HEADS_MODE)/seg1 $(HEADS_MODE)/seg2 $(HEADS_MODE)/seg3 \
     $(HEADS_MODE)/eq $(HEADS_MODE)/rsmp $(HEADS_MODE)/fft && \
   $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg0 --head 420 --phases const --frames 16 --seed 61 && \
@@ -87,9 +104,12 @@ $(eval $(call hfs_cmd_test,top_mode_change,$(TOP_BUILD),\
   $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg3 --lead 0 --head 420 \
     --phase-file $(HEADS_CASES)/phases_fh420_16.txt --frames 16 --seed 64 && \
   dv/bin/join_stimulus $(HEADS_MODE) seg0 seg1 seg2 seg3 && \
+  $(PYTHON) dv/top/reset_values.py sw/regmap.yaml $(HEADS_MODE)/reset_values.txt && \
   cd $(HEADS_MODE) && $(abspath $(TOP_SIM)) $(VL_SIM_RUN) +gen=gen +test=mode_change +seed=61 \
-    +max_frames=68 && \
-  cd $(CURDIR) && $(TOP_EVAL) heads top_mode_change $(HEADS_MODE) seg0 seg1 seg2 seg3))
+    +max_frames=68 +timing_bound=0.1 && \
+  cd $(CURDIR) && $(TOP_EVAL) heads top_mode_change $(HEADS_MODE) seg0 seg1 seg2 seg3; \
+  status=\$$$$?; cd $(CURDIR); \
+  $(foreach segment,$(HEADS_MODE_SEGMENTS),$(call heads_mode_mer,$(segment));) exit \$$$$status))
 
 # Carrier NCO held one frame rate off with the alias check off, then released while locked
 $(eval $(call hfs_cmd_test,top_false_lock,$(TOP_BUILD),\
@@ -97,6 +117,12 @@ $(eval $(call hfs_cmd_test,top_false_lock,$(TOP_BUILD),\
     --seed 51 --snr 20 --cfo 20000,+test=false_lock +seed=51 +cfo_hz=20000 +max_frames=26) && \
   cd $(CURDIR) && $(TOP_EVAL) relock top_false_lock $(BUILD)/top_false_lock gen))
 
+# The same start twice in a row, each lock left by the alias rule, then the right lock
+$(eval $(call hfs_cmd_test,top_alias_twice,$(TOP_BUILD),\
+  $(call top_run,top_alias_twice,$(BUILD)/top_alias_twice,--head 420 --phases const --frames 44 \
+    --seed 52 --snr 20 --cfo 20000,+test=alias_twice +seed=52 +cfo_hz=20000 +max_frames=44) && \
+  cd $(CURDIR) && $(TOP_EVAL) relock top_alias_twice $(BUILD)/top_alias_twice gen))
+
 HEADS_TESTS := top_rotating top_fh945 top_table_one top_table_wrap top_table_ambiguous \
-  top_mode_change top_false_lock
+  top_mode_change top_false_lock top_alias_twice
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(HEADS_TESTS))): $(MODEL_TOOLS)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the reset value of every register word of sw/regmap.yaml for tb_top."""
+"""Write the reset value and access of every register word of sw/regmap.yaml for tb_top."""
 
 import argparse
 
@@ -22,12 +22,15 @@ def main():
         value = 0
         for field in reg["fields"]:
             value |= field["reset"] << field["bits"][1]
+        writable = int(any(field["access"] != "ro" for field in reg["fields"]))
+        frozen = int(bool(reg.get("frozen", False)))
         for index in range(count):
             name = reg["name"] if count == 1 else f"{reg['name']}[{index}]"
-            lines.append(f"{reg['offset'] + index * stride} {value} {name}\n")
+            offset = reg["offset"] + index * stride
+            lines.append(f"{offset} {value} {writable} {frozen} {name}\n")
 
     with open(args.out, "w") as handle:
-        handle.write("# offset reset name\n")
+        handle.write("# offset reset writable frozen name\n")
         handle.writelines(lines)
 
 

@@ -88,6 +88,8 @@ module tb_top;
   int              dpll_shift;
   int              kp_shift;
   int              ki_shift;
+  int              cir_margin;
+  int              thr_factor;
 
   longint unsigned cycle;
   longint unsigned core_reset_cycle;
@@ -410,7 +412,7 @@ module tb_top;
     program_filter();
     reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
     reg_write(HFS_ACQ_PN_OFFSET, 32'(pn_taps) | 32'(pn_base << 16));
-    reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(20 << 16));
+    reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(cir_margin << 16));
     for (int k = 0; k < phase_count; k++)
       reg_write(HFS_PHASE_STAGE_OFFSET + 16'(4 * k), phase_state[k]);
     reg_write(HFS_ACQ_SETTLE_OFFSET, 2000);
@@ -424,7 +426,7 @@ module tb_top;
     reg_write(HFS_TRK_CTRL_OFFSET,
               32'(trk_enable) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
     reg_write(HFS_TRK_APPLY_OFFSET, 32);
-    reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(128 << 8) | 32'(CFG.cir_taps << 16));
+    reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(thr_factor << 8) | 32'(CFG.cir_taps << 16));
     reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
     reg_write(HFS_EQ_POWER_OFFSET, 42);
     reg_write(HFS_EQ_GRID_OFFSET, 1214);
@@ -477,7 +479,9 @@ module tb_top;
   logic signed     [        EXP_W-1:0] beat_exponent;
   logic            [AXIS_DW+AXIS_UW:0] held_beat;
   longint                              csi_sum;
-  real                                 frame_csi         [int];
+  real                                 frame_csi                 [int];
+  int                                  segment_carriers_file = 0;
+  int                                  frame_segment_file;
 
   always @(posedge clk_core) begin
     ready_draw = $urandom_range(99);
@@ -515,11 +519,12 @@ module tb_top;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!in_frame) begin
           score::check(user.start, "first beat of a frame without start");
-          in_frame          = 1'b1;
-          carrier           = 0;
-          frame_user        = user;
-          frame_first_cycle = cycle;
-          csi_sum           = 0;
+          in_frame           = 1'b1;
+          carrier            = 0;
+          frame_user         = user;
+          frame_first_cycle  = cycle;
+          frame_segment_file = segment_carriers_file;
+          csi_sum            = 0;
           if (first_frame_cycle == 0) first_frame_cycle = cycle;
         end else begin
           carrier++;
@@ -533,6 +538,17 @@ module tb_top;
         csi_sum += longint'(beat_csi);
         $fwrite(carriers_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, carrier, beat_i,
                 beat_q, beat_csi, beat_exponent);
+        if (frame_segment_file != 0)
+          $fwrite(
+              frame_segment_file,
+              "%0d %0d %0d %0d %0d %0d\n",
+              frame_user.frame,
+              carrier,
+              beat_i,
+              beat_q,
+              beat_csi,
+              beat_exponent
+          );
         if (m_axis_tlast || carrier == CARRIERS - 1) begin
           if (have_frame) frame_gaps += 32'(16'(frame_user.frame - last_frame - 16'd1));
           $fwrite(frames_file, "%0d %0d %0d %0d %0d %0d\n", frame_user.frame, frame_user.phase,
@@ -656,6 +672,7 @@ module tb_top;
     repeat (4) @(posedge clk_core);
     reg_read(HFS_ID_OFFSET, value);
     score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
+    cover_load_map();
     if (test_name == "reset_values") begin
       large_load_resets();
       large_check_resets("after power-on reset", 1'b0);
@@ -678,6 +695,11 @@ module tb_top;
     else
       score::check(frame_gaps == int'(value), $sformatf(
                    "frame index gaps %0d against %0d counted drops", frame_gaps, value));
+    score::check(drift_replaced == drift_lost_pulses, $sformatf(
+                 "%0d drift reports replaced while waiting, %0d drift_lost pulses",
+                 drift_replaced,
+                 drift_lost_pulses
+                 ));
     score::check(spacing_errors == 0, $sformatf(
                  "%0d locked heads spaced unlike their move", spacing_errors));
     score::check(moves_logged + moves_lost == int'(moves_seen), $sformatf(
@@ -805,7 +827,8 @@ module tb_top;
 
   initial begin
     wait (scenario_started);
-    if (test_name == "rotating" || test_name == "mode_change" || test_name == "false_lock") begin
+    if (test_name == "rotating" || test_name == "mode_change" || test_name == "false_lock" ||
+        test_name == "alias_twice") begin
       heads_scenario(scenario_figure);
       scenario_finished = 1'b1;
     end
@@ -882,6 +905,8 @@ module tb_top;
     if (!$value$plusargs("dpll_shift=%d", dpll_shift)) dpll_shift = 1;
     if (!$value$plusargs("kp_shift=%d", kp_shift)) kp_shift = 1;
     if (!$value$plusargs("ki_shift=%d", ki_shift)) ki_shift = 12;
+    if (!$value$plusargs("margin=%d", cir_margin)) cir_margin = 20;
+    if (!$value$plusargs("thr_factor=%d", thr_factor)) thr_factor = 128;
     for (int a = 0; a < A; a++) begin
       if (!$value$plusargs($sformatf("antenna%0d_db=%%f", a), antenna_db[a])) antenna_db[a] = 0.0;
       nominal_power_sum[a] = 0.0;
@@ -1006,7 +1031,7 @@ module tb_top;
             real'(cycle - reset_cycle) / FRAME_CYCLES
         );
       end
-      "rotating", "mode_change", "false_lock", "reset_values", "registers", "frontend", "moves",
+      "rotating", "mode_change", "false_lock", "alias_twice", "reset_values", "registers", "frontend", "moves",
           "snapshot", "channel_flag", "multipath", "fading", "echo_guard", "prepath_fade",
           "switch", "fade_all", "echo_beyond", "echo_sweep", "mer_long", "prepath_strong",
           "span_clean", "span_beyond": begin

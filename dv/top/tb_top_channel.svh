@@ -27,24 +27,93 @@ function automatic bit channel_expired();
   return cycle - core_reset_cycle > longint'(max_frames) * FRAME_CYCLES;
 endfunction
 
+// Residual carrier offset of the first locked heads of the present lock, counted from the
+// generator's offset with the timing NCO's rate, as top_cfo takes it
+int unsigned channel_residual_lock;
+int unsigned channel_residual_heads;
+real channel_residual_square;
+real channel_cfo_hz;
+real channel_sco_ppm;
+
+task automatic channel_residual();
+  logic [31:0] word;
+  logic [31:0] sco;
+  real         half_rate;
+  real         residual;
+  if (channel_residual_lock != lock_count) begin
+    channel_residual_lock   = lock_count;
+    channel_residual_heads  = 0;
+    channel_residual_square = 0.0;
+  end
+  if (!was_locked || channel_residual_heads >= 16) return;
+  reg_read(HFS_TRK_CFO_OFFSET, word);
+  reg_read(HFS_TRK_SCO_OFFSET, sco);
+  half_rate = 30.4e6 * (1.0 + channel_sco_ppm * 1e-6) * 1073741824.0 /
+      real'(32'd2158845995 + sco);
+  residual = channel_cfo_hz - real'($signed(word)) * half_rate / 4294967296.0;
+  channel_residual_square += residual * residual;
+  channel_residual_heads++;
+endtask
+
 task automatic channel_serve();
   serve(4096);
   if (locked_events != channel_heads) begin
     channel_heads = locked_events;
     channel_poll();
+    channel_residual();
   end
 endtask
 
-// Symbols of the generator's lead-in before its first frame
+// Symbols of the generator's lead-in before its first frame, and its carrier and clock offsets
 task automatic channel_lead(output int value);
   int    file;
   string key;
-  value = 0;
-  file  = $fopen({gen_dir, "/params.txt"}, "r");
+  value           = 0;
+  channel_cfo_hz  = 0.0;
+  channel_sco_ppm = 0.0;
+  file            = $fopen({gen_dir, "/params.txt"}, "r");
   score::check(file != 0, {"no generator parameters in ", gen_dir});
   if (file == 0) return;
-  while ($fscanf(file, " %s", key) == 1) if (key == "lead") void'($fscanf(file, " %d", value));
+  while ($fscanf(
+      file, " %s", key
+  ) == 1) begin
+    if (key == "lead") void'($fscanf(file, " %d", value));
+    if (key == "cfo_hz") void'($fscanf(file, " %f", channel_cfo_hz));
+    if (key == "sco_ppm") void'($fscanf(file, " %f", channel_sco_ppm));
+  end
   $fclose(file);
+endtask
+
+// The one exit allowed where the start may land on the frame-rate alias with the alias check
+// off: at most two locks, and the exit between them taken by the false-lock rule. The second
+// lock must then hold to the end with its first 16 locked heads within 3 Hz RMS.
+task automatic channel_check_alias_exit(input string when);
+  logic [31:0] drops;
+  logic [31:0] false_locks;
+  real         rms;
+  channel_poll();
+  reg_read(HFS_DROP_COUNT_OFFSET, drops);
+  reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, false_locks);
+  score::check(lock_count >= 1 && lock_count <= 2, $sformatf("%0d locks %s", lock_count, when));
+  score::check(lock_exits == lock_count - 1, $sformatf(
+               "lock left %0d times in %0d locks %s", lock_exits, lock_count, when));
+  score::check(int'(false_locks) == lock_exits && int'(channel_losses) <= lock_exits, $sformatf(
+               "%0d exits with FALSE_LOCK_COUNT %0d and LOSS_COUNT %0d %s",
+               lock_exits,
+               false_locks,
+               channel_losses,
+               when
+               ));
+  score::check(was_locked, {"not locked ", when});
+  score::check(drops == 0, $sformatf("%0d drops %s", drops, when));
+  rms = channel_residual_heads > 0 ? $sqrt(channel_residual_square / channel_residual_heads) : 0.0;
+  score::check(channel_residual_heads == 16 && rms <= 3.0, $sformatf(
+               "last lock %.3f Hz RMS off over %0d locked heads (16 wanted, limit 3)",
+               rms,
+               channel_residual_heads
+               ));
+  $display("TOP: %0d locks, %0d alias exits, last lock %.3f Hz RMS over its first %0d heads",
+           lock_count, false_locks, rms, channel_residual_heads);
 endtask
 
 // Until a time in frames since the core reset
@@ -118,6 +187,10 @@ task automatic channel_test(output string figure);
   channel_losses    = '0;
   channel_span_head = 0;
   $fwrite(channel_file, "# cycle heads state main_path losses flags irq\n");
+  channel_residual_lock   = 0;
+  channel_residual_heads  = 0;
+  channel_residual_square = 0.0;
+  channel_lead(lead);
   channel_configure();
 
   case (test_name)
@@ -127,7 +200,8 @@ task automatic channel_test(output string figure);
       channel_frames(frames_wanted);
       score::check(frames_delivered >= frames_wanted, $sformatf(
                    "%0d of %0d frames delivered", frames_delivered, frames_wanted));
-      channel_check_held("over the run");
+      if (test_name == "span_clean") channel_check_alias_exit("over the run");
+      else channel_check_held("over the run");
       score::check(!channel_flags[CHANNEL_LONG_ECHO],
                    "long-echo flag raised with every path inside G");
       if (test_name == "echo_guard" || test_name == "echo_sweep")

@@ -35,10 +35,7 @@ covergroup irq_cover with function sample (int cause);
   }
 endgroup
 
-// PSLVERR by cause. The cause is told from the address range of the map: configuration and
-// staging writes are refused only while a commit is busy, the other words below 0x2000 are taken
-// as read only, and a refused read can only be an unmapped one. A write into a hole of a range
-// therefore counts as that range's cause.
+// PSLVERR by cause, classed from the register description below
 typedef enum int {
   BUS_UNMAPPED_READ,
   BUS_UNMAPPED_WRITE,
@@ -75,19 +72,57 @@ irq_cover interrupts = new;
 bus_error_cover bus_errors = new;
 commit_cover commit_states = new;
 
+// Access of every register word, from the register description. A refused transfer is
+// classed by the rules of the interface document: a read is refused only off the map, and a
+// write off the map, to a word without a writable field, or to a frozen word while a commit
+// is busy.
+localparam int MAP_WRITABLE = 1;
+localparam int MAP_FROZEN = 2;
+int register_map[int];
+
+task automatic cover_load_map();
+  string path;
+  string line;
+  int    file;
+  int    offset;
+  int    value;
+  int    writable;
+  int    frozen;
+  string name;
+  if (!$value$plusargs("resets=%s", path)) path = "reset_values.txt";
+  file = $fopen(path, "r");
+  if (file == 0) return;
+  void'($fgets(line, file));
+  while ($fscanf(file, " %d %d %d %d %s", offset, value, writable, frozen, name) == 5)
+    register_map[offset] = (writable != 0 ? MAP_WRITABLE : 0) | (frozen != 0 ? MAP_FROZEN : 0);
+  $fclose(file);
+endtask
+
 function automatic int bus_error_cause(input logic write, input logic [15:0] addr);
-  if (!write) return BUS_UNMAPPED_READ;
-  if (addr == HFS_COMMIT_OFFSET) return BUS_COMMIT_BUSY;
-  if ((addr >= 16'h0100 && addr < 16'h0800) || (addr >= 16'h1000 && addr < 16'h1800))
-    return BUS_FROZEN_WRITE;
-  if (addr < 16'h2000) return BUS_READ_ONLY_WRITE;
-  return BUS_UNMAPPED_WRITE;
+  int access;
+  if (!register_map.exists(int'(addr))) return write ? BUS_UNMAPPED_WRITE : BUS_UNMAPPED_READ;
+  access = register_map[int'(addr)];
+  if (!write) return -1;
+  if ((access & MAP_WRITABLE) == 0) return BUS_READ_ONLY_WRITE;
+  if ((access & MAP_FROZEN) == 0) return -1;
+  return addr == HFS_COMMIT_OFFSET ? BUS_COMMIT_BUSY : BUS_FROZEN_WRITE;
 endfunction
 
 // Coverage of one finished bus transfer
 task automatic cover_transfer(input logic write, input logic [15:0] addr, input logic [31:0] data,
                               input logic error);
-  if (error) bus_errors.sample(bus_error_cause(write, addr));
+  int cause;
+  if (error) begin
+    cause = bus_error_cause(write, addr);
+    top_tb_pkg::score::check(register_map.size() > 0, $sformatf(
+                             "PSLVERR at 0x%04h with no register map to class it", addr));
+    top_tb_pkg::score::check(cause >= 0, $sformatf(
+                             "%s of 0x%04h answered PSLVERR, which no rule allows",
+                             write ? "write" : "read",
+                             addr
+                             ));
+    if (cause >= 0) bus_errors.sample(cause);
+  end
   if (write && !error && addr == HFS_COMMIT_OFFSET && data[0])
     commit_states.sample(top_tb_pkg::acq_state_now);
   if (!write && !error && addr == HFS_IRQ_STATUS_OFFSET)

@@ -82,7 +82,7 @@ task automatic heads_program_mode(input string dir);
   gen_dir = saved;
   reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
   reg_write(HFS_ACQ_PN_OFFSET, 32'(pn_taps) | 32'(pn_base << 16));
-  reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(20 << 16));
+  reg_write(HFS_ACQ_PHASE_OFFSET, 32'(phase_count) | 32'(cir_margin << 16));
   for (int k = 0; k < phase_count; k++)
     reg_write(HFS_PHASE_STAGE_OFFSET + 16'(4 * k), phase_state[k]);
 endtask
@@ -185,6 +185,8 @@ task automatic heads_mode_change(output string figure);
   longint                 lead;
   longint unsigned        commit_cycle;
   string                  relocks;
+  int                     segment_file [MAX_SEGMENTS];
+  int unsigned            timed;
   file = $fopen({gen_dir, "/seams.txt"}, "r");
   score::check(file != 0, {"no seams.txt in ", gen_dir});
   if (file == 0) return;
@@ -197,6 +199,7 @@ task automatic heads_mode_change(output string figure);
   score::check(segments >= 2, "fewer than two stimulus segments");
   stream_broken = 1'b1;
   relocks       = "";
+  foreach (segment_file[i]) segment_file[i] = 0;
   heads_setup();
 
   wait_frames(2);
@@ -208,6 +211,7 @@ task automatic heads_mode_change(output string figure);
              cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES)
     serve(4096);
     score::check(was_locked, $sformatf("not locked before the commit of segment %0d", s));
+    segment_carriers_file = 0;
     reg_read(HFS_DROP_COUNT_OFFSET, drops);
     reg_read(HFS_MODE_DISCARD_COUNT_OFFSET, discards);
     gaps  = frame_gaps;
@@ -219,14 +223,24 @@ task automatic heads_mode_change(output string figure);
     $display("TOP: segment %0d (%0d-entry table, degree %0d) committed at cycle %0d", s,
              phase_count, degree, cycle);
 
-    // Relock and three frames of the new mode
+    // Relock and three frames of the new mode. Every frame from the relock to the next commit
+    // belongs to this segment and goes to a file of its own for the MER.
     delivered = -1;
+    timed     = timing_checks;
     while ((delivered < 0 || frames_delivered < delivered + 3) &&
              cycle - commit_cycle <= 14 * heads_frame_cycles() &&
              cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES) begin
       serve(4096);
-      if (delivered < 0 && lock_count > locks) delivered = frames_delivered;
+      if (delivered < 0 && lock_count > locks) begin
+        delivered       = frames_delivered;
+        segment_file[s] = $fopen($sformatf("top_carriers_seg%0d.txt", s), "w");
+        $fwrite(segment_file[s], "# frame k i q csi exponent\n");
+        segment_carriers_file = segment_file[s];
+      end
     end
+    score::check(timing_checks >= timed + 3, $sformatf(
+                 "timing error of %0d locked frames checked in segment %0d", timing_checks - timed,
+                 s));
     score::check(lock_count > locks, $sformatf("no relock after the commit of segment %0d", s));
     score::check(delivered >= 0 && frames_delivered >= delivered + 3, $sformatf(
                  "fewer than 3 frames after the relock in segment %0d", s));
@@ -252,10 +266,149 @@ task automatic heads_mode_change(output string figure);
                  held
                  ));
   end
+  // The last segment runs to the end of its stimulus like the others run to the next commit
+  while (!stim_done && cycle - core_reset_cycle <= longint'(max_frames) * FRAME_CYCLES) serve(4096);
+  segment_carriers_file = 0;
+  while (in_frame) @(posedge clk_core);
+  for (int s = 1; s < segments; s++) if (segment_file[s] != 0) $fclose(segment_file[s]);
   figure = $sformatf(
       "top_mode_change: %0d mode commits, frames from commit to three new frames:%s",
       segments - 1,
       relocks
+  );
+endtask
+
+// Relock after a dropped false lock. The alias rule moves the held carrier word by the
+// frame-rate multiple it read and searches the code again at once, while the MER rule leaves
+// the word and starts over from the coarse stages, so the word right after the drop tells
+// which path the relock must take.
+task automatic heads_relock(input real cfo_hz, input longint limit, input string what);
+  logic [31:0] word;
+  real         residual;
+  logic        moved;
+  logic        coarse_seen;
+  int          locks;
+  reg_read(HFS_TRK_CFO_OFFSET, word);
+  residual = heads_residual_hz(cfo_hz, word);
+  moved    = residual < FRAME_RATE_HZ / 4 && residual > -FRAME_RATE_HZ / 4;
+  $display("TOP: carrier word %.1f Hz off after dropping %s, relock %s", residual, what,
+           moved ? "by code search" : "through the coarse stages");
+  coarse_seen = 1'b0;
+  locks       = lock_count;
+  while (lock_count == locks && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (acq_state[2:0] == 3'(HFS_ACQ_COARSE1) || acq_state[2:0] == 3'(HFS_ACQ_COARSE2))
+      coarse_seen = 1'b1;
+  end
+  if (moved) score::check(!coarse_seen, {"coarse stage after ", what, " with the word corrected"});
+  else score::check(coarse_seen, {"no coarse stage between dropping ", what, " and the relock"});
+  score::check(lock_count > locks, {"no relock after ", what});
+endtask
+
+// Carrier NCO held one frame rate above the offset with the coarse stages bypassed and the
+// alias check off, so the next lock lands on the alias
+task automatic heads_hold_alias(input real cfo_hz, input string what);
+  logic [31:0] word;
+  logic [31:0] value;
+  word = 32'(longint'($floor((cfo_hz + FRAME_RATE_HZ) * CNCO_LSB_PER_HZ + 0.5)));
+  reg_write(HFS_ACQ_COARSE_OFFSET, 32'(1) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+  reg_write(HFS_TRK_HOLD_FREQ_OFFSET, word);
+  reg_write(HFS_TRK_CTRL_OFFSET,
+            32'(3) | 32'(4) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+  reg_write(HFS_ACQ_ALIAS_OFFSET, 0);
+  heads_commit(what, value);
+endtask
+
+task automatic heads_release_hold(input string what);
+  logic [31:0] value;
+  reg_write(HFS_ACQ_COARSE_OFFSET, 32'(0) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+  reg_write(HFS_TRK_CTRL_OFFSET,
+            32'(3) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
+  heads_commit(what, value);
+endtask
+
+// Two starts on the frame-rate alias in a row, each left by the alias rule, then the right lock
+task automatic heads_alias_twice(output string figure);
+  real           cfo_hz;
+  real           residual;
+  real           square_sum;
+  real           rms;
+  logic   [31:0] value;
+  logic   [31:0] false_locks;
+  int            heads;
+  int            heads_seen;
+  int            exits;
+  int            locks;
+  longint        limit;
+  string         exits_at;
+  if (!$value$plusargs("cfo_hz=%f", cfo_hz)) cfo_hz = 0.0;
+  stream_broken = 1'b1;
+  limit         = longint'(max_frames) * FRAME_CYCLES;
+  exits_at      = "";
+  reg_write(HFS_IRQ_ENABLE_OFFSET, 32'h3FFF | HFS_IRQ_FALSE_LOCK);
+
+  // The second hold is set while unlocked, right after the first drop, so it applies at once
+  // and the relock by code search lands on the alias again
+  for (int round = 1; round <= 2; round++) begin
+    locks = lock_count;
+    heads_hold_alias(cfo_hz, $sformatf("hold commit %0d", round));
+    reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, false_locks);
+    while (lock_count == locks && cycle - core_reset_cycle <= limit) serve(4096);
+    score::check(lock_count == locks + 1 && was_locked, $sformatf(
+                 "no lock with the NCO held, round %0d", round));
+    reg_read(HFS_TRK_CFO_OFFSET, value);
+    residual = heads_residual_hz(cfo_hz, value);
+    $display("TOP: held lock %0d at cycle %0d, residual %.1f Hz", round, cycle, residual);
+    score::check(residual < -FRAME_RATE_HZ + 200.0 && residual > -FRAME_RATE_HZ - 200.0,
+                 $sformatf("held lock %0d %.1f Hz off, not one frame rate", round, residual));
+
+    // Released while locked, the alias rule must drop it
+    exits = lock_exits;
+    heads_release_hold($sformatf("release commit %0d", round));
+    while (lock_exits == exits && cycle - core_reset_cycle <= limit) serve(4096);
+    score::check(lock_exits == exits + 1, $sformatf("alias lock %0d never left", round));
+    reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, value);
+    score::check(value == false_locks + 1, $sformatf(
+                 "FALSE_LOCKS %0d to %0d over drop %0d", false_locks, value, round));
+    reg_read(HFS_IRQ_STATUS_OFFSET, value);
+    score::check((value & HFS_IRQ_FALSE_LOCK) != 0, $sformatf(
+                 "IRQ_STATUS 0x%08h without FALSE_LOCK after drop %0d", value, round));
+    reg_write(HFS_IRQ_STATUS_OFFSET, HFS_IRQ_FALSE_LOCK);
+    exits_at = {exits_at, $sformatf(" %.2f", real'(cycle - core_reset_cycle) / FRAME_CYCLES)};
+
+    // The tracking unit ignores reports while the hold is set, so the exit's carrier update
+    // must be out before the hold comes back
+    serve(2048);
+  end
+
+  heads_relock(cfo_hz, limit, "the second alias lock");
+  heads_mark(4);
+
+  // Residual of every locked head of the final lock, which must hold to the end
+  exits      = lock_exits;
+  heads      = 0;
+  square_sum = 0.0;
+  heads_seen = int'(locked_events);
+  while (heads < 8 && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (int'(locked_events) != heads_seen && was_locked) begin
+      heads_seen = int'(locked_events);
+      reg_read(HFS_TRK_CFO_OFFSET, value);
+      residual = heads_residual_hz(cfo_hz, value);
+      square_sum += residual * residual;
+      heads++;
+    end
+  end
+  rms = heads > 0 ? $sqrt(square_sum / heads) : 0.0;
+  score::check(heads == 8, $sformatf("%0d locked heads after the final lock, 8 wanted", heads));
+  score::check(lock_exits == exits, "the final lock was left");
+  score::check(rms <= 3.0, $sformatf(
+               "final lock %.3f Hz RMS off over %0d locked heads (limit 3)", rms, heads));
+  figure = $sformatf(
+      "top_alias_twice: alias locks left at frames%s, final lock %.3f Hz RMS over %0d heads",
+      exits_at,
+      rms,
+      heads
   );
 endtask
 
@@ -268,9 +421,7 @@ task automatic heads_false_lock(output string figure);
   logic   [31:0] false_locks;
   logic   [31:0] word;
   int            mer_frames;
-  int            locks;
   int            target;
-  logic          coarse_seen;
   longint        limit;
   if (!$value$plusargs("cfo_hz=%f", cfo_hz)) cfo_hz = 0.0;
   if (!$value$plusargs("mer_frames=%d", mer_frames)) mer_frames = 3;
@@ -325,15 +476,7 @@ task automatic heads_false_lock(output string figure);
   score::check(irq, "irq low with FALSE_LOCK set and enabled");
   reg_write(HFS_IRQ_STATUS_OFFSET, HFS_IRQ_FALSE_LOCK);
 
-  coarse_seen = 1'b0;
-  locks       = lock_count;
-  while (lock_count == locks && cycle - core_reset_cycle <= limit) begin
-    serve(4096);
-    if (acq_state[2:0] == 3'(HFS_ACQ_COARSE1) || acq_state[2:0] == 3'(HFS_ACQ_COARSE2))
-      coarse_seen = 1'b1;
-  end
-  score::check(coarse_seen, "no coarse stage between the drop and the relock");
-  score::check(lock_count > locks, "no relock after the false lock");
+  heads_relock(cfo_hz, limit, "the false lock");
   heads_mark(4);
 
   // Every locked estimate after the relock sits within a fraction of the frame rate
@@ -366,6 +509,7 @@ task automatic heads_scenario(output string figure);
     "rotating": heads_rotating(figure);
     "mode_change": heads_mode_change(figure);
     "false_lock": heads_false_lock(figure);
+    "alias_twice": heads_alias_twice(figure);
     default: score::check(1'b0, {"unknown test ", test_name});
   endcase
   $fclose(heads_marks_file);

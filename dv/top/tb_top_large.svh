@@ -51,6 +51,8 @@ task automatic large_load_resets();
   int    got;
   int    offset;
   int    value;
+  int    writable;
+  int    frozen;
   string name;
   string line;
   if (!$value$plusargs("resets=%s", path)) path = "reset_values.txt";
@@ -61,8 +63,8 @@ task automatic large_load_resets();
   while (!$feof(
       file
   )) begin
-    got = $fscanf(file, " %d %d %s", offset, value, name);
-    if (got != 3) break;
+    got = $fscanf(file, " %d %d %d %d %s", offset, value, writable, frozen, name);
+    if (got != 5) break;
     reset_offset.push_back(offset);
     reset_value.push_back(value);
     reset_name.push_back(name);
@@ -284,6 +286,48 @@ task automatic large_snapshot();
   $fclose(snap_file);
 endtask
 
+// Transfers off the map and writes to words without a writable field, whatever the commit
+// state: each must answer PSLVERR, read zero and change nothing
+task automatic large_refused_by_map();
+  logic [31:0] value;
+  logic [31:0] saved;
+  logic        error;
+  int          hole;
+  int          fixed;
+  hole  = -1;
+  fixed = -1;
+  for (int address = 16'h0100; address < 16'h0800 && hole < 0; address += 4)
+    if (!register_map.exists(address)) hole = address;
+  foreach (register_map[address])
+    if (fixed < 0 && address != int'(HFS_ID_OFFSET) && (register_map[address] & MAP_WRITABLE) == 0)
+      fixed = address;
+  score::check(hole >= 0 && fixed >= 0, "no hole or read-only word in the register map");
+  if (hole < 0 || fixed < 0) return;
+  $display("TOP: refused transfers at the hole 0x%04h, at 0x%04h + 2 and to read-only 0x%04h and ID",
+           hole, int'(HFS_EQ_CTRL_OFFSET), fixed);
+
+  apb_access(1'b1, 16'(hole), 32'hFFFF_FFFF, value, error);
+  score::check(error, $sformatf("write into the hole 0x%04h was not refused", hole));
+  apb_access(1'b0, 16'(hole), '0, value, error);
+  score::check(error && value == 0, $sformatf(
+               "read of the hole 0x%04h gave 0x%08h, error %0d", hole, value, error));
+  reg_read(HFS_EQ_CTRL_OFFSET, saved);
+  apb_access(1'b1, HFS_EQ_CTRL_OFFSET + 16'd2, 32'h0000_5A5A, value, error);
+  score::check(error, "unaligned write next to EQ_CTRL was not refused");
+  apb_access(1'b0, HFS_EQ_CTRL_OFFSET + 16'd2, '0, value, error);
+  score::check(error && value == 0, $sformatf(
+               "unaligned read next to EQ_CTRL gave 0x%08h, error %0d", value, error));
+  reg_read(HFS_EQ_CTRL_OFFSET, value);
+  score::check(value == saved, $sformatf(
+               "EQ_CTRL 0x%08h to 0x%08h over refused unaligned transfers", saved, value));
+  apb_access(1'b1, HFS_ID_OFFSET, 32'h0, value, error);
+  score::check(error, "write to ID was not refused");
+  reg_read(HFS_ID_OFFSET, value);
+  score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h after a refused write", value));
+  apb_access(1'b1, 16'(fixed), 32'hFFFF_FFFF, value, error);
+  score::check(error, $sformatf("write to the read-only word 0x%04h was not refused", fixed));
+endtask
+
 // Commits, refused writes, interrupts and counters under traffic
 task automatic large_registers(output string figure);
   logic   [31:0] value;
@@ -342,6 +386,7 @@ task automatic large_registers(output string figure);
   written[int'(HFS_EQ_CTRL_OFFSET)] = value;
   large_irq_flag(10, "COMMIT_DONE");
   large_irq_cleared(10, "COMMIT_DONE");
+  large_refused_by_map();
 
   // The head of the boundary keeps the old scale, the next head is the first with the new one
   while (!frame_csi.exists(

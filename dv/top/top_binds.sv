@@ -158,8 +158,13 @@ bind hfs_trk top_trk_probe trk_vectors (
     .sym_valid    (sym_valid),
     .sym_meta     (sym_meta),
     .coarse_valid (coarse_valid),
+    .coarse       (coarse),
     .peak_valid   (peak_valid),
+    .peak         (peak),
     .drift_taken  (drift_valid && drift_ready),
+    .drift        (drift),
+    .busy         (busy),
+    .report_lost  (report_lost),
     .cnco_valid   (cnco_valid),
     .cnco_upd     (cnco_upd),
     .tnco_valid   (tnco_valid),
@@ -189,6 +194,10 @@ bind hfs_chest top_chest_probe #(
     .pn_taps       (pn_taps),
     .cir_req_valid (cir_req_valid),
     .cir_req_state (cir_req_state),
+    .drift_valid   (drift_valid),
+    .drift_ready   (drift_ready),
+    .drift         (drift),
+    .drift_lost    (drift_lost),
     .busy          (busy)
 );
 
@@ -277,6 +286,34 @@ bind hfs_eq top_busy_probe eq_busy (
     .clk  (clk),
     .rst_n(rst_n),
     .busy (busy)
+);
+
+bind hfs_pnr top_job_probe pnr_jobs (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_taken(req_valid && req_ready),
+    .rsp_valid(rsp_valid)
+);
+
+bind hfs_chest top_tap_count_probe #(
+    .CFG(CFG)
+) tap_count (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cir_done_valid(cir_done_valid),
+    .cir_done      (cir_done)
+);
+
+bind hfs_sched top_store_reuse_probe store_reuse (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .margin      (cfg.acq.margin),
+    .frame_valid (frame_valid),
+    .frame       (frame),
+    .sym_valid   (sym_valid),
+    .sym_meta    (sym_meta),
+    .eq_rsp_valid(eq_rsp_valid),
+    .eq_frame    (eq_rsp.frame)
 );
 
 bind hfs_sched top_busy_report busy_report ();

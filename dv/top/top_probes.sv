@@ -6,6 +6,20 @@ package top_busy_pkg;
   longint unsigned busy_sum[string];
   int unsigned windows[string];
   longint unsigned window_max = 0;
+
+  // Longest job of each job unit
+  longint unsigned job_max[string];
+  int unsigned jobs[string];
+
+  // Frame-store reuse: frames whose first row found their store free, and the least time
+  // between the release of the store and that row
+  int unsigned reuse_frames = 0;
+  int unsigned reuse_late = 0;
+  longint reuse_slack = -1;
+
+  // Channel estimates of locked heads, and those with every tap slot in use
+  int unsigned cir_heads = 0;
+  int unsigned cir_full = 0;
 endpackage
 
 module top_acq_probe
@@ -586,13 +600,14 @@ module top_corr_probe
     $fwrite(file, "# settle_syms coarse_bypass coarse_d1 coarse_d2 coarse_avg wrap_dist");
     $fwrite(file, " search_eta search_adapt_shift search_timeout confirm_count bsw fsw");
     $fwrite(file, " switch_margin switch_frames path_thr thr_floor thr_avg_shift loss_count");
-    $fwrite(file, " reacq_limit phase_count alias_heads\n");
+    $fwrite(file, " reacq_limit phase_count alias_heads alias_exit scan_enable\n");
     $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
             cfg.settle_syms, cfg.coarse_bypass, cfg.coarse_d1, cfg.coarse_d2, cfg.coarse_avg,
             cfg.wrap_dist, cfg.search_eta, cfg.search_adapt_shift, cfg.search_timeout,
             cfg.confirm_count, cfg.bsw, cfg.fsw, cfg.switch_margin, cfg.switch_frames,
             cfg.path_thr, cfg.thr_floor, cfg.thr_avg_shift, cfg.loss_count, cfg.reacq_limit);
-    $fwrite(file, " %0d %0d\n", cfg.phase_count, cfg.alias_heads);
+    $fwrite(file, " %0d %0d %0d %0d\n", cfg.phase_count, cfg.alias_heads, cfg.alias_exit,
+            cfg.scan_enable);
     $fclose(file);
   endtask
 
@@ -796,21 +811,28 @@ endmodule
 module top_trk_probe
   import hfs_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input hfs_trk_cfg_t               cfg,
-    input logic          [TNCO_W-1:0] tnco_nominal,
-    input logic                       sym_valid,
-    input hfs_sym_meta_t              sym_meta,
-    input logic                       coarse_valid,
-    input logic                       peak_valid,
-    input logic                       drift_taken,
-    input logic                       cnco_valid,
-    input hfs_cnco_upd_t              cnco_upd,
-    input logic                       tnco_valid,
-    input hfs_tnco_upd_t              tnco_upd,
-    input logic                       deadline_miss
+    input logic                          clk,
+    input logic                          rst_n,
+    input hfs_trk_cfg_t                  cfg,
+    input logic             [TNCO_W-1:0] tnco_nominal,
+    input logic                          sym_valid,
+    input hfs_sym_meta_t                 sym_meta,
+    input logic                          coarse_valid,
+    input hfs_coarse_meas_t              coarse,
+    input logic                          peak_valid,
+    input hfs_peak_t                     peak,
+    input logic                          drift_taken,
+    input hfs_drift_t                    drift,
+    input logic                          busy,
+    input logic                          report_lost,
+    input logic                          cnco_valid,
+    input hfs_cnco_upd_t                 cnco_upd,
+    input logic                          tnco_valid,
+    input hfs_tnco_upd_t                 tnco_upd,
+    input logic                          deadline_miss
 );
+
+  localparam int IDLE_CYCLES = 3;
 
   logic                        enabled;
   logic                        config_written;
@@ -819,11 +841,17 @@ module top_trk_probe
   int                          tnco_file;
   int                          miss_file;
   int                          seq;
-  logic                        last_coarse;
-  logic                        carrier_done;
+  int                          idle;
   logic        [SYM_IDX_W-1:0] latest;
   logic signed [   CNCO_W-1:0] freq;
   logic signed [TNCO_FRAC_W:0] step;
+
+  // Measurements in the engine or waiting for it, oldest first. A peak report yields a
+  // carrier and then a timing update, every other kind a carrier update at most.
+  int                          pending_seq    [$];
+  logic                        pending_peak   [$];
+  int unsigned                 pending_apply  [$];
+  logic                        pending_carrier[$];
 
   initial begin
     enabled = $test$plusargs("chain");
@@ -839,8 +867,7 @@ module top_trk_probe
     end
     config_written = 1'b0;
     seq            = 0;
-    last_coarse    = 1'b0;
-    carrier_done   = 1'b0;
+    idle           = 0;
     latest         = '0;
   end
 
@@ -857,11 +884,56 @@ module top_trk_probe
     $fclose(file);
   endtask
 
-  // The port does not say which update a miss skipped. A coarse measurement
-  // yields only a carrier update, and a peak report is taken to settle its
-  // carrier update before its timing update.
+  task automatic arrive(input logic is_peak, input int unsigned last_idx);
+    pending_seq.push_back(seq);
+    pending_peak.push_back(is_peak);
+    pending_apply.push_back(last_idx + int'(cfg.apply_offset));
+    pending_carrier.push_back(1'b0);
+    seq++;
+  endtask
+
+  task automatic retire_front(input int count);
+    for (int i = 0; i < count; i++) begin
+      void'(pending_seq.pop_front());
+      void'(pending_peak.pop_front());
+      void'(pending_apply.pop_front());
+      void'(pending_carrier.pop_front());
+    end
+  endtask
+
+  // The measurement that an issued update belongs to, by its apply index. Every measurement
+  // ahead of it has finished without an update.
+  function automatic int owner(input int unsigned apply_at, input logic timing);
+    for (int i = 0; i < pending_seq.size(); i++)
+    if (pending_apply[i] == apply_at && (timing ? pending_peak[i] : !pending_carrier[i])) return i;
+    return -1;
+  endfunction
+
+  // A skip belongs to the measurement in the engine. One whose update would still be in time
+  // at this symbol cannot be it, so it has finished without an update.
+  task automatic log_miss();
+    int kind;
+    while (pending_seq.size() > 0 &&
+           int'(pending_apply[0] - int'(latest) - 1) >= int'(UPD_LEAD_SYMS) + 2)
+      retire_front(1);
+    if (pending_seq.size() == 0) begin
+      top_tb_pkg::score::check(1'b0, $sformatf(
+                               "tracking skip at symbol %0d with no measurement pending", latest));
+      $fwrite(miss_file, "%0d 0 %0d\n", seq - 1, latest);
+      return;
+    end
+    kind = pending_peak[0] && pending_carrier[0] ? 1 : 0;
+    $fwrite(miss_file, "%0d %0d %0d\n", pending_seq[0], kind, latest);
+    if (pending_peak[0] && !pending_carrier[0]) pending_carrier[0] = 1'b1;
+    else retire_front(1);
+  endtask
+
   always @(posedge clk) begin
-    if (enabled && rst_n) begin
+    int index;
+    if (!rst_n) begin
+      retire_front(pending_seq.size());
+      idle = 0;
+    end else if (enabled) begin
       if (!config_written && sym_valid) begin
         write_config();
         config_written = 1'b1;
@@ -870,34 +942,40 @@ module top_trk_probe
         $fwrite(sym_file, "%0d\n", sym_meta.idx);
         latest = sym_meta.idx;
       end
-      if (deadline_miss) begin
-        $fwrite(miss_file, "%0d %0d %0d\n", seq - 1, last_coarse || !carrier_done ? 0 : 1, latest);
-        carrier_done = 1'b1;
+
+      // Arrivals in the order of trk_in.txt
+      if (drift_taken) arrive(1'b0, int'(drift.last_idx));
+      if (peak_valid) arrive(!peak.alias_pair, int'(peak.last_idx));
+      if (coarse_valid) arrive(1'b0, int'(coarse.last_idx));
+      if (report_lost && pending_seq.size() > 1) begin
+        void'(pending_seq.pop_back());
+        void'(pending_peak.pop_back());
+        void'(pending_apply.pop_back());
+        void'(pending_carrier.pop_back());
       end
+
+      // Carrier first, then timing
       if (cnco_valid) begin
         freq = cnco_upd.freq;
         $fwrite(cnco_file, "%0d %0d\n", cnco_upd.apply_at, freq);
-        carrier_done = 1'b1;
+        index = owner(int'(cnco_upd.apply_at), 1'b0);
+        if (index >= 0) begin
+          retire_front(index);
+          if (pending_peak[0]) pending_carrier[0] = 1'b1;
+          else retire_front(1);
+        end
       end
+      if (deadline_miss) log_miss();
       if (tnco_valid) begin
         step = tnco_upd.phase_step;
         $fwrite(tnco_file, "%0d %0d %0d\n", tnco_upd.apply_at, tnco_upd.rate, step);
+        index = owner(int'(tnco_upd.apply_at), 1'b1);
+        if (index >= 0) retire_front(index + 1);
       end
-      if (peak_valid) begin
-        seq++;
-        last_coarse  = 1'b0;
-        carrier_done = 1'b0;
-      end
-      if (coarse_valid) begin
-        seq++;
-        last_coarse  = 1'b1;
-        carrier_done = 1'b0;
-      end
-      if (drift_taken) begin
-        seq++;
-        last_coarse  = 1'b1;
-        carrier_done = 1'b0;
-      end
+
+      // An engine idle for a few cycles holds nothing
+      idle = busy || drift_taken || peak_valid || coarse_valid ? 0 : idle + 1;
+      if (idle >= IDLE_CYCLES) retire_front(pending_seq.size());
     end
   end
 
@@ -936,6 +1014,10 @@ module top_chest_probe
     input logic             [  PN_MAX_DEG-1:0] pn_taps,
     input logic                                cir_req_valid,
     input logic             [  PN_MAX_DEG-1:0] cir_req_state,
+    input logic                                drift_valid,
+    input logic                                drift_ready,
+    input hfs_drift_t                          drift,
+    input logic                                drift_lost,
     input logic                                busy
 );
 
@@ -967,10 +1049,21 @@ module top_chest_probe
   logic signed    [      CIR_W-1:0] tap_re;
   logic signed    [      CIR_W-1:0] tap_im;
   logic signed    [      LAG_W-1:0] lag;
+  int                               drift_file;
+  logic                             drift_open;
+  hfs_drift_t                       drift_held;
+  int                               drift_seq;
+  logic signed    [DRIFT_SUM_W-1:0] drift_re;
+  logic signed    [DRIFT_SUM_W-1:0] drift_im;
+  longint                           drift_t0;
+  longint                           frame_t0      [int];
+  logic           [FRAME_IDX_W-1:0] out_frame;
 
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
+      drift_file = $fopen("chest/chest_drift.txt", "w");
+      $fwrite(drift_file, "# seq locked pos last_idx re im taken t0\n");
       pass_file  = $fopen("chest/chest_pass.txt", "w");
       beat_file  = $fopen("chest/chest_beats.txt", "w");
       out_file   = $fopen("chest/chest_out.txt", "w");
@@ -993,6 +1086,13 @@ module top_chest_probe
     end
   end
 
+  task automatic write_drift(input logic taken);
+    drift_re = drift_held.re;
+    drift_im = drift_held.im;
+    $fwrite(drift_file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", drift_seq, drift_held.locked,
+            drift_held.pos, drift_held.last_idx, drift_re, drift_im, taken, drift_t0);
+  endtask
+
   function automatic int clip_move(input int distance);
     return distance > 4 ? 4 : distance < -4 ? -4 : distance;
   endfunction
@@ -1012,7 +1112,27 @@ module top_chest_probe
       discard_late  = 1'b0;
       mode          = '0;
       chips_state   = '0;
+      drift_open    = 1'b0;
     end else if (enabled) begin
+      // Drift reports, each against the pass whose CIR it came from. A waiting report that
+      // gives way to a newer one shows as a new head position while drift_valid stays high.
+      if (drift_lost) top_tb_pkg::drift_lost_pulses++;
+      if (drift_valid && drift_open && drift.pos != drift_held.pos) begin
+        write_drift(1'b0);
+        top_tb_pkg::drift_replaced++;
+        drift_open = 1'b0;
+      end
+      if (drift_valid && !drift_open) begin
+        drift_open = 1'b1;
+        drift_held = drift;
+        drift_seq  = out_seq;
+        drift_t0   = frame_t0.exists(int'(out_frame)) ? frame_t0[int'(out_frame)] : -1;
+      end
+      if (drift_valid && drift_ready) begin
+        write_drift(1'b1);
+        drift_open = 1'b0;
+      end
+
       // Chip state of the CIR request behind the next pass, as the unit takes it
       if (cir_req_valid) chips_state = cir_req_state;
 
@@ -1051,6 +1171,7 @@ module top_chest_probe
             move_open    = move_late;
             discard_open = discard_late;
             out_seq      = seq;
+            out_frame    = pass_frame;
             seq++;
           end
         end
@@ -1074,6 +1195,7 @@ module top_chest_probe
       end
 
       if (frame_valid) begin
+        frame_t0[int'(frame_event.frame)] = longint'(frame_event.t0);
         mode = frame_event.mode;
         step = frame_event.move == HFS_MOVE_LATE ? 1 : frame_event.move == HFS_MOVE_EARLY ? -1 : 0;
         move_open = clip_move(move_open + step);
@@ -1111,6 +1233,7 @@ module top_chest_probe
       $fclose(out_file);
       $fclose(far_file);
       $fclose(chips_file);
+      $fclose(drift_file);
     end
 
 endmodule
@@ -1530,6 +1653,161 @@ module top_busy_probe (
 
 endmodule
 
+// Cycles from the acceptance of each job to its response
+module top_job_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic req_taken,
+    input logic rsp_valid
+);
+
+  logic            enabled;
+  logic            running;
+  string           name;
+  longint unsigned cycles;
+
+  initial begin
+    enabled = $test$plusargs("occupancy");
+    name    = $sformatf("%m");
+    running = 1'b0;
+    cycles  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running = 1'b0;
+    end else if (enabled) begin
+      if (running) cycles++;
+      if (running && rsp_valid) begin
+        if (!top_busy_pkg::job_max.exists(name)) begin
+          top_busy_pkg::job_max[name] = 0;
+          top_busy_pkg::jobs[name]    = 0;
+        end
+        if (cycles > top_busy_pkg::job_max[name]) top_busy_pkg::job_max[name] = cycles;
+        top_busy_pkg::jobs[name]++;
+        running = 1'b0;
+      end
+      if (req_taken) begin
+        running = 1'b1;
+        cycles  = 0;
+      end
+    end
+  end
+
+endmodule
+
+// Tap count of every channel estimate once the acquisition has locked
+module top_tap_count_probe
+  import hfs_pkg::*;
+#(
+    parameter hfs_cfg_t CFG = HFS_CFG_BUILD
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          cir_done_valid,
+    input hfs_cir_done_t cir_done
+);
+
+  logic enabled;
+
+  initial enabled = $test$plusargs("occupancy");
+
+  always @(posedge clk) begin
+    if (enabled && rst_n && cir_done_valid && top_tb_pkg::locked_events > 0) begin
+      top_busy_pkg::cir_heads++;
+      if (int'(cir_done.taps) == int'(CFG.cir_taps)) top_busy_pkg::cir_full++;
+    end
+  end
+
+endmodule
+
+// Frame k goes into store k mod 2 with its first row, t0 + G - m, and frees it with its
+// equalizer response. The slack of a frame is the time from the release by the frame before
+// it in that store to its own first row.
+module top_store_reuse_probe
+  import hfs_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic             [   MARGIN_W-1:0] margin,
+    input logic                               frame_valid,
+    input hfs_frame_event_t                   frame,
+    input logic                               sym_valid,
+    input hfs_sym_meta_t                      sym_meta,
+    input logic                               eq_rsp_valid,
+    input logic             [FRAME_IDX_W-1:0] eq_frame
+);
+
+  logic                              enabled;
+  longint unsigned                   cycle;
+  logic            [  SYM_IDX_W-1:0] first_row  [$];
+  logic            [FRAME_IDX_W-1:0] first_frame[$];
+  logic                              held       [2];
+  logic            [FRAME_IDX_W-1:0] holder     [2];
+  longint unsigned                   released   [2];
+  logic                              ever_used  [2];
+  int                                store;
+  int                                head_len;
+
+  initial begin
+    enabled = $test$plusargs("occupancy");
+    cycle   = 0;
+    for (int s = 0; s < 2; s++) begin
+      held[s]      = 1'b0;
+      ever_used[s] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      first_row.delete();
+      first_frame.delete();
+      for (int s = 0; s < 2; s++) begin
+        held[s]      = 1'b0;
+        ever_used[s] = 1'b0;
+      end
+    end else if (enabled) begin
+      if (eq_rsp_valid) begin
+        store = int'(eq_frame[0]);
+        if (held[store] && holder[store] == eq_frame) begin
+          held[store]     = 1'b0;
+          released[store] = cycle;
+        end
+      end
+
+      // A symbol beat in the cycle of the release finds the store held
+      if (sym_valid && first_row.size() > 0 && sym_meta.idx == first_row[0]) begin
+        store = int'(first_frame[0][0]);
+        if (held[store]) begin
+          top_busy_pkg::reuse_late++;
+          $display(
+              "OCCUPANCY: frame %0d reached its first row with store %0d still held by frame %0d",
+              first_frame[0], store, holder[store]);
+        end else if (ever_used[store]) begin
+          top_busy_pkg::reuse_frames++;
+          if (top_busy_pkg::reuse_slack < 0 ||
+              longint'(cycle - released[store]) < top_busy_pkg::reuse_slack)
+            top_busy_pkg::reuse_slack = longint'(cycle - released[store]);
+        end
+        held[store]      = 1'b1;
+        ever_used[store] = 1'b1;
+        holder[store]    = first_frame[0];
+        void'(first_row.pop_front());
+        void'(first_frame.pop_front());
+      end
+
+      if (frame_valid && frame.locked && !frame.discard) begin
+        head_len = int'(frame.mode.pre_len) + (1 << frame.mode.degree) - 1 +
+            int'(frame.mode.post_len);
+        first_row.push_back(frame.t0 + SYM_IDX_W'(head_len) - SYM_IDX_W'(margin));
+        first_frame.push_back(frame.frame);
+      end
+    end
+  end
+
+endmodule
+
 // The busiest shared resource against the frame budget of 213,333 core cycles. The register
 // block's reader tables are left out of the verdict: each is a RAM of its own reader with its
 // enable tied high, so its count is every cycle and says nothing about demand.
@@ -1552,6 +1830,10 @@ module top_busy_report;
   int              found         [REQUIRED];
   logic            dedicated;
   string           missing;
+  logic            share_given;
+  int              pnr_share;
+  string           over_share;
+  logic            full_wanted;
 
   function automatic logic contains(input string text, input string part);
     for (int i = 0; i + part.len() <= text.len(); i++) begin
@@ -1560,7 +1842,12 @@ module top_busy_report;
     return 1'b0;
   endfunction
 
-  initial enabled = $test$plusargs("occupancy");
+  initial begin
+    enabled     = $test$plusargs("occupancy");
+    share_given = $value$plusargs("pnr_share=%d", pnr_share);
+    full_wanted = $test$plusargs("full_taps");
+    over_share  = "";
+  end
 
   final begin
     if (enabled) begin
@@ -1591,6 +1878,41 @@ module top_busy_report;
       $display(
           "OCCUPANCY: busiest %s, %0d busy cycles in a frame window of at most %0d, budget %0d",
           busiest, most, top_busy_pkg::window_max, FRAME_BUDGET);
+      foreach (top_busy_pkg::job_max[name]) begin
+        $display("OCCUPANCY: %s jobs %0d longest %0d cycles%s", name, top_busy_pkg::jobs[name],
+                 top_busy_pkg::job_max[name], share_given ? $sformatf(" (share %0d)", pnr_share)
+                 : "");
+        if (share_given && top_busy_pkg::job_max[name] > longint'(pnr_share))
+          over_share = {over_share, " ", name};
+      end
+      $display("OCCUPANCY: store reuse of %0d frames, least slack %0d cycles, %0d frames late",
+               top_busy_pkg::reuse_frames, top_busy_pkg::reuse_slack, top_busy_pkg::reuse_late);
+      $display("OCCUPANCY: %0d of %0d channel estimates after lock with a full tap list",
+               top_busy_pkg::cir_full, top_busy_pkg::cir_heads);
+      if (top_busy_pkg::reuse_late > 0)
+        $display(
+            "RESULT: FAIL occupancy: %0d frames found their store still held",
+            top_busy_pkg::reuse_late
+        );
+      if (top_busy_pkg::reuse_frames < 2)
+        $display(
+            "RESULT: FAIL occupancy: store reuse measured on %0d frames", top_busy_pkg::reuse_frames
+        );
+      if (over_share != "")
+        $display(
+            "RESULT: FAIL occupancy: a job longer than its share of %0d cycles:%s",
+            pnr_share,
+            over_share
+        );
+      if (share_given && top_busy_pkg::job_max.size() == 0)
+        $display("RESULT: FAIL occupancy: no job measured against the share");
+      if (full_wanted && (top_busy_pkg::cir_heads == 0 ||
+                          top_busy_pkg::cir_full != top_busy_pkg::cir_heads))
+        $display(
+            "RESULT: FAIL occupancy: %0d of %0d channel estimates with a full tap list",
+            top_busy_pkg::cir_full,
+            top_busy_pkg::cir_heads
+        );
       if (missing != "") begin
         $display("RESULT: FAIL occupancy: no probe measured%s", missing);
       end else if (least_windows < 2) begin

@@ -25,6 +25,7 @@ module top_sync_probe
   localparam int unsigned ALIGN_REACH = 16384;
   localparam int unsigned HISTORY = 256;
   localparam int unsigned MAX_PATHS = 8;
+  localparam int unsigned MAX_SEGMENTS = 4;
   localparam int unsigned CIR_SPAN = 256;
   localparam real PI = 3.14159265358979;
   localparam real ADC_RATE = 30.4e6;
@@ -33,7 +34,7 @@ module top_sync_probe
   // Group delay of the anti-alias filter between the popped words and the ring, in input samples
   localparam real FILTER_DELAY = 5.0;
 
-  // Generator parameters
+  // Generator parameters of the first run
   real    timing;
   real    sco_ppm;
   real    cfo_hz;
@@ -45,6 +46,19 @@ module top_sync_probe
   real    path_im         [              MAX_PATHS];
   int     reference;
   logic   enabled;
+
+  // Runs sent back to back (seams.txt), each timed from its own first sample
+  int     segments;
+  int     segment_now;
+  longint segment_end     [           MAX_SEGMENTS];
+  real    segment_timing  [           MAX_SEGMENTS];
+  real    segment_sco     [           MAX_SEGMENTS];
+  real    segment_cfo     [           MAX_SEGMENTS];
+  real    segment_delay   [           MAX_SEGMENTS];
+
+  // Bound on the timing error of every locked frame (+timing_bound, in symbols)
+  real    timing_bound;
+  logic   bound_given;
 
   // Stimulus of antenna 0 for the alignment
   real    stim_re         [ALIGN_REACH + ALIGN_LEN];
@@ -69,26 +83,76 @@ module top_sync_probe
   int     error_count;
   real    latest_error;
 
-  initial begin
-    string gen_dir;
+  // Timing, clock error, carrier offset and the delay of the strongest path of one run
+  task automatic read_run(input string dir, output real run_timing, output real run_sco,
+                          output real run_cfo, output real run_delay, output int run_paths);
     string key;
     int    file;
     int    a;
     int    p;
-    int    re;
-    int    im;
     real   delay;
     real   gain_re;
     real   gain_im;
     real   value;
-    enabled    = 1'b0;
-    paths      = 0;
-    timing     = 0.0;
-    sco_ppm    = 0.0;
-    cfo_hz     = 0.0;
-    rolloff    = 0.05;
-    stim_count = 0;
-    offset     = -1;
+    real   strongest;
+    run_timing = 0.0;
+    run_sco    = 0.0;
+    run_cfo    = 0.0;
+    run_delay  = 0.0;
+    run_paths  = 0;
+    strongest  = -1.0;
+    file       = $fopen({dir, "/params.txt"}, "r");
+    if (file == 0) return;
+    while ($fscanf(
+        file, " %s", key
+    ) == 1) begin
+      if (key == "path") begin
+        if ($fscanf(file, " %d %d %f %f %f", a, p, delay, gain_re, gain_im) == 5 && a == 0) begin
+          if (gain_re ** 2 + gain_im ** 2 > strongest) begin
+            strongest = gain_re ** 2 + gain_im ** 2;
+            run_delay = delay;
+          end
+          run_paths++;
+        end
+      end else if ($fscanf(file, " %f", value) == 1) begin
+        if (key == "timing") run_timing = value;
+        if (key == "sco_ppm") run_sco = value;
+        if (key == "cfo_hz") run_cfo = value;
+      end else begin
+        void'($fscanf(file, " %s", key));
+      end
+    end
+    $fclose(file);
+  endtask
+
+  function automatic real step_of(input real run_sco);
+    return 1.0 / (ADC_RATE / SYMBOL_RATE * (1.0 + run_sco * 1e-6));
+  endfunction
+
+  initial begin
+    string  gen_dir;
+    string  key;
+    string  name;
+    int     file;
+    int     a;
+    int     p;
+    int     re;
+    int     im;
+    int     count;
+    longint sent;
+    real    delay;
+    real    gain_re;
+    real    gain_im;
+    real    value;
+    enabled      = 1'b0;
+    paths        = 0;
+    timing       = 0.0;
+    sco_ppm      = 0.0;
+    cfo_hz       = 0.0;
+    rolloff      = 0.05;
+    stim_count   = 0;
+    offset       = -1;
+    bound_given  = $value$plusargs("timing_bound=%f", timing_bound);
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     file = $fopen({gen_dir, "/params.txt"}, "r");
     if (file != 0) begin
@@ -115,13 +179,40 @@ module top_sync_probe
       end
       $fclose(file);
     end
-    step      = 1.0 / (ADC_RATE / SYMBOL_RATE * (1.0 + sco_ppm * 1e-6));
+    step      = step_of(sco_ppm);
 
     // The strongest path is the one the loops should hold on the on-time sample
     reference = 0;
     for (int n = 1; n < paths; n++)
     if (path_re[n] ** 2 + path_im[n] ** 2 > path_re[reference] ** 2 + path_im[reference] ** 2)
       reference = n;
+
+    segments          = 1;
+    segment_now       = 0;
+    segment_end[0]    = 64'h3FFF_FFFF_FFFF_FFFF;
+    segment_timing[0] = timing;
+    segment_sco[0]    = sco_ppm;
+    segment_cfo[0]    = cfo_hz;
+    segment_delay[0]  = paths > 0 ? path_delay[reference] : 0.0;
+
+    // Joined runs restart the transmitter's time at every seam, so the error is taken
+    // against the run that each sample came from
+    file = $fopen({gen_dir, "/seams.txt"}, "r");
+    if (file != 0) begin
+      segments = 0;
+      while (segments < int'(MAX_SEGMENTS) && $fscanf(file, " %s %d", name, sent) == 2) begin
+        read_run(name, segment_timing[segments], segment_sco[segments], segment_cfo[segments],
+                 segment_delay[segments], count);
+        if (count == 0) begin
+          $display("SYNC: no generator parameters in %s, the probe is off", name);
+          paths = 0;
+        end
+        segment_end[segments] = sent;
+        segments++;
+      end
+      $fclose(file);
+      $display("SYNC: %0d runs back to back, each timed from its own first sample", segments);
+    end
 
     file = $fopen({gen_dir, "/adc.txt"}, "r");
     if (file != 0) begin
@@ -138,6 +229,8 @@ module top_sync_probe
     end
     enabled = paths > 0 && stim_count == ALIGN_REACH + ALIGN_LEN;
     if (!enabled) $display("SYNC: no generator run in %s, the probe is off", gen_dir);
+    if (bound_given && !enabled)
+      top_tb_pkg::score::check(1'b0, "timing bound given but the sync probe is off");
     sync_file = $fopen("sync.txt", "w");
     $fwrite(sync_file, "# locked timing_usym mean_usym rms_usym cfo_mhz outside_db outside16_db\n");
   end
@@ -243,12 +336,18 @@ module top_sync_probe
   always @(posedge clk) begin
     real    instant;
     real    error;
+    real    line;
+    real    start;
     longint centre;
     if (rst_n && sym_valid && enabled && offset >= 0) begin
       centre = 2 * longint'(sym_meta.idx) - 64;
       if (centre >= 0 && centre < half_count && half_count - centre < HISTORY) begin
-        instant = timing + (position[centre%HISTORY] - FILTER_DELAY + real'(offset)) * step
-            - path_delay[reference];
+        line = position[centre%HISTORY] - FILTER_DELAY + real'(offset);
+        while (segment_now + 1 < segments && line >= real'(segment_end[segment_now]))
+          segment_now++;
+        start = segment_now == 0 ? 0.0 : real'(segment_end[segment_now-1]);
+        instant = segment_timing[segment_now] + (line - start) * step_of(segment_sco[segment_now])
+            - segment_delay[segment_now];
         error = instant - $floor(instant + 0.5);
         latest_error = error;
         error_sum += error;
@@ -283,8 +382,9 @@ module top_sync_probe
       frames_reported = int'(top_tb_pkg::events_seen);
       if (top_tb_pkg::locked_events != locked_reported && error_count > 0) begin
         locked_reported = int'(top_tb_pkg::locked_events);
-        half_rate       = ADC_RATE * (1.0 + sco_ppm * 1e-6) * 1073741824.0 / real'(tnco_rate);
-        residual        = cfo_hz - real'($signed(cnco_freq)) * half_rate / 4294967296.0;
+        half_rate = ADC_RATE * (1.0 + segment_sco[segment_now] * 1e-6) * 1073741824.0 /
+            real'(tnco_rate);
+        residual = segment_cfo[segment_now] - real'($signed(cnco_freq)) * half_rate / 4294967296.0;
         mean            = error_sum / error_count;
         rms             = $sqrt(error_square / error_count);
         $display(
@@ -296,6 +396,16 @@ module top_sync_probe
                 longint'(residual * 1e3), longint'(outside_db(latest_error, int'(CFG.cir_taps))),
                 longint'(outside_db(latest_error, 16)));
         $fflush(sync_file);
+        if (bound_given) begin
+          top_tb_pkg::timing_checks++;
+          top_tb_pkg::score::check(latest_error <= timing_bound && latest_error >= -timing_bound,
+                                   $sformatf(
+                                   "locked frame %0d sampled %.4f symbol off (bound %.2f)",
+                                   locked_reported,
+                                   latest_error,
+                                   timing_bound
+                                   ));
+        end
       end
       error_sum    = 0.0;
       error_square = 0.0;

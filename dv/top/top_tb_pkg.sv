@@ -30,6 +30,13 @@ package top_tb_pkg;
   int tap_re[int][int];
   int tap_im[int][int];
 
+  // Drift reports that gave way to a newer one while waiting, and the unit's count of them
+  int unsigned drift_replaced = 0;
+  int unsigned drift_lost_pulses = 0;
+
+  // Locked frames whose timing error was held against the bound
+  int unsigned timing_checks = 0;
+
   // Tracking updates owed by the measurements taken and those issued
   int unsigned updates_owed = 0;
   int unsigned updates_issued = 0;
