@@ -144,7 +144,10 @@ the unit's designer:
   ``acq_cfg.txt`` without ``scan_enable`` is taken to have the scan on when a
   head of the first lock asks for lags at its own ``t0 + pre_len`` after its
   CIR request, and off otherwise. A locked head without rank requests counts
-  as a head the scan skipped.
+  as a head the scan skipped. With the alias exit rule on, a head past the
+  alias check reports only when it reads an alias. Such a report has ``pair``
+  set when it is the first report past the check since the last head that
+  read no alias, and ``alias_last`` on the head that completes the run.
 * ``chest``: the vector files do not mark a reset, so the noise variance held
   for late echoes is cleared only at the start of the files. A run that resets
   the unit while a late echo is published would need a marker.

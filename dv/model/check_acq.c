@@ -168,7 +168,7 @@ static void compare_report(hfs_report_t *report, const acq_files_t *in, long row
 typedef struct {
   int left;
   long row, reports;
-  int run, readings, exits;
+  int run, readings, exits, check_sent, exit_sent;
 } alias_state_t;
 
 // Alias reading of one head: the phase of sum conj(first) second against half a frame rate
@@ -226,16 +226,25 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
       return -1;
     from = r + 1;
   }
+  int reads = 0, completes = 0;
   if (in->cfg->alias_exit > 0) {
     int span = early ? spans[0] : spans[1];
-    int reads = alias_reading(beat[0].re[0], beat[0].im[0], beat[1].re[0], beat[1].im[0],
-                              in->antennas, frame_len, span);
+    reads = alias_reading(beat[0].re[0], beat[0].im[0], beat[1].re[0], beat[1].im[0],
+                          in->antennas, frame_len, span);
     alias->readings++;
     alias->run = reads ? alias->run + 1 : 0;
-    if (alias->run >= in->cfg->alias_exit) alias->exits++;
+    if (!reads) alias->exit_sent = 0;
+    completes = alias->run >= in->cfg->alias_exit;
+    if (completes) alias->exits++;
   }
-  if (alias->left == 0) return 1;
-  alias->left--;
+
+  // A head past the check reports only an alias it reads for the exit rule. Those reports form
+  // a check of their own, which the head completing the run closes.
+  int check = alias->left > 0;
+  if (!check && !reads) return 1;
+  if (check) alias->left--;
+  int pair = check ? alias->check_sent == 0 : alias->exit_sent == 0;
+  int closes = check ? alias->left == 0 || completes : completes;
   for (int k = 1; k < count; k++) {
     alias->row = next_report(in, alias->row, 3);
     if (alias->row >= in->trk->records) {
@@ -243,12 +252,12 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
       return 0;
     }
     int64_t want[15] = {(uint32_t)(t0 + (uint32_t)(b + 2 * len - 1)),
-                        alias->reports == 0,
+                        pair,
                         t0,
                         t0,
                         frame_len,
                         early && k == 1 ? spans[0] : spans[1],
-                        alias->left == 0 && k == count - 1};
+                        closes && k == count - 1};
     for (int a = 0; a < 2; a++) {
       int ok = a < in->antennas;
       want[7 + 2 * a] = ok ? beat[k].re[0][a] : 0;
@@ -273,6 +282,10 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
     alias->reports++;
     alias->row++;
   }
+  if (check)
+    alias->check_sent++;
+  else
+    alias->exit_sent++;
   return 1;
 }
 
@@ -840,7 +853,7 @@ int hfs_check_acq(const char *dir) {
 
   // Locked heads in order
   long trk_row = 0, heads = 0, reports = 0;
-  alias_state_t alias = {cfg.alias_heads, 0, 0, 0, 0, 0};
+  alias_state_t alias = {cfg.alias_heads, 0, 0, 0, 0, 0, 0, 0};
   int alias_done = cfg.alias_heads == 0;
 
   // The head whose confirmation completed the lock is measured first, one frame earlier.
