@@ -120,8 +120,9 @@ The drift checker (``hfs_check drift``) replays the channel estimate like the
 records. Every pass that keeps its average must send exactly one report, with
 ``re`` and ``im`` the sums over the antennas of the phase-alignment
 correlation z and ``last_idx - pos = L - 1 + 1024``, and a pass that restarts
-must send none. ``locked`` is not compared, because the channel-estimate files
-hold no frame event, and ``pos`` is checked only through ``last_idx``.
+must send none. Where the record carries the ``t0`` of the pass's frame event,
+``pos`` must be ``t0 + pre_len + post_len - m``. ``locked`` is not compared,
+because the channel-estimate files hold no frame event.
 
 A few readings were chosen where a section left room, and each was sent to
 the unit's designer:

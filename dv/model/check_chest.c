@@ -298,7 +298,8 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   }
 
   int records = 0;
-  for (int k = 0; k < n; k++) out[records++] = (out_t){0, a, k, kept[k] - m, hr[k], hi[k], 0, 0, 0, 0};
+  for (int k = 0; k < n; k++)
+    out[records++] = (out_t){0, a, k, kept[k] - m, hr[k], hi[k], 0, 0, 0, 0};
   int index = n;
   for (int j = 0; j < FAR_SLOTS; j++) {
     if (!sent_far[j]) continue;
@@ -483,7 +484,17 @@ static int chest_replay(const char *dir, int drift) {
       if (!restart && found < 0)
         hfs_error(&report, "pass %lld keeps its average but sent no drift report",
                   (long long)p.seq);
-      if (extra) hfs_error(&report, "pass %lld sent %ld drift reports", (long long)p.seq, extra + 1);
+      if (extra)
+        hfs_error(&report, "pass %lld sent %ld drift reports", (long long)p.seq, extra + 1);
+      // The window starts pre_len + post_len - m after the head, where the event's t0 is known
+      int tf = hfs_vec_find(&reports, "t0");
+      if (!restart && found >= 0 && tf >= 0 && hfs_vec_at(&reports, found, tf) >= 0) {
+        uint32_t pos = (uint32_t)hfs_vec_at(&reports, found, tf) +
+                       (uint32_t)(p.pre + p.post - p.margin);
+        uint32_t seen = (uint32_t)hfs_vec_at(&reports, found, df[1]);
+        report.compared++;
+        if (seen != pos) hfs_mismatch(&report, found, "drift pos", pos, seen);
+      }
       if (!restart && found >= 0) {
         int64_t expected[3] = {(int64_t)len - 1 + 1024, z[0][0] + z[1][0], z[0][1] + z[1][1]};
         int64_t seen[3] = {hfs_vec_at(&reports, found, df[2]) - hfs_vec_at(&reports, found, df[1]),
@@ -529,7 +540,8 @@ static int chest_replay(const char *dir, int drift) {
     for (long d = 0; d < reports.records; d++) {
       int64_t seq = hfs_vec_at(&reports, d, df[0]);
       int known = 0;
-      for (long r = 0; r < passes.records && !known; r++) known = hfs_vec_at(&passes, r, pf[0]) == seq;
+      for (long r = 0; r < passes.records && !known; r++)
+        known = hfs_vec_at(&passes, r, pf[0]) == seq;
       if (!known) hfs_error(&report, "drift report %ld belongs to no recorded pass", d);
     }
     printf("drift: %ld reports of %ld passes compared\n", reports_seen, passes.records);
