@@ -292,6 +292,40 @@ delays both modes agree within 0.3 dB, which ``make test-model_fading``
 checks. At fractional delays the estimated chain loses more, because the
 spread taps of a path fall partly under the threshold.
 
+``--rtl FILE`` reads an output stream in the format of the scheduler's
+``sched_axis.txt`` (fields ``frame exponent q i`` are used), scales each
+carrier as ``(I + jQ) 2^exponent / sqrt(3780)``, matches every whole output
+frame to the transmitted frame it is closest to, and prints the MER of the
+stream and of the double chain over the same frames. With ``--loss-max``
+(0.25 for the requirement) and ``--frames-min`` (8) it is the MER target
+test. ``--sample-offset X`` moves every symbol instant by X symbols, to compare
+with an RTL run whose on-time sample is off the peak. ``--antenna A`` uses
+one antenna of a two-antenna run. ``--mer-min``,
+``--mer-max`` and ``--mer-min-file`` (a bound written by an earlier run with
+``--mer-out``, lowered by ``--mer-slack``) turn it into a test that prints
+``RESULT``.
+
+====================================================== ==========
+case (FH420, 25 dB SNR, 8 frames, margin 20, 64 taps)  MER
+====================================================== ==========
+AWGN, no averaging                                     24.75 dB
+AWGN, ``avg_shift`` 2                                  24.75 dB
+three paths (0, 7 and 23 symbols; 0, -6 and -12 dB)    21.65 dB
+three paths, no noise, 200 kHz and 50 ppm offsets      60.61 dB
+====================================================== ==========
+
+The chain is sensitive to the sampling phase, because a path between two
+symbol instants spreads over many CIR lags. In the AWGN case with the 129-tap
+filter and 32 taps the MER is 24.74 dB on the peak and 24.20, 23.82 and 20.89
+dB with the instants 0.05, 0.1 and 0.5 symbol late.
+
+The noiseless case is limited by the 12-bit ADC words of the generator. The
+candidate test of the channel estimate takes the off-window mean off before
+it compares the tap power with the floor. Without that step (``--debias 0``)
+noise taps that add to the m-sequence bias pass once averaging has pulled the
+floor below the bias power, and the AWGN case with ``avg_shift`` 2 drops to
+24.39 dB.
+
 Long echoes
 ~~~~~~~~~~~
 
@@ -337,40 +371,6 @@ comes from the body transform of the equalizer job: with ``Y`` in sample units
 ``mean |Y|^2 = 3780 P (1 + 10^(-SNR/10))`` for a body power P per sample, and
 ``noise_var`` is a sixteenth of ``P 10^(-SNR/10)``. Every other MER target of
 the top level uses the estimated chain without the long-echo path.
-
-``--rtl FILE`` reads an output stream in the format of the scheduler's
-``sched_axis.txt`` (fields ``frame exponent q i`` are used), scales each
-carrier as ``(I + jQ) 2^exponent / sqrt(3780)``, matches every whole output
-frame to the transmitted frame it is closest to, and prints the MER of the
-stream and of the double chain over the same frames. With ``--loss-max``
-(0.25 for the requirement) and ``--frames-min`` (8) it is the MER target
-test. ``--sample-offset X`` moves every symbol instant by X symbols, to compare
-with an RTL run whose on-time sample is off the peak. ``--antenna A`` uses
-one antenna of a two-antenna run. ``--mer-min``,
-``--mer-max`` and ``--mer-min-file`` (a bound written by an earlier run with
-``--mer-out``, lowered by ``--mer-slack``) turn it into a test that prints
-``RESULT``.
-
-====================================================== ==========
-case (FH420, 25 dB SNR, 8 frames, margin 20, 64 taps)  MER
-====================================================== ==========
-AWGN, no averaging                                     24.75 dB
-AWGN, ``avg_shift`` 2                                  24.75 dB
-three paths (0, 7 and 23 symbols; 0, -6 and -12 dB)    21.65 dB
-three paths, no noise, 200 kHz and 50 ppm offsets      60.61 dB
-====================================================== ==========
-
-The chain is sensitive to the sampling phase, because a path between two
-symbol instants spreads over many CIR lags. In the AWGN case with the 129-tap
-filter and 32 taps the MER is 24.74 dB on the peak and 24.20, 23.82 and 20.89
-dB with the instants 0.05, 0.1 and 0.5 symbol late.
-
-The noiseless case is limited by the 12-bit ADC words of the generator. The
-candidate test of the channel estimate takes the off-window mean off before
-it compares the tap power with the floor. Without that step (``--debias 0``)
-noise taps that add to the m-sequence bias pass once averaging has pulled the
-floor below the bias power, and the AWGN case with ``avg_shift`` 2 drops to
-24.39 dB.
 
 Self-test
 ---------
