@@ -548,19 +548,56 @@ module hfs_regs_commit
 
   // Reader tables, one RAM per reader. The refill takes the port while it writes,
   // and the tables are not valid then.
-  reader_word_t reader_wdata;
-  reader_word_t acq_word;
-  reader_word_t pnr_word;
-  logic         filled_rsp_q;
+  reader_word_t                   reader_wdata;
+  reader_word_t                   acq_word;
+  reader_word_t                   pnr_word;
+  logic                           filled_rsp_q;
+  logic                           acq_read;
+  logic                           pnr_read;
+  logic                           acq_stale_q;
+  logic                           pnr_stale_q;
+  logic         [PHASE_IDX_W-1:0] acq_index_q;
+  logic         [PHASE_IDX_W-1:0] pnr_index_q;
 
   assign reader_wdata = '{state: lookup_state_q, shift: entry_shift};
+
+  // A reader RAM holds its last word while its enable is low, so we read only
+  // when the answer would differ from that word: a new index, or the first
+  // request after the refill stopped writing. Answers are masked until the
+  // first fill, and nothing is read before it.
+  assign acq_read = filled_q && !lookup_valid_q &&
+      (acq_stale_q || (tbl_acq_rd.index != acq_index_q));
+  assign pnr_read = filled_q && !lookup_valid_q &&
+      (pnr_stale_q || (tbl_pnr_rd.index != pnr_index_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_stale_q <= 1'b1;
+      pnr_stale_q <= 1'b1;
+      acq_index_q <= '0;
+      pnr_index_q <= '0;
+    end else begin
+      if (lookup_valid_q) begin
+        acq_stale_q <= 1'b1;
+        pnr_stale_q <= 1'b1;
+      end
+      if (acq_read) begin
+        acq_stale_q <= 1'b0;
+        acq_index_q <= tbl_acq_rd.index;
+      end
+      if (pnr_read) begin
+        pnr_stale_q <= 1'b0;
+        pnr_index_q <= tbl_pnr_rd.index;
+      end
+    end
+  end
 
   hfs_ram_sp #(
       .DEPTH(ENTRIES),
       .WIDTH($bits(reader_word_t))
   ) u_acq_table (
       .clk  (clk),
-      .en   (1'b1),
+      .en   (lookup_valid_q || acq_read),
       .we   (lookup_valid_q),
       .addr (lookup_valid_q ? lookup_index_q : tbl_acq_rd.index),
       .wdata(reader_wdata),
@@ -572,27 +609,50 @@ module hfs_regs_commit
       .WIDTH($bits(reader_word_t))
   ) u_pnr_table (
       .clk  (clk),
-      .en   (1'b1),
+      .en   (lookup_valid_q || pnr_read),
       .we   (lookup_valid_q),
       .addr (lookup_valid_q ? lookup_index_q : tbl_pnr_rd.index),
       .wdata(reader_wdata),
       .rdata(pnr_word)
   );
 
-  // Slip indices, written on the first hit of a difference
+  // Slip indices, written on the first hit of a difference. The index word is
+  // read only for a difference that hits, because a miss answers 0.
   logic [PHASE_IDX_W-1:0] slip_index_rdata;
   logic                   slip_hit_rsp_q;
   logic                   slip_amb_rsp_q;
   logic [   PN_LEN_W-1:0] active_length;
+  logic                   slip_answered;
+  logic                   slip_read;
+  logic                   slip_stale_q;
+  logic [   PN_LEN_W-1:0] slip_diff_q;
 
   assign active_length = (active.mode.degree == PN_DEG_W'(9)) ? PN_LEN_W'(511) : PN_LEN_W'(255);
+  assign slip_answered = tables_valid_q && (slip_rd.diff < active_length) &&
+      slip_hit_q[slip_rd.diff];
+  assign slip_read = slip_answered && (slip_stale_q || (slip_rd.diff != slip_diff_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_stale_q <= 1'b1;
+      slip_diff_q  <= '0;
+    end else begin
+      if (insert_first) begin
+        slip_stale_q <= 1'b1;
+      end
+      if (slip_read) begin
+        slip_stale_q <= 1'b0;
+        slip_diff_q  <= slip_rd.diff;
+      end
+    end
+  end
 
   hfs_ram_sp #(
       .DEPTH(DIFFS),
       .WIDTH(PHASE_IDX_W)
   ) u_slip_index (
       .clk  (clk),
-      .en   (1'b1),
+      .en   (insert_first || slip_read),
       .we   (insert_first),
       .addr (insert_first ? insert_diff : slip_rd.diff),
       .wdata(insert_index),
@@ -606,13 +666,9 @@ module hfs_regs_commit
       slip_amb_rsp_q <= 1'b0;
     end else begin
       filled_rsp_q <= filled_q;
-      if (tables_valid_q && (slip_rd.diff < active_length)) begin
-        slip_hit_rsp_q <= slip_hit_q[slip_rd.diff];
-        slip_amb_rsp_q <= slip_amb_q[slip_rd.diff];
-      end else begin
-        slip_hit_rsp_q <= 1'b0;
-        slip_amb_rsp_q <= 1'b0;
-      end
+      slip_hit_rsp_q <= slip_answered;
+      slip_amb_rsp_q <= tables_valid_q && (slip_rd.diff < active_length) &&
+          slip_amb_q[slip_rd.diff];
     end
   end
 
@@ -695,6 +751,10 @@ module hfs_regs_commit
   a_lookup_in_entries :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> (state_q == ST_ENTRIES))
   else $error("reverse-map lookup outside ENTRIES");
+
+  a_slip_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_read |-> tables_valid_q && !insert_first)
+  else $error("slip index read while the slip map is rebuilt");
 
   a_bank_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(lookup_valid_q && stage_we))

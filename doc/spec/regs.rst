@@ -163,6 +163,40 @@ DONE. During a later mode commit they are not defined from the copy until
 ``TABLES_VALID`` is set again, because the rebuild writes the reader tables
 through the same RAM port.
 
+Each reader RAM keeps its last word on its output while its enable is low, so
+we enable a read only when the answer can differ from that word. From the
+first DONE after reset on, a phase table is read in a cycle in which the
+refill does not write it and either the index differs from the one of its last
+read or the refill has written the RAM since that read. The slip indices are
+read only while ``TABLES_VALID`` is set, only for a difference whose ``hit``
+bit is set (a miss answers 0 anyway), and under the same rule. A consumer
+therefore sees the same answers as a read in every cycle would give, while a
+held index costs no read. For example, ``hfs_pnr`` presents two indices per
+job, which makes two reads of its table, and an index held through a mode
+commit is read once more in the cycle after the last refill write.
+
+The ``regs_table_enables`` test drives the three ports from consumer models
+that present an index, hold it, and take the answer of a request in the next
+cycle. About one cycle in four carries a request and half of the requests
+repeat the held index. A second mode commit finds every port on an index it
+has already read. The test requires that every read falls in a request cycle,
+that the number of reads equals the number of requests whose answer differs
+from the held word, and that the answer of every cycle after a cycle with
+``TABLES_VALID`` set matches the table in force, which the testbench computes
+from the staged shifts with its own generator model.
+
+======== ========= ============== ===== ==========================
+port     requests  reads needed   reads reads with enable tied high
+======== ========= ============== ===== ==========================
+acq      2,001     852            852   8,489
+pnr      2,028     870            870   8,489
+slip     2,029     315            315   8,994
+======== ========= ============== ===== ==========================
+
+The figures come from ``make test-regs_table_enables`` over 9,000 cycles. The
+last column is the same testbench run against a copy of the block with every
+reader enable tied high, which fails the test.
+
 Storage
 -------
 

@@ -1466,6 +1466,244 @@ module hfs_regs_tb
     expected = 35;
   endtask
 
+  // Reader-table enables against a consumer model. Each consumer presents an
+  // index, holds it, and takes the answer of a request in the next cycle. A
+  // read is needed only for a request whose answer differs from the word the
+  // port already holds, and no read may happen in a cycle without a request.
+  localparam int unsigned READERS = 3;
+  localparam int unsigned RD_ACQ = 0;
+  localparam int unsigned RD_PNR = 1;
+  localparam int unsigned RD_SLIP = 2;
+
+  bit         enables_on = 1'b0;
+  bit         request            [READERS];
+  bit         needed             [READERS];
+  int         reads              [READERS];
+  int         requests           [READERS];
+  int         needs              [READERS];
+  int         unrequested        [READERS];
+  int         wrong_answers      [READERS];
+  int         answers            [READERS];
+  logic [8:0] expect_state       [    256];
+  logic [8:0] expect_shift       [    256];
+  bit         expect_hit         [    512];
+  bit         expect_amb         [    512];
+  logic [7:0] expect_index       [    512];
+  int         expect_length;
+  int         slip_diffs         [      $];
+  logic [8:0] pending_entries    [     ];
+  int         pending_shifts     [     ];
+  bit         pending_set = 1'b0;
+  bit         hold_index = 1'b0;
+  logic [8:0] hold_value         [READERS];
+
+  function automatic bit reader_read(input int unsigned r);
+    unique case (r)
+      RD_ACQ:  return dut.u_commit.u_acq_table.en && !dut.u_commit.u_acq_table.we;
+      RD_PNR:  return dut.u_commit.u_pnr_table.en && !dut.u_commit.u_pnr_table.we;
+      default: return dut.u_commit.u_slip_index.en && !dut.u_commit.u_slip_index.we;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && enables_on) begin
+      for (int unsigned r = 0; r < READERS; r++) begin
+        if (reader_read(r)) begin
+          reads[r]++;
+          if (!request[r]) unrequested[r]++;
+        end
+        if (request[r]) requests[r]++;
+        if (needed[r]) needs[r]++;
+      end
+    end
+  end
+
+  // Expected contents: entries and shifts of the table in force, and the slip
+  // map built from its successive differences
+  task automatic expect_table(input logic [8:0] entries[], input int shifts[]);
+    int count;
+    int d;
+
+    count         = shifts.size();
+    expect_length = 255;
+    for (int k = 0; k < 256; k++) begin
+      expect_state[k] = (k < count) ? entries[k] : 9'h000;
+      expect_shift[k] = (k < count) ? 9'(shifts[k]) : 9'h000;
+    end
+    for (int k = 0; k < 512; k++) begin
+      expect_hit[k]   = 1'b0;
+      expect_amb[k]   = 1'b0;
+      expect_index[k] = '0;
+    end
+    slip_diffs.delete();
+    for (int i = 0; i < count; i++) begin
+      d = (shifts[(i+1)%count] - shifts[i] + expect_length) % expect_length;
+      slip_diffs.push_back(d);
+      if (expect_hit[d]) begin
+        expect_amb[d] = 1'b1;
+      end else begin
+        expect_hit[d]   = 1'b1;
+        expect_index[d] = 8'((i + 1) % count);
+      end
+    end
+  endtask
+
+  // Consumers: a request in about one cycle of four, half of them repeating
+  // the index already held, and a request on every port when it may ask
+  // again after a rebuild. Answers are compared in every cycle that follows a
+  // cycle with valid tables, requested or not.
+  task automatic run_consumers(input int cycles);
+    logic [8:0] index      [READERS];
+    logic [8:0] held       [READERS];
+    bit         held_ok    [READERS];
+    bit         ready      [READERS];
+    bit         was_ready  [READERS];
+    bit         was_valid;
+    bit         valid;
+    bit         ever_valid;
+    bit         answered;
+    bit         ok;
+
+    foreach (index[r]) begin
+      index[r]     = r == RD_ACQ ? tbl_acq_rd.index : r == RD_PNR ? tbl_pnr_rd.index : slip_rd.diff;
+      held_ok[r]   = 1'b0;
+      was_ready[r] = 1'b0;
+    end
+    was_valid  = 1'b0;
+    ever_valid = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      valid      = dut.u_commit.status.tables_valid;
+      ever_valid = ever_valid || valid;
+      if (valid && !was_valid && pending_set) begin
+        expect_table(pending_entries, pending_shifts);
+        pending_set = 1'b0;
+      end
+
+      // Answers to the previous cycle's index
+      if (was_valid) begin
+        for (int unsigned r = 0; r < READERS; r++) begin
+          answers[r]++;
+          unique case (r)
+            RD_ACQ:
+            ok = tbl_acq_rsp.state == expect_state[index[r]] &&
+                tbl_acq_rsp.shift == expect_shift[index[r]];
+            RD_PNR:
+            ok = tbl_pnr_rsp.state == expect_state[index[r]] &&
+                tbl_pnr_rsp.shift == expect_shift[index[r]];
+            default: begin
+              answered = index[r] < 9'(expect_length);
+              ok = slip_rsp.hit == (answered && expect_hit[index[r]]) &&
+                  slip_rsp.ambiguous == (answered && expect_amb[index[r]]) &&
+                  slip_rsp.index == ((answered && expect_hit[index[r]]) ? expect_index[index[r]] : '0);
+            end
+          endcase
+          if (!ok) begin
+            wrong_answers[r]++;
+            if (wrong_answers[r] <= 5) begin
+              $display("reader %0d index %0d: answer differs at cycle %0d", r, index[r], cycle);
+            end
+          end
+        end
+      end
+
+      // New requests. A phase-table consumer may ask from the first fill on,
+      // except while the refill writes its RAM, and asks again once the
+      // refill has stopped. The slip consumer asks while the tables are valid.
+      ready[RD_ACQ]  = ever_valid && !dut.u_commit.u_acq_table.we;
+      ready[RD_PNR]  = ever_valid && !dut.u_commit.u_pnr_table.we;
+      ready[RD_SLIP] = valid;
+      for (int unsigned r = 0; r < READERS; r++) begin
+        request[r] = ready[r] && (!was_ready[r] || $urandom_range(0, 3) == 0);
+        if (request[r] && hold_index) begin
+          index[r] = hold_value[r];
+        end else if (request[r] && $urandom_range(0, 1) == 0) begin
+          index[r] = (r == RD_SLIP) ? 9'($urandom_range(0, 511)) : 9'($urandom_range(0, 7));
+          if (r == RD_SLIP && $urandom_range(0, 1) == 0) begin
+            index[r] = 9'(slip_diffs[$urandom_range(0, slip_diffs.size()-1)]);
+          end
+        end
+        if (!ready[r]) held_ok[r] = 1'b0;
+        answered  = (r != RD_SLIP) || (index[r] < 9'(expect_length) && expect_hit[index[r]]);
+        needed[r] = request[r] && answered && (!held_ok[r] || held[r] != index[r]);
+        if (needed[r]) begin
+          held[r]    = index[r];
+          held_ok[r] = 1'b1;
+        end
+        was_ready[r] = ready[r];
+      end
+      tbl_acq_rd.index = 8'(index[RD_ACQ]);
+      tbl_pnr_rd.index = 8'(index[RD_PNR]);
+      slip_rd.diff     = index[RD_SLIP];
+      was_valid        = valid;
+    end
+    @(negedge clk);
+    foreach (request[r]) begin
+      request[r] = 1'b0;
+      needed[r]  = 1'b0;
+    end
+  endtask
+
+  task automatic commit_table(input logic [8:0] entries[], input int shifts[]);
+    logic [31:0] status;
+    int          cycles;
+
+    stage_table(entries, entries.size());
+    pending_entries = entries;
+    pending_shifts  = shifts;
+    pending_set     = 1'b1;
+    commit_and_time(cycles);
+    read_status(status);
+    check(status[CS_VALID] && !status[CS_REJECTED], $sformatf(
+          "table commit for the enable check, status 0x%08h", status));
+  endtask
+
+  task automatic run_table_enables();
+    int         shifts_a[] = '{0, 17, 100, 200};
+    int         shifts_b[] = '{0, 10, 20, 30, 47};
+    logic [8:0] table_a [];
+    logic [8:0] table_b [];
+
+    shifted_table(shifts_a, table_a);
+    shifted_table(shifts_b, table_b);
+    set_locked(1'b0);
+    program_mode(8, 82, 83, 9'h01D, 9'h001, 4, 20);
+    enables_on = 1'b1;
+    fork
+      run_consumers(9000);
+      begin
+        wait_cycles(200);
+        commit_table(table_a, shifts_a);
+        wait_cycles(3000);
+
+        // The second commit finds every port on an index it has already read,
+        // and difference 17 hits in both tables
+        hold_value[RD_ACQ]  = 9'd1;
+        hold_value[RD_PNR]  = 9'd2;
+        hold_value[RD_SLIP] = 9'd17;
+        hold_index          = 1'b1;
+        wr(R_ACQ_PHASE, 32'(5) | (32'(20) << 16));
+        commit_table(table_b, shifts_b);
+        wait_cycles(200);
+        hold_index = 1'b0;
+      end
+    join
+    enables_on = 1'b0;
+
+    for (int unsigned r = 0; r < READERS; r++) begin
+      $display("reader %0d: %0d requests, %0d needed a read, %0d reads, %0d answers compared", r,
+               requests[r], needs[r], reads[r], answers[r]);
+      check(reads[r] > 0 && answers[r] > 1000, $sformatf("reader %0d was exercised", r));
+      check(unrequested[r] == 0, $sformatf(
+            "reader %0d: %0d reads in cycles without a request", r, unrequested[r]));
+      check(reads[r] == needs[r], $sformatf(
+            "reader %0d: %0d reads for %0d requests that needed one", r, reads[r], needs[r]));
+      check(wrong_answers[r] == 0, $sformatf(
+            "reader %0d: %0d of %0d answers wrong", r, wrong_answers[r], answers[r]));
+    end
+    expected = 4 + 4 * READERS;
+  endtask
+
   // Reset values after a core reset that follows traffic, a finished mode commit
   // and a commit cut off in its walk. Status inputs are returned to zero first,
   // as their own units would be after the same reset.
@@ -1592,6 +1830,10 @@ module hfs_regs_tb
       "table_reads": begin
         reset_dut();
         run_table_reads();
+      end
+      "table_enables": begin
+        reset_dut();
+        run_table_enables();
       end
       default: $display("RESULT: FAIL unknown test %s", test_name);
     endcase

@@ -32,3 +32,8 @@ $(eval $(call hfs_sim_test,regs_reset,hfs_regs_tb,$(REGS_SOURCES),,+test=reset,\
 # APB reads of the active page during a mode commit: none lengthen the walk, ten in ENTRIES
 # lengthen BUSY by ten cycles, and the tables and slip map still come out right
 $(eval $(call hfs_sim_test,regs_table_reads,hfs_regs_tb,$(REGS_SOURCES),,+test=table_reads))
+
+# Reader tables against consumers that hold an index and take an answer only on request:
+# every read falls in a request cycle, the reads equal the requests whose answer differs from
+# the word held, and every answer matches the table in force across a second mode commit
+$(eval $(call hfs_sim_test,regs_table_enables,hfs_regs_tb,$(REGS_SOURCES),,+test=table_enables))
