@@ -144,7 +144,9 @@ bits   field        meaning
 24:17  ``phase``    head phase index of the frame's own head
 ====== ============ ===========================================================
 
-``m_axis_tlast`` is set on carrier 3,779 and on no other beat. The carrier
+``m_axis_tlast`` is set on carrier 3,779 and on no other beat. While
+``m_axis_tvalid`` is low, ``m_axis_tdata``, ``m_axis_tuser`` and
+``m_axis_tlast`` read 0, also during a core reset. The carrier
 value is ``(i + j q) 2^exponent`` in the units that the equalizer section of
 the specification defines, and CSI is its quantized post-equalization SNR.
 

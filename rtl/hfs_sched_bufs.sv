@@ -67,6 +67,7 @@ module hfs_sched_bufs
   logic         [ANTENNAS-1:0][MEM_DW-1:0]             chan_rdata;
 
   hfs_mem_req_t                                        scratch_req_q;
+  logic                                                scratch_read_q;
   logic         [  MEM_DW-1:0]                         scratch_rdata;
 
   out_req_t                                            out_req_q;
@@ -168,9 +169,11 @@ module hfs_sched_bufs
   // FFT scratch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scratch_req_q <= '0;
+      scratch_req_q  <= '0;
+      scratch_read_q <= 1'b0;
     end else begin
-      scratch_req_q <= (scratch_owner == HFS_OWN_FFT) ? fft_scr_mem : '0;
+      scratch_req_q  <= (scratch_owner == HFS_OWN_FFT) ? fft_scr_mem : '0;
+      scratch_read_q <= scratch_req_q.en && !scratch_req_q.we;
     end
   end
 
@@ -249,7 +252,9 @@ module hfs_sched_bufs
     end
   end
 
-  assign fft_scr_rdata = scratch_rdata;
+  // The scratch word is passed only in the cycle of its read, because the macro
+  // output is unknown until its first read and the FFT samples it every cycle.
+  assign fft_scr_rdata = scratch_read_q ? scratch_rdata : '0;
   assign read_rdata    = (out_src_qq == HFS_OWN_READ) ? out_rdata : '0;
 
 `ifndef SYNTHESIS

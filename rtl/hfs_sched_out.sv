@@ -120,10 +120,11 @@ module hfs_sched_out
     end
   end
 
+  // The skid entries have no reset, so the beat is gated by TVALID and reads 0
+  // while the buffer is empty.
   assign m_axis_tvalid = count != '0;
-  assign m_axis_tdata  = entry[read_ptr].data;
-  assign m_axis_tuser  = entry[read_ptr].user;
-  // Gated by the count, so TLAST is known out of reset while the entries are not
+  assign m_axis_tdata  = m_axis_tvalid ? entry[read_ptr].data : '0;
+  assign m_axis_tuser  = m_axis_tvalid ? entry[read_ptr].user : '0;
   assign m_axis_tlast  = m_axis_tvalid && entry[read_ptr].last;
   assign frame_done    = pop && m_axis_tlast;
 

@@ -79,6 +79,13 @@ the request, on the job's own ``rdata`` port. A write in cycle t is in the RAM
 for a read requested in cycle t+1. A read and a write to one buffer in the same
 cycle are impossible because the port carries one request.
 
+The scratch port passes the RAM word to ``fft_scr_rdata`` only in the cycle
+that answers a read, and reads 0 in every other cycle. The scratch macro's
+output is unknown until its first read, and a write cycle puts the old word of
+the written row on it, while the FFT samples the port in every cycle. The
+other job ports return whatever their buffer last put out, selected by the
+owner that issued the access two cycles earlier.
+
 Addresses seen by the jobs map to RAM rows as follows (m is the frame's
 pre-echo margin, ``acq.margin`` of the snapshot):
 
@@ -245,6 +252,12 @@ rises 2 cycles after that read at the earliest. A skid buffer entry is only
 fetched when there is room for it, so ``TREADY`` may fall at any beat. The
 longest sink stall without a drop follows from these rules, and the interface
 description gives it (Output stream, Backpressure and drops).
+
+The skid buffer entries have no reset. TDATA, TUSER and TLAST are therefore
+gated by TVALID and read 0 while it is low, after reset as well as between
+frames. The unit tests check both idle rules in every cycle: a beat without
+TVALID must be 0, and a nonzero scratch word must answer a scratch read issued
+two cycles earlier.
 
 The frame index in TUSER is the event's ``frame`` field, so consecutive
 delivered frames differ by one plus the number of frames dropped or discarded

@@ -782,6 +782,28 @@ module sched_tb;
     end
   end
 
+  // Idle ports: the beat reads 0 while TVALID is low, and the scratch word is
+  // nonzero only in the cycle that answers a scratch read two cycles earlier
+  longint idle_cycles = 0;
+  longint idle_beats_nonzero = 0;
+  longint scratch_answers = 0;
+  longint scratch_stray = 0;
+  bit     scratch_read_history   [2] = '{default: 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scratch_read_history <= '{default: 1'b0};
+    end else begin
+      if (!m_axis_tvalid) begin
+        idle_cycles++;
+        if (m_axis_tdata != '0 || m_axis_tuser != '0 || m_axis_tlast) idle_beats_nonzero++;
+      end
+      if (scratch_read_history[1]) scratch_answers++;
+      else if (fft_scr_rdata != '0) scratch_stray++;
+      scratch_read_history <= '{fft_scr_mem.en && !fft_scr_mem.we, scratch_read_history[0]};
+    end
+  end
+
   // Drop pulses, each owned by the frame whose first row has just arrived
   initial begin
     forever begin
@@ -926,6 +948,11 @@ module sched_tb;
       if (expect_delivery) expected_deliveries++;
     end
     check(beat_frame < 0, "no frame left partly sent");
+    check(idle_cycles > 0 && idle_beats_nonzero == 0, $sformatf(
+          "%0d of %0d cycles without TVALID show a nonzero beat", idle_beats_nonzero, idle_cycles));
+    check(scratch_answers > 0 && scratch_stray == 0, $sformatf(
+          "%0d nonzero scratch words outside the %0d read answers", scratch_stray, scratch_answers
+          ));
 
     if (test_name == "own") check(drops == 0, "no drop under random backpressure");
     if (test_name == "gap") check(drops == 0, "a lost lock is not counted as a drop");
