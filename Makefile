@@ -11,11 +11,11 @@ export TMPDIR ?= /tmp
 
 BUILDS := small large
 HFS_PKG := rtl/hfs_pkg.sv
-SV_SOURCES = $(sort $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*.sv))
+SV_SOURCES = $(sort $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*.sv dv/common/*_pkg.svh))
 
-# Testbench builds: assertions on, unknown bits randomized
+# Testbench builds: assertions on, unknown bits randomized, shared harness in dv/common
 VL_SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -CFLAGS -std=gnu11 -Irtl
+  --x-assign unique --x-initial unique -O2 -CFLAGS -std=gnu11 -Irtl -Idv/common
 VL_SIM_RUN := +verilator+rand+reset+2
 
 # COVERAGE=1 adds line, branch and covergroup points to every model; each run writes

@@ -1,6 +1,9 @@
 // Testbench of the long-echo scan with the correlator on generated frames
+`include "hfs_tb_pkg.svh"
+
 module tb_echo;
   import hfs_pkg::*;
+  import hfs_tb_pkg::*;
 
 `ifdef ECHO_TWO_ANTENNAS
   localparam hfs_cfg_t CFG = HFS_CFG_LARGE;
@@ -24,102 +27,31 @@ module tb_echo;
   always #1 clk = ~clk;
 
   // Generated stimulus
-  string  gen_dir;
-  int     gen_degree;
-  int     gen_taps;
-  int     gen_base;
-  int     gen_pre;
-  int     gen_post;
-  int     table_state;
-  int     table_shift;
-  int     sample_count;
-  int     sample_re    [ANT] [MAX_SAMPLES];
-  int     sample_im    [ANT] [MAX_SAMPLES];
-  longint head_tx      [  $];
-  int     checks;
-  int     failures;
-
-  task automatic check(bit condition, string what);
-    checks++;
-    if (!condition) begin
-      failures++;
-      $display("CHECK FAILED: %s", what);
-    end else begin
-      $display("check ok: %s", what);
-    end
-  endtask
-
-  task automatic read_stimulus();
-    int     fd;
-    int     code;
-    string  line;
-    int     frame;
-    int     phase;
-    int     shift;
-    longint t0;
-    int     re;
-    int     im;
-    int     values;
-
-    fd = $fopen({gen_dir, "/config.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/config.txt", gen_dir);
-    code = $fgets(line, fd);
-    code = $fscanf(fd, "%d %d %d %d %d", gen_degree, gen_taps, gen_base, gen_pre, gen_post);
-    $fclose(fd);
-
-    fd = $fopen({gen_dir, "/phases.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/phases.txt", gen_dir);
-    code = $fgets(line, fd);
-    code = $fscanf(fd, "%d %d %d", phase, table_state, table_shift);
-    $fclose(fd);
-
-    fd = $fopen({gen_dir, "/frames.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/frames.txt", gen_dir);
-    code = $fgets(line, fd);
-    while ($fscanf(
-        fd, "%d %d %d %d", frame, phase, shift, t0
-    ) == 4) begin
-      head_tx.push_back(t0);
-    end
-    $fclose(fd);
-
-    fd = $fopen({gen_dir, "/sym.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/sym.txt", gen_dir);
-    code         = $fgets(line, fd);
-    sample_count = 0;
-    values       = 2;
-    while ((sample_count < MAX_SAMPLES) && (values == 2)) begin
-      for (int a = 0; a < ANT; a++) begin
-        values                     = $fscanf(fd, "%d %d", re, im);
-        sample_re[a][sample_count] = re;
-        sample_im[a][sample_count] = im;
-      end
-      if (values == 2) sample_count++;
-    end
-    $fclose(fd);
-    $display("stimulus: %0d symbols, %0d heads", sample_count, head_tx.size());
-  endtask
+  string                            gen_dir;
+  hfs_gen_stimulus                  stimulus = new(ANT, MAX_SAMPLES);
+  hfs_tb_tally                      tally = new();
+  logic            [PN_MAX_DEG-1:0] head_state;
 
   // Configuration
-  hfs_acq_cfg_t acq_cfg;
-  int           seq_len;
-  int           head_len;
+  hfs_acq_cfg_t                     acq_cfg;
+  int                               seq_len;
+  int                               head_len;
 
   task automatic set_config();
     acq_cfg               = '0;
-    acq_cfg.mode.degree   = PN_DEG_W'(gen_degree);
-    acq_cfg.mode.pre_len  = AMBLE_W'(gen_pre);
-    acq_cfg.mode.post_len = AMBLE_W'(gen_post);
-    acq_cfg.pn_taps       = PN_MAX_DEG'(gen_taps);
-    acq_cfg.pn_base       = PN_MAX_DEG'(gen_base);
+    acq_cfg.mode.degree   = PN_DEG_W'(stimulus.degree);
+    acq_cfg.mode.pre_len  = AMBLE_W'(stimulus.pre);
+    acq_cfg.mode.post_len = AMBLE_W'(stimulus.post);
+    acq_cfg.pn_taps       = PN_MAX_DEG'(stimulus.taps);
+    acq_cfg.pn_base       = PN_MAX_DEG'(stimulus.base);
     acq_cfg.phase_count   = 1;
     acq_cfg.margin        = MARGIN_W'(MARGIN);
     acq_cfg.bsw           = HEAD_LEN_W'(TRACK_BEFORE);
     acq_cfg.fsw           = HEAD_LEN_W'(TRACK_AFTER);
     acq_cfg.path_thr      = 32;
     acq_cfg.scan_enable   = 1'b1;
-    seq_len               = (gen_degree == 8) ? 255 : 511;
-    head_len              = gen_pre + seq_len + gen_post;
+    seq_len               = stimulus.seq_len();
+    head_len              = stimulus.pre + seq_len + stimulus.post;
   endtask
 
   // Devices under test
@@ -246,10 +178,10 @@ module tb_echo;
 
   always_comb begin
     corr_req       = '0;
-    corr_req.state = PN_MAX_DEG'(table_state);
+    corr_req.state = head_state;
     corr_req.frame = FRAME_IDX_W'(head_index);
     corr_req.pass  = HFS_PASS_TRACK;
-    corr_req.first = SYM_IDX_W'(head_t0 + gen_pre);
+    corr_req.first = SYM_IDX_W'(head_t0 + stimulus.pre);
     corr_req_valid = 1'b0;
     scan_ready     = 1'b0;
     if (issue_track) begin
@@ -258,7 +190,7 @@ module tb_echo;
       corr_req_valid     = 1'b1;
     end else if (issue_cir) begin
       corr_req.pass      = HFS_PASS_CIR;
-      corr_req.first     = SYM_IDX_W'(head_t0 + gen_pre + gen_post - MARGIN);
+      corr_req.first     = SYM_IDX_W'(head_t0 + stimulus.pre + stimulus.post - MARGIN);
       corr_req.lag_first = -LAG_W'(MARGIN);
       corr_req.lags      = LAG_W'(seq_len);
       corr_req_valid     = 1'b1;
@@ -299,10 +231,6 @@ module tb_echo;
   hfs_tap_t                  head_taps       [           $];
   hfs_tap_t                  last_taps       [           $];
   int                        last_noise;
-
-  function automatic int wide(logic signed [CORR_ACC_W-1:0] value);
-    return int'(value);
-  endfunction
 
   // Main-path level as hfs_acq forms it, from the tracking beat at lag 0
   function automatic longint unsigned beat_power();
@@ -351,9 +279,10 @@ module tb_echo;
     if (rst_n && corr_rsp_valid && (corr_rsp.pass == HFS_PASS_CIR)) begin
       if (!in_cir_pass) begin
         chest_seq = int'(corr_rsp.frame);
-        $fwrite(fd_chest_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 %0d %0d %0d %0d", chest_seq,
-                corr_rsp.frame, gen_degree, gen_pre, gen_post, MARGIN, chest_cfg.avg_shift,
-                chest_cfg.thr_factor, chest_cfg.taps, long_echo, ANT, CFG.cir_taps, span_echo);
+        $fwrite(fd_chest_pass, "%0d %0d %0d %0d %0d %0d %0d %0d %0d 0 0 %0d %0d %0d %0d",
+                chest_seq, corr_rsp.frame, stimulus.degree, stimulus.pre, stimulus.post, MARGIN,
+                chest_cfg.avg_shift, chest_cfg.thr_factor, chest_cfg.taps, long_echo, ANT,
+                CFG.cir_taps, span_echo);
         for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
           $fwrite(fd_chest_pass, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
         end
@@ -430,12 +359,14 @@ module tb_echo;
 
   // Symbol feed and head events
   initial begin
-    int last_head;
-    int disable_at;
+    int                  last_head;
+    int                  disable_at;
+    hfs_cplx_t [ANT-1:0] symbols;
 
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     if (!$value$plusargs("disable_at=%d", disable_at)) disable_at = -1;
-    read_stimulus();
+    stimulus.read(gen_dir);
+    head_state = PN_MAX_DEG'(stimulus.table_state[0]);
     set_config();
 
     fd_sym         = $fopen("sym.txt", "w");
@@ -482,13 +413,9 @@ module tb_echo;
     $fwrite(fd_out, "# head long_echo span_echo");
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) $fwrite(fd_out, " valid%0d delay%0d", f, f);
     $fwrite(fd_out, "\n");
+    write_mode_file("cfg.txt", acq_cfg, ANT);
     begin
       int fd;
-      fd = $fopen("cfg.txt", "w");
-      $fdisplay(fd, "# degree pre_len post_len pn_taps pn_base margin antennas");
-      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", gen_degree, gen_pre, gen_post, gen_taps,
-                gen_base, MARGIN, ANT);
-      $fclose(fd);
       fd = $fopen("echo_cfg.txt", "w");
       $fdisplay(fd, "# path_thr scan_enable");
       $fdisplay(fd, "%0d %0d", acq_cfg.path_thr, acq_cfg.scan_enable);
@@ -508,36 +435,36 @@ module tb_echo;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
-    for (int n = 0; n < sample_count; n++) begin
+    for (int n = 0; n < stimulus.count; n++) begin
       // A head is announced ahead of its first symbol, as the frame timer does
-      for (int k = last_head + 1; k < head_tx.size(); k++) begin
-        if ((head_tx[k] == longint'(n + HEAD_LEAD))
-            && (head_tx[k] + 2 * head_len + 2 * seq_len < longint'(sample_count))) begin
+      for (int k = last_head + 1; k < stimulus.head_tx.size(); k++) begin
+        if ((stimulus.head_tx[k] == longint'(n + HEAD_LEAD))
+            && (stimulus.head_tx[k] + 2 * head_len + 2 * seq_len < longint'(stimulus.count))) begin
           record_outputs(k);
           if (settled && settled_head < 0) settled_head = k;
           if ((far_paths.valid != '0) && publish_head < 0) publish_head = k;
           if (k == disable_at) acq_cfg.scan_enable = 1'b0;
           head_valid  <= 1'b1;
           frame_valid <= 1'b1;
-          head_t0     <= head_tx[k];
+          head_t0     <= stimulus.head_tx[k];
           head_index  <= k;
           last_head = k;
         end
       end
 
+      // One nonblocking write for both antennas, because Verilator 5.052 drops all but the last
+      // element write of a loop that reads a class
+      $fwrite(fd_sym, "%0d 0", n);
+      for (int a = 0; a < ANT; a++) begin
+        symbols[a].re = IQ_W'(stimulus.sample_re[a][n]);
+        symbols[a].im = IQ_W'(stimulus.sample_im[a][n]);
+        $fwrite(fd_sym, " %0d %0d", stimulus.sample_re[a][n], stimulus.sample_im[a][n]);
+      end
+      $fwrite(fd_sym, "\n");
       sym_valid    <= 1'b1;
       sym_meta.idx <= SYM_IDX_W'(n);
       sym_meta.brk <= 1'b0;
-      for (int a = 0; a < ANT; a++) begin
-        sym[a].re <= IQ_W'(sample_re[a][n]);
-        sym[a].im <= IQ_W'(sample_im[a][n]);
-      end
-      if (ANT == 2) begin
-        $fdisplay(fd_sym, "%0d 0 %0d %0d %0d %0d", n, sample_re[0][n], sample_im[0][n],
-                  sample_re[ANT-1][n], sample_im[ANT-1][n]);
-      end else begin
-        $fdisplay(fd_sym, "%0d 0 %0d %0d", n, sample_re[0][n], sample_im[0][n]);
-      end
+      sym          <= symbols;
       @(posedge clk);
       sym_valid   <= 1'b0;
       head_valid  <= 1'b0;
@@ -567,74 +494,56 @@ module tb_echo;
       if (!$value$plusargs("expect_far=%d", expect_far)) expect_far = 0;
       if (!$value$plusargs("expect_long=%d", expect_long)) expect_long = 0;
       if (!$value$plusargs("expect_span=%d", expect_span)) expect_span = 0;
-      check(taken_errors == 0, $sformatf(
-            "rsp_taken marks exactly the %0d scan requests' beats", scan_requests));
-      check(scan_requests >= 2, $sformatf("%0d scan requests were issued", scan_requests));
-      check(!corr_overrun, "no correlator overrun");
-      check(scan_cycles_max <= SCAN_BUDGET, $sformatf(
-            "scan takes at most %0d correlator cycles per head, budget %0d",
-            scan_cycles_max,
-            SCAN_BUDGET
-            ));
-      check(long_echo == 1'(expect_long), $sformatf("long_echo is %0d", expect_long));
-      check(span_echo == 1'(expect_span), $sformatf("span_echo is %0d", expect_span));
+      tally.check(taken_errors == 0, $sformatf(
+                  "rsp_taken marks exactly the %0d scan requests' beats", scan_requests));
+      tally.check(scan_requests >= 2, $sformatf("%0d scan requests were issued", scan_requests));
+      tally.check(!corr_overrun, "no correlator overrun");
+      tally.check(scan_cycles_max <= SCAN_BUDGET, $sformatf(
+                  "scan takes at most %0d correlator cycles per head, budget %0d",
+                  scan_cycles_max,
+                  SCAN_BUDGET
+                  ));
+      tally.check(long_echo == 1'(expect_long), $sformatf("long_echo is %0d", expect_long));
+      tally.check(span_echo == 1'(expect_span), $sformatf("span_echo is %0d", expect_span));
       found = 1'b0;
       for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
         if (far_paths.valid[f] && (int'(far_paths.delay[f]) == expect_far)) found = 1'b1;
       end
       if (expect_far != 0) begin
-        check(found, $sformatf("a path is placed at its true delay %0d", expect_far));
+        tally.check(found, $sformatf("a path is placed at its true delay %0d", expect_far));
         check_far_tap(expect_far);
       end else begin
-        check(far_paths.valid == '0, "no path is placed past L - m");
+        tally.check(far_paths.valid == '0, "no path is placed past L - m");
       end
       check_noise();
       // Delivery waits for settled, which must not rise before the far taps are in hand
-      check(!acq_cfg.scan_enable || settled, "settled at the end of the run");
-      check(settled_head != 0, "not settled before the first scan");
+      tally.check(!acq_cfg.scan_enable || settled, "settled at the end of the run");
+      tally.check(settled_head != 0, "not settled before the first scan");
       if (expect_far != 0) begin
-        check(publish_head >= 0 && settled_head > publish_head, $sformatf(
-              "settled from head %0d, after the far paths appeared at head %0d",
-              settled_head,
-              publish_head
-              ));
+        tally.check(publish_head >= 0 && settled_head > publish_head, $sformatf(
+                    "settled from head %0d, after the far paths appeared at head %0d",
+                    settled_head,
+                    publish_head
+                    ));
       end
     end
-    $display("tb_echo: %0d checks, %0d failed", checks, failures);
-    if (failures == 0) $display("RESULT: PASS");
+    $display("tb_echo: %0d checks, %0d failed", tally.checks, tally.failures);
+    if (tally.failures == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
   end
 
   // The last head's noise variance against the generator's noise, sample power / 16
   task automatic check_noise();
-    int    fd;
-    string line;
-    string key;
-    real   value;
-    real   rms;
-    real   snr_db;
-    real   want;
-    int    expect_noise;
-    rms    = 0.0;
-    snr_db = 0.0;
-    fd     = $fopen({gen_dir, "/params.txt"}, "r");
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if ($sscanf(line, "%s %f", key, value) == 2) begin
-        if (key == "rms") rms = value;
-        if (key == "snr_db") snr_db = value;
-      end
-    end
-    $fclose(fd);
-    want = rms * rms / (10.0 ** (snr_db / 10.0)) / 16.0;
+    real want;
+    int  expect_noise;
+    want = stimulus.rms * stimulus.rms / (10.0 ** (stimulus.snr_db / 10.0)) / 16.0;
     $display("last head: noise_var %0d, generator %.0f, ratio %.2f", last_noise, want,
              real'(last_noise) / want);
     // MMSE weights barely move within a factor of two of the true noise
     if ($value$plusargs("expect_noise=%d", expect_noise) && expect_noise != 0) begin
-      check(real'(last_noise) > 0.5 * want && real'(last_noise) < 2.0 * want,
-            "noise variance within a factor of two of the generator's noise");
+      tally.check(real'(last_noise) > 0.5 * want && real'(last_noise) < 2.0 * want,
+                  "noise variance within a factor of two of the generator's noise");
     end
   endtask
 
@@ -668,7 +577,7 @@ module tb_echo;
     int     image_at;
     if (!$value$plusargs("main_path=%d", main_path)) main_path = 0;
     if (!$value$plusargs("far_path=%d", far_path)) far_path = 1;
-    fd   = $fopen({gen_dir, "/channel.txt"}, "r");
+    fd   = stimulus.open("channel.txt");
     code = $fgets(line, fd);
     while ($fscanf(
         fd, "%d %d %d %d %d %d %d", frame, antenna, path, head_re, head_im, body_re, body_im
@@ -694,14 +603,15 @@ module tb_echo;
       if (int'(last_taps[t].pos) == expect_far) far_at = t;
       if (int'(last_taps[t].pos) == expect_far - seq_len) image_at = t;
     end
-    check(heads_estimated >= 3 && measures_busy == 0 && !chest_overrun, $sformatf(
-          "%0d heads estimated, every measurement beat while the estimate was idle", heads_estimated
-          ));
-    check(main_at >= 0 && far_at >= 0 && image_at < 0, $sformatf(
-          "last head: main tap at 0, echo tap at %0d, none at its image %0d",
-          expect_far,
-          expect_far - seq_len
-          ));
+    tally.check(
+        heads_estimated >= 3 && measures_busy == 0 && !chest_overrun, $sformatf(
+        "%0d heads estimated, every measurement beat while the estimate was idle", heads_estimated
+        ));
+    tally.check(main_at >= 0 && far_at >= 0 && image_at < 0, $sformatf(
+                "last head: main tap at 0, echo tap at %0d, none at its image %0d",
+                expect_far,
+                expect_far - seq_len
+                ));
     if (main_at >= 0 && far_at >= 0) begin
       real tr;
       real ti;
@@ -719,7 +629,7 @@ module tb_echo;
       $display(
           "echo tap %0d: gain (%.3f, %.3f) against the main path, channel (%.3f, %.3f), error %.1f dB",
           expect_far, ratio_re, ratio_im, want_re, want_im, error_db);
-      check(error_db >= 15.0, "echo tap gain within 15 dB of the channel's");
+      tally.check(error_db >= 15.0, "echo tap gain within 15 dB of the channel's");
     end
   endtask
 
