@@ -101,16 +101,6 @@ module hfs_chest_lane
     ST_DONE
   } state_e;
 
-  // Helpers
-  function automatic tap_t sat_tap(input logic signed [31:0] value);
-    if (value > 32'sd131071) begin
-      return tap_t'(131071);
-    end else if (value < -32'sd131072) begin
-      return tap_t'(-131072);
-    end
-    return tap_t'(value);
-  endfunction
-
   // Head constants
   state_e                     state;
   logic                       nine;
@@ -176,6 +166,10 @@ module hfs_chest_lane
   // Sequencing
   logic [  PN_LEN_W:0] step;
   logic [         1:0] slot;
+  logic                step_wrap;
+  logic                step_clear;
+  logic                step_advance;
+  logic [         1:0] slot_last;
   logic [         4:0] micro;
   logic                write_end;
   logic [PN_LEN_W-1:0] step_index;
@@ -200,11 +194,40 @@ module hfs_chest_lane
   assign idle  = (state == ST_IDLE);
   assign ready = (state == ST_WAIT);
 
+  // Two reads per lag in the correlation and residual passes, three in the combine pass
+  always_comb begin
+    unique case (state)
+      ST_ROTATE, ST_RESID: slot_last = 2'd1;
+      ST_COMBINE:          slot_last = 2'd2;
+      default:             slot_last = 2'd0;
+    endcase
+  end
+
+  assign step_advance = (state == ST_ROTATE) || (state == ST_COMBINE) || (state == ST_SELECT)
+      || (state == ST_SUM) || (state == ST_RESID) || (state == ST_OUT);
+  assign step_clear = ((state == ST_WRITE) && !setup && write_end)
+      || ((state == ST_NORM) && (micro == 5'(NORM_CYCLES)))
+      || ((state == ST_FLOOR) && (micro == 5'd4))
+      || ((state == ST_SELECT) && (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(4)))
+      || ((state == ST_BIAS) && (micro == 5'd7) && residual_used && far_ready)
+      || ((state == ST_WAIT) && out_start);
+
+  hfs_chest_sweep #(
+      .STEP_W(PN_LEN_W + 1)
+  ) u_sweep (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (step_clear),
+      .advance  (step_advance),
+      .slot_last(slot_last),
+      .step     (step),
+      .slot     (slot),
+      .wrap     (step_wrap)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      step  <= '0;
-      slot  <= '0;
       micro <= '0;
       bank  <= 1'b0;
     end else begin
@@ -219,58 +242,40 @@ module hfs_chest_lane
             state <= ST_WRITE;
           end else if (write_end) begin
             state <= align_used ? ST_ROTATE : ST_COMBINE;
-            step  <= '0;
-            slot  <= '0;
             micro <= '0;
           end
         end
         ST_ROTATE: begin
-          slot <= slot + 2'd1;
-          if (slot == 2'd1) begin
-            slot <= '0;
-            step <= step + 1'b1;
-            if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(1)) begin
-              state <= ST_NORM;
-              micro <= '0;
-            end
+          if (step_wrap && step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(1)) begin
+            state <= ST_NORM;
+            micro <= '0;
           end
         end
         ST_NORM: begin
           micro <= micro + 5'd1;
           if (micro == 5'(NORM_CYCLES)) begin
             state <= ST_COMBINE;
-            step  <= '0;
-            slot  <= '0;
           end
         end
         ST_COMBINE: begin
-          slot <= slot + 2'd1;
-          if (slot == 2'd2) begin
-            slot <= '0;
-            step <= step + 1'b1;
-            if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(1)) begin
-              state <= ST_FLOOR;
-              micro <= '0;
-              bank  <= ~bank;
-            end
+          if (step_wrap && step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(1)) begin
+            state <= ST_FLOOR;
+            micro <= '0;
+            bank  <= ~bank;
           end
         end
         ST_FLOOR: begin
           micro <= micro + 5'd1;
           if (micro == 5'd4) begin
             state <= ST_SELECT;
-            step  <= '0;
           end
         end
         ST_SELECT: begin
-          step <= step + 1'b1;
           if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(4)) begin
             state <= ST_SUM;
-            step  <= '0;
           end
         end
         ST_SUM: begin
-          step <= step + 1'b1;
           if (step == (PN_LEN_W + 1)'(kept)) begin
             state <= ST_BIAS;
             micro <= '0;
@@ -283,19 +288,12 @@ module hfs_chest_lane
             state <= ST_WAIT;
           end else if (far_ready) begin
             state <= ST_RESID;
-            step  <= '0;
-            slot  <= '0;
           end
         end
         ST_RESID: begin
-          slot <= slot + 2'd1;
-          if (slot == 2'd1) begin
-            slot <= '0;
-            step <= step + 1'b1;
-            if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(2)) begin
-              state <= ST_RESID_SUM;
-              micro <= '0;
-            end
+          if (step_wrap && step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(2)) begin
+            state <= ST_RESID_SUM;
+            micro <= '0;
           end
         end
         ST_RESID_SUM: begin
@@ -307,11 +305,9 @@ module hfs_chest_lane
         ST_WAIT: begin
           if (out_start) begin
             state <= ST_OUT;
-            step  <= '0;
           end
         end
         ST_OUT: begin
-          step <= step + 1'b1;
           if (step == (PN_LEN_W + 1)'(kept) + (PN_LEN_W + 1)'(OUT_DRAIN)) begin
             state <= ST_DONE;
           end
@@ -433,150 +429,50 @@ module hfs_chest_lane
 
   assign entry_pick = COUNT_W'(step);
 
-  // Rotation estimate: z = sum x16 conj(a16), products and sums in separate slots
-  logic signed [15:0] phase_new_re;
-  logic signed [15:0] phase_new_im;
-  logic signed [15:0] phase_old_re;
-  logic signed [15:0] phase_old_im;
-  logic signed [31:0] phase_rr;
-  logic signed [31:0] phase_ii;
-  logic signed [31:0] phase_ir;
-  logic signed [31:0] phase_ri;
-  logic signed [32:0] phase_sum_re;
-  logic signed [32:0] phase_sum_im;
-
-  always_ff @(posedge clk) begin
-    if (state == ST_ROTATE) begin
-      if (slot == 2'd1) begin
-        phase_new_re <= top_t'(ram_re >>> 2);
-        phase_new_im <= top_t'(ram_im >>> 2);
-        phase_rr     <= 32'(phase_new_re) * 32'(phase_old_re);
-        phase_ii     <= 32'(phase_new_im) * 32'(phase_old_im);
-        phase_ir     <= 32'(phase_new_im) * 32'(phase_old_re);
-        phase_ri     <= 32'(phase_new_re) * 32'(phase_old_im);
-      end else begin
-        phase_old_re <= top_t'(ram_re >>> 2);
-        phase_old_im <= top_t'(ram_im >>> 2);
-        phase_sum_re <= 33'(phase_rr) + 33'(phase_ii) + 33'sd512;
-        phase_sum_im <= 33'(phase_ir) - 33'(phase_ri) + 33'sd512;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_WRITE) begin
-      z_re <= '0;
-      z_im <= '0;
-    end else if (state == ST_ROTATE && slot == 2'd1 && step >= (PN_LEN_W + 1)'(2)) begin
-      z_re <= z_re + Z_W'(phase_sum_re >>> 10);
-      z_im <= z_im + Z_W'(phase_sum_im >>> 10);
-    end
-  end
-
-  // A head whose average restarts sends no z, even when it is aligned for the far slots
-  assign z_valid = (state == ST_NORM) && (micro == 5'd0) && !restart_used;
-
-  // Unit phasor from z
+  // Frame-to-frame correlation and the head's phasor
   logic signed [15:0] w_re;
   logic signed [15:0] w_im;
 
-  hfs_chest_phasor #(
+  hfs_chest_align #(
       .Z_W(Z_W)
-  ) u_phasor (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .start(state == ST_NORM && micro == 5'd0),
-      .z_re (z_re),
-      .z_im (z_im),
-      .w_re (w_re),
-      .w_im (w_im)
+  ) u_align (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .setup      (setup),
+      .clear      (state == ST_WRITE),
+      .active     (state == ST_ROTATE),
+      .second     (slot == 2'd1),
+      .summing    (step >= (PN_LEN_W + 1)'(2)),
+      .norm_start (state == ST_NORM && micro == 5'd0),
+      .norm_done  (state == ST_NORM && micro == 5'(NORM_CYCLES)),
+      .restart    (restart_used),
+      .sample_re  (ram_re),
+      .sample_im  (ram_im),
+      .w_re       (w_re),
+      .w_im       (w_im),
+      .phase_valid(phase_valid),
+      .z_valid    (z_valid),
+      .z_re       (z_re),
+      .z_im       (z_im)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_valid <= 1'b0;
-    end else if (setup) begin
-      phase_valid <= 1'b0;
-    end else if (state == ST_NORM && micro == 5'(NORM_CYCLES)) begin
-      phase_valid <= 1'b1;
-    end
-  end
 
   assign phase_re = w_re;
   assign phase_im = w_im;
 
-  // Combine pass: rotate the old average, average, write over the raw values
-  tap_t                    fresh_re;
-  tap_t                    fresh_im;
-  tap_t                    old_re;
-  tap_t                    old_im;
-  tap_t                    fresh_re_1;
-  tap_t                    fresh_im_1;
-  tap_t                    fresh_re_2;
-  tap_t                    fresh_im_2;
-  tap_t                    fresh_re_3;
-  tap_t                    fresh_im_3;
-  logic signed [     33:0] old_re_w_re;
-  logic signed [     33:0] old_im_w_im;
-  logic signed [     33:0] old_re_w_im;
-  logic signed [     33:0] old_im_w_re;
-  tap_t                    rotated_re;
-  tap_t                    rotated_im;
-  tap_t                    rotated_hold_re;
-  tap_t                    rotated_hold_im;
-  logic signed [CIR_W+1:0] update_re;
-  logic signed [CIR_W+1:0] update_im;
-
-  // rnd(fresh - old, shift)
-  function automatic logic signed [CIR_W+1:0] update(input tap_t old, input tap_t fresh,
-                                                     input logic [3:0] shift);
-    logic signed [CIR_W+1:0] delta;
-    delta = (CIR_W + 2)'(fresh) - (CIR_W + 2)'(old);
-    if (shift == '0) begin
-      return delta;
-    end
-    return (delta + ((CIR_W + 2)'(1) <<< (shift - 4'd1))) >>> shift;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (state == ST_COMBINE) begin
-      unique case (slot)
-        2'd0: begin
-          fresh_re_1  <= fresh_re;
-          fresh_im_1  <= fresh_im;
-          old_re_w_re <= 34'(old_re) * 34'(w_re);
-          old_im_w_im <= 34'(old_im) * 34'(w_im);
-          old_re_w_im <= 34'(old_re) * 34'(w_im);
-          old_im_w_re <= 34'(old_im) * 34'(w_re);
-          if (restart_used) begin
-            combined_re <= fresh_re_3;
-            combined_im <= fresh_im_3;
-          end else begin
-            combined_re <= sat_tap(32'(rotated_hold_re) + 32'(update_re));
-            combined_im <= sat_tap(32'(rotated_hold_im) + 32'(update_im));
-          end
-        end
-        2'd1: begin
-          fresh_re   <= ram_re;
-          fresh_im   <= ram_im;
-          fresh_re_2 <= fresh_re_1;
-          fresh_im_2 <= fresh_im_1;
-          rotated_re <= sat_tap(32'((35'(old_re_w_re) - 35'(old_im_w_im) + 35'sd8192) >>> 14));
-          rotated_im <= sat_tap(32'((35'(old_re_w_im) + 35'(old_im_w_re) + 35'sd8192) >>> 14));
-        end
-        default: begin
-          old_re          <= ram_re;
-          old_im          <= ram_im;
-          fresh_re_3      <= fresh_re_2;
-          fresh_im_3      <= fresh_im_2;
-          rotated_hold_re <= rotated_re;
-          rotated_hold_im <= rotated_im;
-          update_re       <= update(rotated_re, fresh_re_2, average_shift);
-          update_im       <= update(rotated_im, fresh_im_2, average_shift);
-        end
-      endcase
-    end
-  end
+  // Rotate the old average and step it towards the new head
+  hfs_chest_average u_average_step (
+      .clk        (clk),
+      .active     (state == ST_COMBINE),
+      .slot       (slot),
+      .restart    (restart_used),
+      .shift      (average_shift),
+      .sample_re  (ram_re),
+      .sample_im  (ram_im),
+      .w_re       (w_re),
+      .w_im       (w_im),
+      .combined_re(combined_re),
+      .combined_im(combined_im)
+  );
 
   // The value combined in iteration j is written in iteration j + 2
   assign combine_index = PN_LEN_W'(step - (PN_LEN_W + 1)'(2));
@@ -648,98 +544,29 @@ module hfs_chest_lane
     noise_top_im_1 <= noise_top_im;
   end
 
-  // Selection pass: power of every new average, offered in ascending lag
-  logic                       select_read_valid;
-  logic                       select_diff_valid;
-  logic                       select_square_valid;
-  logic                       select_offer;
-  logic        [PN_LEN_W-1:0] select_index_1;
-  logic        [PN_LEN_W-1:0] select_index_2;
-  logic        [PN_LEN_W-1:0] select_index_3;
-  logic        [PN_LEN_W-1:0] select_index_4;
-  logic signed [        15:0] select_diff_re;
-  logic signed [        15:0] select_diff_im;
-  logic        [        31:0] select_square_re;
-  logic        [        31:0] select_square_im;
-  logic        [        31:0] select_power;
-  logic                       select_image_3;
-  logic        [        31:0] span_threshold;
-  logic                       span_seen;
+  // Selection pass
+  logic span_seen;
 
-  function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
-    logic signed [16:0] difference;
-    difference = 17'(top_t'(value >>> 2)) - 17'(mean);
-    if (difference > 17'sd32767) begin
-      return 16'sd32767;
-    end else if (difference < -17'sd32768) begin
-      return -16'sd32768;
-    end
-    return difference[15:0];
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_read_valid   <= 1'b0;
-      select_diff_valid   <= 1'b0;
-      select_square_valid <= 1'b0;
-      select_offer        <= 1'b0;
-    end else begin
-      select_read_valid <= (state == ST_SELECT) && step < (PN_LEN_W + 1)'(length);
-      select_diff_valid <= select_read_valid;
-      select_square_valid <= select_diff_valid;
-      select_offer <= select_square_valid && !select_image_3
-          && (select_square_re + select_square_im > threshold);
-    end
-  end
-
-  // Only a lag well above the tap threshold counts past the clean span, because
-  // noise lags that just pass it would raise the warning on a clean channel
-  assign span_threshold = (threshold[31:30] != '0) ? 32'hffff_ffff : (threshold << 2);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_seen <= 1'b0;
-    end else if (setup) begin
-      span_seen <= 1'b0;
-    end else if (select_square_valid && ((PN_LEN_W + 1)'(select_index_3) > span_index)
-                 && (select_square_re + select_square_im > span_threshold)) begin
-      span_seen <= 1'b1;
-    end
-  end
-
-  // The off-window mean is the m-sequence bias, so it comes off before the square
-  always_ff @(posedge clk) begin
-    select_index_1 <= step_index;
-    select_index_2 <= select_index_1;
-    select_index_3 <= select_index_2;
-    select_index_4 <= select_index_3;
-    select_image_3 <= 1'b0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (image_valid[j] && image_index[j] == select_index_2) begin
-        select_image_3 <= 1'b1;
-      end
-    end
-    select_diff_re   <= centred(ram_re, mean_avg_re);
-    select_diff_im   <= centred(ram_im, mean_avg_im);
-    select_square_re <= 32'(32'(select_diff_re) * 32'(select_diff_re));
-    select_square_im <= 32'(32'(select_diff_im) * 32'(select_diff_im));
-    select_power     <= select_square_re + select_square_im;
-  end
-
-  hfs_chest_topn #(
-      .ENTRIES(TAPS),
-      .POWER_W(32),
-      .INDEX_W(PN_LEN_W),
+  hfs_chest_select #(
+      .TAPS   (TAPS),
       .COUNT_W(COUNT_W)
-  ) u_topn (
+  ) u_select (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (setup),
+      .setup      (setup),
       .limit      (limit),
-      .offer      (select_offer),
-      .power      (select_power),
-      .index      (select_index_4),
-      .count      (kept),
+      .span_index (span_index),
+      .threshold  (threshold),
+      .mean_re    (mean_avg_re),
+      .mean_im    (mean_avg_im),
+      .image_valid(image_valid),
+      .image_index(image_index),
+      .read       ((state == ST_SELECT) && step < (PN_LEN_W + 1)'(length)),
+      .index      (step_index),
+      .sample_re  (ram_re),
+      .sample_im  (ram_im),
+      .span_seen  (span_seen),
+      .kept       (kept),
       .entry_index(entry_index)
   );
 
@@ -824,67 +651,30 @@ module hfs_chest_lane
       .noise      (resid_noise)
   );
 
-  // Output pass: one tap per cycle, then the done beat
-  logic                        out_read_valid;
-  logic                        out_sum_valid;
-  logic                        out_product_valid;
-  logic        [ PN_LEN_W-1:0] out_index_1;
-  logic        [TAP_IDX_W-1:0] out_count_1;
-  logic        [TAP_IDX_W-1:0] out_count_2;
-  logic        [TAP_IDX_W-1:0] out_count_3;
-  logic        [    LAG_W-1:0] out_pos_2;
-  logic        [    LAG_W-1:0] out_pos_3;
-  tap_t                        out_sum_re;
-  tap_t                        out_sum_im;
-  logic        [         15:0] out_gain_1;
-  logic        [         15:0] out_gain_2;
-  logic signed [         34:0] out_product_re;
-  logic signed [         34:0] out_product_im;
-
-  hfs_chest_gain u_out_gain (
-      .nine  (nine),
-      .ambles(span_index),
-      .index (out_index_1),
-      .gain  (out_gain_1)
+  // Output pass
+  hfs_chest_emit #(
+      .COUNT_W(COUNT_W)
+  ) u_emit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .nine      (nine),
+      .ambles    (span_index),
+      .margin    (margin_used),
+      .kept      (kept),
+      .bias_re   (bias_re),
+      .bias_im   (bias_im),
+      .read      ((state == ST_OUT) && step < (PN_LEN_W + 1)'(kept)),
+      .index     (entry_index[entry_pick]),
+      .count     (TAP_IDX_W'(step)),
+      .sample_re (ram_re),
+      .sample_im (ram_im),
+      .done      (state == ST_DONE),
+      .tap_valid (tap_valid),
+      .tap       (tap),
+      .tap_index (tap_index),
+      .tap_last  (tap_last),
+      .done_valid(done_valid)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_read_valid    <= 1'b0;
-      out_sum_valid     <= 1'b0;
-      out_product_valid <= 1'b0;
-      tap_valid         <= 1'b0;
-      done_valid        <= 1'b0;
-    end else begin
-      out_read_valid    <= (state == ST_OUT) && step < (PN_LEN_W + 1)'(kept);
-      out_sum_valid     <= out_read_valid;
-      out_product_valid <= out_sum_valid;
-      tap_valid         <= out_product_valid;
-      done_valid        <= (state == ST_DONE);
-    end
-  end
-
-  // Bias, then the gain of a lag past the clean span
-  always_ff @(posedge clk) begin
-    out_index_1    <= entry_index[entry_pick];
-    out_count_1    <= TAP_IDX_W'(step);
-    out_sum_re     <= sat_tap(32'(ram_re) + 32'(bias_re));
-    out_sum_im     <= sat_tap(32'(ram_im) + 32'(bias_im));
-    out_gain_2     <= out_gain_1;
-    out_pos_2      <= LAG_W'(out_index_1) - LAG_W'(margin_used);
-    out_count_2    <= out_count_1;
-    out_product_re <= 35'(out_sum_re) * 35'($signed({1'b0, out_gain_2}));
-    out_product_im <= 35'(out_sum_im) * 35'($signed({1'b0, out_gain_2}));
-    out_pos_3      <= out_pos_2;
-    out_count_3    <= out_count_2;
-    if (out_product_valid) begin
-      tap.pos      <= out_pos_3;
-      tap.value.re <= sat_tap(32'((out_product_re + 35'sd8192) >>> 14));
-      tap.value.im <= sat_tap(32'((out_product_im + 35'sd8192) >>> 14));
-      tap_index    <= out_count_3;
-      tap_last     <= (COUNT_W'(out_count_3) + COUNT_W'(1) == kept);
-    end
-  end
 
   // Noise variance held over late heads
   logic               noise_held_valid;

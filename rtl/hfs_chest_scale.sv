@@ -13,9 +13,9 @@ module hfs_chest_scale
   localparam logic signed [CORR_ACC_W:0] TAP_MIN = -(CORR_ACC_W + 1)'(1 << (CIR_W - 1));
 
   function automatic logic signed [CIR_W-1:0] scale(input logic signed [CORR_ACC_W-1:0] value,
-                                                    input logic nine);
+                                                    input logic long_sequence);
     logic signed [CORR_ACC_W:0] rounded;
-    if (nine) begin
+    if (long_sequence) begin
       rounded = ((CORR_ACC_W + 1)'(value) + (CORR_ACC_W + 1)'(64)) >>> 7;
     end else begin
       rounded = ((CORR_ACC_W + 1)'(value) + (CORR_ACC_W + 1)'(32)) >>> 6;

@@ -17,6 +17,11 @@ rtl/hfs_chest_drift.sv
 rtl/hfs_chest_floor.sv
 rtl/hfs_chest_gain.sv
 rtl/hfs_chest_gain_rom.sv
+rtl/hfs_chest_sweep.sv
+rtl/hfs_chest_align.sv
+rtl/hfs_chest_average.sv
+rtl/hfs_chest_select.sv
+rtl/hfs_chest_emit.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
 rtl/hfs_chest_resid.sv

@@ -1,7 +1,8 @@
 # Channel estimation tests
 CHEST_RTL := rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv rtl/hfs_lfsr.sv rtl/hfs_chipgen.sv \
   rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv rtl/hfs_chest_phasor.sv rtl/hfs_chest_scale.sv \
-  rtl/hfs_chest_gain.sv rtl/hfs_chest_gain_rom.sv \
+  rtl/hfs_chest_gain.sv rtl/hfs_chest_gain_rom.sv rtl/hfs_chest_sweep.sv rtl/hfs_chest_align.sv \
+  rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
   rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
   rtl/hfs_chest.sv
 

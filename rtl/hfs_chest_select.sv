@@ -1,0 +1,134 @@
+// Tap selection of one lane over the new average.
+//
+// The lane reads the average in ascending lag. We take the off-window mean off each lag,
+// square it, and offer every lag above the threshold to the top-N register, skipping the
+// images of the far taps sent on this head. A strong lag past the clean span sets the span
+// warning.
+module hfs_chest_select
+  import hfs_pkg::*;
+#(
+    parameter int unsigned TAPS    = 64,
+    parameter int unsigned COUNT_W = TAP_IDX_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      setup,
+    input logic        [COUNT_W-1:0] limit,
+    input logic        [ PN_LEN_W:0] span_index,
+    input logic        [       31:0] threshold,
+    input logic signed [       15:0] mean_re,
+    input logic signed [       15:0] mean_im,
+
+    input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
+    input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
+
+    // One lag per cycle, its value one cycle after read
+    input logic                       read,
+    input logic        [PN_LEN_W-1:0] index,
+    input logic signed [   CIR_W-1:0] sample_re,
+    input logic signed [   CIR_W-1:0] sample_im,
+
+    output logic                             span_seen,
+    output logic [COUNT_W-1:0]               kept,
+    output logic [   TAPS-1:0][PN_LEN_W-1:0] entry_index
+);
+
+  typedef logic signed [CIR_W-1:0] tap_t;
+  typedef logic signed [15:0] top_t;
+
+  // Power of every lag less the off-window mean
+  logic                       select_read_valid;
+  logic                       select_diff_valid;
+  logic                       select_square_valid;
+  logic                       select_offer;
+  logic        [PN_LEN_W-1:0] select_index_1;
+  logic        [PN_LEN_W-1:0] select_index_2;
+  logic        [PN_LEN_W-1:0] select_index_3;
+  logic        [PN_LEN_W-1:0] select_index_4;
+  logic signed [        15:0] select_diff_re;
+  logic signed [        15:0] select_diff_im;
+  logic        [        31:0] select_square_re;
+  logic        [        31:0] select_square_im;
+  logic        [        31:0] select_power;
+  logic                       select_image_3;
+  logic        [        31:0] span_threshold;
+
+  function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
+    logic signed [16:0] difference;
+    difference = 17'(top_t'(value >>> 2)) - 17'(mean);
+    if (difference > 17'sd32767) begin
+      return 16'sd32767;
+    end else if (difference < -17'sd32768) begin
+      return -16'sd32768;
+    end
+    return difference[15:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_read_valid   <= 1'b0;
+      select_diff_valid   <= 1'b0;
+      select_square_valid <= 1'b0;
+      select_offer        <= 1'b0;
+    end else begin
+      select_read_valid <= read;
+      select_diff_valid <= select_read_valid;
+      select_square_valid <= select_diff_valid;
+      select_offer <= select_square_valid && !select_image_3
+          && (select_square_re + select_square_im > threshold);
+    end
+  end
+
+  // Only a lag well above the tap threshold counts past the clean span, because
+  // noise lags that just pass it would raise the warning on a clean channel
+  assign span_threshold = (threshold[31:30] != '0) ? 32'hffff_ffff : (threshold << 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_seen <= 1'b0;
+    end else if (setup) begin
+      span_seen <= 1'b0;
+    end else if (select_square_valid && ((PN_LEN_W + 1)'(select_index_3) > span_index)
+                 && (select_square_re + select_square_im > span_threshold)) begin
+      span_seen <= 1'b1;
+    end
+  end
+
+  // The off-window mean is the m-sequence bias, so it comes off before the square
+  always_ff @(posedge clk) begin
+    select_index_1 <= index;
+    select_index_2 <= select_index_1;
+    select_index_3 <= select_index_2;
+    select_index_4 <= select_index_3;
+    select_image_3 <= 1'b0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      if (image_valid[j] && image_index[j] == select_index_2) begin
+        select_image_3 <= 1'b1;
+      end
+    end
+    select_diff_re   <= centred(sample_re, mean_re);
+    select_diff_im   <= centred(sample_im, mean_im);
+    select_square_re <= 32'(32'(select_diff_re) * 32'(select_diff_re));
+    select_square_im <= 32'(32'(select_diff_im) * 32'(select_diff_im));
+    select_power     <= select_square_re + select_square_im;
+  end
+
+  hfs_chest_topn #(
+      .ENTRIES(TAPS),
+      .POWER_W(32),
+      .INDEX_W(PN_LEN_W),
+      .COUNT_W(COUNT_W)
+  ) u_topn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (setup),
+      .limit      (limit),
+      .offer      (select_offer),
+      .power      (select_power),
+      .index      (select_index_4),
+      .count      (kept),
+      .entry_index(entry_index)
+  );
+
+endmodule
