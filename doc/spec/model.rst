@@ -371,6 +371,9 @@ comes from the body transform of the equalizer job: with ``Y`` in sample units
 ``mean |Y|^2 = 3780 P (1 + 10^(-SNR/10))`` for a body power P per sample, and
 ``noise_var`` is a sixteenth of ``P 10^(-SNR/10)``. Every other MER target of
 the top level uses the estimated chain without the long-echo path.
+``--noise true`` keeps the estimated taps but gives the equalizer the noise
+variance of the stimulus, which tells a loss of the taps from a loss of the
+variance.
 
 Self-test
 ---------

@@ -37,6 +37,7 @@ typedef struct {
   const char *lock_file;
   int discards, discard[16];
   int path_thr;
+  int true_noise;
 } options_t;
 
 typedef struct {
@@ -76,6 +77,7 @@ static void usage(void) {
           "[--first-frame K] [--debias 0|1] [--antenna A]\n"
           "  [--mer-min DB] [--mer-max DB] [--mer-min-file FILE [--mer-slack DB]]\n"
           "  [--mer-out FILE] [--scan 0|1 [--lock-frame K | --lock-file FILE] [--path-thr T]]\n"
+          "  [--noise estimated|true]\n"
           "  [--mf-span SYMBOLS] [--sample-offset SYMBOLS] [--channel estimated|true]\n"
           "  [--rtl AXIS_FILE [--loss-max DB] [--frames-min N]]\n");
   exit(2);
@@ -630,6 +632,10 @@ int main(int argc, char **argv) {
       opt.lock_file = value;
     else if (strcmp(key, "--path-thr") == 0)
       opt.path_thr = atoi(value);
+    else if (strcmp(key, "--noise") == 0 && strcmp(value, "true") == 0)
+      opt.true_noise = 1;
+    else if (strcmp(key, "--noise") == 0 && strcmp(value, "estimated") == 0)
+      opt.true_noise = 0;
     else if (strcmp(key, "--channel") == 0 && strcmp(value, "true") == 0)
       opt.genie = 1;
     else if (strcmp(key, "--channel") == 0 && strcmp(value, "estimated") == 0)
@@ -788,6 +794,13 @@ int main(int argc, char **argv) {
       in.y[a] = y[a];
       in.h[a] = h[a];
       in.noise_var[a] = next_cir->noise_var > 1e-12 ? next_cir->noise_var : 1e-12;
+
+      // The estimated taps with the stimulus noise, to tell the two estimates apart
+      if (opt.true_noise) {
+        int source = opt.antenna > 0 ? opt.antenna : a;
+        double snr = params_value(opt.dir, source ? "snr1_db" : "snr_db", 1e9);
+        in.noise_var[a] = pow(10.0, -snr / 10.0);
+      }
     }
     hfs_eq_mmse(&in, HFS_BODY_LEN, x, NULL);
 
