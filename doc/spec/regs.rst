@@ -81,7 +81,9 @@ ERR_ENTRY    pn_base or a candidate entry k < phase_count is 0, or is 256 or mor
 ============ ====================================================================
 
 The margin rule keeps the circular-correlation window of L symbols, which ends
-``margin`` symbols before the body, inside the head. ERR_COUNT and ERR_ENTRY
+``margin`` symbols before the body, inside the head. ``ACQ_PHASE.MARGIN`` is
+an 8-bit field (``MARGIN_W``), so the margin is at most 255 in every mode,
+although pre_len + post_len reaches 434 at FH945. ERR_COUNT and ERR_ENTRY
 are evaluated only when ERR_LENGTH is clear (ERR_ENTRY needs the degree).
 
 Generator walk
