@@ -399,7 +399,7 @@ target                       stimulus                                     pass f
                              both antennas, 64 taps, long-echo scan on,   most 213,333 cycles in each
                              busy probes on (``+occupancy``)              of 8 locked frame windows
 ``top_occupancy_worst``      seed 263, FH945, 25 dB, -6 dB echo at 945    as above, every frame finds
-                             (G), margin 434, threshold factor 0, so      its store free, every PN
+                             (G), margin 255, threshold factor 0, so      its store free, every PN
                              every head keeps 64 taps, both antennas,     removal job within 33,000
                              long-echo scan on                            cycles, every channel
                                                                           estimate with 64 taps
@@ -407,21 +407,20 @@ target                       stimulus                                     pass f
 ============================ ============================================ ==============================
 
 The occupancy probes count the busy cycles of the correlator, the FFT, the
-job units and every RAM port from one locked head to the next. The reader
-tables of the register block are single-reader RAMs with the enable tied
-high, so they read busy on every cycle. They are listed in the report and
-left out of the verdict. A run in which the correlator, FFT or frame-store
-probes measured nothing fails. The measured windows are given in the budgets
+job units and every RAM port from one locked head to the next, the reader
+tables of the register block included. A run in which the correlator, FFT or
+frame-store probes measured nothing fails. The measured windows are given in the budgets
 section.
 
-The two worst-case runs take the heaviest setting the commit accepts at FH945.
-The margin is at most ``pre_len + post_len`` = 434, and with the threshold
-factor at 0 every lag is a candidate, so both heads of every frame keep all 64
-taps. The long-echo scan reaches ``2L - m - 1``, which is 587 symbols at
-margin 434, so there the echo at 945 is never published and is carried by its
-circular image. Margin 76 is the largest at which the scan still publishes it
-(945 = 2L - 77), so the far tap at G reaches the channel estimate and PN
-removal, whose passes then cover the most rows. These runs add three
+The two worst-case runs take the heaviest setting the registers accept at
+FH945. The commit takes a margin up to ``pre_len + post_len`` = 434, but
+``ACQ_PHASE.MARGIN`` has 8 bits, so 255 is the largest margin that can be
+programmed. With the threshold factor at 0 every lag is a candidate, so both
+heads of every frame keep all 64 taps. The long-echo scan reaches
+``2L - m - 1``, which is 766 symbols at margin 255, so there the echo at 945
+is never published and is carried by its circular image. Margin 76 is the largest at which the scan still publishes it
+(``2L - m - 1`` is then exactly 945), so the far tap at G reaches the channel
+estimate and PN removal, whose passes then cover the most rows. These runs add three
 measurements to the occupancy report:
 
 * store reuse: frame k is written into store ``k mod 2`` from its first row,
@@ -437,6 +436,29 @@ measurements to the occupancy report:
 
 The MER of these runs is not measured, because the noise taps that fill the
 lists cost several dB by design.
+
+===================================== ============================================ ==========
+target                                measured                                     verdict
+===================================== ============================================ ==========
+``top_occupancy_worst`` (margin 255)  FFT 91,268 busy cycles per frame window      pass
+                                      (the busiest), PN removal 34,722, every
+                                      other port below 31,400, longest PN-removal
+                                      job 17,362 cycles (the echo is not
+                                      published), 18 of 18 estimates with 64
+                                      taps, least store-reuse slack 68,385
+                                      cycles over 6 frames, none late
+``top_occupancy_worst_scan``          FFT 91,268, PN removal 67,490 per window,    fail
+(margin 76)                           longest PN-removal job 33,746 cycles over
+                                      16 jobs against the 33,000-cycle share, 18
+                                      of 18 estimates with 64 taps, least
+                                      store-reuse slack 43,485 cycles over 6
+                                      frames, none late
+===================================== ============================================ ==========
+
+So the frame fits at both settings, with the FFT at 43% of the budget and at
+least 43,485 cycles between the release of a store and its next first row,
+but at margin 76 one PN-removal job takes 746 cycles more than its share,
+which is what the throughput rule of the PN removal section predicts.
 
 Rotating heads and head-mode commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,7 +895,9 @@ checker         values     of
 =============== ========== ==========================================================
 
 The head tests were run three at a time on a machine shared with other runs,
-at about 10,000 core cycles per CPU second. At that rate the 40 seeds of
+at about 10,000 core cycles per CPU second. The rows of ``top_mode_change``,
+``top_false_lock`` and ``top_alias_twice`` come from a later tree, with the
+alias exit that relocks by code search, each run alone. At that rate the 40 seeds of
 ``top_rotating`` take about three CPU hours, so only a few seeds were run,
 each with its own command.
 
@@ -896,18 +920,32 @@ target                  measured                                     verdict
 ``top_table_wrap``      first frame at 7.76 frames, 9 frames with    pass
                         phases 250 to 2 through the wrap, 11.9 to
                         19.4 dB
-``top_mode_change``     non-mode commit with lock held and no gap;   pass
+``top_mode_change``     non-mode commit with lock held and no gap;   fail
                         three mode commits, each 3 frames missing,
                         2 counted discards and 1 held by the alias
-                        check, first frame of the new run 5.51, 5.39
-                        and 7.39 frames after the commit, 33 frames
-                        all with their phases
+                        check, first frame of the new run 5.54, 5.40
+                        and 7.38 frames after the commit, every
+                        frame with its phase. Timing error of every
+                        locked frame within 0.1 symbol (at most
+                        0.081). MER loss after the relock 0.109 dB
+                        (10 frames), 0.186 dB (11 frames) and
+                        0.967 dB (9 frames, the first three at 22.7
+                        to 23.0 dB against 24.8 dB) after the third
+                        commit
 ``top_table_ambiguous`` first valid frame at 10.63 frames, 8 frames  pass
                         delivered and checked, none with a wrong
                         phase, none unmatched, out of order or late
 ``top_false_lock``      the lock 1,800 Hz off dropped by the alias   pass
-                        exit rule at frame 6.39, relock at 11.35,
-                        worst residual 1.5 Hz after it
+                        exit rule at frame 6.39, carrier word 0.0 Hz
+                        off right after the drop, relock by code
+                        search at frame 9.35, worst residual 0.9 Hz
+                        after it
+``top_alias_twice``     both alias locks (-1,800.0 Hz) left by the   pass
+                        alias rule at frames 6.39 and 12.39, word
+                        -0.5 Hz off after the second drop, final
+                        lock at 15.36 by code search, 0.411 Hz RMS
+                        over its first 8 locked heads, 6 frames after
+                        it all matched
 ``top_rotating_long``   25 of 40 seeds per mode run (401 to 425 and  fail
                         441 to 465). FH420: first valid frame within
                         12 frames in 25 of 25, but seeds 406 and

@@ -25,6 +25,14 @@ $(eval $(call hfs_cmd_test,top_bittrue,$(call top_build_on,small_chain),\
 
 $(BUILD)/results/top_bittrue.res: $(MODEL_TOOLS)
 
+# The same with every tracking update skipped for a frame and a half after lock, while each
+# head's tracking and alias reports arrive back to back and the second one waits
+$(eval $(call hfs_cmd_test,top_bittrue_skips,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_skips,$(CHAIN_STIMULUS),\
+    +test=bittrue +seed=22 +frames=4 +max_frames=16 +skip_frames=1.5)))
+
+$(BUILD)/results/top_bittrue_skips.res: $(MODEL_TOOLS)
+
 $(eval $(call hfs_cmd_test,top_bittrue_large,$(call top_build_on,large_chain),\
   $(call chain_test,large_chain,$(BUILD)/top_bittrue_large,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS))))
 
@@ -61,11 +69,12 @@ $(eval $(call hfs_cmd_test,top_occupancy_fh945,$(call top_build_on,large_chain),
 
 $(BUILD)/results/top_occupancy_fh945.res: $(MODEL_TOOLS)
 
-# The same at the worst setting the commit accepts: an echo at G (945), the largest margin
-# (pre_len + post_len = 434) and the threshold factor at 0, so every head keeps all 64 taps.
-# PN removal is held to its 33,000-cycle share per job and every frame must find its store free.
-# The scan reaches 2L - m - 1, so at that margin it cannot publish the echo at G, and the second
-# run takes the largest margin at which it can (76), where PN removal reaches furthest.
+# The same at the worst setting the registers take: an echo at G (945), the largest margin that
+# ACQ_PHASE.MARGIN holds (255, within the commit's pre_len + post_len = 434) and the threshold
+# factor at 0, so every head keeps all 64 taps. PN removal is held to its 33,000-cycle share per
+# job and every frame must find its store free. The scan reaches 2L - m - 1, so at that margin it
+# cannot publish the echo at G, and the second run takes the largest margin at which it can (76),
+# where PN removal reaches furthest.
 OCCUPANCY_WORST_STIMULUS := --phases const --frames 25 --seed 263 --snr 25 \
   $(shell grep -v '^\#' dv/tests/cases/channel/echo_at_guard_945.txt)
 OCCUPANCY_WORST_PLUSARGS := +test=echo_guard +seed=263 +frames=8 +max_frames=25 +scan=1 \
@@ -73,7 +82,7 @@ OCCUPANCY_WORST_PLUSARGS := +test=echo_guard +seed=263 +frames=8 +max_frames=25 
 
 $(eval $(call hfs_cmd_test,top_occupancy_worst,$(call top_build_on,large_chain),\
   $(call top_run_on,large_chain,top_occupancy_worst,$(BUILD)/top_occupancy_worst,\
-    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=434)))
+    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=255)))
 
 $(eval $(call hfs_cmd_test,top_occupancy_worst_scan,$(call top_build_on,large_chain),\
   $(call top_run_on,large_chain,top_occupancy_worst_scan,$(BUILD)/top_occupancy_worst_scan,\

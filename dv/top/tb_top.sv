@@ -509,6 +509,10 @@ module tb_top;
       held_valid = 1'b0;
       have_frame = 1'b0;
     end else begin
+      if (!m_axis_tvalid)
+        score::check(m_axis_tdata == '0 && m_axis_tuser == '0 && !m_axis_tlast,
+                     "TDATA, TUSER or TLAST not 0 while TVALID is low");
+
       // A beat offered and not taken stays unchanged
       if (held_valid)
         score::check(m_axis_tvalid && {m_axis_tlast, m_axis_tuser, m_axis_tdata} == held_beat,
@@ -968,6 +972,16 @@ module tb_top;
 
     case (test_name)
       "smoke", "bittrue", "mer", "cfo": begin
+        // With +skip_frames the updates are skipped for a stretch of locked frames, so the
+        // checker sees skips of reports that waited behind another one
+        if ($value$plusargs("skip_frames=%f", stall_frames)) begin
+          wait_frames(2);
+          reg_write(HFS_TRK_APPLY_OFFSET, 0);
+          reg_write(HFS_COMMIT_OFFSET, 1);
+          serve(longint'(stall_frames * FRAME_CYCLES));
+          reg_write(HFS_TRK_APPLY_OFFSET, 32);
+          reg_write(HFS_COMMIT_OFFSET, 1);
+        end
         wait_frames(frames_wanted);
         score::check(lock_count > 0, "lock never reached");
         score::check(frames_delivered >= frames_wanted, $sformatf(

@@ -288,11 +288,13 @@ task automatic heads_relock(input real cfo_hz, input longint limit, input string
   logic        moved;
   logic        coarse_seen;
   int          locks;
+  string       path;
   reg_read(HFS_TRK_CFO_OFFSET, word);
   residual = heads_residual_hz(cfo_hz, word);
   moved    = residual < FRAME_RATE_HZ / 4 && residual > -FRAME_RATE_HZ / 4;
-  $display("TOP: carrier word %.1f Hz off after dropping %s, relock %s", residual, what,
-           moved ? "by code search" : "through the coarse stages");
+  if (moved) path = "by code search";
+  else path = "through the coarse stages";
+  $display("TOP: carrier word %.1f Hz off after dropping %s, relock %s", residual, what, path);
   coarse_seen = 1'b0;
   locks       = lock_count;
   while (lock_count == locks && cycle - core_reset_cycle <= limit) begin
@@ -423,6 +425,7 @@ task automatic heads_false_lock(output string figure);
   int            mer_frames;
   int            target;
   longint        limit;
+  real           drop_frame;
   if (!$value$plusargs("cfo_hz=%f", cfo_hz)) cfo_hz = 0.0;
   if (!$value$plusargs("mer_frames=%d", mer_frames)) mer_frames = 3;
   stream_broken = 1'b1;
@@ -465,6 +468,7 @@ task automatic heads_false_lock(output string figure);
   end
   score::check(!was_locked, "the false lock was never dropped");
   heads_mark(3);
+  drop_frame = real'(cycle - core_reset_cycle) / FRAME_CYCLES;
   $display("TOP: false lock dropped at cycle %0d (frame %.2f)", cycle,
            real'(cycle - core_reset_cycle) / FRAME_CYCLES);
   reg_read(HFS_FALSE_LOCK_COUNT_OFFSET, value);
@@ -495,7 +499,7 @@ task automatic heads_false_lock(output string figure);
   score::check(frames_delivered >= target, "fewer than 3 frames after the relock");
   figure = $sformatf(
       "top_false_lock: dropped at frame %.2f, worst residual %.1f Hz after the relock",
-      real'(cycle - core_reset_cycle) / FRAME_CYCLES,
+      drop_frame,
       worst
   );
 endtask

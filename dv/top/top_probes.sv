@@ -1808,18 +1808,10 @@ module top_store_reuse_probe
 
 endmodule
 
-// The busiest shared resource against the frame budget of 213,333 core cycles. The register
-// block's reader tables are left out of the verdict: each is a RAM of its own reader with its
-// enable tied high, so its count is every cycle and says nothing about demand.
+// The busiest shared resource against the frame budget of 213,333 core cycles
 module top_busy_report;
 
   localparam longint unsigned FRAME_BUDGET = 213333;
-  localparam int DEDICATED = 3;
-  localparam string DEDICATED_NAME[DEDICATED] = '{
-      "u_commit.u_acq_table.",
-      "u_commit.u_pnr_table.",
-      "u_commit.u_slip_index."
-  };
   localparam int REQUIRED = 3;
   localparam string REQUIRED_NAME[REQUIRED] = '{"corr_busy", "fft_busy", "u_store.port_busy"};
 
@@ -1828,7 +1820,6 @@ module top_busy_report;
   longint unsigned most;
   int unsigned     least_windows;
   int              found         [REQUIRED];
-  logic            dedicated;
   string           missing;
   logic            share_given;
   int              pnr_share;
@@ -1857,13 +1848,9 @@ module top_busy_report;
       missing       = "";
       for (int r = 0; r < REQUIRED; r++) found[r] = 0;
       foreach (top_busy_pkg::busy_max[name]) begin
-        dedicated = 1'b0;
-        for (int d = 0; d < DEDICATED; d++) dedicated |= contains(name, DEDICATED_NAME[d]);
-        $display("OCCUPANCY: %s windows %0d max %0d mean %0d%s", name, top_busy_pkg::windows[name],
+        $display("OCCUPANCY: %s windows %0d max %0d mean %0d", name, top_busy_pkg::windows[name],
                  top_busy_pkg::busy_max[name],
-                 top_busy_pkg::busy_sum[name] / longint'(top_busy_pkg::windows[name]),
-                 dedicated ? " (reader table, enable tied high)" : "");
-        if (dedicated) continue;
+                 top_busy_pkg::busy_sum[name] / longint'(top_busy_pkg::windows[name]));
         for (int r = 0; r < REQUIRED; r++) if (contains(name, REQUIRED_NAME[r])) found[r]++;
         if (least_windows == 0 || top_busy_pkg::windows[name] < least_windows) begin
           least_windows = top_busy_pkg::windows[name];
