@@ -82,6 +82,18 @@ module hfs_trk_timing
   assign ted_dividend = TRK_DIVIDEND_W'(absolute_num(timing_num_short)) * TRK_DIVIDEND_W'(TED_GAIN);
   assign ted_divisor = TRK_DIVISOR_W'(power_on);
 
+  // The nominal rate is registered before the rate add, because the port arrives late in the
+  // cycle. It changes only with a register commit, long before a report can use it.
+  logic [TNCO_W-1:0] nominal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nominal_q <= '0;
+    end else begin
+      nominal_q <= tnco_nominal;
+    end
+  end
+
   // Full gain while settling. The shifts are registered to keep the configuration port off the
   // barrel shifters, and the count changes many cycles before the next report uses them.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,7 +198,7 @@ module hfs_trk_timing
           if (in_time) begin
             timing_integral     <= integral_q;
             tnco_valid          <= 1'b1;
-            tnco_upd.rate       <= tnco_nominal + TNCO_W'(integral_q);
+            tnco_upd.rate       <= nominal_q + TNCO_W'(integral_q);
             tnco_upd.phase_step <= phase_step;
             tnco_upd.apply_at   <= apply_at;
             timing_applied      <= 1'b1;
