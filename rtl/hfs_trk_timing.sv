@@ -59,7 +59,10 @@ module hfs_trk_timing
   logic signed [      TNCO_W-1:0] integral_next;
   logic                           wide_report;
 
-  assign timing_run = cfg.timing_enable && timing_fresh;
+  // Only paired reports are measured. A step from the first, unpaired search peak lands about a
+  // frame later, which can be between the two peaks of an identification pair, and the half
+  // symbol it moves can then pick the neighbouring table entry.
+  assign timing_run = cfg.timing_enable && timing_fresh && peak_q.pair;
 
   // Error operands, both shifted so that the power fits 16 bits
   logic signed [TIMING_NUM_W-1:0] timing_num_short;

@@ -234,7 +234,13 @@ cannot serve as the error, because both grow as ``tau^2`` and the sign is
 lost. A confirmation report carries the values around the strongest lag of
 its window, so it is measured like a locked head.
 
-The loop, when ``timing_enable`` is set, is
+The loop measures a peak report only when ``timing_enable`` and ``pair``
+are set, the same pair condition as the fine offset. The first code-search
+peak is never paired, and an update from it would apply about a frame later,
+which can be between the two peaks that identify a rotating head. The half
+symbol it moves there enters the measured slip and can tip the lookup to
+the neighbouring table entry. A paired search peak ends its pair, so its
+update cannot land inside one. The loop is
 
 ::
 
@@ -335,18 +341,19 @@ report carries neighbour powers (``early`` or ``late`` not 0), so a report
 whose error is forced to 0 does not use one up. An update that is skipped
 for its deadline does not count either.
 
-The first timing measurement only aligns the phase. It removes the measured
-offset, and when the peak lies between two samples the clipped error is half
-a symbol, so this step is the one-time half-symbol step of the architecture.
-It leaves ``I`` alone, because an initial offset is not a drift. What the
-second measurement sees is then the drift alone, for example 0.42 symbol per
-frame at 100 ppm, which ``kp = 0`` removes at once and ``ki = 12`` takes
-about half into the integral. The confirmation head is measured like every
-other head and gives the third step before lock. The error of one head at
-20 dB is about 0.003 symbol rms, so full gain costs little noise. The carrier
-loop at ``ds = 0`` removes the whole measured offset, about 100 Hz after the
-D = 50 stage, and leaves the measurement noise of about 2 Hz rms at 20 dB,
-which ``dpll_shift`` then averages down.
+The first timing measurement, on the first paired search peak, only aligns
+the phase. It removes the measured offset, and when the peak lies between
+two samples the clipped error is half a symbol, so this step is the one-time
+half-symbol step of the architecture. It leaves ``I`` alone, because an
+initial offset is not a drift. What the second measurement sees is then the
+drift alone, for example 0.42 symbol per frame at 100 ppm, which ``kp = 0``
+removes at once and ``ki = 12`` takes about half into the integral. The
+confirmation head is measured like every other head and gives the second
+step before lock, and the first locked head the third. The error of one head
+at 20 dB is about 0.003 symbol rms, so full gain costs little noise. The
+carrier loop at ``ds = 0`` removes the whole measured offset, about 100 Hz
+after the D = 50 stage, and leaves the measurement noise of about 2 Hz rms
+at 20 dB, which ``dpll_shift`` then averages down.
 
 A phase step moves the sampling instants, and the signal would turn by the
 removed frequency times the step (0.07 rad for half a symbol at 200 kHz),

@@ -120,6 +120,8 @@ module tb_ted;
         late
     ) == 11) begin
       peak                <= '0;
+      // The timing loop measures paired reports only
+      peak.pair           <= 1'b1;
       peak.last_idx       <= SYM_IDX_W'(reports * REPORT_SPACING + 100);
       peak.pos            <= SYM_IDX_W'(reports * REPORT_SPACING);
       peak.pos_next       <= SYM_IDX_W'(reports * REPORT_SPACING);
