@@ -715,6 +715,11 @@ acq_false_lock     200 kHz, 0 dB, ``alias_heads =     first lock a multiple of 1
 acq_alias_exit     as ``acq_false_lock`` with         the same, the lock dropped by the alias
                    ``mer_frames = 0`` and             rule, and the relock reached from code
                    ``alias_exit = 4``                 search without a coarse stage
+acq_alias_twice    20 kHz, coarse stages bypassed,    two locks a frame rate off, each left
+                   carrier held one frame rate off    after ``alias_exit`` heads with a report
+                   until each of two locks,           that moves the word into the fine range,
+                   ``alias_heads = 0``,               relock from code search every time, the
+                   ``alias_exit = 4``                 third lock held inside the fine range
 acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event, one loss,
                    commit after lock                  relock without the coarse stages, no
                                                       frame index taken by the discard

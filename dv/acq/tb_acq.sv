@@ -44,7 +44,20 @@ module tb_acq;
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
     end
     trk_cfg = loop_trk_cfg();
+    if (mode == "alias_twice") begin
+      acq_cfg.coarse_bypass = 1'b1;
+      trk_cfg.nco_hold      = 1'b1;
+      trk_cfg.nco_hold_freq = alias_word();
+    end
   endtask
+
+  // Carrier word one frame rate above the stimulus offset
+  function automatic logic [CNCO_W-1:0] alias_word();
+    real frame_rate;
+    frame_rate = HALF_RATE / 2.0
+        / real'(stimulus.pre + stimulus.post + stimulus.seq_len() + int'(BODY_LEN));
+    return CNCO_W'(longint'((stimulus.cfo + frame_rate) * PHASE_TURN / HALF_RATE));
+  endfunction
 
   `include "hfs_tb_loops.svh"
 
@@ -242,6 +255,40 @@ module tb_acq;
     end
   end
 
+  // Two locks on the frame-rate alias in a row. The carrier is held one frame rate off, with
+  // the coarse stages bypassed, until a lock is gained. After the first exit has moved the
+  // word into the fine range, it is held at the alias again for the second lock. The hold
+  // waits for that update, because hfs_trk leaves reports alone while it holds.
+  int  holds_left;
+  bit  hold_due;
+  real exit_residual[$];
+
+  function automatic real update_residual(hfs_cnco_upd_t update);
+    return stimulus.cfo - real'($signed(update.freq)) * HALF_RATE / PHASE_TURN;
+  endfunction
+
+  always @(posedge clk) begin
+    real moved;
+    if (rst_n && (mode == "alias_twice")) begin
+      moved = cnco_valid ? update_residual(cnco_upd) : 1e9;
+      if (lock_gained && trk_cfg.nco_hold) begin
+        trk_cfg.nco_hold      <= 1'b0;
+        acq_cfg.coarse_bypass <= 1'b0;
+        $display("symbol %0d: carrier hold released in lock", sym_index);
+      end
+      if (false_lock) begin
+        exit_residual.push_back(residual_now());
+        hold_due = (holds_left > 0);
+      end else if (hold_due && (moved < 900.0) && (moved > -900.0)) begin
+        hold_due = 1'b0;
+        holds_left--;
+        trk_cfg.nco_hold      <= 1'b1;
+        acq_cfg.coarse_bypass <= 1'b1;
+        $display("symbol %0d: carrier held at the alias again", sym_index);
+      end
+    end
+  end
+
   // The equalizer stand-in reports the MER of frame k when the event of frame k+2
   // arrives: good while the carrier residual is inside the fine range, else bad.
   always @(posedge clk) begin
@@ -332,6 +379,8 @@ module tb_acq;
     worst_carrier       = 0.0;
     lost_at             = -1;
     relock_at           = -1;
+    holds_left          = 1;
+    hold_due            = 1'b0;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "rotate";
     if (!$value$plusargs("fade_end=%d", fade_end)) fade_end = 0;
@@ -486,6 +535,28 @@ module tb_acq;
       tally.check(bad_after_relock == 0,
                   "no frame event after the relock carries the wrong offset");
       tally.expected += 5;
+    end else if (mode == "alias_twice") begin
+      int first_lock_events;
+      int second_lock_events;
+      first_lock_events  = 0;
+      second_lock_events = 0;
+      foreach (events[i]) begin
+        if (events[i].after_false_locks == 0) first_lock_events++;
+        if (events[i].after_false_locks == 1) second_lock_events++;
+      end
+      tally.check(false_locks == 2 && lock_losses == 2, "both locks on the alias were left once");
+      tally.check(
+          exit_residual.size() == 2 && exit_residual[0] < -900.0 && exit_residual[1] < -900.0,
+          "each dropped lock sat a frame rate off");
+      tally.check(
+          first_lock_events <= int'(acq_cfg.alias_exit) - 1
+                  && second_lock_events <= int'(acq_cfg.alias_exit) - 1,
+          "each alias lock was left after alias_exit heads");
+      tally.check(state_entries[HFS_ACQ_LOCKED] == 3, "locked three times");
+      tally.check(state_entries[HFS_ACQ_COARSE1] == 0, "every relock came from code search");
+      tally.check(relocked_events >= 8 && bad_after_relock == 0,
+                  "the last lock held eight frame events inside the fine range");
+      tally.expected += 6;
     end else if (mode == "alias") begin
       tally.check(locked_events >= 12, "locked for at least twelve frame events");
       tally.check(lock_losses == 0 && false_locks == 0, "the lock held");

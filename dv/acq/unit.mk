@@ -47,6 +47,13 @@ $(eval $(call hfs_sim_test,acq_alias_exit,tb_acq,$(ACQ_SOURCES),,\
   $(call acq_gen,acq_alias_exit,--frames 41 --seed 44 --snr 0 --cfo 200000 --phases const),\
   $(call acq_checks,acq_alias_exit),$(ACQ_TOOLS)))
 
+# Two locks one frame rate off in a row: the carrier is held at the alias until each lock,
+# and each lock must be left by the alias rule and relocked from code search.
+$(eval $(call hfs_sim_test,acq_alias_twice,tb_acq,$(ACQ_SOURCES),,\
+  +mode=alias_twice +frames=40 +alias_heads=0 +alias_exit=4,\
+  $(call acq_gen,acq_alias_twice,--frames 41 --seed 57 --cfo 20000 --phases const),\
+  $(call acq_checks,acq_alias_twice),$(ACQ_TOOLS)))
+
 $(eval $(call hfs_sim_test,acq_mode_commit,tb_acq,$(ACQ_SOURCES),,\
   +mode=mode_commit +frames=20 +commit_at=50000 +alias_heads=2,\
   $(call acq_gen,acq_mode_commit,--frames 21 --seed 54 --cfo 50000 --phases rotate --phase-count 8),\
