@@ -53,6 +53,7 @@ module hfs_chest_select
   logic        [        31:0] select_power;
   logic                       select_image_3;
   logic        [        31:0] span_threshold;
+  logic                       select_past_3;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -75,21 +76,23 @@ module hfs_chest_select
       select_read_valid <= read;
       select_diff_valid <= select_read_valid;
       select_square_valid <= select_diff_valid;
-      select_offer <= select_square_valid && !select_image_3
-          && (select_square_re + select_square_im > threshold);
+      select_offer <= select_square_valid && !select_image_3 && (select_past_3 ?
+          (select_square_re + select_square_im > span_threshold) :
+          (select_square_re + select_square_im > threshold));
     end
   end
 
-  // Only a lag well above the tap threshold counts past the clean span, because
-  // noise lags that just pass it would raise the warning on a clean channel
+  // Past the clean span a lag must clear four times the threshold, to be kept or to raise
+  // the warning, because a long echo's previous body there passes the threshold now and then
   assign span_threshold = (threshold[31:30] != '0) ? 32'hffff_ffff : (threshold << 2);
+  assign select_past_3  = (PN_LEN_W + 1)'(select_index_3) > span_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_seen <= 1'b0;
     end else if (setup) begin
       span_seen <= 1'b0;
-    end else if (select_square_valid && ((PN_LEN_W + 1)'(select_index_3) > span_index)
+    end else if (select_square_valid && select_past_3
                  && (select_square_re + select_square_im > span_threshold)) begin
       span_seen <= 1'b1;
     end
