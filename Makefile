@@ -109,18 +109,47 @@ elab-%: FORCE
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- $* rtl/hfs_$*.f
 
+# Planted faults: each row of dv/mutants/mutants.tsv is applied to its own copy and run
+# against its test, and every fault must be killed, proved equivalent or waived with a reason.
+# Each row is a job of its own (mutant-<id>), and make mutant-<id> runs one row alone.
+ifndef MUTANT_IDS
+MUTANT_IDS := $(shell $(PYTHON) scripts/mutants.py ids)
+endif
+MUTANT_JOBS := $(addprefix mutant-,$(MUTANT_IDS))
+MUTANT_REPORT = $(PYTHON) scripts/mutants.py report --build $(abspath $(BUILD)) $(MUTANT_IDS)
+
 # Tests, in parallel; a listed known failure does not fail the run. The top-level models
-# start first, then the tests from the longest down, by the seconds of a whole run kept in
-# dv/bin/durations.txt (refresh it from $(BUILD)/results/times.txt). A test not listed
-# there starts ahead of the listed ones.
-TEST_LISTED := $(shell cut -d' ' -f1 dv/bin/durations.txt 2>/dev/null)
-TEST_ORDER = $(filter-out $(TEST_LISTED),$(TESTS)) $(filter $(TESTS),$(TEST_LISTED))
+# start first, then the jobs from the longest down, by the seconds of a whole run kept in
+# dv/bin/durations.txt (refresh it from $(BUILD)/results/times.txt; see dv/bin/schedule for
+# jobs not listed there). WITH_MUTANTS=1 runs the planted faults in the same job slots and
+# reports them after the tests, so neither waits for the other.
+WITH_MUTANTS ?= 0
+MUTANT_SECONDS := 150
+RUN_JOBS = $(TESTS) $(if $(filter 1,$(WITH_MUTANTS)),$(MUTANT_JOBS))
+TEST_ORDER = $(shell dv/bin/schedule dv/bin/durations.txt $(MUTANT_SECONDS) $(RUN_JOBS))
 
 test:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -k -j$(NPROC) top-models \
 	  $(addprefix $(BUILD)/results/,$(TEST_ORDER:=.res)) || true
-	@dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS)
+	@status=0; \
+	  dv/bin/summarize $(BUILD)/results dv/known_failures.txt $(TESTS) || status=1; \
+	  $(if $(filter 1,$(WITH_MUTANTS)),$(MUTANT_REPORT) || status=1;) \
+	  exit $$status
+
+$(BUILD)/results/mutant-%.res: FORCE | $(MODEL_TOOLS)
+	@$(PYTHON) scripts/mutants.py one --build $(abspath $(BUILD)) $*
+
+mutants:
+	@rm -f $(BUILD)/results/mutant-*
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(addprefix $(BUILD)/results/,$(MUTANT_JOBS:=.res)) || true
+	@$(MUTANT_REPORT)
+
+mutant-%: FORCE
+	@rm -f $(BUILD)/results/mutant-$*.res
+	@$(MAKE) --no-print-directory $(BUILD)/results/mutant-$*.res
+	@$(PYTHON) scripts/mutants.py report --build $(abspath $(BUILD)) $*
 
 # Coverage: every test on coverage models in $(BUILD)/coverage, then the merged table per
 # unit; coverage-report tabulates an earlier run again. Old runs are removed first, so a
@@ -132,11 +161,6 @@ coverage:
 
 coverage-report:
 	$(PYTHON) scripts/coverage.py $(BUILD)/coverage
-
-# Planted faults: each row of dv/mutants/mutants.tsv is applied to a copy and run
-# against its test; every fault must be killed or waived with a reason
-mutants:
-	$(PYTHON) scripts/mutants.py run --build $(abspath $(BUILD)) --jobs $(NPROC)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,10 +4,12 @@ import argparse
 import csv
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -138,7 +140,7 @@ def draw(count, seed):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# Planted faults: each row is applied to a copy of the tree and run "
-                     "against its test by scripts/mutants.py run\n")
+                     "against its test by make mutants\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -169,8 +171,14 @@ def run_one(row, build):
     tools = os.path.join(build, "model")
     if os.path.isdir(tools):
         shutil.copytree(tools, os.path.join(copy, "build", "model"))
+    # The copy's make runs on its own, outside the job slots of a make that started this one,
+    # and takes the run-time library objects of the main build
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment["HFS_RUNTIME_CACHE"] = os.path.join(build, "sim", "runtime")
     result = subprocess.run(["make", "--no-print-directory", "-C", copy, f"test-{row['test']}",
-                             "BUILD=build", "MODEL_JOBS=1"], capture_output=True, text=True)
+                             "BUILD=build", "MODEL_JOBS=1"], capture_output=True, text=True,
+                            env=environment)
     verdict_file = os.path.join(copy, "build", "results", row["test"] + ".res")
     verdict = open(verdict_file).read() if os.path.exists(verdict_file) else ""
     log = os.path.join(copy, "build", row["test"], "test.log")
@@ -255,37 +263,66 @@ def durations():
     return seconds
 
 
-def run(build, ids, jobs):
-    from concurrent.futures import ThreadPoolExecutor
+def order(rows):
+    """Rows with a proof to follow their test first, then from the longest test down."""
+    equivalent = listed("equivalent.txt")
+    seconds = durations()
+    return sorted(rows, key=lambda row: (row["id"] not in equivalent,
+                                         -seconds.get(row["test"], 0), row["id"]))
+
+
+def result_files(build, ident):
+    results = os.path.join(build, "results")
+    return (os.path.join(results, f"mutant-{ident}.res"),
+            os.path.join(results, f"mutant-{ident}.time"))
+
+
+def one(build, ident):
+    rows = {row["id"]: row for row in read_table()}
+    if ident not in rows:
+        print(f"{ident}: no such row in {os.path.relpath(TABLE, ROOT)}")
+        return 1
+    row = rows[ident]
+    start = time.time()
+    verdict = run_one(row, build)
+    proof = ""
+    if verdict == "survived" and ident in listed("equivalent.txt"):
+        proof = prove(row, build)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    verdict_file, time_file = result_files(build, ident)
+    os.makedirs(os.path.dirname(verdict_file), exist_ok=True)
+    with open(verdict_file, "w") as handle:
+        handle.write(f"{verdict}\t{proof}\n")
+    with open(time_file, "w") as handle:
+        handle.write(f"mutant-{ident} {int(time.time() - start)} "
+                     f"cpu={int(usage.ru_utime + usage.ru_stime)} start={int(start)} "
+                     f"end={int(time.time())}\n")
+    print(f"mutant {ident} {row['test']}: {verdict} {proof}".rstrip())
+    return 0
+
+
+def report(build, ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     waived = listed("waived.txt")
-    equivalent = listed("equivalent.txt")
     surviving = listed("surviving.txt")
     if len(waived) > 2:
         print("RESULT: FAIL more than two mutants waived")
         return 1
-
-    # A row listed as equivalent goes first, and its proof follows its test in the same
-    # worker. The rest start from the longest test down.
-    seconds = durations()
-    order = sorted(rows, key=lambda row: (row["id"] not in equivalent,
-                                          -seconds.get(row["test"], 0)))
-
-    def run_and_prove(row):
-        verdict = run_one(row, build)
-        if verdict == "survived" and row["id"] in equivalent:
-            return verdict, prove(row, build)
-        return verdict, None
-
-    with ThreadPoolExecutor(jobs) as pool:
-        outcomes = dict(zip([row["id"] for row in order], pool.map(run_and_prove, order)))
-    verdicts = [outcomes[row["id"]][0] for row in rows]
-    survivors = [row for row, v in zip(rows, verdicts) if v == "survived"]
-    proofs = {row["id"]: outcomes[row["id"]][1] for row in survivors
-              if outcomes[row["id"]][1] is not None}
+    verdicts = []
+    proofs = {}
+    for row in rows:
+        verdict_file, _ = result_files(build, row["id"])
+        if not os.path.exists(verdict_file):
+            verdicts.append("no result")
+            continue
+        verdict, _, proof = open(verdict_file).read().rstrip("\n").partition("\t")
+        verdicts.append(verdict)
+        if proof:
+            proofs[row["id"]] = proof
+    survivors = [row for row, verdict in zip(rows, verdicts) if verdict == "survived"]
     killed = 0
     bad = []
-    report = []
+    lines = []
     for row, verdict in zip(rows, verdicts):
         ident = row["id"]
         note = ""
@@ -293,19 +330,20 @@ def run(build, ids, jobs):
             killed += 1
         elif verdict in ("gone", "no-build"):
             note = "left out of the count"
-        elif ident in proofs and proofs[ident] == "proved equivalent":
+        elif verdict == "survived" and proofs.get(ident) == "proved equivalent":
             note = "proved equivalent"
-        elif ident in waived:
+        elif verdict == "survived" and ident in waived:
             note = "waived: " + " ".join(waived[ident])
-        elif ident in surviving:
+        elif verdict == "survived" and ident in surviving:
             note = "listed as surviving: " + " ".join(surviving[ident])
         else:
             note = proofs.get(ident, "not listed")
             bad.append(ident)
         print(f"{ident} {row['unit']:6} {row['test']:14} {verdict:9} {note}".rstrip())
-        report.append(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}")
+        lines.append(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{note}")
+    os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
     with open(os.path.join(build, "mutants", "results.tsv"), "w") as handle:
-        handle.write("\n".join(report) + "\n")
+        handle.write("\n".join(lines) + "\n")
     counted = [v for v in verdicts if v not in ("gone", "no-build")]
     print(f"{killed} of {len(counted)} mutants killed, {len(survivors)} survived")
     if bad:
@@ -321,15 +359,23 @@ def main():
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="hornfels-demod")
-    run_cmd = sub.add_parser("run")
-    run_cmd.add_argument("--build", default=os.path.join(ROOT, "build"))
-    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_cmd.add_argument("ids", nargs="*")
+    sub.add_parser("ids")
+    one_cmd = sub.add_parser("one")
+    one_cmd.add_argument("--build", default=os.path.join(ROOT, "build"))
+    one_cmd.add_argument("id")
+    report_cmd = sub.add_parser("report")
+    report_cmd.add_argument("--build", default=os.path.join(ROOT, "build"))
+    report_cmd.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.build, args.ids, args.jobs)
+    if args.command == "ids":
+        print(" ".join(row["id"] for row in order(read_table())))
+        return 0
+    if args.command == "one":
+        return one(args.build, args.id)
+    return report(args.build, args.ids)
 
 
 if __name__ == "__main__":
