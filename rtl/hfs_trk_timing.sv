@@ -153,8 +153,13 @@ module hfs_trk_timing
               ($signed(timing_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS)));
         end
 
+        // An unpaired report starts a new search, after a loss or a head-mode commit, so the
+        // next paired one aligns the phase again and leaves the integral alone
         ENG_TIMING: begin
           timing_num <= '0;
+          if (!peak_q.pair) begin
+            timing_wide_left <= WIDE_W'(WIDE_TIMING_REPORTS);
+          end
         end
 
         ENG_TIMING_PRODUCT: begin

@@ -336,10 +336,21 @@ of a path add large readings. Summing over the lags of the retained taps
 only would remove most of them.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
-step) taken while ``nco_hold`` is clear. A timing update counts only when its
-report carries neighbour powers (``early`` or ``late`` not 0), so a report
-whose error is forced to 0 does not use one up. An update that is skipped
-for its deadline does not count either.
+step) taken while ``nco_hold`` is clear. The timing count also restarts on
+every peak report without ``pair``. Such a report opens a new search, for
+example after a head-mode commit or a loss of lock, and no coarse
+measurement comes with it. The next paired report then aligns the phase
+again and leaves ``I`` alone, because the sampling clock has not changed.
+With the settled gains instead, a phase jump at the relock went partly into
+the integral and the loop swung for about six frames. In ``make
+test-top_mode_change`` the nine frames after the third commit lost 0.967 dB
+against the double model that way, and 0.123 dB with the restart. A locked
+head that follows a missed one is unpaired as well, so the loop aligns again
+on the next head and runs the two after it at full gain, which costs little
+at the noise of one head. A timing update counts only when its report
+carries neighbour powers (``early`` or ``late`` not 0), so a report whose
+error is forced to 0 does not use one up. An update that is skipped for its
+deadline does not count either.
 
 The first timing measurement, on the first paired search peak, only aligns
 the phase. It removes the measured offset, and when the peak lies between
