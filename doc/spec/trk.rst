@@ -71,10 +71,12 @@ The formats are those of the NCOs in ``hfs_rsmp``. The carrier word ``W``
 carrier NCO removes, one turn being 2^32, so 1 Hz is 284.05 LSB. The timing
 rate ``R`` (2 integer and 30 fractional bits) is the advance in input
 samples per 2-sps sample, and ``I`` is the integral of the timing loop in the
-same units, with ``R = tnco_nominal + I`` modulo 2^32. A phase step (31 bits,
-two's complement, 30 fractional bits of a 2-sps sample) moves the sampling
-instants later when positive. Angles are 16-bit two's complement in units of
-2^-16 cycle.
+same units, with ``R = tnco_nominal + I`` modulo 2^32. The port
+``tnco_nominal`` is registered before that add, because it arrives late in
+the cycle, so a new nominal rate is used from the next cycle on. A phase step
+(31 bits, two's complement, 30 fractional bits of a 2-sps sample) moves the
+sampling instants later when positive. Angles are 16-bit two's complement in
+units of 2^-16 cycle.
 
 After reset ``W = 0``, ``I = 0`` and no update is issued. While
 ``nco_hold`` is set, every measurement is ignored (a coarse measurement is
