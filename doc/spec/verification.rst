@@ -183,7 +183,13 @@ and waits for lock and three whole frames.
 
 ``top_bittrue`` runs like the smoke test, with every probe on, until seven
 frames are delivered, and then runs the unit checkers on the recorded files
-(see below). ``top_bittrue_echo`` runs the same checkers on the FH420 channel
+(see below). ``top_bittrue_skips`` runs the same checkers with every tracking
+update skipped: ``TRK_APPLY`` is 0 from the first commit, the stimulus has no
+offsets, the coarse stages are bypassed (their corrections would be skipped
+as well) and ``ACQ_ALIAS`` is 2, so every locked head's tracking report skips
+both updates while its alias report waits behind it in the tracking unit. The
+NCO and coarse connections then carry nothing, which ``hfs_check links`` takes
+for a missing probe, so that one checker is left out of this run. ``top_bittrue_echo`` runs the same checkers on the FH420 channel
 of ``top_echo_guard`` (a -6 dB echo at 300 symbols, past the clean span) with
 the long-echo scan on, until eight frames are delivered. There the true delays
 published by the scan reach the channel estimate and the PN removal, so the

@@ -7,14 +7,15 @@ CHAIN_UNITS := rsmp corr acq trk chest pnr fft eq
 # A checker that dies without a verdict still fails the test
 chain_check = { $(MODEL_OUT)/hfs_check $(1) $(2) || echo 'RESULT:' 'FAIL hfs_check $(1) exited non-zero'; }
 
-# Run on a build and check: build, run directory, generator flags, plusargs
+# Run on a build and check: build, run directory, generator flags, plusargs, and a fifth argument
+# that leaves the connection checker out
 chain_test = rm -rf $(addprefix $(2)/,$(CHAIN_DIRS)) && mkdir -p $(addprefix $(2)/,$(CHAIN_DIRS)) && \
   { $(call top_run_on,$(1),chain,$(2),$(3),$(4) +probe +chain) || \
     echo 'RESULT:' 'FAIL simulation exited non-zero'; }; \
   cd $(CURDIR) && $(foreach fe,$(CHAIN_FE_$(1)),$(call chain_check,top_fe,$(2)/$(fe)) &&) \
   $(foreach unit,$(CHAIN_UNITS),$(call chain_check,$(unit),$(2)/$(unit)) &&) \
   $(call chain_check,drift,$(2)/chest) && \
-  $(call chain_check,stream,$(2)) && $(call chain_check,links,$(2)) && \
+  $(call chain_check,stream,$(2)) && $(if $(5),,$(call chain_check,links,$(2)) &&) \
   { $(TOP_EVAL) stream $(2) || echo 'RESULT:' 'FAIL top_eval stream'; }
 
 CHAIN_STIMULUS := $(TOP_AWGN) --frames 16 --seed 22 --snr 25 --cfo 100000 --sco 50
@@ -25,11 +26,16 @@ $(eval $(call hfs_cmd_test,top_bittrue,$(call top_build_on,small_chain),\
 
 $(BUILD)/results/top_bittrue.res: $(MODEL_TOOLS)
 
-# The same with every tracking update skipped for a frame and a half after lock, while each
-# head's tracking and alias reports arrive back to back and the second one waits
+# Every tracking update skipped (apply offset 0) on a stimulus without offsets, with the coarse
+# stages bypassed since their corrections would be skipped too, and the alias check on, so each
+# locked head's tracking report skips its updates while its alias report waits behind it. The
+# NCO and coarse connections then carry nothing, which the connection checker takes for a
+# missing probe, so it is left out here and runs in top_bittrue.
 $(eval $(call hfs_cmd_test,top_bittrue_skips,$(call top_build_on,small_chain),\
-  $(call chain_test,small_chain,$(BUILD)/top_bittrue_skips,$(CHAIN_STIMULUS),\
-    +test=bittrue +seed=22 +frames=4 +max_frames=16 +skip_frames=1.5)))
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_skips,\
+    $(TOP_AWGN) --frames 16 --seed 22 --snr 25,\
+    +test=bittrue +seed=22 +frames=5 +max_frames=16 +trk_apply=0 +coarse_bypass +alias_first=2,\
+    no_links)))
 
 $(BUILD)/results/top_bittrue_skips.res: $(MODEL_TOOLS)
 

@@ -90,6 +90,9 @@ module tb_top;
   int              ki_shift;
   int              cir_margin;
   int              thr_factor;
+  int              trk_apply;
+  int              coarse_bypass;
+  int              alias_first;
 
   longint unsigned cycle;
   longint unsigned core_reset_cycle;
@@ -416,7 +419,8 @@ module tb_top;
     for (int k = 0; k < phase_count; k++)
       reg_write(HFS_PHASE_STAGE_OFFSET + 16'(4 * k), phase_state[k]);
     reg_write(HFS_ACQ_SETTLE_OFFSET, 2000);
-    reg_write(HFS_ACQ_COARSE_OFFSET, 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
+    reg_write(HFS_ACQ_COARSE_OFFSET,
+              32'(coarse_bypass) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
     reg_write(HFS_ACQ_WRAP_DIST_OFFSET, 2048);
     reg_write(HFS_ACQ_SEARCH_OFFSET, 32'(64) | 32'(3 << 8) | 32'(4 << 16) | 32'(1 << 24));
     reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(20) | 32'(60 << 16));
@@ -425,7 +429,8 @@ module tb_top;
     reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8) | 32'(scan_enable << 16));
     reg_write(HFS_TRK_CTRL_OFFSET,
               32'(trk_enable) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
-    reg_write(HFS_TRK_APPLY_OFFSET, 32);
+    reg_write(HFS_TRK_APPLY_OFFSET, trk_apply);
+    if (alias_first > 0) reg_write(HFS_ACQ_ALIAS_OFFSET, alias_first);
     reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(thr_factor << 8) | 32'(CFG.cir_taps << 16));
     reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
     reg_write(HFS_EQ_POWER_OFFSET, 42);
@@ -911,6 +916,9 @@ module tb_top;
     if (!$value$plusargs("ki_shift=%d", ki_shift)) ki_shift = 12;
     if (!$value$plusargs("margin=%d", cir_margin)) cir_margin = 20;
     if (!$value$plusargs("thr_factor=%d", thr_factor)) thr_factor = 128;
+    if (!$value$plusargs("trk_apply=%d", trk_apply)) trk_apply = 32;
+    if (!$value$plusargs("alias_first=%d", alias_first)) alias_first = 0;
+    coarse_bypass = $test$plusargs("coarse_bypass");
     for (int a = 0; a < A; a++) begin
       if (!$value$plusargs($sformatf("antenna%0d_db=%%f", a), antenna_db[a])) antenna_db[a] = 0.0;
       nominal_power_sum[a] = 0.0;
@@ -972,16 +980,6 @@ module tb_top;
 
     case (test_name)
       "smoke", "bittrue", "mer", "cfo": begin
-        // With +skip_frames the updates are skipped for a stretch of locked frames, so the
-        // checker sees skips of reports that waited behind another one
-        if ($value$plusargs("skip_frames=%f", stall_frames)) begin
-          wait_frames(2);
-          reg_write(HFS_TRK_APPLY_OFFSET, 0);
-          reg_write(HFS_COMMIT_OFFSET, 1);
-          serve(longint'(stall_frames * FRAME_CYCLES));
-          reg_write(HFS_TRK_APPLY_OFFSET, 32);
-          reg_write(HFS_COMMIT_OFFSET, 1);
-        end
         wait_frames(frames_wanted);
         score::check(lock_count > 0, "lock never reached");
         score::check(frames_delivered >= frames_wanted, $sformatf(
