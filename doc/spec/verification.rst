@@ -1111,16 +1111,23 @@ commit                        the acquisition state in which each commit request
 A refused transfer is classed by the rules of the interface document, with
 the access of every word taken from ``sw/regmap.yaml``. Every top-level run
 writes ``reset_values.txt`` with ``dv/top/reset_values.py`` (offset, reset
-value, whether the word has a writable field, whether it is frozen, name). A
-read is refused only off the map, and a write off the map, to a word without a
-writable field, or to a frozen word (``COMMIT`` counts as a commit while busy).
-A write into a hole between registers therefore counts as unmapped. A
+value, whether the word has a writable field, whether it is frozen, name) and
+``field_limits.txt`` with every field that has an upper bound (offset, mask,
+lowest bit, bound, name). A read is refused only off the map, and a write off
+the map, to a word without a writable field, with a field past its bound, or
+to a frozen word (``COMMIT`` counts as a commit while busy). A write into a
+hole between registers therefore counts as unmapped. A write that sets a
+field past its bound and is taken fails the run. A
 refused transfer that none of these rules allows fails the run, and so does a
 refusal when the map could not be read. ``top_registers`` writes into the
 first hole of the configuration range, reads it, writes and reads the
 unaligned address two bytes into ``EQ_CTRL``, and writes ``ID`` and the first
 other word without a writable field. Each must answer PSLVERR, the reads must
-return zero, and ``ID`` and ``EQ_CTRL`` must read as before.
+return zero, and ``ID`` and ``EQ_CTRL`` must read as before. It also writes
+every bounded field one past its bound, the other fields as they read, which
+must answer PSLVERR and leave the register as it was. The worst-case
+occupancy runs take their margin as the smaller of the one asked for and the
+bound of ``ACQ_PHASE.MARGIN`` (``+margin_largest``).
 
 ``make gate-<unit>`` replays the start of a unit test on the unit's netlist
 from ``make synth-<unit>`` in Icarus. The netlist starts from power-on with

@@ -76,11 +76,11 @@ $(eval $(call hfs_cmd_test,top_occupancy_fh945,$(call top_build_on,large_chain),
 $(BUILD)/results/top_occupancy_fh945.res: $(MODEL_TOOLS)
 
 # The same at the worst setting the registers take: an echo at G (945), the largest margin that
-# ACQ_PHASE.MARGIN holds (255, within the commit's pre_len + post_len = 434) and the threshold
-# factor at 0, so every head keeps all 64 taps. PN removal is held to its 33,000-cycle share per
-# job and every frame must find its store free. The scan reaches 2L - m - 1, so at that margin it
-# cannot publish the echo at G, and the second run takes the largest margin at which it can (76),
-# where PN removal reaches furthest.
+# ACQ_PHASE.MARGIN accepts (255, or its bound in the register description when it has one) and
+# the threshold factor at 0, so every head keeps all 64 taps. PN removal is held to its
+# 33,000-cycle share per job and every frame must find its store free. The scan reaches
+# 2L - m - 1, so above 76 it cannot publish the echo at G, and the second run takes 76 or the
+# bound where that is lower, the margin at which PN removal reaches furthest.
 OCCUPANCY_WORST_STIMULUS := --phases const --frames 25 --seed 263 --snr 25 \
   $(shell grep -v '^\#' dv/tests/cases/channel/echo_at_guard_945.txt)
 OCCUPANCY_WORST_PLUSARGS := +test=echo_guard +seed=263 +frames=8 +max_frames=25 +scan=1 \
@@ -88,11 +88,11 @@ OCCUPANCY_WORST_PLUSARGS := +test=echo_guard +seed=263 +frames=8 +max_frames=25 
 
 $(eval $(call hfs_cmd_test,top_occupancy_worst,$(call top_build_on,large_chain),\
   $(call top_run_on,large_chain,top_occupancy_worst,$(BUILD)/top_occupancy_worst,\
-    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=255)))
+    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=255 +margin_largest)))
 
 $(eval $(call hfs_cmd_test,top_occupancy_worst_scan,$(call top_build_on,large_chain),\
   $(call top_run_on,large_chain,top_occupancy_worst_scan,$(BUILD)/top_occupancy_worst_scan,\
-    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=76)))
+    $(OCCUPANCY_WORST_STIMULUS),$(OCCUPANCY_WORST_PLUSARGS) +margin=76 +margin_largest)))
 
 $(BUILD)/results/top_occupancy_worst.res $(BUILD)/results/top_occupancy_worst_scan.res: \
   $(MODEL_TOOLS)

@@ -104,7 +104,8 @@ $(eval $(call hfs_cmd_test,top_mode_change,$(TOP_BUILD),\
   $(HEADS_MODE_GEN) --out $(HEADS_MODE)/seg3 --lead 0 --head 420 \
     --phase-file $(HEADS_CASES)/phases_fh420_16.txt --frames 16 --seed 64 && \
   dv/bin/join_stimulus $(HEADS_MODE) seg0 seg1 seg2 seg3 && \
-  $(PYTHON) dv/top/reset_values.py sw/regmap.yaml $(HEADS_MODE)/reset_values.txt && \
+  $(PYTHON) dv/top/reset_values.py sw/regmap.yaml $(HEADS_MODE)/reset_values.txt \
+    $(HEADS_MODE)/field_limits.txt && \
   cd $(HEADS_MODE) && $(abspath $(TOP_SIM)) $(VL_SIM_RUN) +gen=gen +test=mode_change +seed=61 \
     +max_frames=68 +timing_bound=0.1 && \
   cd $(CURDIR) && $(TOP_EVAL) heads top_mode_change $(HEADS_MODE) seg0 seg1 seg2 seg3; \

@@ -682,6 +682,14 @@ module tb_top;
     reg_read(HFS_ID_OFFSET, value);
     score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h", value));
     cover_load_map();
+
+    // The largest margin the registers take, where a test asks for it
+    if ($test$plusargs(
+            "margin_largest"
+        ) && cir_margin > field_largest(
+            HFS_ACQ_PHASE_OFFSET, 16, 255
+        ))
+      cir_margin = field_largest(HFS_ACQ_PHASE_OFFSET, 16, 255);
     if (test_name == "reset_values") begin
       large_load_resets();
       large_check_resets("after power-on reset", 1'b0);

@@ -326,6 +326,20 @@ task automatic large_refused_by_map();
   score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h after a refused write", value));
   apb_access(1'b1, 16'(fixed), 32'hFFFF_FFFF, value, error);
   score::check(error, $sformatf("write to the read-only word 0x%04h was not refused", fixed));
+
+  // One past the bound of every bounded field, the other fields as they read
+  foreach (limit_offset[n]) begin
+    if (limit_max[n] >= limit_mask[n]) continue;
+    reg_read(16'(limit_offset[n]), saved);
+    value = (saved & ~(32'(limit_mask[n]) << limit_lsb[n])) |
+        (32'(limit_max[n] + 1) << limit_lsb[n]);
+    apb_access(1'b1, 16'(limit_offset[n]), value, value, error);
+    score::check(error, $sformatf("%s set to %0d past its bound %0d was not refused",
+                                  limit_name[n], limit_max[n] + 1, limit_max[n]));
+    reg_read(16'(limit_offset[n]), value);
+    score::check(value == saved, $sformatf("%s reads 0x%08h after a refused write, 0x%08h before",
+                                           limit_name[n], value, saved));
+  end
 endtask
 
 // Commits, refused writes, interrupts and counters under traffic

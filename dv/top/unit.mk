@@ -51,7 +51,8 @@ TOP_GEN_FLAGS := --bits 24 --rms 1048576 --lead 1000
 # map with the access of every word goes beside it.
 top_run_on = rm -rf $(3)/gen $(3)/eq $(3)/rsmp $(3)/fft $(3)/top_*.txt && mkdir -p $(3)/gen $(3)/eq $(3)/rsmp $(3)/fft && \
   $(MODEL_OUT)/hfs_gen --out $(3)/gen $(TOP_GEN_FLAGS) --antennas $(TOP_ANTENNAS_$(1)) $(4) >$(3)/gen.log 2>&1 && \
-  $(PYTHON) $(CURDIR)/dv/top/reset_values.py $(CURDIR)/sw/regmap.yaml $(3)/reset_values.txt && \
+  $(PYTHON) $(CURDIR)/dv/top/reset_values.py $(CURDIR)/sw/regmap.yaml $(3)/reset_values.txt \
+    $(3)/field_limits.txt && \
   cd $(3) && $(abspath $(TOP_SIM_$(1))) $(VL_SIM_RUN) +gen=gen $(5)
 top_run = $(call top_run_on,small,$(1),$(2),$(3),$(4))
 top_run_large = $(call top_run_on,large,$(1),$(2),$(3),$(4))
