@@ -304,8 +304,10 @@ int hfs_check_trk(const char *dir) {
     prev_pos = (uint32_t)v[5];
     have_prev = 1;
 
-    // Timing loop on the complex neighbours of the reference lag, from paired peaks only
-    if (cfg.timing_enable && timing_fresh && v[3]) {
+    // Timing loop on the complex neighbours of the reference lag. An unpaired report restarts
+    // the settling and is measured as the aligning one of the restarted count.
+    if (!v[3]) timing_wide = WIDE_TIMING_REPORTS;
+    if (cfg.timing_enable && timing_fresh) {
       int64_t num = 0;
       for (int k = 0; k < 4; k++) num += (value[k] >> 8) * ((late[k] >> 8) - (early[k] >> 8));
       int sh = bit_length((uint64_t)v[7]) - 16;
