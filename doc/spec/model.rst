@@ -356,8 +356,12 @@ lock file) restart the average, but keep their far slots, as in the
 channel-estimate section. ``top_eval lockframe RUN FILE`` writes that file
 from ``top_events.txt`` and the delivered frames. Every value is still
 computed from the samples, so a late or early delivery of the RTL does not
-move the model. The model removes the carrier exactly, so it needs no phase
-alignment of its far slots. The tracking level is the strongest lag near the
+move the model. Every head after the first turns the previous average and its
+kept far slots by the phase of its correlation with that average, as the
+channel-estimate section does. The model removes the carrier exactly, so the
+turn holds only the noise of that phase. That noise matters, because a far
+slot averaged over 16 heads collects a few degrees of it, so the model must
+turn its slots as the receiver does. The tracking level is the strongest lag near the
 main path of the same head rather than the running average of the acquisition
 unit, which makes no difference for a -6 dB echo against a ratio of 1/8.
 
@@ -461,9 +465,9 @@ double chain, clean pre-echo case                    model_chain           58.84
 double chain, AWGN at 25 dB SNR                      model_chain           24.75 dB
 double chain, three paths, antenna 0 alone (25 dB)   model_chain           21.68 dB
 double chain, same run, both antennas (25, 15 dB)    model_chain           22.79 dB
-clean echo at 300 (FH420), with and without the      model_chain           28.58 and
+clean echo at 300 (FH420), with and without the      model_chain           28.53 and
 long-echo path                                                             6.27 dB
-clean echo at 800 (FH945), with and without the      model_chain           28.08 and
+clean echo at 800 (FH945), with and without the      model_chain           30.10 and
 long-echo path                                                             6.49 dB
 head correlation loss at 10 kHz (formula 1.691 dB)   model_selftest        1.691 dB
 ==================================================== ===================== ==========

@@ -65,8 +65,8 @@ typedef struct {
 // G - m - 16 and sends the held noise variance of the last residual head that was not late.
 typedef struct {
   int sent[FAR_SLOTS], sent_count, span_echo, late;
-  const echo_t *echo;
-  int antenna;
+  echo_t *echo;
+  int antenna, aligned, kept[FAR_SLOTS];
   double *held;
   int *held_valid;
 } head_far_t;
@@ -161,6 +161,18 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cplx c = 0;
     for (int j = 0; j < len; j++) c += chips[q + j] * r[t0 + q + ((j + lag) % len + len) % len];
     x[i] = c / ((len + 1) * opt->head_amp);
+  }
+
+  // With the long-echo path an aligned head turns the previous average and the kept far slots
+  // by the phase of its correlation with that average, as the fixed-point unit does. The carrier
+  // is exact here, so this adds only the noise of that phase.
+  if (far && far->aligned) {
+    cplx z = 0;
+    for (int i = 0; i < len; i++) z += x[i] * conj(average[i]);
+    cplx w = cabs(z) > 0 ? z / cabs(z) : 1;
+    for (int i = 0; i < len; i++) average[i] *= w;
+    for (int j = 0; j < FAR_SLOTS; j++)
+      if (far->kept[j]) far->echo->slot[j].value[far->antenna] *= w;
   }
 
   double weight = ldexp(1.0, -opt->avg_shift);
@@ -258,11 +270,13 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, ec
   far->span_echo = echo->span_echo;
   far->echo = echo;
   far->late = 0;
+  far->aligned = aligned;
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     far->late |= echo->valid[j] && echo->delay[j] > late_from;
     int kept = aligned && echo->valid[j] && slot->valid && slot->measured &&
                slot->delay == echo->delay[j];
+    far->kept[j] = kept;
     far->sent[j] = kept && kept_count < opt->taps - 1;
     kept_count += kept;
     far->sent_count += far->sent[j];
