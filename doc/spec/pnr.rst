@@ -161,12 +161,24 @@ case (``make`` target)                           mode     cycles     budget
 (``test-pnr_fh945_guard``)
 64 taps, echo at 945, m = 40                     FH945    32,594     33,000
 (``test-pnr_fh945_guard_full``)
+64 taps, echo at 420, m = 63                     FH420    15,941     16,000
+(``test-pnr_fh420_margin63``)
+64 taps, echo at 945, m = 54                     FH945    32,978     33,000
+(``test-pnr_fh945_margin54``)
+64 taps, echo at 420, m = 165                    FH420    19,269     16,000
+(``test-pnr_fh420_worst``)
+64 taps, echo at 945, m = 76                     FH945    33,746     33,000
+(``test-pnr_fh945_worst``)
 ================================================ ======== ========== ================
 
-Each symbol of margin adds about 32 cycles to a job with a full tap list and
-an echo at G, because both passes grow by a quarter block. Such a job keeps
-within the 33,000-cycle budget for margins up to about 50, and the last case
-is the longest that the tests run.
+With a full tap list and an echo at G, each pass covers ``G + m`` rows (one
+more in the end pass) in blocks of 64 cycles, so every four symbols of margin
+add one block to each pass. The largest margins whose job fits the budget are
+63 at FH420 and 54 at FH945, and one more symbol adds a block and crosses it
+(16,005 and 33,042 cycles by the block count). The last two cases take the
+largest margin the register and the commit accept today: 165 at FH420, and 76
+at FH945, the largest margin at which the long-echo scan still publishes an
+echo at G. Both exceed the budget.
 
 Reset
 -----
