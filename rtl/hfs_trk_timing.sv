@@ -59,10 +59,7 @@ module hfs_trk_timing
   logic signed [      TNCO_W-1:0] integral_next;
   logic                           wide_report;
 
-  // Only paired reports are measured. A step from the first, unpaired search peak lands about a
-  // frame later, which can be between the two peaks of an identification pair, and the half
-  // symbol it moves can then pick the neighbouring table entry.
-  assign timing_run = cfg.timing_enable && timing_fresh && peak_q.pair;
+  assign timing_run = cfg.timing_enable && timing_fresh;
 
   // Error operands, both shifted so that the power fits 16 bits
   logic signed [TIMING_NUM_W-1:0] timing_num_short;
@@ -153,8 +150,8 @@ module hfs_trk_timing
               ($signed(timing_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS)));
         end
 
-        // An unpaired report starts a new search, after a loss or a head-mode commit, so the
-        // next paired one aligns the phase again and leaves the integral alone
+        // An unpaired report opens a new search, after a loss or a head-mode commit, so it aligns
+        // the phase again and leaves the integral alone
         ENG_TIMING: begin
           timing_num <= '0;
           if (!peak_q.pair) begin

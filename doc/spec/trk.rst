@@ -236,13 +236,7 @@ cannot serve as the error, because both grow as ``tau^2`` and the sign is
 lost. A confirmation report carries the values around the strongest lag of
 its window, so it is measured like a locked head.
 
-The loop measures a peak report only when ``timing_enable`` and ``pair``
-are set, the same pair condition as the fine offset. The first code-search
-peak is never paired, and an update from it would apply about a frame later,
-which can be between the two peaks that identify a rotating head. The half
-symbol it moves there enters the measured slip and can tip the lookup to
-the neighbouring table entry. A paired search peak ends its pair, so its
-update cannot land inside one. The loop is
+The loop, when ``timing_enable`` is set, is
 
 ::
 
@@ -339,34 +333,33 @@ only would remove most of them.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. The timing count also restarts on
-every peak report without ``pair``. Such a report opens a new search, for
-example after a head-mode commit or a loss of lock, and no coarse
-measurement comes with it. The next paired report then aligns the phase
-again and leaves ``I`` alone, because the sampling clock has not changed.
-With the settled gains instead, a phase jump at the relock went partly into
-the integral and the loop swung for about six frames. In ``make
-test-top_mode_change`` the nine frames after the third commit lost 0.967 dB
-against the double model that way, and 0.123 dB with the restart. A locked
-head that follows a missed one is unpaired as well, so the loop aligns again
-on the next head and runs the two after it at full gain, which costs little
-at the noise of one head. A timing update counts only when its report
+every peak report without ``pair``, and that report is then measured as the
+aligning one. Such a report opens a new search, for example after a
+head-mode commit or a loss of lock, and no coarse measurement comes with it.
+It aligns the phase again and leaves ``I`` alone, because the sampling clock
+has not changed. With the settled gains instead, a phase jump at the relock
+went partly into the integral and the loop swung for about six frames. In
+``make test-top_mode_change`` the nine frames after the third commit lost
+0.967 dB against the double model that way, and 0.113 dB with the restart. A
+locked head that follows a missed one is unpaired as well, so the loop
+aligns again on it and runs the two heads after it at full gain, which costs
+little at the noise of one head. A timing update counts only when its report
 carries neighbour powers (``early`` or ``late`` not 0), so a report whose
 error is forced to 0 does not use one up. An update that is skipped for its
 deadline does not count either.
 
-The first timing measurement, on the first paired search peak, only aligns
-the phase. It removes the measured offset, and when the peak lies between
-two samples the clipped error is half a symbol, so this step is the one-time
-half-symbol step of the architecture. It leaves ``I`` alone, because an
-initial offset is not a drift. What the second measurement sees is then the
-drift alone, for example 0.42 symbol per frame at 100 ppm, which ``kp = 0``
-removes at once and ``ki = 12`` takes about half into the integral. The
-confirmation head is measured like every other head and gives the second
-step before lock, and the first locked head the third. The error of one head
-at 20 dB is about 0.003 symbol rms, so full gain costs little noise. The
-carrier loop at ``ds = 0`` removes the whole measured offset, about 100 Hz
-after the D = 50 stage, and leaves the measurement noise of about 2 Hz rms
-at 20 dB, which ``dpll_shift`` then averages down.
+The first timing measurement only aligns the phase. It removes the measured
+offset, and when the peak lies between two samples the clipped error is half
+a symbol, so this step is the one-time half-symbol step of the architecture.
+It leaves ``I`` alone, because an initial offset is not a drift. What the
+second measurement sees is then the drift alone, for example 0.42 symbol per
+frame at 100 ppm, which ``kp = 0`` removes at once and ``ki = 12`` takes
+about half into the integral. The confirmation head is measured like every
+other head and gives the third step before lock. The error of one head at 20
+dB is about 0.003 symbol rms, so full gain costs little noise. The carrier
+loop at ``ds = 0`` removes the whole measured offset, about 100 Hz after the
+D = 50 stage, and leaves the measurement noise of about 2 Hz rms at 20 dB,
+which ``dpll_shift`` then averages down.
 
 A phase step moves the sampling instants, and the signal would turn by the
 removed frequency times the step (0.07 rad for half a symbol at 200 kHz),

@@ -120,7 +120,7 @@ module tb_ted;
         late
     ) == 11) begin
       peak                <= '0;
-      // The timing loop measures paired reports only
+      // Paired like a locked head, so that no report restarts the timing settling
       peak.pair           <= 1'b1;
       peak.last_idx       <= SYM_IDX_W'(reports * REPORT_SPACING + 100);
       peak.pos            <= SYM_IDX_W'(reports * REPORT_SPACING);
