@@ -219,6 +219,25 @@ module hfs_acq
   logic                           beat_path;
   logic                           beat_adapt;
 
+  // The beats are registered ahead of the metric, which squares them in its first stage.
+  // Straight from the port the squarer had only what the input delay leaves of the cycle.
+  logic                           corr_valid_q;
+  RSP_T                           corr_rsp_q;
+  hfs_acc_t    [         ANT-1:0] corr_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_q <= 1'b0;
+    end else begin
+      corr_valid_q <= corr_rsp_valid && !state_change && !echo_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    corr_rsp_q   <= corr_rsp;
+    corr_value_q <= corr_value;
+  end
+
   hfs_acq_metric #(
       .CFG  (CFG),
       .RSP_T(RSP_T)
@@ -232,9 +251,9 @@ module hfs_acq
       .path_ratio    (cfg.path_thr),
       .path_level    (path_level),
       .peak_level    (peak_level_valid ? peak_level : '0),
-      .in_valid      (corr_rsp_valid && !state_change && !echo_taken),
-      .in_rsp        (corr_rsp),
-      .in_value      (corr_value),
+      .in_valid      (corr_valid_q),
+      .in_rsp        (corr_rsp_q),
+      .in_value      (corr_value_q),
       .out_valid     (beat_valid),
       .out_rsp       (beat),
       .out_value     (beat_value),
