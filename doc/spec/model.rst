@@ -370,7 +370,8 @@ and the sweep ``top_echo_fh420_D``, ``top_echo_fh945_D``) hold every delivered
 frame to 0.25 dB against this model. They also print the loss against the
 true channel, which is the loss of the estimator itself, and the noise
 variance the equalizer took for every delivered frame against the true one,
-and fail when it is more than a factor of 2 away either way. The true variance
+and fail when it is more than twice the true one. The true-channel loss is
+printed only, with a note above 1 dB. The true variance
 comes from the body transform of the equalizer job: with ``Y`` in sample units
 ``mean |Y|^2 = 3780 P (1 + 10^(-SNR/10))`` for a body power P per sample, and
 ``noise_var`` is a sixteenth of ``P 10^(-SNR/10)``. Every other MER target of

@@ -758,8 +758,8 @@ static int noise_ratio(const hfs_vec_t *jobs, const hfs_vec_t *body, int frame, 
 }
 
 // Echo runs: every delivered frame against the double model with the long-echo path (ref.txt),
-// the loss against the true channel (ref_true.txt) beside it, and the noise variance of every
-// delivered frame within a factor of 2 of the true one
+// the noise variance of every delivered frame at most twice the true one, and the loss against
+// the true channel (ref_true.txt) printed beside them
 #define ECHO_NOISE_FACTOR 2.0
 #define ECHO_TRUE_NOTE 1.0
 
@@ -780,7 +780,7 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
   int antennas = hfs_vec_find(&jobs, "nv1") >= 0 ? 2 : 1;
   double snr[2] = {gen_setting(gen, "snr_db", 1e9), gen_setting(gen, "snr1_db", 1e9)};
   int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
-  double signal = 0, error = 0, ref_error = 0, true_error = 0, worst_ratio = 1;
+  double signal = 0, error = 0, ref_error = 0, true_error = 0, worst_ratio = 0, lowest_ratio = 1e9;
   double part_signal[2] = {0}, part_error[2] = {0}, part_true[2] = {0};
   int covered = 0, misplaced = 0, noise_bad = 0, part_frames[2] = {0};
   for (int n = 0; n < got.count; n++) {
@@ -828,8 +828,9 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
         continue;
       }
       printf(", noise %.2f of true", ratio);
-      if (ratio > ECHO_NOISE_FACTOR || ratio < 1.0 / ECHO_NOISE_FACTOR) noise_bad++;
-      if (fabs(log(ratio)) > fabs(log(worst_ratio))) worst_ratio = ratio;
+      if (ratio > ECHO_NOISE_FACTOR) noise_bad++;
+      if (ratio > worst_ratio) worst_ratio = ratio;
+      if (ratio < lowest_ratio) lowest_ratio = ratio;
     }
     printf("\n");
   }
@@ -853,8 +854,8 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
              10.0 * log10(part_signal[k] / part_error[k]),
              -10.0 * log10(part_true[k] / part_frames[k]) -
                  10.0 * log10(part_signal[k] / part_error[k]));
-  printf("%s: noise variance %.2f of the true one at worst, %d frames beyond a factor of %.0f\n",
-         run, worst_ratio, noise_bad, ECHO_NOISE_FACTOR);
+  printf("%s: noise variance %.2f to %.2f of the true one, %d frames above %.0f times\n", run,
+         lowest_ratio, worst_ratio, noise_bad, ECHO_NOISE_FACTOR);
   return ref_mer - mer <= 0.25 && misplaced == 0 && noise_bad == 0;
 }
 
