@@ -47,10 +47,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The macro placer packs RAM tiles with only their halos between them, so a
-# buffer that repair_design drops inside a tile array can be more than 27 um
-# from a free row. We let detailed placement search four times as far as its
-# default of 500 sites and 100 rows.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+# buffer that repair_design drops inside a tile array can lie farther from a
+# free row than the 27 um (500 sites, 100 rows) that detailed placement
+# searches by default. The limit here is in um and spans half of the widest
+# array in hfs_sched.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {110 110}
 
 # Top-level logic alone, with the units as black boxes (make synth-hfs_top)
 HFS_BLACKBOX_UNITS ?=

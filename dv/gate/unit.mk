@@ -72,6 +72,15 @@ $(eval $(call hfs_gate_test,trk,hfs_trk,large,$$(SYNC_SOURCES),+define+SYNC_TWO_
   --cfo 20000 --sco 50 --antennas 2),\
   tb_sync.u_trk,clk,rst_n,200000000,$(BUILD)/model/hfs_gen))
 
+# PN removal of FH420 heads with a pre-echo, the first 30,000 cycles
+$(eval $(call hfs_gate_test,pnr,hfs_pnr,large,$$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=8,,,\
+  tb_pnr.dut,clk,rst_n,60000000))
+
+# Register block, reader tables against consumers that hold their index, the first 20,000
+# cycles
+$(eval $(call hfs_gate_test,regs,hfs_regs,large,$$(REGS_SOURCES),,+test=table_enables,,\
+  hfs_regs_tb.dut,clk,rst_n,40000000))
+
 .PHONY: gate
 gate:
 	@status=0; \

@@ -36,6 +36,29 @@ foreach scene {WC BC} {
   report_power -scene $scene > $report_dir/power_$corner.rpt
 }
 
+# Hold at macro pins
+#
+# Before placement the tightest hold paths end on a macro pin, driven straight
+# from a port or a flop, so we report them apart from the general hold list.
+set macro_cells [get_cells -quiet -filter "ref_name =~ fake*" *]
+set macro_pins {}
+if {[llength $macro_cells] > 0} {
+  set macro_pins [get_pins -quiet -of_objects $macro_cells -filter "direction == input"]
+}
+puts $results "macro_input_pins [llength $macro_pins]"
+foreach scene {WC BC} {
+  set corner [string tolower $scene]
+  if {[llength $macro_pins] > 0} {
+    report_checks -path_delay min -scenes $scene -to $macro_pins -group_path_count 10 \
+      -endpoint_path_count 1 -sort_by_slack -fields {fanout capacitance slew} -digits 1 \
+      > $report_dir/hold_macro_$corner.rpt
+  } else {
+    set handle [open $report_dir/hold_macro_$corner.rpt w]
+    puts $handle "No macro input pins."
+    close $handle
+  }
+}
+
 # Signal nets with more than one pin and no routed wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

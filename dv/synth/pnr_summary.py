@@ -44,6 +44,22 @@ def read_check(folder, check):
     }
 
 
+def read_macro_hold(folder, corner):
+    """Worst hold slack at a macro input pin, with its start and end point."""
+    path = folder / f"hold_macro_{corner}.rpt"
+    if not path.is_file():
+        raise ValueError(f"{path} is missing")
+    text = path.read_text()
+    if text.startswith("No macro input pins."):
+        return "no macros"
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", text, re.MULTILINE)
+    start = re.search(r"^Startpoint: (\S+)", text, re.MULTILINE)
+    end = re.search(r"^Endpoint: (\S+)", text, re.MULTILINE)
+    if not slack or not start or not end:
+        raise ValueError(f"{path}: no hold path")
+    return f"{slack.group(1)} ps, {start.group(1)} -> {end.group(1)}"
+
+
 def read_metric(path, key):
     metrics = json.loads(path.read_text())
     if key not in metrics:
@@ -82,6 +98,8 @@ def unit_result(root, unit):
     fields["power_wc"] = read_power(root / unit / "power_wc.rpt")
     fields["power_bc"] = read_power(root / unit / "power_bc.rpt")
     fields["unconstrained"] = read_unconstrained(root / unit / "check_setup.rpt")
+    for corner in ("wc", "bc"):
+        fields[f"macro_hold_{corner}"] = read_macro_hold(root / unit, corner)
     return fields
 
 
@@ -89,6 +107,7 @@ def main():
     root = Path(sys.argv[1])
     units = sys.argv[2:]
     rows = []
+    macro_rows = []
     failures = []
     header = (
         f"{'unit':<14} {'setup_wc':>9} {'setup_bc':>9} {'hold_wc':>8} {'hold_bc':>8} "
@@ -117,6 +136,8 @@ def main():
             failures.append(f"{unit}: {fields['unrouted_nets']} nets not routed")
         if fields["unconstrained"] > 0:
             failures.append(f"{unit}: {fields['unconstrained']} unconstrained endpoints")
+        for corner in ("wc", "bc"):
+            macro_rows.append(f"{unit:<14} {corner.upper()}  {fields['macro_hold_' + corner]}")
         rows.append(
             f"{unit:<14} {fields['setup_wc_slack']:>9} {fields['setup_bc_slack']:>9} "
             f"{fields['hold_wc_slack']:>8} {fields['hold_bc_slack']:>8} {fields['drc']:>5} "
@@ -133,6 +154,9 @@ def main():
         header,
         "-" * len(header),
         *rows,
+        "",
+        "Worst hold at a macro input pin:",
+        *macro_rows,
         "",
     ]
     lines += ["Failures:", *failures, ""] if failures else ["Every unit met its checks.", ""]

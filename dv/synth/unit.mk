@@ -14,7 +14,7 @@ TOP_UNITS := hfs_fe hfs_rsmp hfs_corr hfs_acq hfs_trk hfs_chest hfs_pnr hfs_fft 
   hfs_regs
 unit_netlist = $(abspath $(SYNTH_DIR))/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-.PHONY: synth synth-summary $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth synth-summary $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS))
 
 # Units run one at a time to keep memory in bounds. A failed unit does not stop
 # the others, and the summary step decides the exit status.
@@ -43,7 +43,14 @@ synth-$(1):
 	  { echo "synth $(1): timing failed, see $(SYNTH_DIR)/$(1)/sta.log"; exit 1; }
 endef
 
-$(foreach unit,$(filter-out hfs_top,$(SYNTH_UNITS)),$(eval $(call hfs_synth_unit,$(unit))))
+# Sub-units of the units too large to lay out whole. Each is synthesized as its
+# own top with the build's configuration (make synth-hfs_corr_lanes), and a
+# parameter that the unit sets otherwise goes in VERILOG_TOP_PARAMS.
+SYNTH_PARTS ?= hfs_rsmp_mf hfs_corr_lanes hfs_chest_lane hfs_regs_commit hfs_regs_snap \
+  hfs_fft_kernel7 hfs_fft_kernel5 hfs_acq_echo hfs_acq_lock hfs_acq_peak
+SYNTH_TARGETS := $(sort $(filter-out hfs_top,$(SYNTH_UNITS)) $(SYNTH_PARTS))
+
+$(foreach unit,$(SYNTH_TARGETS),$(eval $(call hfs_synth_unit,$(unit))))
 
 # The top's own logic is synthesized with every unit as a black box, and
 # OpenSTA links it with the unit netlists already in $(SYNTH_DIR). A unit
@@ -72,7 +79,7 @@ synth-hfs_top:
 PNR_UNITS ?= hfs_fe hfs_pnr hfs_trk hfs_sched
 PNR_DIR := $(BUILD)/pnr$(if $(filter small,$(HFS_BUILD)),-small)
 
-.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(SYNTH_PARTS))
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -97,4 +104,4 @@ pnr-$(1):
 	  { echo "pnr $(1): timing failed, see $(PNR_DIR)/$(1)/pnr_sta.log"; exit 1; }
 endef
 
-$(foreach unit,$(PNR_UNITS),$(eval $(call hfs_pnr_unit,$(unit))))
+$(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_unit,$(unit))))
