@@ -46,11 +46,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The macro placer packs RAM tiles with only their halos between them, so a
-# buffer that repair_design drops inside a tile array can lie farther from a
-# free row than the 27 um (500 sites, 100 rows) that detailed placement
-# searches by default. The limit here is in um and spans half of the widest
-# array in hfs_sched.
+# The macro placer packs RAM tiles with only their halos between them, and
+# those channels hold no row. A buffer that repair_design drops inside a tile
+# array must reach the edge of the array, which in hfs_sched lay beyond the
+# 27 um (500 sites, 100 rows) that detailed placement searches by default. The
+# limit here is in um.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {110 110}
 
 # Top-level logic alone, with the units as black boxes (make synth-hfs_top)
