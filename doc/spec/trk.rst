@@ -326,10 +326,15 @@ not kept because it cost 3.9 dB in ``top_mer_sco100_t00``. With both on,
 ``top_cfo`` reads 1.906 Hz rms, as before. ``top_acq``, ``top_large_fade``
 and the rotating and echo tests were not run with both on.
 
-In seed 222 the word stays near 60 Hz for most of the run, because the
-drift phase sums ``z`` over every lag, so noise-only lags and the deep fades
-of a path add large readings. Summing over the lags of the retained taps
-only would remove most of them.
+In seed 222 the word stays near 60 Hz for most of the run. Summing ``z``
+over the retained taps only, instead of every lag, changed the five
+``top_fading`` figures with both on by less than 0.01 dB in an A/B run on
+one tree, so the noise-only lags are not what holds the word off. The word
+is already tens of hertz off when the loop narrows, because four drift
+updates at a gain of 1/2 leave about half of the 50 to 70 Hz rms that one
+reading carries at 100 Hz, and a fixed gain of 1/64 then needs about 64
+frames per e-fold. A gain that steps down gradually would average the wide
+readings instead of keeping the last one.
 
 Both counts restart on reset and on every coarse measurement (also a wrap
 step) taken while ``nco_hold`` is clear. The timing count also restarts on
