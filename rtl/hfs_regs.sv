@@ -129,6 +129,10 @@ module hfs_regs
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h4846_5344;
   localparam logic [APB_DW-1:0] VERSION_VALUE = 32'h0001_0000;
 
+  // Largest margin at which PN removal of a full tap list with an echo at G
+  // stays inside its share of the frame
+  localparam logic [MARGIN_W-1:0] MARGIN_MAX = MARGIN_W'(54);
+
   localparam int unsigned IRQ_BITS = 16;
   localparam int unsigned COUNTERS = 11;
   localparam int unsigned LOG_DEPTH = 8;
@@ -690,17 +694,21 @@ module hfs_regs
     end
   end
 
-  // Unmapped, read-only and frozen writes are refused with PSLVERR
-  assign error          = !mapped || (pwrite && (!writable || (frozen && commit_busy)));
-  assign write_ok       = access && pwrite && !error;
-  assign read_ok        = access && !pwrite && !error;
-  assign merged         = (rd_word & ~strobe_mask) | (pwdata & strobe_mask);
+  // Unmapped, read-only and frozen writes are refused with PSLVERR, and so is a
+  // margin past its bound
+  logic range_error;
 
+  assign range_error = (paddr == ADDR_ACQ_PHASE) && (merged[23:16] > MARGIN_MAX);
+  assign error = !mapped || (pwrite && (!writable || (frozen && commit_busy) || range_error));
+
+  assign write_ok = access && pwrite && !error;
+  assign read_ok = access && !pwrite && !error;
+  assign merged = (rd_word & ~strobe_mask) | (pwdata & strobe_mask);
   assign commit_request = write_ok && (paddr == ADDR_COMMIT) && pstrb[0] && pwdata[0];
-  assign snap_request   = write_ok && (paddr == ADDR_SNAP_CTRL) && pstrb[0] && pwdata[0];
-  assign stage_we       = write_ok && is_stage;
-  assign stage_wdata    = merged[PN_MAX_DEG-1:0];
-  assign log_pop        = read_ok && (paddr == ADDR_MOVE_LOG) && (log_level_q != '0);
+  assign snap_request = write_ok && (paddr == ADDR_SNAP_CTRL) && pstrb[0] && pwdata[0];
+  assign stage_we = write_ok && is_stage;
+  assign stage_wdata = merged[PN_MAX_DEG-1:0];
+  assign log_pop = read_ok && (paddr == ADDR_MOVE_LOG) && (log_level_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -914,6 +922,10 @@ module hfs_regs
   a_frozen_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) commit_busy |=> $stable(shadow_q))
   else $error("shadow set changed while a commit is busy");
+
+  a_margin_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_q.acq.margin <= MARGIN_MAX)
+  else $error("shadow margin past its bound");
 `endif
 
 endmodule

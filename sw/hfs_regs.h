@@ -262,6 +262,7 @@
 #define HFS_ACQ_PHASE_COUNT_MASK 0x000001FFu
 #define HFS_ACQ_PHASE_MARGIN_SHIFT 16u
 #define HFS_ACQ_PHASE_MARGIN_MASK 0x00FF0000u
+#define HFS_ACQ_PHASE_MARGIN_MAX 54u
 
 /* AGC settle time in symbols before the coarse stages start. */
 #define HFS_ACQ_SETTLE_OFFSET 0x024Cu

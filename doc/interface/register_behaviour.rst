@@ -62,7 +62,10 @@ zero read data:
   aligned,
 * a write to a register that has no writable field,
 * a write to a frozen register (the configuration registers, the staging bank
-  and ``COMMIT``) while ``COMMIT_STATUS.BUSY`` is set.
+  and ``COMMIT``) while ``COMMIT_STATUS.BUSY`` is set,
+* a write that would set a bounded field above its bound (``ACQ_PHASE.MARGIN``
+  above 54), with the bytes that the write does not strobe taken from the
+  register.
 
 Bits of a register that belong to no field read as zero and ignore writes.
 While ``rst_n`` is low PREADY stays low, so no transfer completes in reset. A

@@ -81,10 +81,34 @@ ERR_ENTRY    pn_base or a candidate entry k < phase_count is 0, or is 256 or mor
 ============ ====================================================================
 
 The margin rule keeps the circular-correlation window of L symbols, which ends
-``margin`` symbols before the body, inside the head. ``ACQ_PHASE.MARGIN`` is
-an 8-bit field (``MARGIN_W``), so the margin is at most 255 in every mode,
-although pre_len + post_len reaches 434 at FH945. ERR_COUNT and ERR_ENTRY
+``margin`` symbols before the body, inside the head. ERR_COUNT and ERR_ENTRY
 are evaluated only when ERR_LENGTH is clear (ERR_ENTRY needs the degree).
+
+Margin bound
+------------
+
+A write of ``ACQ_PHASE`` whose ``MARGIN`` field would exceed 54 answers
+PSLVERR and changes nothing, so the shadow set never holds a larger margin and
+the margin rule of the static checks applies below the bound. The bound comes
+from the PN-removal share of the frame. With 64 nonzero taps in both heads and
+an echo at G, the longest PN-removal job must stay within 33,000 cycles at
+FH945 and 16,000 at FH420, and its length grows with the margin because the
+rows of the frame store do.
+
+====== ======= ======================= ==================================================
+mode   margin  longest job (cycles)    measured by
+====== ======= ======================= ==================================================
+FH945  54      32,978                  ``make test-pnr_fh945_margin54``
+FH945  55      33,042                  the same testbench with ``-GMARGIN=55``
+FH420  63      15,941                  ``make test-pnr_fh420_margin63``
+FH420  64      16,005                  the same testbench with ``-GMARGIN=64``
+====== ======= ======================= ==================================================
+
+One bound serves every mode, so FH420 gives up the margins from 55 to 63
+that its own share would allow. The field is 8 bits wide (``MARGIN_W``), and
+pre_len + post_len reaches 434 at FH945, so neither limit binds before this
+one. ``regs_map`` writes the bound and one more, and checks every walking one
+of the field against it.
 
 Generator walk
 --------------

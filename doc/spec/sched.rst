@@ -117,8 +117,8 @@ of delays up to G into head k+1, which PN removal folds back as far as the
 taps of the frame reach. For FH420 with m = 20 this is 4,220 rows, and
 for FH945 with m = 20 it is 4,745. ``STORE_ROWS`` is 5,159, the body plus the
 longest head (945) and that head's pre_len + post_len (434), which the margin
-rule of a commit allows. The 8-bit margin field stops at 255, so the clip
-never takes a row of a legal frame. The margin must be less than G, so that
+rule of a commit allows. The register block bounds the margin at 54, so the
+clip never takes a row of a legal frame. The margin must be less than G, so that
 the first row comes after the event. Frame k is written into store ``k mod 2``
 of every antenna, where k is the event's ``frame`` field. The last rows of
 frame k and the first rows of frame k+1 come from the same symbols, which are

@@ -395,6 +395,59 @@ module hfs_regs_tb
     $fclose(fd);
   endtask
 
+  // Bounded fields (written by sw/gen_regs.py --limits)
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    int          lsb;
+    int          max;
+  } limit_row_t;
+
+  limit_row_t limits[$];
+
+  task automatic load_limits();
+    int         fd;
+    int         n;
+    limit_row_t row;
+    string      name;
+    string      header;
+
+    fd = $fopen("limits.txt", "r");
+    if (fd == 0) begin
+      $display("RESULT: FAIL cannot open limits.txt");
+      $finish;
+    end
+    void'($fgets(header, fd));
+    while (!$feof(
+        fd
+    )) begin
+      n = $fscanf(fd, "%h %h %d %d %s\n", row.addr, row.mask, row.lsb, row.max, name);
+      if (n == 5) limits.push_back(row);
+    end
+    $fclose(fd);
+  endtask
+
+  // A write value is legal when every bounded field of its register stays at its bound
+  function automatic bit write_legal(input logic [15:0] addr, input logic [31:0] value);
+    foreach (limits[i]) begin
+      if (limits[i].addr == addr && ((value & limits[i].mask) >> limits[i].lsb) > limits[i].max)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // All ones with every bounded field at its bound
+  function automatic logic [31:0] legal_ones(input logic [15:0] addr);
+    logic [31:0] value;
+    value = 32'hFFFF_FFFF;
+    foreach (limits[i]) begin
+      if (limits[i].addr == addr) begin
+        value = (value & ~limits[i].mask) | ((32'(limits[i].max) << limits[i].lsb) & limits[i].mask);
+      end
+    end
+    return value;
+  endfunction
+
   function automatic bit is_mapped(input logic [15:0] addr);
     foreach (rows[i]) if (rows[i].addr == addr) return 1'b1;
     return 1'b0;
@@ -404,6 +457,7 @@ module hfs_regs_tb
     logic [31:0] prior;
     logic [31:0] data;
     logic        err;
+    logic        refused;
     int          held;
     int          plan;
     int          unmapped;
@@ -411,6 +465,7 @@ module hfs_regs_tb
     logic [15:0] odd_addr [6 ] = '{16'h0001, 16'h0102, 16'h1003, 16'h2000, 16'h8000, 16'hFFFC};
 
     load_table();
+    load_limits();
     check(rows.size() > 300, $sformatf("register table holds %0d rows", rows.size()));
     plan  = 1;
 
@@ -462,23 +517,39 @@ module hfs_regs_tb
         check(data == (prior & ~rows[i].w1c), $sformatf("%s cleared by W1C", rows[i].name));
         plan += 2;
       end else begin
-        apb(1'b1, rows[i].addr, 32'hFFFF_FFFF, 4'hF, data, err);
+        logic [31:0] ones;
+        ones = legal_ones(rows[i].addr);
+        apb(1'b1, rows[i].addr, ones, 4'hF, data, err);
         check(!err, $sformatf("%s write accepted", rows[i].name));
         apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
-        check((data & rows[i].rw) == rows[i].rw, $sformatf("%s ones 0x%08h", rows[i].name, data));
+        check((data & rows[i].rw) == (ones & rows[i].rw), $sformatf(
+              "%s ones 0x%08h", rows[i].name, data));
         wr(rows[i].addr, 32'h0);
         apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
         check((data & rows[i].rw) == 0, $sformatf("%s zeros 0x%08h", rows[i].name, data));
-        apb(1'b1, rows[i].addr, 32'hFFFF_FFFF, 4'b0101, data, err);
+        apb(1'b1, rows[i].addr, ones, 4'b0101, data, err);
         apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
-        check((data & rows[i].rw) == (rows[i].rw & 32'h00FF_00FF), $sformatf(
+        check((data & rows[i].rw) == (ones & rows[i].rw & 32'h00FF_00FF), $sformatf(
               "%s PSTRB 0101 0x%08h", rows[i].name, data));
+
+        // A walking one past a field's bound is refused and changes nothing
         for (int b = 0; b < 32; b++) begin
           if (!rows[i].rw[b]) continue;
-          wr(rows[i].addr, 32'h1 << b);
+          apb(1'b0, rows[i].addr, '0, 4'h0, prior, err);
+          apb(1'b1, rows[i].addr, 32'h1 << b, 4'hF, data, refused);
           apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
-          check((data & rows[i].rw) == (32'h1 << b), $sformatf(
-                "%s walking one at bit %0d: 0x%08h", rows[i].name, b, data));
+          if (write_legal(rows[i].addr, 32'h1 << b)) begin
+            check(!refused && (data & rows[i].rw) == (32'h1 << b), $sformatf(
+                  "%s walking one at bit %0d: 0x%08h", rows[i].name, b, data));
+          end else begin
+            check(refused && data == prior, $sformatf(
+                  "%s walking one at bit %0d past its bound: err %0d, 0x%08h",
+                  rows[i].name,
+                  b,
+                  refused,
+                  data
+                  ));
+          end
         end
         wr(rows[i].addr, rows[i].reset);
         apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
@@ -487,6 +558,25 @@ module hfs_regs_tb
         plan += 5 + $countones(rows[i].rw);
       end
     end
+
+    // Every bound: the largest value is taken, one more is refused
+    foreach (limits[i]) begin
+      logic [31:0] at_max;
+      logic [31:0] past_max;
+      at_max   = (32'(limits[i].max) << limits[i].lsb) & limits[i].mask;
+      past_max = (32'(limits[i].max + 1) << limits[i].lsb) & limits[i].mask;
+      apb(1'b1, limits[i].addr, at_max, 4'hF, data, err);
+      apb(1'b0, limits[i].addr, '0, 4'h0, prior, err);
+      check((prior & limits[i].mask) == at_max, $sformatf(
+            "bound of 0x%04h taken: 0x%08h", limits[i].addr, prior));
+      apb(1'b1, limits[i].addr, past_max, 4'hF, data, err);
+      check(err, $sformatf("one past the bound of 0x%04h answers PSLVERR", limits[i].addr));
+      apb(1'b0, limits[i].addr, '0, 4'h0, data, err);
+      check(data == prior, $sformatf("0x%04h unchanged by a write past its bound", limits[i].addr));
+      wr(limits[i].addr, 32'h0);
+    end
+    check(limits.size() > 0, $sformatf("%0d bounded fields", limits.size()));
+    plan += 3 * limits.size() + 1;
 
     // Unmapped and misaligned addresses
     unmapped = 0;
@@ -1201,7 +1291,9 @@ module hfs_regs_tb
     cases.push_back(c);
     c        = make_case(8, 9'h01D, 9'h001, 1);
     c.shifts = '{0};
-    c.margin = 166;
+    c.pre    = 20;
+    c.post   = 20;
+    c.margin = 41;
     cases.push_back(c);
     c          = make_case(7, 9'h01D, 9'h001, 1);
     c.by_shift = 1'b0;

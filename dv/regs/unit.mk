@@ -2,10 +2,11 @@
 REGS_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv rtl/hfs_regs_commit.sv \
   rtl/hfs_regs_snap.sv rtl/hfs_regs.sv dv/regs/hfs_regs_tb.sv
 REGS_TABLE = mkdir -p $(BUILD)/$(1) && $(PYTHON) sw/gen_regs.py --table $(BUILD)/$(1)/regmap.txt && \
-  $(PYTHON) sw/gen_regs.py --cfg-table $(BUILD)/$(1)/cfgmap.txt
+  $(PYTHON) sw/gen_regs.py --cfg-table $(BUILD)/$(1)/cfgmap.txt && \
+  $(PYTHON) sw/gen_regs.py --limits $(BUILD)/$(1)/limits.txt
 
-# Reset value and access type of every register from the description, unmapped addresses,
-# PSLVERR while frozen, PREADY in reset and the first access after a mid-commit reset
+# Reset value and access type of every register from the description, field bounds, unmapped
+# addresses, PSLVERR while frozen, PREADY in reset and the first access after a mid-commit reset
 $(eval $(call hfs_sim_test,regs_map,hfs_regs_tb,$(REGS_SOURCES),,+test=map,\
   $(call REGS_TABLE,regs_map)))
 
