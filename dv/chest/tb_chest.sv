@@ -146,6 +146,7 @@ module tb_chest;
   real tap_re       [ANTENNAS] [$];
   real tap_im       [ANTENNAS] [$];
   int  noise_seen   [ANTENNAS];
+  int  noise_held   [ANTENNAS];
   int  bad_position;
   int  bad_order;
   int  last_antenna;
@@ -636,6 +637,29 @@ module tb_chest;
       send_measure(TRUE_DELAY + 3, 0.25, rotation, 1'b1, 1'b1);
     end
 
+    // A published delay past G - m - 16 holds the variance of the last residual head
+    for (int a = 0; a < ANTENNAS; a++) noise_held[a] = noise_seen[a];
+    cfg.taps           = '0;
+    far_paths.valid[2] = 1'b1;
+    far_paths.delay[2] = LAG_W'(G - MARGIN - 10);
+    for (int k = 0; k < 2; k++) begin
+      seq = PASSES + 9 + k;
+      rotation += 0.3;
+      for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+      last_antenna = 0;
+      send_event(PASSES + 11 + k, HFS_MOVE_NONE, 1'b0);
+      send_pass(PASSES + 11 + k, shift, rotation, 1'b1, 0, 1'b0);
+      wait_output();
+      for (int a = 0; a < ANTENNAS; a++) begin
+        check(noise_seen[a] == noise_held[a],
+              "a late echo holds the variance of the last residual head");
+        tap_pos[a].delete();
+        tap_re[a].delete();
+        tap_im[a].delete();
+      end
+      send_measure(TRUE_DELAY - shift, TRUE_GAIN, rotation, 1'b1, 1'b1);
+    end
+
     check(bad_position == 0, "every tap position inside the lag range");
     check(bad_order == 0, "taps numbered in order, cir_done after them, at most N taps");
     $fclose(fd_pass);
@@ -643,7 +667,7 @@ module tb_chest;
     $fclose(fd_out);
     $fclose(fd_far);
     $fclose(fd_chips);
-    if (failures == 0 && checks == PASSES * (1 + ANTENNAS) + ANTENNAS * 16 + 15) begin
+    if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);
