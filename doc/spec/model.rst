@@ -361,9 +361,10 @@ kept far slots by the phase of its correlation with that average, as the
 channel-estimate section does. The model removes the carrier exactly, so the
 turn holds only the noise of that phase. That noise matters, because a far
 slot averaged over 16 heads collects a few degrees of it, so the model must
-turn its slots as the receiver does. The tracking level is the strongest lag near the
-main path of the same head rather than the running average of the acquisition
-unit, which makes no difference for a -6 dB echo against a ratio of 1/8.
+turn its slots as the receiver does. The level of the path test is the
+strongest lag near the main path of the same head rather than the running
+average of the acquisition unit. A -6 dB echo passes the ratio of 1/8 by 3 dB
+with either level.
 
 The echo tests of the top level (``top_echo_guard``, ``top_echo_guard_long``
 and the sweep ``top_echo_fh420_D``, ``top_echo_fh945_D``) hold every delivered
@@ -371,8 +372,8 @@ frame to 0.25 dB against this model. They also print the loss against the
 true channel, which is the loss of the estimator itself, and the noise
 variance the equalizer took for every delivered frame against the true one,
 and fail when it is more than twice the true one. The true-channel loss is
-printed only, with a note above 1 dB. The true variance
-comes from the body transform of the equalizer job: with ``Y`` in sample units
+printed only, with a note above 1 dB. The true variance comes from the body
+transform of the equalizer job: with ``Y`` in sample units
 ``mean |Y|^2 = 3780 P (1 + 10^(-SNR/10))`` for a body power P per sample, and
 ``noise_var`` is a sixteenth of ``P 10^(-SNR/10)``. Every other MER target of
 the top level uses the estimated chain without the long-echo path.
