@@ -175,10 +175,12 @@ With a full tap list and an echo at G, each pass covers ``G + m`` rows (one
 more in the end pass) in blocks of 64 cycles, so every four symbols of margin
 add one block to each pass. The largest margins whose job fits the budget are
 63 at FH420 and 54 at FH945, and one more symbol adds a block and crosses it
-(16,005 and 33,042 cycles by the block count). The last two cases take the
-largest margin the register and the commit accept today: 165 at FH420, and 76
-at FH945, the largest margin at which the long-echo scan still publishes an
-echo at G. Both exceed the budget.
+(16,005 and 33,042 cycles by the block count), so the register block
+accepts margins up to 54 (see the margin bound in the register block
+specification). The last two cases keep the settings that were accepted
+before that bound, 165 at FH420 and 76 at FH945 (the largest margin at which
+the long-echo scan still publishes an echo at G). Both exceed the budget, and
+they stay in the tests to show it.
 
 Reset
 -----

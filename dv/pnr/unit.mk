@@ -20,7 +20,7 @@ $(eval $(call hfs_sim_test,pnr_fh945_guard_full,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.
   -GTAPS=64 -GDEGREE=9 -GFULL=1 -GFAR_DELAY=945 -GMARGIN=40,,,\
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_guard_full,$(BUILD)/model/hfs_check))
 
-# Every tap nonzero and an echo at G, at the largest margin the register and the commit accept
+# Every tap nonzero and an echo at G, at the margins accepted before the margin bound of 54
 # (165 at FH420, and at FH945 76, the largest at which the long-echo scan still publishes the
 # echo), and at the largest margin whose job still fits the share of each mode
 $(eval $(call hfs_sim_test,pnr_fh420_worst,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,\
