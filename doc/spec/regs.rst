@@ -267,7 +267,8 @@ cycle that applies it, lengthens BUSY by one cycle. The BUSY times given above
 hold when software does not read the table pages during the commit. The
 ``regs_table_reads`` test commits a four-entry table at degree 8 and reads
 the active page 20 times in the walk, which leaves BUSY at 521 cycles, and
-10 times in ENTRIES, which makes it 531.
+10 times in ENTRIES, which makes it 531. It then commits a 64-entry table and
+reads the active page 10 times in RUNS, which makes BUSY 591 instead of 581.
 
 Reset
 -----

@@ -1509,8 +1509,10 @@ module hfs_regs_tb
     int          base;
     int          shifts_a[] = '{0, 17, 100, 200};
     int          shifts_b[] = '{5, 60, 61, 250};
+    int          shifts_c[];
     logic [ 8:0] table_a [];
     logic [ 8:0] table_b [];
+    logic [ 8:0] table_c [];
 
     base = 255 + 4 + 262;
     shifted_table(shifts_a, table_a);
@@ -1555,7 +1557,30 @@ module hfs_regs_tb
     check_tables(table_a, shifts_a, "reads in ENTRIES");
     check_slip(shifts_a, "reads in ENTRIES");
 
-    expected = 35;
+    // Reads in RUNS, on a 64-entry table so that RUNS outlasts them
+    shifts_c = new[64];
+    foreach (shifts_c[k]) shifts_c[k] = 3 * k;
+    shifted_table(shifts_c, table_c);
+    wr(R_ACQ_PHASE, 32'(64) | (32'(20) << 16));
+    stage_table(table_c, 64);
+    busy_seen = 1'b0;
+    wr(R_COMMIT, 32'h1);
+    do @(negedge clk); while (dut.u_commit.state_q != 3'd6);
+    wrong = 0;
+    for (int i = 0; i < 10; i++) begin
+      rd(R_ACTIVE + 16'(4 * i), data);
+      if (data != 32'(table_c[i])) wrong++;
+    end
+    check(dut.u_commit.state_q == 3'd6, "the ten reads ended inside RUNS");
+    while (dut.commit_busy) @(negedge clk);
+    cycles = busy_cycles;
+    check(wrong == 0, $sformatf("%0d of 10 active reads in RUNS differ", wrong));
+    check(cycles == 255 + 64 + 262 + 10, $sformatf(
+          "commit with 10 reads in RUNS busy %0d cycles, expected %0d", cycles, 255 + 64 + 262 + 10
+          ));
+    check_tables(table_c, shifts_c, "reads in RUNS");
+
+    expected = 35 + 3 + 2 * 64;
   endtask
 
   // Reader-table enables against a consumer model. Each consumer presents an

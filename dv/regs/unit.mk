@@ -31,7 +31,8 @@ $(eval $(call hfs_sim_test,regs_reset,hfs_regs_tb,$(REGS_SOURCES),,+test=reset,\
   $(call REGS_TABLE,regs_reset)))
 
 # APB reads of the active page during a mode commit: none lengthen the walk, ten in ENTRIES
-# lengthen BUSY by ten cycles, and the tables and slip map still come out right
+# and ten in RUNS each lengthen BUSY by ten cycles, and the tables and slip map still come out
+# right
 $(eval $(call hfs_sim_test,regs_table_reads,hfs_regs_tb,$(REGS_SOURCES),,+test=table_reads))
 
 # Reader tables against consumers that hold an index and take an answer only on request:
