@@ -494,4 +494,5 @@ consecutive cycles, of which the third must be lost. The testbench records
 every measurement that was not lost and fails unless exactly one
 ``report_lost`` pulse and two coarse answers were seen. The checker then
 replays the records as above. The last three heads are followed by drift
-reports, which take the carrier loop over from the peak pairs.
+reports, which take the carrier loop over from the peak pairs, and the last
+head reads zero on-time power, so its timing error is forced to 0.

@@ -400,9 +400,13 @@ module tb_trk;
           lost_expected = 1;
         end
 
-        // Locked heads with their frame-to-frame phase, which takes over the carrier loop
+        // Locked heads with their frame-to-frame phase, which takes over the carrier loop. The
+        // last one reads no on-time power, so its timing error is forced to 0.
         default: begin
-          offer_peak(head_report(frame, 1'b1, tau, carrier));
+          hfs_peak_t report;
+          report = head_report(frame, 1'b1, tau, carrier);
+          if (frame == FRAMES - 1) report.on_time = '0;
+          offer_peak(report);
         end
       endcase
       settle_offers();
