@@ -405,11 +405,12 @@ target                       stimulus                                     pass f
                              both antennas, 64 taps, long-echo scan on,   most 213,333 cycles in each
                              busy probes on (``+occupancy``)              of 8 locked frame windows
 ``top_occupancy_worst``      seed 263, FH945, 25 dB, -6 dB echo at 945    as above, every frame finds
-                             (G), margin 255, threshold factor 0, so      its store free, every PN
-                             every head keeps 64 taps, both antennas,     removal job within 33,000
-                             long-echo scan on                            cycles, every channel
-                                                                          estimate with 64 taps
+                             (G), the largest margin the registers        its store free, every PN
+                             take, threshold factor 0, so every head      removal job within 33,000
+                             keeps 64 taps, both antennas, long-echo      cycles, every channel
+                             scan on                                      estimate with 64 taps
 ``top_occupancy_worst_scan`` as ``top_occupancy_worst`` with margin 76    as ``top_occupancy_worst``
+                             or the bound where it is lower
 ============================ ============================================ ==============================
 
 The occupancy probes count the busy cycles of the correlator, the FFT, the
@@ -419,15 +420,16 @@ frame-store probes measured nothing fails. The measured windows are given in the
 section.
 
 The two worst-case runs take the heaviest setting the registers accept at
-FH945. The commit takes a margin up to ``pre_len + post_len`` = 434, but
-``ACQ_PHASE.MARGIN`` has 8 bits, so 255 is the largest margin that can be
-programmed. With the threshold factor at 0 every lag is a candidate, so both
-heads of every frame keep all 64 taps. The long-echo scan reaches
-``2L - m - 1``, which is 766 symbols at margin 255, so there the echo at 945
-is never published and is carried by its circular image. Margin 76 is the largest at which the scan still publishes it
-(``2L - m - 1`` is then exactly 945), so the far tap at G reaches the channel
-estimate and PN removal, whose passes then cover the most rows. These runs add three
-measurements to the occupancy report:
+FH945. ``ACQ_PHASE.MARGIN`` is bounded at 54 (a larger value answers PSLVERR),
+which is the largest margin at which PN removal with a full tap list and an
+echo at G keeps its 33,000-cycle share. ``top_occupancy_worst`` asks for 255
+and ``top_occupancy_worst_scan`` for 76, and both take the smaller of that
+and the bound (``+margin_largest``), so with the bound at 54 both run at 54.
+Without a bound the first runs at the 8-bit field's largest value, where the
+long-echo scan (it reaches ``2L - m - 1``) cannot publish an echo at 945, and
+the second at 76, the largest margin at which it can. With the threshold
+factor at 0 every lag is a candidate, so both heads of every frame keep all
+64 taps. These runs add three measurements to the occupancy report:
 
 * store reuse: frame k is written into store ``k mod 2`` from its first row,
   symbol ``t0 + G - m``, and frees it with its equalizer response. The slack
@@ -443,28 +445,23 @@ measurements to the occupancy report:
 The MER of these runs is not measured, because the noise taps that fill the
 lists cost several dB by design.
 
-===================================== ============================================ ==========
-target                                measured                                     verdict
-===================================== ============================================ ==========
-``top_occupancy_worst`` (margin 255)  FFT 91,268 busy cycles per frame window      pass
-                                      (the busiest), PN removal 34,722, every
-                                      other port below 31,400, longest PN-removal
-                                      job 17,362 cycles (the echo is not
-                                      published), 18 of 18 estimates with 64
-                                      taps, least store-reuse slack 68,385
-                                      cycles over 6 frames, none late
-``top_occupancy_worst_scan``          FFT 91,268, PN removal 67,490 per window,    fail
-(margin 76)                           longest PN-removal job 33,746 cycles over
-                                      16 jobs against the 33,000-cycle share, 18
-                                      of 18 estimates with 64 taps, least
-                                      store-reuse slack 43,485 cycles over 6
-                                      frames, none late
-===================================== ============================================ ==========
+=================================== ============================================ ==========
+target                              measured                                     verdict
+=================================== ============================================ ==========
+``top_occupancy_worst_scan`` (54)   FFT 91,268 busy cycles per frame window      pass
+                                    (the busiest), PN removal 65,954, longest
+                                    PN-removal job 32,978 cycles over 16 jobs,
+                                    18 of 18 estimates with 64 taps, least
+                                    store-reuse slack 46,110 cycles over 6
+                                    frames, none late
+``top_occupancy_worst`` (54)        the same figures, as the same setting        pass
+=================================== ============================================ ==========
 
-So the frame fits at both settings, with the FFT at 43% of the budget and at
-least 43,485 cycles between the release of a store and its next first row,
-but at margin 76 one PN-removal job takes 746 cycles more than its share,
-which is what the throughput rule of the PN removal section predicts.
+Before the bound, at margin 76, the longest job took 33,746 cycles (746 over
+the share), and at margin 255 no far tap reached PN removal, whose longest job
+then took 17,362 cycles. The frame fitted in every run, with the FFT at 43% of
+the budget and at least 43,485 cycles between the release of a store and its
+next first row.
 
 Rotating heads and head-mode commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -696,8 +693,12 @@ target                  stimulus                               pass figure
                                                                the new lock
 ``top_echo_guard``      ``echo_guard_420`` (seed 261) and      span warning raised, long-echo
                         ``echo_guard_945`` (seed 262)          flag clear, MER loss at most
-                                                               0.25 dB over 8 frames against
-                                                               the true channel
+                                                               0.25 dB over every one of 8
+                                                               delivered frames, noise variance
+                                                               at most twice the true one
+``top_echo_guard_long`` ``echo_guard_420``, seed 261, 24       as ``top_echo_guard``, with the
+                        delivered frames                       true-channel loss of frames 1 to
+                                                               8 and 17 to 24 printed
 ``top_echo_beyond``     ``echo_beyond``, seed 271              long-echo flag and ``irq``
                                                                raised, lock held, 6 frames
                                                                delivered
@@ -705,11 +706,8 @@ target                  stimulus                               pass figure
                                                                every delivered frame
 ``top_prepath_strong``  ``prepath_strong``, seed 291,          MER loss at most 0.25 dB over
                         200 kHz                                every one of 8 delivered frames
-``top_echo_fh420_D``    one -6 dB echo at D = 170, 250, 350    span warning raised, long-echo
-                        and 410 (seeds 281 to 284)             flag clear, MER loss at most
-                                                               0.25 dB against the true channel
-                                                               over every one of 8 delivered
-                                                               frames
+``top_echo_fh420_D``    one -6 dB echo at D = 170, 250, 350    as ``top_echo_guard``
+                        and 410 (seeds 281 to 284)
 ``top_echo_fh945_D``    FH945, one -6 dB echo at D = 450, 600  as ``top_echo_fh420_D``
                         and 900 (seeds 285 to 287)
 ``top_span_clean``      ``three_path``, seed 301, 50 frames,   span warning never raised, at
@@ -725,8 +723,14 @@ target                  stimulus                               pass figure
 
 The MER loss is taken as in ``top_mer``, against ``hfs_ref`` with the
 testbench's configuration (margin 20, 32 taps, threshold 8, no averaging).
-For the echoes the double model uses the true channel, because its own
-estimate cannot place a path past the clean span.
+For the echoes the double model runs its long-echo path (``--scan 1``), with
+its scan started on the generated frame of the run's first locked head and
+the discards taken from the run's events, so both chains average their far
+slots over the same heads. Every delivered frame counts and must sit at its
+index, and the noise variance of each frame's equalizer job must be at most
+twice the true one (from the job's body transform and the stimulus SNR).
+``top_eval`` also prints the loss against the true channel, which is not held
+to a limit.
 
 Where a pass figure says every delivered frame, ``top_eval`` takes every frame
 of the run, requires it to match the generated frame that its index points
@@ -766,7 +770,8 @@ Results of the channel tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row names the seeds it covers. ``model_fading`` was not run again with
-the rest.
+the rest. The echo rows and ``top_span_clean`` come from a later tree, with
+the long-echo double chain and the alias exit that relocks by code search.
 
 ======================= ================================================ ==========
 target                  measured                                         verdict
@@ -799,10 +804,14 @@ target                  measured                                         verdict
                         estimate reads 659 and -676 Hz during the
                         common and three-head fades, past the 450 Hz
                         limit
-``top_echo_guard``      seeds 261 (FH420) and 262 (FH945): span warning  fail
-                        raised, long-echo flag clear, lock held, 10.81
-                        and 9.03 dB against 22.44 and 21.96 dB with the
-                        true channel, loss 11.63 and 12.93 dB
+``top_echo_guard``      seeds 261 (FH420) and 262 (FH945): loss 0.152    fail
+                        and 0.505 dB against the long-echo double
+                        chain, noise variance up to 4.42 and 2.69
+                        times the true one
+``top_echo_guard_long`` seed 261: loss 0.117 dB over 24 frames, true-    fail
+                        channel loss 1.822 dB (frames 1 to 8) and
+                        0.988 dB (frames 17 to 24), noise variance
+                        above twice the true one
 ``top_echo_beyond``     seed 271 with the alias check: long-echo flag    pass
                         and ``irq`` raised, 6 frames, lock held, carrier
                         within 22 Hz
@@ -810,13 +819,18 @@ target                  measured                                         verdict
                         lock, no exit
 ``top_prepath_strong``  seed 291: loss 0.148 dB, no frame at a wrong     pass
                         index
-``top_echo_fh420_D``    D = 170, 250, 350 and 410: loss 2.458, 10.615,   fail
-                        9.431 and 13.221 dB
-``top_echo_fh945_D``    D = 450, 600 and 900: loss 9.864, 12.833 and     fail
-                        10.908 dB
-``top_span_clean``      seed 301: no span warning, but locked 1,800 Hz   fail
-                        off on all 51 heads (residual 1,794 to
-                        1,801 Hz)
+``top_echo_fh420_D``    D = 170, 250, 350 and 410: loss 0.140, 0.229,    fail
+                        0.231 and -0.057 dB, noise variance above
+                        twice the true one for 250, 350 and 410 (170
+                        passes)
+``top_echo_fh945_D``    D = 450, 600 and 900: loss 0.122, 0.188 and      fail
+                        0.339 dB, noise variance above twice the true
+                        one for 600 (450 passes)
+``top_span_clean``      seed 301: no span warning over 50 frames, lock   pass
+                        1,794 Hz off at frame 5.36 left by the alias
+                        rule at 8.37, relock by code search at 11.35,
+                        last lock 0.507 Hz RMS over its first 16 heads,
+                        worst 1.1 Hz over its 51 heads
 ``top_span_beyond``     seed 302: span warning at locked head 2          pass
 ======================= ================================================ ==========
 
@@ -861,6 +875,10 @@ target                   measured                                     verdict
 ``top_smoke``            lock at frame 5.4, 3 whole frames by 9.7     pass
 ``top_bittrue``          every unit and connection on 7 delivered     pass
                          frames, no mismatch (counts below)
+``top_bittrue_skips``    every unit checker on 5 delivered frames,    pass
+                         18 skips of 17 measurements compared with
+                         their own reports, 5 drift reports of 7
+                         passes, no mismatch
 ``top_bittrue_echo``     every unit and connection on 8 delivered     pass
                          frames with the echo at 300 symbols, no
                          mismatch. The scan published delay 300, the
@@ -891,6 +909,7 @@ checker         values     of
 ``corr``        156,552    correlator beats
 ``acq``         281        coarse measurements, peak reports and frame events
 ``trk``         23         carrier and timing updates of 13 measurements
+``drift``       36         7 drift reports of 8 passes (a later run)
 ``chest``       270        tap and ``cir_done`` beats of the CIR passes
 ``pnr``         66,304     store rows of 7 jobs
 ``fft``         158,774    words and exponents of 7 body and 7 channel transforms
@@ -903,7 +922,10 @@ checker         values     of
 The head tests were run three at a time on a machine shared with other runs,
 at about 10,000 core cycles per CPU second. The rows of ``top_mode_change``,
 ``top_false_lock`` and ``top_alias_twice`` come from a later tree, with the
-alias exit that relocks by code search, each run alone. At that rate the 40 seeds of
+alias exit that relocks by code search and, for ``top_mode_change``, the
+timing loop that restarts its settling on an unpaired peak report, each run
+alone. Before that rule the third commit lost 0.967 dB, because the timing
+error swung between -0.05 and +0.08 symbol for six frames after the relock. At that rate the 40 seeds of
 ``top_rotating`` take about three CPU hours, so only a few seeds were run,
 each with its own command.
 
@@ -926,18 +948,16 @@ target                  measured                                     verdict
 ``top_table_wrap``      first frame at 7.76 frames, 9 frames with    pass
                         phases 250 to 2 through the wrap, 11.9 to
                         19.4 dB
-``top_mode_change``     non-mode commit with lock held and no gap;   fail
+``top_mode_change``     non-mode commit with lock held and no gap;   pass
                         three mode commits, each 3 frames missing,
                         2 counted discards and 1 held by the alias
                         check, first frame of the new run 5.54, 5.40
                         and 7.38 frames after the commit, every
-                        frame with its phase. Timing error of every
-                        locked frame within 0.1 symbol (at most
-                        0.081). MER loss after the relock 0.109 dB
-                        (10 frames), 0.186 dB (11 frames) and
-                        0.967 dB (9 frames, the first three at 22.7
-                        to 23.0 dB against 24.8 dB) after the third
-                        commit
+                        frame with its phase. Timing error of all 46
+                        locked frames from -0.027 to +0.011 symbol.
+                        MER loss after the relock 0.094 dB (10
+                        frames), 0.098 dB (11 frames) and 0.123 dB
+                        (9 frames)
 ``top_table_ambiguous`` first valid frame at 10.63 frames, 8 frames  pass
                         delivered and checked, none with a wrong
                         phase, none unmatched, out of order or late
@@ -950,13 +970,17 @@ target                  measured                                     verdict
                         alias rule at frames 6.39 and 12.39, word
                         -0.5 Hz off after the second drop, final
                         lock at 15.36 by code search, 0.411 Hz RMS
-                        over its first 8 locked heads, 6 frames after
-                        it all matched
-``top_rotating_long``   25 of 40 seeds per mode run (401 to 425 and  fail
-                        441 to 465). FH420: first valid frame within
-                        12 frames in 25 of 25, but seeds 406 and
-                        417 delivered 9 wrong frames of 147. FH945:
-                        25 of 25, none of 148 frames wrong
+                        over its first 8 locked heads, the 6 frames
+                        after it all matched
+``top_rotating_long``   8 of 40 seeds per mode run (401 to 408 and   not run
+                        441 to 448), on the tree with the timing     whole
+                        loop that restarts its settling on an
+                        unpaired report. FH420: first valid frame
+                        within 12 frames in 8 of 8 (8.12 to 10.02
+                        frames), none of 46 delivered frames wrong.
+                        FH945: 8 of 8 (8.32 to 9.04 frames), none of
+                        48 frames wrong. The target fails by its
+                        own rule, which wants at least 20 seeds
 ======================= ============================================ ==========
 
 The false lock is invisible to the MER estimate. At FH420 the frame rate of
