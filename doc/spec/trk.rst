@@ -486,13 +486,14 @@ the measurements and compares every update and skip. It is run as
 ``hfs_check trk <dir>``.
 
 ``make test-trk_hold`` (testbench ``dv/sync/tb_trk.sv``) drives ``hfs_trk``
-alone with nine heads, one per frame. Around them it sends a peak report
+alone with ten heads, one per frame. Around them it sends a peak report
 while a coarse measurement is in the engine, a tracking report and an alias
 report in consecutive cycles (spans 300 and 340 in one check), a peak
 report and a wrap step in the same cycle, and three peak reports in
 consecutive cycles, of which the third must be lost. The testbench records
 every measurement that was not lost and fails unless exactly one
 ``report_lost`` pulse and two coarse answers were seen. The checker then
-replays the records as above. The last three heads are followed by drift
-reports, which take the carrier loop over from the peak pairs, and the last
-head reads zero on-time power, so its timing error is forced to 0.
+replays the records as above. The last four heads are followed by drift
+reports, which take the carrier loop over from the peak pairs until it
+narrows, and the last head reads zero on-time power, so its timing error is
+forced to 0.

@@ -10,7 +10,7 @@ module tb_trk;
   localparam int unsigned WINDOW_END = 600;
   localparam int unsigned APPLY_OFFSET = 32;
   localparam int unsigned SYMBOL_CYCLES = 4;
-  localparam int unsigned FRAMES = 9;
+  localparam int unsigned FRAMES = 10;
   localparam real AMPLITUDE = 1048576.0;
   localparam real PI = 3.14159265358979;
 
