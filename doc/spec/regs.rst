@@ -242,10 +242,10 @@ slip indices     sp          512 x 8       ``index`` of every difference
 The slip indices hold exactly 4,096 bits, so the wrapper builds them from
 flops. The ``hit`` and ``ambiguous`` bits of the slip map stay in flops as
 well, because the copy of a mode commit clears all of them at once. After
-synthesis ``hfs_regs`` takes 11,772 um2 (``make synth-hfs_regs``), against
-19,044 um2 with every table in flops. Both figures were measured before the
-read enables of the reader tables (28 flops) and the margin bound were added,
-and they have not been measured again. Beside the bank RAM each
+synthesis ``hfs_regs`` takes 11,857 um2 with a worst setup slack of 474.4 ps
+at the slow corner (``make synth-hfs_regs``). The same arrangement took
+19,044 um2 with every table in flops, measured before the read enables of the
+reader tables and the margin bound were added. Beside the bank RAM each
 bank keeps two flops per entry (entry nonzero, bit 8 set). The static entry
 check reads these flags, so CHECK still takes one cycle, and an entry whose
 nonzero flag is clear reads as 0 on APB and in ENTRIES. The RAMs are not
