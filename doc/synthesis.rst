@@ -167,9 +167,9 @@ hfs_regs  paddr[6]                                                             s
 
 The small build, every unit on 600052e:
 
-========= ======= ========== ======== ======== ======= ======= =============== ====================
+========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
 unit      cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops   macros
-========= ======= ========== ======== ======== ======= ======= =============== ====================
+========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
 hfs_fe    17,567  2,275      1364.4   1604.3   30.8    67.2    1 (400 bits)    none
 hfs_rsmp  86,663  11,598     716.5    932.7    30.8    33.2    14 (3,312 bits) none
 hfs_corr  100,662 19,136     748.4    1383.4   2.1     2.1     11 (6,945 bits) 2 x fakeram7_2048x39
@@ -177,14 +177,42 @@ hfs_acq   58,648  7,944      287.1    685.2    32.2    33.2    15 (2,034 bits) n
 hfs_trk   40,986  5,652      301.6    1100.1   30.8    54.1    3 (2,560 bits)  none
 hfs_chest 89,788  14,705     836.0    1013.3   15.6    33.2    2 (960 bits)    1 x fakeram7_2048x39
 hfs_pnr   34,802  4,083      751.2    1313.4   30.8    34.7    none            none
-========= ======= ========== ======== ======== ======= ======= =============== ====================
+hfs_fft   64,217  9,138      968.5    1518.3   30.8    62.7    none            none
+hfs_eq    44,283  5,614      661.8    1268.7   30.8    34.7    none            none
+hfs_sched 23,133  41,616     1007.5   1314.8   2.1     2.1     1 (296 bits)    4 x fakeram7_2048x39, 42 x fakeram7_256x32, 30 x fakeram7_128x64, 1 x fakeregfile_128x64
+hfs_regs  65,368  11,007     536.3    1211.9   2.2     44.6    3 (5,744 bits)  4 x fakeram7_256x32, 2 x fakeregfile_128x64
+========= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
 
-The units that are the same in both builds read the same in both tables
-where they were run on the same RTL (``hfs_fe``). In the small build only
-``hfs_acq`` keeps less than the 300 ps we keep before placement, and
-``hfs_trk`` keeps 301.6 ps on the path from the port ``tnco_nominal``
-through the rate add into ``tnco_upd``, which later RTL registers (see the
-figures of the newer commits below).
+``hfs_fe`` and ``hfs_fft`` are the same in both builds, and their rows match
+the large ones exactly. In the small build only ``hfs_acq`` keeps less than
+the 300 ps we keep before placement. ``hfs_trk`` keeps 301.6 ps on the path
+from the port ``tnco_nominal`` through the rate add into ``tnco_upd``, which
+later RTL registers (see below).
+
+Newer commits
+~~~~~~~~~~~~~
+
+The margin work on ``hfs_acq`` and ``hfs_trk`` was synthesized again on
+bff8746, which holds the registered correlator beats of ``hfs_acq``
+(b6a1b55) and the last tracking change (262bcb7):
+
+========= ===== ====== ========== ======== ======== ======= ======= ==========================================
+unit      build cells  area (um2) setup WC setup BC hold BC hold WC target
+========= ===== ====== ========== ======== ======== ======= ======= ==========================================
+hfs_acq   large 68,571 9,429      358.6    732.2    32.2    33.2    ``make synth-hfs_acq``
+hfs_acq   small 55,140 7,547      225.0    645.3    32.2    33.2    ``make synth-hfs_acq HFS_BUILD=small``
+hfs_trk   large 40,600 5,634      464.8    1279.3   30.8    33.2    ``make synth-hfs_trk``
+========= ===== ====== ========== ======== ======== ======= ======= ==========================================
+
+In the large build the worst path of ``hfs_acq`` now runs from the port
+``cfg[236]`` into ``u_lock.peak[516]``. In the small build it runs from the
+port ``cfg[172]`` (the ``coarse_bypass`` bit of the acquisition
+configuration) straight to the output port ``corr_flush``, through a dozen
+gates and a six-stage buffer tree, and keeps only 225.0 ps of the 40% that a
+port-to-port path has. The worst path of ``hfs_trk`` now runs from
+``peak_q[450]`` through the detector's power shift and the multiply by the
+detector gain into ``dividend[36]``. ``hfs_acq`` now has 68,571 cells in the
+large build, above the 60,000 that a layout on this machine can take.
 
 On 89ef941 ``hfs_acq`` kept 226.8 ps in the large build, below the 300 ps we
 keep before placement for wire load and skew. Its worst paths started at the
@@ -209,7 +237,9 @@ unit      build   RTL     hold   startpoint                         endpoint
 hfs_corr  large   89ef941 2.1    port ``sym``                       write data of a sample-ring macro
 hfs_corr  small   600052e 2.1    port ``sym[0]``                    ``g_ring[0].u_ring`` macro, pin ``wd_in[0]``
 hfs_sched large   b012a9a 2.1    port ``tap[48]``                   ``u_taps`` tap-store macro, pin ``waddr_in[0]``
+hfs_sched small   600052e 2.1    port ``tap[48]``                   ``u_taps`` tap-store macro, pin ``waddr_in[0]``
 hfs_regs  large   89ef941 1.4    a flop of the commit walk          write data of a reader-table macro
+hfs_regs  small   600052e 2.2    ``u_commit.lookup_state_q[5]``     ``u_commit.u_acq_table`` macro, pin ``wd_in[14]``
 hfs_chest large   89ef941 17.1   a flop                             enable of a CIR-average macro
 hfs_chest small   600052e 15.6   ``g_lane[0].u_lane.write_valid``   ``u_average`` macro, pin ``ce_in``
 ========= ======= ======= ====== ================================== ===============================================
@@ -236,30 +266,42 @@ netlist stops the run.
 
 ``make synth-hfs_top`` took 4 minutes 53 seconds on this machine with the
 unit netlists in place (about 20 seconds of it the top's own synthesis),
-while the units themselves took from about 4 to 56 minutes each under load
-(``hfs_chest`` the longest). On the large build at commit 89ef941 it gave:
+while the units themselves took from about 2 to 56 minutes each under load
+(``hfs_chest`` the longest). The large build was timed on the unit netlists
+of 89ef941 and the small build on those of 600052e (``make synth-hfs_top
+HFS_BUILD=small``, after every unit of that build):
 
-================================ ==========================================
-figure                           whole block, large build
-================================ ==========================================
-cells                            862,625
-area                             192,453 um2
-macros                           12 x fakeram7_2048x39, 80 x fakeram7_256x32,
-                                 30 x fakeram7_128x64, 6 x fakeregfile_128x64
-setup slack WC, BC               530.7 ps, 1,209.3 ps
-hold slack BC, WC                1.4 ps, 54.9 ps
-failing endpoints                0
-unconstrained endpoints          0
-clock domain crossings           749 (40 sync, 180 handshake, 529 fifo)
-unexpected crossings             0
-================================ ==========================================
+================================ ============================================ ============================================
+figure                           large build, 89ef941                         small build, 600052e
+================================ ============================================ ============================================
+cells                            862,625                                      626,135
+area                             192,453 um2                                  132,771 um2
+macros                           12 x fakeram7_2048x39,                       7 x fakeram7_2048x39,
+                                 80 x fakeram7_256x32,                        46 x fakeram7_256x32,
+                                 30 x fakeram7_128x64,                        30 x fakeram7_128x64,
+                                 6 x fakeregfile_128x64                       3 x fakeregfile_128x64
+setup slack WC, BC               530.7 ps, 1,209.3 ps                         536.3 ps, 1,211.9 ps
+hold slack BC, WC                1.4 ps, 54.9 ps                              2.2 ps, 56.2 ps
+failing endpoints                0                                            0
+unconstrained endpoints          0                                            0
+clock domain crossings           749 (40 sync, 180 handshake, 529 fifo)       375 (20 sync, 90 handshake, 265 fifo)
+unexpected crossings             0                                            0
+================================ ============================================ ============================================
 
-The worst setup path runs from the port ``paddr[6]`` to
+In both builds the worst setup path runs from the APB address (``paddr[6]``
+in the large build, ``paddr[7]`` in the small one) to
 ``u_regs/shadow_q[1456]``, the same path as in ``hfs_regs`` alone, and the
-worst hold path is the reader-table write data of ``hfs_regs``. Every path
-between units therefore keeps at least 530.7 ps at WC, including the squarer
-path of ``hfs_acq`` from ``corr_value``, which the unit run times behind a
-30% port budget.
+worst hold path is the reader-table write data of ``hfs_regs`` (in the small
+build from ``u_regs/u_commit.lookup_state_q[5]`` to pin ``wd_in[14]`` of the
+``u_acq_table`` macro). Every path between units therefore keeps at least
+530.7 ps at WC in the large build and 536.3 ps in the small one. That
+includes the port-to-port path of ``hfs_acq`` from ``sym_valid`` to
+``corr_flush``, which the small unit run times at 287.1 ps behind the port
+budgets, and the squarer path from ``corr_value``.
+
+The large block was not timed again after the margin work on ``hfs_acq`` and
+``hfs_trk``, because that needs every unit of the present tree synthesized
+again, about three hours of synthesis on this machine.
 
 Layout
 ------
@@ -336,9 +378,11 @@ buffer. The second attempt of ``hfs_sched`` is queued behind the units
 below.
 
 The queue then went on to ``hfs_pnr`` (RTL of 600052e) with the wider
-search, and ``hfs_trk`` and ``hfs_eq`` wait behind it, one at a time with
-four threads. ``hfs_pnr`` was still in detailed routing when these figures
-were written, so no unit but ``hfs_fe`` has been routed yet.
+search, one unit at a time with four threads, and ``hfs_trk`` and ``hfs_eq``
+wait behind it. ``hfs_pnr`` placed and passed the clock tree, and its
+detailed routing left 9,844 violations after the first pass and was still
+running when these figures were written, so no unit but ``hfs_fe`` has been
+routed yet.
 
 Sub-units
 ~~~~~~~~~
@@ -452,17 +496,16 @@ What was not run
 Only ``hfs_fe`` has been laid out to the end. The first layout of
 ``hfs_sched`` stopped in detailed placement, and its second attempt, with the
 wider search, waits behind ``hfs_pnr``, ``hfs_trk`` and ``hfs_eq``. The hold
-slack of 1.4 to 2.1 ps before placement in ``hfs_corr``, ``hfs_sched`` and
+slack of 1.4 to 2.2 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` has therefore not been seen after routing, and ``hfs_corr`` and
-``hfs_regs`` are not in the queue at all. No sub-unit was synthesized or laid
-out, and no unit of the small build was laid out.
+``hfs_regs`` are not in the queue at all. No sub-unit was laid out, and no
+unit of the small build was laid out.
 
-The large rows of ``hfs_rsmp``, ``hfs_corr``, ``hfs_acq``, ``hfs_trk``,
-``hfs_chest``, ``hfs_pnr``, ``hfs_fft`` and ``hfs_regs`` are of 89ef941 (or
-c2dc4a7), and the large whole block was not timed again after the margin
-work on ``hfs_acq`` and ``hfs_trk``, because that needs every unit of the
-present tree synthesized again (about three hours of synthesis on this
-machine).
+The large rows of ``hfs_rsmp``, ``hfs_corr``, ``hfs_chest``, ``hfs_pnr``,
+``hfs_fft`` and ``hfs_regs`` are of 89ef941, and the large whole block was
+not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. The
+registered ``coarse_bypass`` of ``hfs_acq`` came after bff8746 and was not
+synthesized.
 
 ``gate-eq`` was stopped after 17,731 of its 29,995 cycles, ``gate-trk``,
 ``gate-pnr`` and ``gate-regs`` were not run, and no top-level test was run
