@@ -44,8 +44,8 @@ synth-$(1):
 endef
 
 # Sub-units of the units too large to lay out whole. Each is synthesized as its
-# own top with the build's configuration (make synth-hfs_corr_lanes), and a
-# parameter that the unit sets otherwise goes in VERILOG_TOP_PARAMS.
+# own top (make synth-hfs_corr_lanes) and takes the build's configuration,
+# except hfs_chest_lane, whose tap count defaults to that of the large build.
 SYNTH_PARTS ?= hfs_rsmp_mf hfs_corr_lanes hfs_chest_lane hfs_regs_commit hfs_regs_snap \
   hfs_fft_kernel7 hfs_fft_kernel5 hfs_acq_echo hfs_acq_lock hfs_acq_peak
 SYNTH_TARGETS := $(sort $(filter-out hfs_top,$(SYNTH_UNITS)) $(SYNTH_PARTS))
