@@ -38,10 +38,9 @@ target               what it does
 ``$(BUILD)/synth``, ``$(BUILD)/pnr`` and ``$(BUILD)/gate`` (``synth-small``
 and ``pnr-small`` for the small build). The flow is taken from ``FLOW_HOME``
 (``/opt/orfs/flow`` unless set) and its parallelism from ``NUM_CORES``. A
-sub-unit takes the build's configuration through its ``CFG`` parameter, and a
-parameter that its unit sets to another value is passed in
-``VERILOG_TOP_PARAMS`` (for example ``VERILOG_TOP_PARAMS="ANTENNAS 2"`` for
-``hfs_rsmp_aa`` of the large build).
+sub-unit takes the build's configuration through its ``CFG`` parameter,
+except ``hfs_chest_lane``, whose tap count defaults to that of the large
+build, so its small-build run does not match its instance.
 
 ``make synth`` fails when a unit does not synthesize, when a report that the
 summary needs is missing, when a setup or hold slack is negative at either
@@ -194,15 +193,17 @@ Newer commits
 
 The margin work on ``hfs_acq`` and ``hfs_trk`` was synthesized again on
 bff8746, which holds the registered correlator beats of ``hfs_acq``
-(b6a1b55) and the last tracking change (262bcb7):
+(b6a1b55) and the last tracking change (262bcb7), and ``hfs_regs`` on
+a8a69fa, which holds the read enables of its reader tables:
 
-========= ===== ====== ========== ======== ======== ======= ======= ==========================================
-unit      build cells  area (um2) setup WC setup BC hold BC hold WC target
-========= ===== ====== ========== ======== ======== ======= ======= ==========================================
-hfs_acq   large 68,571 9,429      358.6    732.2    32.2    33.2    ``make synth-hfs_acq``
-hfs_acq   small 55,140 7,547      225.0    645.3    32.2    33.2    ``make synth-hfs_acq HFS_BUILD=small``
-hfs_trk   large 40,600 5,634      464.8    1279.3   30.8    33.2    ``make synth-hfs_trk``
-========= ===== ====== ========== ======== ======== ======= ======= ==========================================
+========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
+unit      build RTL     cells  area (um2) setup WC setup BC hold BC hold WC target
+========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
+hfs_acq   large bff8746 68,571 9,429      358.6    732.2    32.2    33.2    ``make synth-hfs_acq``
+hfs_acq   small bff8746 55,140 7,547      225.0    645.3    32.2    33.2    ``make synth-hfs_acq HFS_BUILD=small``
+hfs_trk   large bff8746 40,600 5,634      464.8    1279.3   30.8    33.2    ``make synth-hfs_trk``
+hfs_regs  large a8a69fa 70,250 11,857     474.4    1194.4   2.0     52.6    ``make synth-hfs_regs``
+========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
 
 In the large build the worst path of ``hfs_acq`` now runs from the port
 ``cfg[236]`` into ``u_lock.peak[516]``. In the small build it runs from the
@@ -212,7 +213,11 @@ gates and a six-stage buffer tree, and keeps only 225.0 ps of the 40% that a
 port-to-port path has. The worst path of ``hfs_trk`` now runs from
 ``peak_q[450]`` through the detector's power shift and the multiply by the
 detector gain into ``dividend[36]``. ``hfs_acq`` now has 68,571 cells in the
-large build, above the 60,000 that a layout on this machine can take.
+large build, above the 60,000 that a layout on this machine can take. The
+worst setup path of ``hfs_regs`` runs from ``paddr[15]`` to
+``u_commit.nonzero_q[162]``, and its worst hold path is still a flop of the
+commit walk (``u_commit.lookup_state_q[0]``) driving the write data of the
+``u_acq_table`` macro.
 
 On 89ef941 ``hfs_acq`` kept 226.8 ps in the large build, below the 300 ps we
 keep before placement for wire load and skew. Its worst paths started at the
@@ -239,6 +244,7 @@ hfs_corr  small   600052e 2.1    port ``sym[0]``                    ``g_ring[0].
 hfs_sched large   b012a9a 2.1    port ``tap[48]``                   ``u_taps`` tap-store macro, pin ``waddr_in[0]``
 hfs_sched small   600052e 2.1    port ``tap[48]``                   ``u_taps`` tap-store macro, pin ``waddr_in[0]``
 hfs_regs  large   89ef941 1.4    a flop of the commit walk          write data of a reader-table macro
+hfs_regs  large   a8a69fa 2.0    ``u_commit.lookup_state_q[0]``     ``u_commit.u_acq_table`` macro, pin ``wd_in[9]``
 hfs_regs  small   600052e 2.2    ``u_commit.lookup_state_q[5]``     ``u_commit.u_acq_table`` macro, pin ``wd_in[14]``
 hfs_chest large   89ef941 17.1   a flop                             enable of a CIR-average macro
 hfs_chest small   600052e 15.6   ``g_lane[0].u_lane.write_valid``   ``u_average`` macro, pin ``ce_in``
@@ -503,9 +509,9 @@ unit of the small build was laid out.
 
 The large rows of ``hfs_rsmp``, ``hfs_corr``, ``hfs_chest``, ``hfs_pnr``,
 ``hfs_fft`` and ``hfs_regs`` are of 89ef941, and the large whole block was
-not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. The
-registered ``coarse_bypass`` of ``hfs_acq`` came after bff8746 and was not
-synthesized.
+not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. No
+change of ``hfs_acq`` after bff8746 was synthesized, so its port-to-port
+path of 225.0 ps in the small build stands.
 
 ``gate-eq`` was stopped after 17,731 of its 29,995 cycles, ``gate-trk``,
 ``gate-pnr`` and ``gate-regs`` were not run, and no top-level test was run
