@@ -349,9 +349,13 @@ A few other records are inferred at the ports:
   every older one has then finished without an update. A skip belongs to the
   oldest listed measurement whose update would miss at the present symbol, so
   a report that waited behind another one is logged with its own sequence
-  number. A peak report skips its carrier update first and then its timing
-  update, and every other kind has only a carrier update. A skip with no
-  measurement listed fails the run.
+  number. A tracking report skips its carrier update first and then its
+  timing update, and every other kind has only a carrier update. A tracking
+  report has no carrier update when ``fine_enable`` is clear, when ``pair``
+  is clear, when the drift reports carry the loop, or when its ``pos`` lies
+  less than 64 symbols past the latest carrier update issued, as the tracking
+  section sets out, and then its one skip is the timing update. A skip with
+  no measurement listed fails the run.
 * ``chest``: the move distance and the discard flag of a pass are kept as the
   channel-estimation section describes, from the frame events and the first
   and last beats. A pass whose first beat arrives while ``busy`` is high is
@@ -876,9 +880,10 @@ target                   measured                                     verdict
 ``top_bittrue``          every unit and connection on 7 delivered     pass
                          frames, no mismatch (counts below)
 ``top_bittrue_skips``    every unit checker on 5 delivered frames,    pass
-                         18 skips of 17 measurements compared with
-                         their own reports, 5 drift reports of 7
-                         passes, no mismatch
+                         19 skips of 17 measurements compared with
+                         their own reports (the first search peak
+                         skips its timing update only), 5 drift
+                         reports of 7 passes, no mismatch
 ``top_bittrue_echo``     every unit and connection on 8 delivered     pass
                          frames with the echo at 300 symbols, no
                          mismatch. The scan published delay 300, the
@@ -972,14 +977,14 @@ target                  measured                                     verdict
                         lock at 15.36 by code search, 0.411 Hz RMS
                         over its first 8 locked heads, the 6 frames
                         after it all matched
-``top_rotating_long``   8 of 40 seeds per mode run (401 to 408 and   not run
-                        441 to 448), on the tree with the timing     whole
+``top_rotating_long``   16 of 40 seeds per mode run (401 to 416 and  fail
+                        441 to 456), on the tree with the timing
                         loop that restarts its settling on an
                         unpaired report. FH420: first valid frame
-                        within 12 frames in 8 of 8 (8.12 to 10.02
-                        frames), none of 46 delivered frames wrong.
-                        FH945: 8 of 8 (8.32 to 9.04 frames), none of
-                        48 frames wrong. The target fails by its
+                        within 12 frames in 16 of 16 (8.12 to 10.02
+                        frames), none of 94 delivered frames wrong.
+                        FH945: 16 of 16 (8.28 to 11.25 frames), none
+                        of 93 frames wrong. The target fails by its
                         own rule, which wants at least 20 seeds
 ======================= ============================================ ==========
 

@@ -853,6 +853,13 @@ module top_trk_probe
   int unsigned                 pending_apply  [$];
   logic                        pending_carrier[$];
 
+  // Latest drift report and carrier update, for the carrier rules of a tracking report
+  logic                        drift_seen;
+  logic                        drift_locked;
+  logic        [SYM_IDX_W-1:0] drift_pos;
+  logic                        carrier_issued;
+  logic        [SYM_IDX_W-1:0] carrier_apply;
+
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
@@ -884,13 +891,24 @@ module top_trk_probe
     $fclose(file);
   endtask
 
-  task automatic arrive(input logic is_peak, input int unsigned last_idx);
+  task automatic arrive(input logic is_peak, input logic no_carrier, input int unsigned last_idx);
     pending_seq.push_back(seq);
     pending_peak.push_back(is_peak);
     pending_apply.push_back(last_idx + int'(cfg.apply_offset));
-    pending_carrier.push_back(1'b0);
+    pending_carrier.push_back(no_carrier);
     seq++;
   endtask
+
+  // A tracking report measures the carrier only when it is paired, fresh against the latest
+  // carrier update and not left to the drift reports, so otherwise its one update is timing
+  function automatic logic peak_without_carrier();
+    logic drift_active;
+    logic stale;
+    drift_active = cfg.drift_enable && drift_seen && drift_locked &&
+        int'(peak.pos - drift_pos) < 8192;
+    stale = carrier_issued && int'(peak.pos - carrier_apply) < 64;
+    return !cfg.fine_enable || !peak.pair || drift_active || stale;
+  endfunction
 
   task automatic retire_front(input int count);
     for (int i = 0; i < count; i++) begin
@@ -932,7 +950,9 @@ module top_trk_probe
     int index;
     if (!rst_n) begin
       retire_front(pending_seq.size());
-      idle = 0;
+      idle           = 0;
+      drift_seen     = 1'b0;
+      carrier_issued = 1'b0;
     end else if (enabled) begin
       if (!config_written && sym_valid) begin
         write_config();
@@ -944,9 +964,16 @@ module top_trk_probe
       end
 
       // Arrivals in the order of trk_in.txt
-      if (drift_taken) arrive(1'b0, int'(drift.last_idx));
-      if (peak_valid) arrive(!peak.alias_pair, int'(peak.last_idx));
-      if (coarse_valid) arrive(1'b0, int'(coarse.last_idx));
+      if (drift_taken) begin
+        arrive(1'b0, 1'b0, int'(drift.last_idx));
+        drift_seen   = 1'b1;
+        drift_locked = drift.locked;
+        drift_pos    = drift.pos;
+      end
+      if (peak_valid && peak.alias_pair) arrive(1'b0, 1'b0, int'(peak.last_idx));
+      if (peak_valid && !peak.alias_pair)
+        arrive(cfg.timing_enable, peak_without_carrier(), int'(peak.last_idx));
+      if (coarse_valid) arrive(1'b0, 1'b0, int'(coarse.last_idx));
       if (report_lost && pending_seq.size() > 1) begin
         void'(pending_seq.pop_back());
         void'(pending_peak.pop_back());
@@ -958,7 +985,9 @@ module top_trk_probe
       if (cnco_valid) begin
         freq = cnco_upd.freq;
         $fwrite(cnco_file, "%0d %0d\n", cnco_upd.apply_at, freq);
-        index = owner(int'(cnco_upd.apply_at), 1'b0);
+        carrier_issued = 1'b1;
+        carrier_apply  = cnco_upd.apply_at;
+        index          = owner(int'(cnco_upd.apply_at), 1'b0);
         if (index >= 0) begin
           retire_front(index);
           if (pending_peak[0]) pending_carrier[0] = 1'b1;
