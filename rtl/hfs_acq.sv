@@ -93,6 +93,7 @@ module hfs_acq
   // configuration inputs into the state decision, the flush and the request outputs.
   // The register reset values (zero base, count and delays) cannot run, so settle holds.
   logic               rotating;
+  logic               bypass;
   logic               config_ready;
   logic [       15:0] settle_limit;
   logic [        3:0] avg_windows;
@@ -105,6 +106,7 @@ module hfs_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rotating        <= 1'b0;
+      bypass          <= 1'b0;
       config_ready    <= 1'b0;
       settle_limit    <= '0;
       avg_windows     <= 4'd1;
@@ -115,6 +117,7 @@ module hfs_acq
       reacq_target    <= 4'd1;
     end else begin
       rotating <= (cfg.phase_count > PHASE_COUNT_W'(1));
+      bypass <= cfg.coarse_bypass;
       config_ready <= (cfg.pn_base != '0) && (cfg.phase_count != '0)
           && (cfg.coarse_bypass || ((cfg.coarse_d1 != '0) && (cfg.coarse_d2 != '0)));
       settle_limit <= cfg.settle_syms;
@@ -468,7 +471,7 @@ module hfs_acq
 
   assign search_timeout_hit = searching && window_close && timeout;
   assign wrap_restart = search_timeout_hit && wrap_pending;
-  assign bypass_restart = search_timeout_hit && !wrap_pending && (cfg.coarse_bypass || relock_hold);
+  assign bypass_restart = search_timeout_hit && !wrap_pending && (bypass || relock_hold);
   assign coarse_restart = ((state == HFS_ACQ_COARSE1) || (state == HFS_ACQ_COARSE2))
       && ((trk_done && trk_result.skipped) || coarse_quiet);
   // Identification starts inside the running search, so entering it flushes nothing
@@ -501,7 +504,7 @@ module hfs_acq
       HFS_ACQ_SETTLE: begin
         if (sym_valid && config_ready && !mode_commit && !mode_commit_q
             && (settle_count >= settle_limit)) begin
-          state_next = cfg.coarse_bypass ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
+          state_next = bypass ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
         end
       end
       HFS_ACQ_COARSE1: begin
@@ -518,8 +521,7 @@ module hfs_acq
         if (window_close && paired) begin
           state_next = HFS_ACQ_CONFIRM;
         end else if (search_timeout_hit) begin
-          state_next = (wrap_pending || cfg.coarse_bypass || relock_hold) ? HFS_ACQ_SEARCH
-              : HFS_ACQ_COARSE1;
+          state_next = (wrap_pending || bypass || relock_hold) ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
         end else if (ident_done && ident_unique) begin
           state_next = HFS_ACQ_CONFIRM;
         end else if (ident_done && (state == HFS_ACQ_SEARCH)) begin
@@ -537,9 +539,9 @@ module hfs_acq
       end
       HFS_ACQ_LOCKED: begin
         if (false_lock_hit) begin
-          state_next = (alias_exit_hit || cfg.coarse_bypass) ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
+          state_next = (alias_exit_hit || bypass) ? HFS_ACQ_SEARCH : HFS_ACQ_COARSE1;
         end else if (window_close && !head_hit && (misses + 1'b1 >= loss_target)) begin
-          state_next = ((losses + 1'b1 >= reacq_target) && !cfg.coarse_bypass) ?
+          state_next = ((losses + 1'b1 >= reacq_target) && !bypass) ?
               HFS_ACQ_COARSE1 : HFS_ACQ_SEARCH;
         end
       end

@@ -50,14 +50,14 @@ ports. The unit holds an address until its answer is in: a request that
 carries a phase-table state waits until the table address has been steady for
 ``READ_LATENCY`` cycles, and a slip lookup waits as long.
 
-The unit registers the geometry (``L``, ``G``, ``F``), the limits and the
-ratios it takes from ``cfg``, the ``mode_commit`` and MER inputs and the answer
-of ``hfs_trk``, so that only the stream break runs from an input port to the
-request and flush outputs. A new configuration therefore takes effect one
-cycle after ``cfg`` changes. The correlator beats are registered too, ahead
-of the metric, so a beat reaches the window logic five cycles after the
-correlator presents it. A beat still in those stages at a state change is
-dropped.
+The unit registers the geometry (``L``, ``G``, ``F``), the limits, the
+ratios and ``coarse_bypass`` it takes from ``cfg``, the ``mode_commit`` and
+MER inputs and the answer of ``hfs_trk``, so that only the stream break runs
+from an input port to the request and flush outputs. A new configuration
+therefore takes effect one cycle after ``cfg`` changes. The correlator beats
+are registered too, ahead of the metric, so a beat reaches the window logic
+five cycles after the correlator presents it. A beat still in those stages at
+a state change is dropped.
 
 Structure
 ---------
