@@ -977,15 +977,16 @@ target                  measured                                     verdict
                         lock at 15.36 by code search, 0.411 Hz RMS
                         over its first 8 locked heads, the 6 frames
                         after it all matched
-``top_rotating_long``   16 of 40 seeds per mode run (401 to 416 and  fail
-                        441 to 456), on the tree with the timing
+``top_rotating_long``   24 of 40 seeds per mode run (401 to 424 and  not run
+                        441 to 464), on the tree with the timing     whole
                         loop that restarts its settling on an
-                        unpaired report. FH420: first valid frame
-                        within 12 frames in 16 of 16 (8.12 to 10.02
-                        frames), none of 94 delivered frames wrong.
-                        FH945: 16 of 16 (8.28 to 11.25 frames), none
-                        of 93 frames wrong. The target fails by its
-                        own rule, which wants at least 20 seeds
+                        unpaired report, and evaluated together by
+                        ``top_eval rotating``. FH420: first valid
+                        frame within 12 frames in 24 of 24 (8.12 to
+                        11.08 frames), none of 139 delivered frames
+                        wrong. FH945: 24 of 24 (8.28 to 11.25
+                        frames), none of 141 frames wrong. Seeds 425
+                        to 440 and 465 to 480 were not run
 ======================= ============================================ ==========
 
 The false lock is invisible to the MER estimate. At FH420 the frame rate of
