@@ -213,9 +213,10 @@ task automatic channel_test(output string figure);
                      channel_span_head
                      ));
       figure = $sformatf(
-          "top_%s: %0d frames delivered, lock held, %0d boundary moves",
+          "top_%s: %0d frames delivered, %0d locks, %0d boundary moves",
           test_name,
           frames_delivered,
+          lock_count,
           moves_seen
       );
     end
