@@ -193,14 +193,16 @@ Newer commits
 
 The margin work on ``hfs_acq`` and ``hfs_trk`` was synthesized again on
 bff8746, which holds the registered correlator beats of ``hfs_acq``
-(b6a1b55) and the last tracking change (262bcb7), and ``hfs_regs`` on
-a8a69fa, which holds the read enables of its reader tables:
+(b6a1b55) and the last tracking change (262bcb7). The small build of
+``hfs_acq`` was also run on a019f57, and ``hfs_regs`` on a8a69fa, which
+holds the read enables of its reader tables:
 
 ========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
 unit      build RTL     cells  area (um2) setup WC setup BC hold BC hold WC target
 ========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
 hfs_acq   large bff8746 68,571 9,429      358.6    732.2    32.2    33.2    ``make synth-hfs_acq``
 hfs_acq   small bff8746 55,140 7,547      225.0    645.3    32.2    33.2    ``make synth-hfs_acq HFS_BUILD=small``
+hfs_acq   small a019f57 55,020 7,538      231.3    671.0    32.2    33.2    ``make synth-hfs_acq HFS_BUILD=small``
 hfs_trk   large bff8746 40,600 5,634      464.8    1279.3   30.8    33.2    ``make synth-hfs_trk``
 hfs_regs  large a8a69fa 70,250 11,857     474.4    1194.4   2.0     52.6    ``make synth-hfs_regs``
 ========= ===== ======= ====== ========== ======== ======== ======= ======= =========================================
@@ -210,7 +212,12 @@ In the large build the worst path of ``hfs_acq`` now runs from the port
 port ``cfg[172]`` (the ``coarse_bypass`` bit of the acquisition
 configuration) straight to the output port ``corr_flush``, through a dozen
 gates and a six-stage buffer tree, and keeps only 225.0 ps of the 40% that a
-port-to-port path has. The worst path of ``hfs_trk`` now runs from
+port-to-port path has. a019f57 registers ``coarse_bypass``, and the small
+build then keeps 231.3 ps on a path from the input ``tbl_rsp[2]`` (the
+phase-table answer, behind the 30% input budget) through the base offset
+and the alias side choice of ``u_issue`` into ``u_issue.alias_late``, about
+1,240 ps of logic. Both small figures stay below the 300 ps we keep. The
+worst path of ``hfs_trk`` now runs from
 ``peak_q[450]`` through the detector's power shift and the multiply by the
 detector gain into ``dividend[36]``. ``hfs_acq`` now has 68,571 cells in the
 large build, above the 60,000 that a layout on this machine can take. The
@@ -385,10 +392,10 @@ below.
 
 The queue then went on to ``hfs_pnr`` (RTL of 600052e) with the wider
 search, one unit at a time with four threads, and ``hfs_trk`` and ``hfs_eq``
-wait behind it. ``hfs_pnr`` placed and passed the clock tree, and its
-detailed routing left 9,844 violations after the first pass and was still
-running when these figures were written, so no unit but ``hfs_fe`` has been
-routed yet.
+wait behind it. ``hfs_pnr`` placed and passed the clock tree, and detailed
+routing left 9,844 violations after its first pass. The second pass was
+still running when these figures were written, so no unit but ``hfs_fe``
+has been routed yet.
 
 Sub-units
 ~~~~~~~~~
@@ -439,7 +446,23 @@ hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
 hfs_acq    ``hfs_acq_echo``, ``hfs_acq_lock``, ``hfs_acq_peak``, then the rest
 ========== ===============================================================================
 
-None of the sub-units was synthesized, so their cell counts and whether each
+Two of the candidates were synthesized on bff8746 (large build, ``make
+synth-hfs_corr_lanes`` and ``make synth-hfs_rsmp_mf``), and neither fits on
+its own:
+
+================== ======= ========== ======== ======== ======= ======= ==============
+sub-unit           cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
+================== ======= ========== ======== ======== ======= ======= ==============
+``hfs_corr_lanes`` 138,530 16,505     728.1    1310.4   38.5    42.5    3 (8,000 bits)
+``hfs_rsmp_mf``    90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
+================== ======= ========== ======== ======== ======= ======= ==============
+
+The lane bank holds about three quarters of the cells of ``hfs_corr`` (its
+178,680 cells are of 89ef941, and the unit has changed by five lines since),
+and the matched filter more than half of ``hfs_rsmp``. They are between two
+and four times the 40,000 cells that fit, so they must be split again, for
+example by lane group or by tap group, before they can be laid out here. The
+other candidates were not synthesized, so their cell counts and whether each
 one fits are not known. The remainder needs the unit synthesized with those
 instances as black boxes, which ``syn/unit_blackboxes.tcl`` does so far only
 for the units of ``hfs_top``.
@@ -504,14 +527,13 @@ Only ``hfs_fe`` has been laid out to the end. The first layout of
 wider search, waits behind ``hfs_pnr``, ``hfs_trk`` and ``hfs_eq``. The hold
 slack of 1.4 to 2.2 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` has therefore not been seen after routing, and ``hfs_corr`` and
-``hfs_regs`` are not in the queue at all. No sub-unit was laid out, and no
-unit of the small build was laid out.
+``hfs_regs`` are not in the queue at all. No sub-unit was laid out, only two were
+synthesized, and no unit of the small build was laid out.
 
 The large rows of ``hfs_rsmp``, ``hfs_corr``, ``hfs_chest``, ``hfs_pnr``,
 ``hfs_fft`` and ``hfs_regs`` are of 89ef941, and the large whole block was
-not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. No
-change of ``hfs_acq`` after bff8746 was synthesized, so its port-to-port
-path of 225.0 ps in the small build stands.
+not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. The
+large build of ``hfs_acq`` was not synthesized on a019f57.
 
 ``gate-eq`` was stopped after 17,731 of its 29,995 cycles, ``gate-trk``,
 ``gate-pnr`` and ``gate-regs`` were not run, and no top-level test was run
