@@ -515,8 +515,8 @@ there, because Icarus took about 80 minutes for those cycles on the loaded
 machine, so ``make gate-eq`` itself has not passed. In ``hfs_sched`` the
 output stage reached ``m_axis_tdata`` and ``m_axis_tuser`` while TVALID was
 low, and the scratch macro's read data reached ``fft_scr_rdata`` before its
-first read. The stream beat now reads zero without TVALID, and the scratch
-word is passed only in the cycle that answers its read (fcddd10), and
+first read. Since fcddd10 the stream beat reads zero without TVALID and the
+scratch word is passed only in the cycle that answers its read, and
 ``gate-sched`` passes on a netlist synthesized again from b012a9a.
 
 What was not run
@@ -527,11 +527,12 @@ Only ``hfs_fe`` has been laid out to the end. The first layout of
 wider search, waits behind ``hfs_pnr``, ``hfs_trk`` and ``hfs_eq``. The hold
 slack of 1.4 to 2.2 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` has therefore not been seen after routing, and ``hfs_corr`` and
-``hfs_regs`` are not in the queue at all. No sub-unit was laid out, only two were
-synthesized, and no unit of the small build was laid out.
+``hfs_regs`` are not in the queue at all. No sub-unit was laid out, only
+two were synthesized, and no unit of the small build was laid out.
 
-The large rows of ``hfs_rsmp``, ``hfs_corr``, ``hfs_chest``, ``hfs_pnr``,
-``hfs_fft`` and ``hfs_regs`` are of 89ef941, and the large whole block was
+In the first table of the large build the rows of ``hfs_rsmp``,
+``hfs_corr``, ``hfs_chest``, ``hfs_pnr``, ``hfs_fft`` and ``hfs_regs`` are
+of 89ef941, and the large whole block was
 not timed again after the margin work on ``hfs_acq`` and ``hfs_trk``. The
 large build of ``hfs_acq`` was not synthesized on a019f57.
 
