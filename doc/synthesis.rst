@@ -446,26 +446,37 @@ hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
 hfs_acq    ``hfs_acq_echo``, ``hfs_acq_lock``, ``hfs_acq_peak``, then the rest
 ========== ===============================================================================
 
-Two of the candidates were synthesized on bff8746 (large build, ``make
-synth-hfs_corr_lanes`` and ``make synth-hfs_rsmp_mf``), and neither fits on
-its own:
+Three of the candidates were synthesized on bff8746 (large build, ``make
+synth-hfs_corr_lanes``, ``make synth-hfs_rsmp_mf`` and ``make
+synth-hfs_regs_commit``):
 
-================== ======= ========== ======== ======== ======= ======= ==============
-sub-unit           cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
-================== ======= ========== ======== ======== ======= ======= ==============
-``hfs_corr_lanes`` 138,530 16,505     728.1    1310.4   38.5    42.5    3 (8,000 bits)
-``hfs_rsmp_mf``    90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
-================== ======= ========== ======== ======== ======= ======= ==============
+=================== ======= ========== ======== ======== ======= ======= ==============
+sub-unit            cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
+=================== ======= ========== ======== ======== ======= ======= ==============
+``hfs_corr_lanes``  138,530 16,505     728.1    1310.4   38.5    42.5    3 (8,000 bits)
+``hfs_rsmp_mf``     90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
+``hfs_regs_commit`` 41,444  7,478      208.6    652.6    1.4     50.9    1 (4,096 bits)
+=================== ======= ========== ======== ======== ======= ======= ==============
+
+``hfs_regs_commit`` holds the six reader-table macros of ``hfs_regs`` (4 x
+fakeram7_256x32, 2 x fakeregfile_128x64). Its worst setup path runs from its
+input ``shadow[247]`` to its output ``rejected_pulse`` and only has the 40%
+of a port-to-port path, which inside ``hfs_regs`` it does not face. Its
+worst hold path is the flop of the commit walk driving the write data of the
+``u_acq_table`` macro (1.4 ps). ``make synth-hfs_chest_lane`` stopped in
+synthesis, because the flow's memory check rejects a 4,096-bit array of the
+lane when the lane is the top. That was not looked into further.
 
 The lane bank holds about three quarters of the cells of ``hfs_corr`` (its
 178,680 cells are of 89ef941, and the unit has changed by five lines since),
 and the matched filter more than half of ``hfs_rsmp``. They are between two
 and four times the 40,000 cells that fit, so they must be split again, for
 example by lane group or by tap group, before they can be laid out here. The
-other candidates were not synthesized, so their cell counts and whether each
-one fits are not known. The remainder needs the unit synthesized with those
-instances as black boxes, which ``syn/unit_blackboxes.tcl`` does so far only
-for the units of ``hfs_top``.
+commit walk of ``hfs_regs`` is just above that size. The other candidates
+were not synthesized, so their cell counts and whether each one fits are not
+known. The remainder needs the unit synthesized with those instances as black
+boxes, which ``syn/unit_blackboxes.tcl`` does so far only for the units of
+``hfs_top``.
 
 Gate-level reset check
 ----------------------
@@ -528,7 +539,7 @@ wider search, waits behind ``hfs_pnr``, ``hfs_trk`` and ``hfs_eq``. The hold
 slack of 1.4 to 2.2 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` has therefore not been seen after routing, and ``hfs_corr`` and
 ``hfs_regs`` are not in the queue at all. No sub-unit was laid out, only
-two were synthesized, and no unit of the small build was laid out.
+three were synthesized, and no unit of the small build was laid out.
 
 In the first table of the large build the rows of ``hfs_rsmp``,
 ``hfs_corr``, ``hfs_chest``, ``hfs_pnr``, ``hfs_fft`` and ``hfs_regs`` are
