@@ -120,6 +120,7 @@ module hfs_acq_issue
   // phase by the span of the last report only.
   localparam int unsigned ALIAS_MIN_REPEAT = 32;
 
+  logic [   PN_LEN_W:0] base_q;
   logic [ HEAD_LEN_W:0] late_room;
   logic [ HEAD_LEN_W:0] late_repeat;
   logic [ HEAD_LEN_W:0] late_used;
@@ -128,6 +129,7 @@ module hfs_acq_issue
   logic                 tbl_settled;
   logic                 alias_settled;
   logic                 alias_settled_base;
+  logic                 alias_settled_side;
   logic                 alias_ready;
 
   // From the lock until the first frame event the windows belong to the confirmed head.
@@ -142,13 +144,14 @@ module hfs_acq_issue
   // The base window start is registered once more, so the request address takes one add
   logic [SYM_IDX_W-1:0] alias_base;
 
-  // No late repeat at all when the base window starts beyond G - L
+  // No late repeat at all when the base window starts beyond G - L. The table answer is
+  // registered first, because its port leaves too little of the cycle for the side choice.
   assign late_room = head_len - (HEAD_LEN_W + 1)'(seq_len);
-  assign late_repeat = ((HEAD_LEN_W + 1)'(base_offset) >= late_room) ? '0
-      : late_room - (HEAD_LEN_W + 1)'(base_offset);
+  assign late_repeat = ((HEAD_LEN_W + 1)'(base_q) >= late_room) ? '0
+      : late_room - (HEAD_LEN_W + 1)'(base_q);
   assign late_used = (late_repeat > (HEAD_LEN_W + 1)'(seq_len)) ? (HEAD_LEN_W + 1)'(seq_len)
       : late_repeat;
-  assign early_longer = (HEAD_LEN_W + 1)'(base_offset) > late_used;
+  assign early_longer = (HEAD_LEN_W + 1)'(base_q) > late_used;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +159,8 @@ module hfs_acq_issue
       alias_settled      <= 1'b0;
       alias_watch        <= 1'b0;
       alias_settled_base <= 1'b0;
+      alias_settled_side <= 1'b0;
+      base_q             <= '0;
       confirm_head       <= 1'b0;
       alias_t0           <= '0;
       alias_base         <= '0;
@@ -173,20 +178,22 @@ module hfs_acq_issue
       end
       alias_settled <= (confirm_head || (tbl_valid && tbl_settled)) && !frame_due && !state_change;
       alias_settled_base <= alias_settled && !frame_due && !state_change;
+      alias_settled_side <= alias_settled_base && !frame_due && !state_change;
+      base_q <= base_offset;
       alias_watch <= (cfg.alias_exit != '0);
       alias_t0 <= alias_origin;
       alias_base <= alias_t0 + SYM_IDX_W'(alias_offset);
       if (!confirm_head) begin
-        alias_offset     <= base_offset;
-        alias_early      <= early_longer && (base_offset >= (PN_LEN_W + 1)'(ALIAS_MIN_REPEAT));
+        alias_offset     <= base_q;
+        alias_early      <= early_longer && (base_q >= (PN_LEN_W + 1)'(ALIAS_MIN_REPEAT));
         alias_late       <= !early_longer && (late_used >= (HEAD_LEN_W + 1)'(ALIAS_MIN_REPEAT));
-        alias_early_span <= (HEAD_LEN_W + 1)'(seq_len) + (HEAD_LEN_W + 1)'(base_offset);
+        alias_early_span <= (HEAD_LEN_W + 1)'(seq_len) + (HEAD_LEN_W + 1)'(base_q);
         alias_late_span  <= (HEAD_LEN_W + 1)'(seq_len) + late_used;
       end
     end
   end
 
-  assign alias_ready = alias_settled_base && (confirm_head || (tbl_valid && tbl_settled));
+  assign alias_ready = alias_settled_side && (confirm_head || (tbl_valid && tbl_settled));
 
   // Request issue
   issue_e                 issue_mode;
