@@ -630,12 +630,56 @@ Accuracy, head phases, channels and the large build
      - With 64 taps in both heads and an echo at 800 at FH945, PN removal
        takes 34,907 cycles against its 33,000-cycle budget.
      - moderate
-     - Open. Overlap the block writes with the next block's taps.
-     - pnr_fh945_full (known failure)
+     - Block writes overlap the next block's taps (27,282 cycles at an echo
+       of 800). With an echo at G a full tap list still needs a margin of at
+       most 54, so the register block refuses a larger margin with PSLVERR.
+     - pnr_fh945_full, pnr_fh945_margin54, pnr_fh420_margin63, regs_map,
+       top_occupancy_worst, top_occupancy_worst_scan
    * - DR-78
      - FH945 seed 240 of the rotating-head test: the carrier and timing loops
        run away after lock (residual 404 to 1,205 Hz, timing errors up to 0.49
        symbol).
      - serious
-     - Open.
+     - Open. The identification reads the first search pair's slip on its
+       rounding edge and takes the neighbouring table entry, and the
+       confirmation passes on a partial overlap. A second slip lookup before
+       confirmation is planned.
      - top_rotating (known failure)
+   * - DR-79
+     - A -6 dB echo at 300 symbols (FH420) lost about 5 dB of MER against
+       the true channel, and the MER target compared it with a double model
+       that used the true channel, so the test measured the estimator rather
+       than the datapath. Every far slot was also thrown away by the discard
+       of the first delivered event, and a circular tap past the clean span
+       kept only (G - m - p)/L of its amplitude.
+     - serious
+     - The double model follows the long-echo path of the specification in
+       double precision and every delivered frame is held to 0.25 dB against
+       it, with the noise variance at most twice the true one. Circular taps
+       past the span are scaled by L/(G - m - p), far slots survive the
+       discard and are averaged over the aligned heads, a lag past the span
+       is kept only above four times the threshold, and a late echo holds the
+       last clean residual variance. The noise variance still misses its
+       factor of two in seven of nine echo cases (known failures).
+     - top_echo_guard, top_echo_guard_long, top_echo_fh420_170 to 410,
+       top_echo_fh945_450 to 900, top_bittrue_echo, top_bittrue_echo_large,
+       chest_small, model_chain
+   * - DR-80
+     - After a relock on the frame-rate alias was dropped by the alias exit
+       rule, the held carrier was the aliased one, so the relock landed 1,800
+       Hz off again and the rule did not fire a second time.
+     - serious
+     - The exit's last alias report moves the held carrier by the frame-rate
+       multiple read, code search relocks on that word, and the rule stays
+       armed on every later lock.
+     - top_span_clean, top_false_lock, top_alias_twice, acq_alias_exit,
+       acq_alias_twice
+   * - DR-81
+     - After a head-mode commit the code search restarts without a coarse
+       measurement, so the timing loop kept its settled gains at the relock
+       and swung for about six frames (MER 0.967 dB low after the third
+       commit).
+     - moderate
+     - A peak report without a pair restarts the timing settling and is
+       measured as the aligning step, with the integral left alone.
+     - top_mode_change

@@ -70,7 +70,7 @@ Frame processing
 ----------------
 
 Per frame in the large build at FH420 (FH945 in parentheses), in core cycles:
-PN removal about 16,000 (33,000), channel loads 8,000, four FFTs 90,800 and
+PN removal about 16,000 (33,000) per antenna job, channel loads 8,000, four FFTs 90,800 and
 the equalizer 3,800. Frame processing therefore takes about 56% of the
 213,333-cycle frame. PN removal with every tap slot in use takes 10,757
 (27,282) cycles per antenna with an echo at 300 (800), as listed in the PN
@@ -103,5 +103,5 @@ The FFT is the busiest shared resource at 43% of the budget. PN removal is
 short here because the channel estimate keeps few nonzero taps on this
 channel, so its blocks run at the port's pace. The three reader tables of the
 register block (phase states for acquisition and for PN removal, and the slip
-index) count every cycle, because each is a RAM of its own reader with its
-enable tied high, so they are listed in the log and left out of the verdict.
+index) are read only when their index changes or after a rebuild, so their
+reads are counted in the verdict like any other shared resource.

@@ -110,9 +110,10 @@ tap past ``L - m`` comes from the far slots of the channel estimate (an echo
 inside the guard, see the channel estimation section) and lengthens both
 passes to cover it. For example, at FH420 with m = 20 and an echo at 300, R
 is 320. The store holds every row that an echo at G can reach with any
-margin the commit accepts (at most ``pre_len + post_len``), so the clip to
-``STORE_ROWS - 3780`` only matters for a tap past G. At FH945 with m = 434
-and an echo at 945, R is 1,379 and the passes reach row 5,158.
+margin up to ``pre_len + post_len`` (434 at FH945), so the clip to
+``STORE_ROWS - 3780`` only matters for a tap past G. The register block
+accepts margins up to 54, so at FH945 with m = 54 and an echo at 945, R is
+999 and the passes reach row 4,778.
 
 Why this is the cyclic body
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
