@@ -368,6 +368,7 @@ unit      setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utili
                                                                 (um2)                  WC    BC
 ========= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
 hfs_fe    1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
+hfs_pnr   279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
 ========= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
 
 It has no macros and no unconstrained endpoint, and every net is routed. The
@@ -390,12 +391,15 @@ machine and was stopped, so the new limit is not yet shown to place that
 buffer. The second attempt of ``hfs_sched`` is queued behind the units
 below.
 
-The queue then went on to ``hfs_pnr`` (RTL of 600052e) with the wider
-search, one unit at a time with four threads, and ``hfs_trk`` and ``hfs_eq``
-wait behind it. ``hfs_pnr`` placed and passed the clock tree, and detailed
-routing left 9,844 violations after its first pass. The second pass was
-still running when these figures were written, so no unit but ``hfs_fe``
-has been routed yet.
+The queue then went on to ``hfs_pnr`` (RTL of 600052e, ``make
+pnr-hfs_pnr``) with the wider search, one unit at a time with four threads.
+Detailed routing left 9,844 violations after its first pass and none at the
+end, and the routed unit is the second row of the table above. Its worst
+setup path at WC runs from a write-lane register to the ``mem`` output port,
+whose output delay takes most of the cycle. The queue was stopped after
+``hfs_pnr``, because ``hfs_trk`` (RTL before its split) could not finish
+before the end of the run, so ``hfs_trk``, ``hfs_eq`` and the second
+attempt of ``hfs_sched`` were not laid out.
 
 Sub-units
 ~~~~~~~~~
@@ -533,9 +537,10 @@ scratch word is passed only in the cycle that answers its read, and
 What was not run
 ----------------
 
-Only ``hfs_fe`` has been laid out to the end. The first layout of
-``hfs_sched`` stopped in detailed placement, and its second attempt, with the
-wider search, waits behind ``hfs_pnr``, ``hfs_trk`` and ``hfs_eq``. The hold
+Only ``hfs_fe`` and ``hfs_pnr`` have been laid out to the end. The first
+layout of ``hfs_sched`` stopped in detailed placement, and its second
+attempt, with the wider search, was not run, and neither were ``hfs_trk``
+and ``hfs_eq``. The hold
 slack of 1.4 to 2.2 ps before placement in ``hfs_corr``, ``hfs_sched`` and
 ``hfs_regs`` has therefore not been seen after routing, and ``hfs_corr`` and
 ``hfs_regs`` are not in the queue at all. No sub-unit was laid out, only

@@ -232,7 +232,7 @@ otherwise, the figures come from one clean-clone run of `.ci/run` on this
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block setup slack before placement (units' netlists linked) | met at 384 MHz | large build 530.7 ps at WC, 1,209.3 ps at BC, hold 1.4 ps at BC (RTL before this round's acquisition and tracking changes); small build 536.3 ps at WC, 1,211.9 ps at BC, hold 2.2 ps; none unconstrained | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
 | Unit setup slack before placement, acquisition and tracking | at least 300 ps kept | `hfs_trk` 464.8 ps; `hfs_acq` 281.0 ps on the large build (miss), 307.1 ps on the small build | `make synth-hfs_trk`, `make synth-hfs_acq`, `make synth-hfs_acq HFS_BUILD=small` |
-| Layout of `hfs_fe`, both clocks | routed, DRC clean, setup and hold met at WC and BC | setup 1,072.4 ps (WC), hold 23.1 ps (BC), 0 DRC, 19,139 cells; `hfs_sched` stopped in detailed placement (first attempt), the other units not laid out | `make pnr-hfs_fe`, `make pnr-hfs_sched` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | `hfs_fe`: setup 1,072.4 ps (WC), hold 23.1 ps (BC), 0 DRC, 19,139 cells; `hfs_pnr`: setup 279.2 ps (WC), hold 24.9 ps (BC), 0 DRC, 36,769 cells, 41.7% utilization; `hfs_sched` stopped in detailed placement (first attempt), the other units not laid out | `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` and `hfs_sched` (9,995 cycles) pass; `hfs_eq` no unknown or different output over the first 17,731 of 29,995 cycles, stopped; `hfs_trk`, `hfs_pnr`, `hfs_regs` not run | `make gate-fe`, `make gate-sched`, `make gate-eq` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 31 of 35 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived, none surviving | `make mutants` |
 | Line and branch coverage per unit | at least 90% | unit tests only (97 runs): 92.9 to 100% of blocks in every unit, branches 93.5 to 100% except the equalizer at 89.4%; 130 points without a reason, top-level runs not measured (fails) | `make coverage` |
@@ -358,10 +358,10 @@ Not built yet:
 - Line and branch coverage of at least 90% in every unit with a reason for
   every uncovered point, and the top-level runs in `make coverage`
   (`make coverage` fails).
-- `make pnr` for every unit but `hfs_fe`: the first `hfs_sched` layout
-  stopped in detailed placement with one buffer left inside a packed RAM tile
-  array (the placement search is now wider, not yet rerun), and the
-  `hfs_pnr` layout was still routing at the end of the run. The sub-unit
+- `make pnr` for every unit but `hfs_fe` and `hfs_pnr`: the first
+  `hfs_sched` layout stopped in detailed placement with one buffer left
+  inside a packed RAM tile array (the placement search is now wider, not yet
+  rerun), and `hfs_trk` and `hfs_eq` were not laid out. The sub-unit
   layouts of the units past about 40,000 cells and the post-route hold check
   of the 1.4 to 2.2 ps paths into macro pins in `hfs_corr`, `hfs_sched` and
   `hfs_regs` were not run.
