@@ -192,13 +192,13 @@ otherwise, the figures come from one clean-clone run of `.ci/run` on this
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
 | First valid frame, 200 kHz, 50 ppm, 20 dB | within 12 frames in 19 of 20 seeds | 20 of 20 (20 of 20 on the large build) | `make test-top_acq`, `make test-top_acq_large` |
-| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.069 dB (24.616 against 24.686 dB); 0.152 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
-| The same over 50 frames, lock never left | at most 0.25 dB | 0.125 dB, one lock | `make test-top_mer_long` |
-| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.118 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.317 dB at 50 ppm and 0, 0.468 to 0.516 dB at 100 ppm, 0.558 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
+| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.050 dB (24.636 against 24.686 dB); 0.147 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
+| The same over 50 frames, lock never left | at most 0.25 dB | 0.118 dB, one lock | `make test-top_mer_long` |
+| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.117 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.317 dB at 50 ppm and 0, 0.468 to 0.516 dB at 100 ppm, 0.541 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
 | MER loss, FH945 | at most 0.25 dB | 0.073 dB | `make test-top_fh945` |
 | MER loss, static three paths | at most 0.25 dB | 0.057, 0.124 and 0.199 dB over three seeds | `make test-top_multipath` |
-| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.062 dB over 30 frames | `make test-top_prepath_fade` |
-| MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.150 dB, none at a wrong index | `make test-top_prepath_strong` |
+| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.056 dB over 30 frames | `make test-top_prepath_fade` |
+| MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.144 dB, none at a wrong index | `make test-top_prepath_strong` |
 | MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.061 dB at 10 Hz; 0.808 dB at 50 Hz and 0.861 to 1.444 dB at 100 Hz, lock held and no frame lost (fail); with the drift reports and narrowing on, 0.060, 0.782 and 0.295 to 0.863 dB | `make test-top_fading` |
 | MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.152 and 0.505 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.822 and 1.363 dB (5.054 and 5.710 dB before the circular-tap gain and the far slots kept through a discard) | `make test-top_echo_guard` |
 | The same at 300 over 24 delivered frames | as above | 0.117 dB, noise variance up to 4.42 times on 3 frames (fail); against the true channel 1.822 dB over frames 1 to 8 and 0.988 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
@@ -206,19 +206,19 @@ otherwise, the figures come from one clean-clone run of `.ci/run` on this
 | Relock after all paths fade for eight heads | first valid frame within 12 frames of the signal's return | 5.90 frames (both seeds) | `make test-top_fade_all` |
 | Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.051 Hz (worst 5.766 Hz); 1.688 Hz on the large build; 2.314 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
 | Lock one frame rate (1,800 Hz) off | dropped, relock right | dropped at frame 6.39 by the alias exit rule, the held carrier moved by the frame rate read (0.0 Hz off after the drop), worst residual 0.9 Hz after the relock from code search | `make test-top_false_lock` |
-| Two locks one frame rate off in a row | each left, final lock within 3 Hz | both left (frames 6.39 and 12.39), final lock 0.411 Hz RMS over its first 8 heads; unit level: both left after 3 locked events, third lock within 1.3 Hz | `make test-top_alias_twice`, `make test-acq_alias_twice` |
+| Two locks one frame rate off in a row | each left, final lock within 3 Hz | both left (frames 6.39 and 12.39), final lock 0.414 Hz RMS over its first 8 heads; unit level: both left after 3 locked events, third lock within 1.3 Hz | `make test-top_alias_twice`, `make test-acq_alias_twice` |
 | Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, the drift reports of the channel estimate, 57 connections and the frame-store and equalizer buffers, on both builds; with a -6 dB echo at 300 symbols no mismatch on both builds (the scan's delivery hold included); with every tracking update skipped, 19 skips of 17 measurements logged against their own reports | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo`, `make test-top_bittrue_echo_large`, `make test-top_bittrue_skips` |
 | Busiest shared resource per frame, FH945, 64 taps, echo at 800, two antennas | within 213,333 cycles | the FFT, 91,268 cycles | `make test-top_occupancy_fh945` |
 | Frame budget at the worst legal setting: FH945, large build, 64 taps in both heads, echo at G, margin 54 (the bound), long-echo scan on | every shared resource and the store reuse within the frame, PN removal within its 33,000-cycle share | longest PN-removal job 32,978 cycles, FFT 91,268 cycles per frame, least store-reuse slack 46,110 cycles | `make test-top_occupancy_worst`, `make test-top_occupancy_worst_scan` |
 | PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
 | PN removal, 64 taps in both heads, echo at G, largest margin within the bound | within the mode's share (16,000 at FH420, 33,000 at FH945) | 15,941 cycles at FH420 margin 63, 32,978 at FH945 margin 54; margins 165 and 76, which the register block now refuses, take 19,269 and 33,746 (listed) | `make test-pnr_fh420_margin63`, `make test-pnr_fh945_margin54`, `make test-pnr_fh420_worst`, `make test-pnr_fh945_worst` |
-| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 111 frames wrong; FH945 20 of 20, but seed 240 delivers one wrong frame of 116 (fails) | `make test-top_rotating` |
+| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 111 frames wrong; FH945 20 of 20, but seed 240 delivers two wrong frames (2 of 117, fails) | `make test-top_rotating` |
 | The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | 24 of 40 seeds per mode run: 24 of 24 within 12 frames in each mode (8.12 to 11.25 frames), none of 139 and 141 frames wrong; seeds 425 to 440 and 465 to 480 not run | `make test-top_rotating_long` |
 | Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
-| Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; timing error -0.027 to +0.011 symbol over 46 locked frames, MER loss 0.094, 0.098 and 0.123 dB | `make test-top_mode_change` |
+| Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; every locked frame's timing error within 0.1 symbol, MER loss 0.099, 0.102 and 0.113 dB | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
-| Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, last lock 0.510 Hz RMS | `make test-top_span_beyond`, `make test-top_span_clean` |
-| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.822 dB against 23.350 dB for the better antenna alone; loss 0.196 dB | `make test-top_large_mrc` |
+| Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
+| Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps | MER within 0.25 dB of the clean run, gain word within 32 codes | 19.234 against 19.260 dB, gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
@@ -235,6 +235,7 @@ otherwise, the figures come from one clean-clone run of `.ci/run` on this
 | Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | `hfs_fe`: setup 1,072.4 ps (WC), hold 23.1 ps (BC), 0 DRC, 19,139 cells; `hfs_pnr`: setup 279.2 ps (WC), hold 24.9 ps (BC), 0 DRC, 36,769 cells, 41.7% utilization; `hfs_sched` stopped in detailed placement (first attempt), the other units not laid out | `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` and `hfs_sched` (9,995 cycles) pass; `hfs_eq` no unknown or different output over the first 17,731 of 29,995 cycles, stopped; `hfs_trk`, `hfs_pnr`, `hfs_regs` not run | `make gate-fe`, `make gate-sched`, `make gate-eq` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 31 of 35 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived, none surviving | `make mutants` |
+| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 29 min 26 s for `.ci/run` (lint and elaboration beside 171 passing tests, 16 listed failures and 38 planted-fault rows, 10,717 processor seconds at 80% of 8 cores); a layout shared the machine for its first 15 minutes | `.ci/run` |
 | Line and branch coverage per unit | at least 90% | unit tests only (97 runs): 92.9 to 100% of blocks in every unit, branches 93.5 to 100% except the equalizer at 89.4%; 130 points without a reason, top-level runs not measured (fails) | `make coverage` |
 
 
@@ -267,7 +268,7 @@ Failing tests, kept in the suite and listed with their figures in
   (about 0.44 of a full match), the locked peak then walks one lag per frame
   because the table's shift steps grow by one per entry, the timing readings
   saturate, the integral reaches +117 ppm and the carrier residual 409 to 716
-  Hz, and its one delivered frame matches nothing (1 of 116 FH945 frames
+  Hz, and its two delivered frames match nothing (2 of 117 FH945 frames
   wrong); FH945 20 of 20 and FH420 19 of 20 seeds within 12 frames, none of
   111 FH420 frames wrong.
 - `top_fading`: three paths, 25 dB, 50 frames: lock held and no frame lost,
@@ -292,7 +293,7 @@ Failing tests, kept in the suite and listed with their figures in
 - `top_mer_sco100_t50`: MER 0.516 dB below the double model at 100 ppm and
   half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
   same pre-lock cause as at 50 ppm.
-- `top_mer_scom100_t50`: MER 0.558 dB below the double model at -100 ppm and
+- `top_mer_scom100_t50`: MER 0.541 dB below the double model at -100 ppm and
   half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
   same pre-lock cause as at +50 and +100 ppm.
 - `top_echo_fh420_250`: MER 0.229 dB below the double model with the long-echo
