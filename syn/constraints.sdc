@@ -4,11 +4,14 @@ set core_period 2604
 set adc_period 32890
 
 # The flops of a neighboring unit are leaves of the same core clock tree as
-# ours, and we budget that tree's insertion delay at 250 ps. Core ports are
-# timed against a virtual clock that carries this latency, and the core clock
-# carries it as ideal latency until the tree is built, so a port path before
-# placement sees the same edges as a path between two flops.
-set core_tree_latency 250
+# ours, so its clock reaches them when ours reaches our own flops. Every core
+# port is therefore timed from the clock arrival at one of our core flops (the
+# reference pin below), which is the edge itself before the tree is built and
+# the propagated insertion delay of that corner afterwards. Both ends of a port
+# path then move with the tree, and the core clock carries no latency. Note
+# that OpenSTA leaves the ideal latency of a clock out of an input delay taken
+# from a reference pin, and that a source latency would count against the
+# crossing bound below, which ignores only network latency.
 
 # Port budgets as fractions of the port's own clock period
 set input_max 0.30
@@ -40,21 +43,12 @@ if {[llength [get_ports -quiet clk_core]] > 0} {
   set core_clock clk
 }
 
-# Without the virtual clock a port would launch and capture at time zero while
-# the flop behind it is clocked a whole insertion delay later, and the 2%
-# minimum input delay could never cover that after clock tree synthesis. The
-# virtual clock takes the latency as source latency, because clock tree
-# synthesis marks every clock propagated and would drop a network latency. The
-# ideal latency of the core clock is meant to go once its tree is built.
-create_clock -name neighbor_clk -period $core_period
-set_clock_latency -source $core_tree_latency [get_clocks neighbor_clk]
-set_clock_latency $core_tree_latency [get_clocks $core_clock]
-
 # Port delays
 #
 # The neighboring unit is given 30% of the cycle on either side of a port, so
-# a path from an input straight to an output has 40% left.
-proc set_port_delays {clock period ports} {
+# a path from an input straight to an output has 40% left. A core port takes
+# its delays from the reference pin, an ADC port from its clock.
+proc set_port_delays {clock period ports reference} {
   global input_max input_min output_max output_min
   set inputs {}
   set outputs {}
@@ -66,13 +60,17 @@ proc set_port_delays {clock period ports} {
       lappend outputs $port
     }
   }
+  set origin [list -clock [get_clocks $clock]]
+  if {$reference ne {}} {
+    lappend origin -reference_pin $reference
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -max [expr {$input_max * $period}] -clock [get_clocks $clock] $inputs
-    set_input_delay -min [expr {$input_min * $period}] -clock [get_clocks $clock] $inputs
+    set_input_delay -max [expr {$input_max * $period}] {*}$origin $inputs
+    set_input_delay -min [expr {$input_min * $period}] {*}$origin $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max [expr {$output_max * $period}] -clock [get_clocks $clock] $outputs
-    set_output_delay -min [expr {$output_min * $period}] -clock [get_clocks $clock] $outputs
+    set_output_delay -max [expr {$output_max * $period}] {*}$origin $outputs
+    set_output_delay -min [expr {$output_min * $period}] {*}$origin $outputs
   }
 }
 
@@ -89,12 +87,27 @@ foreach port [all_outputs] {
   }
 }
 
+# Reference pin
+#
+# Any core flop will do, because the tree is balanced to within its skew. We
+# take the first clock pin by name so that every run of a netlist picks the
+# same one, and the stage constraints written by the flow keep it by name.
+set core_clock_pins {}
+foreach pin [all_registers -clock $core_clock -clock_pins] {
+  lappend core_clock_pins [get_full_name $pin]
+}
+set core_clock_pins [lsort $core_clock_pins]
+if {[llength $core_clock_pins] == 0} {
+  error "no flop on $core_clock to time the core ports from"
+}
+set core_reference [get_pins [lindex $core_clock_pins 0]]
+
 # The ADC ports face the converter and the tuner, not a unit on our tree, so
 # they stay referred to the ADC clock at the port. Their 2% minimum (658 ps)
 # covers the insertion delay of the small ADC tree.
-set_port_delays neighbor_clk $core_period $core_ports
+set_port_delays $core_clock $core_period $core_ports $core_reference
 if {[llength $adc_ports] > 0} {
-  set_port_delays $adc_clock $adc_period $adc_ports
+  set_port_delays $adc_clock $adc_period $adc_ports {}
 }
 
 # Clock domain crossings
@@ -105,7 +118,7 @@ if {[llength $adc_ports] > 0} {
 # timing it against clock edges, and drop the meaningless hold check.
 if {$adc_clock ne {}} {
   set adc [get_clocks $adc_clock]
-  set core [get_clocks [list $core_clock neighbor_clk]]
+  set core [get_clocks $core_clock]
   set_max_delay -ignore_clock_latency -from $adc -to $core $core_period
   set_max_delay -ignore_clock_latency -from $core -to $adc $core_period
   set_false_path -hold -from $adc -to $core

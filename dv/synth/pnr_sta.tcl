@@ -1,7 +1,14 @@
 # Timing and power of a routed unit at both corners, run by openroad inside the flow's environment
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# make pnr-sta-<unit> passes a copy of the current constraint file instead of
+# the one the flow wrote, so that a routed unit can be timed again after a
+# constraint change.
+set constraints 6_final.sdc
+if {[info exists ::env(HFS_PNR_SDC)]} {
+  set constraints $::env(HFS_PNR_SDC)
+}
+load_design 6_final.odb $constraints
 
 set report_dir $::env(HFS_PNR_DIR)
 set spef $::env(RESULTS_DIR)/6_final.spef

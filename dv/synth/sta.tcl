@@ -112,22 +112,13 @@ proc crossing_kind {start end} {
   return unexpected
 }
 
-# Core ports may be timed against a virtual clock of the neighboring unit
-# (neighbor_clk), which belongs to the core domain here.
-proc domain_clocks {clock} {
-  if {$clock eq "clk_core"} {
-    return [get_clocks -quiet {clk_core neighbor_clk}]
-  }
-  return [get_clocks $clock]
-}
-
 set crossings 0
 set unexpected 0
 if {[llength [get_clocks -quiet clk_adc]] > 0} {
   set cdc_report [open $report_dir/cdc.rpt w]
   foreach {from to} {clk_adc clk_core clk_core clk_adc} {
-    set paths [find_timing_paths -path_delay max -scenes WC -from [domain_clocks $from] \
-      -to [domain_clocks $to] -group_path_count 100000 -endpoint_path_count 1]
+    set paths [find_timing_paths -path_delay max -scenes WC -from [get_clocks $from] \
+      -to [get_clocks $to] -group_path_count 100000 -endpoint_path_count 1]
     foreach path $paths {
       set start [pin_name [get_property $path startpoint]]
       set end [pin_name [get_property $path endpoint]]
@@ -164,7 +155,7 @@ if {[llength [get_clocks -quiet clk_adc]] > 0} {
   foreach clock {clk_core clk_adc} {
     foreach {check delay scene} {setup max WC hold min BC setup_bc max BC hold_wc min WC} {
       set paths [find_timing_paths -path_delay $delay -scenes $scene \
-        -to [domain_clocks $clock] -group_path_count 1 -sort_by_slack]
+        -to [get_clocks $clock] -group_path_count 1 -sort_by_slack]
       if {[llength $paths] == 0} {
         puts $results "${clock}_${check}_slack none"
         continue

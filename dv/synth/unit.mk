@@ -120,7 +120,8 @@ $(foreach unit,$(REST_UNITS),$(eval $(call hfs_synth_boxed,$(unit)-rest,$(unit),
 PNR_UNITS ?= hfs_fe hfs_pnr hfs_trk hfs_sched
 PNR_DIR := $(BUILD)/pnr$(if $(filter small,$(HFS_BUILD)),-small)
 
-.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(SYNTH_PARTS))
+.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(SYNTH_PARTS)) \
+  $(addprefix pnr-sta-,$(PNR_UNITS) $(SYNTH_PARTS))
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -145,4 +146,19 @@ pnr-$(1):
 	  { echo "pnr $(1): timing failed, see $(PNR_DIR)/$(1)/pnr_sta.log"; exit 1; }
 endef
 
+# Timing of a routed unit again, with the current constraint file in place of
+# the one the flow wrote (make pnr-sta-hfs_trk)
+define hfs_pnr_sta
+pnr-sta-$(1):
+	@test -f $(abspath $(PNR_DIR))/$(1)/results/asap7/$(1)/base/6_final.odb || \
+	  { echo "pnr $(1): no routed design, run make pnr-$(1) first"; exit 1; }
+	@cp syn/constraints.sdc $(abspath $(PNR_DIR))/$(1)/results/asap7/$(1)/base/6_retime.sdc
+	@HFS_PNR_DIR=$(abspath $(PNR_DIR)/$(1)) HFS_PNR_SDC=6_retime.sdc $(SYNTH_FLOW) UNIT=$(1) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) RUN_SCRIPT=$(abspath dv/synth/pnr_sta.tcl) run \
+	  >$(PNR_DIR)/$(1)/pnr_sta.log 2>&1 || \
+	  { echo "pnr $(1): timing failed, see $(PNR_DIR)/$(1)/pnr_sta.log"; exit 1; }
+	@$(PYTHON) dv/synth/pnr_summary.py $(PNR_DIR) $(1)
+endef
+
 $(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_unit,$(unit))))
+$(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_sta,$(unit))))
