@@ -53,7 +53,9 @@ Review of the plan
      - serious
      - Switch hysteresis, the fine offset on one physical path in both heads, and
        every CIR carrying its boundary and re-indexed before it is combined.
-     - acq_prepath, chest_small (boundary moves)
+     - acq_prepath, chest_small (boundary moves), top_switch (every move
+       logged, lock held). No run compares the carriers bit for bit through
+       the switch or holds the carrier to 3 Hz there.
    * - DR-5
      - At +375 kHz the D=10 estimate wraps to -381 kHz. The 756 kHz error is
        invisible to the D=50 stage and the fine loop, so code search never
@@ -97,7 +99,8 @@ Review of the plan
      - minor
      - Corrections apply a fixed offset after their window closes. The budget
        is counted by stage.
-     - acq_cfo200k, top_acq
+     - acq_cfo200k, top_acq (lock time per seed; the stage times are not
+       logged)
    * - DR-11
      - Before the timing loop settles, 50 ppm SCO moves the peak 0.21 symbol per
        frame, so a slip read off by one could hit a wrong unique entry.
@@ -110,7 +113,9 @@ Review of the plan
        equalized, split a frame between two configurations.
      - minor
      - Each frame's jobs carry a configuration snapshot taken at its head.
-     - sched_own, top_stall_commit
+     - sched_own, top_stall_commit (carriers equal to the equalizer's words,
+       CSI level of each configuration; no model run of the old
+       configuration)
    * - DR-13
      - Derived tables and a 40-bit CIR-average word broke the 4,096-bit and
        39-bit macro limits, and the twiddle table had no macro.
@@ -123,7 +128,9 @@ Review of the plan
        the noise on every retained tap.
      - minor
      - The bias is estimated from the retained taps.
-     - chest_small, chest_large, chest_fh945
+     - chest_small, chest_large, chest_fh945 (bit for bit against the model,
+       whose bias follows the retained taps; the tap error against the
+       double model is not measured)
    * - DR-15
      - The boundary invariant allows one sample per frame while the boundary
        slews in symbols.
@@ -441,7 +448,8 @@ Accuracy, head phases, channels and the large build
      - TREADY reached the scheduler's event outputs combinationally.
      - moderate
      - The events are registered.
-     - sched tests, top_stall, STA query on synth-hfs_sched
+     - sched tests, top_stall. The registered events were read in the RTL,
+       and no timing run queries a path from TREADY.
    * - DR-52
      - The resampler's rate register reset to 0, and the MER status was
        undefined until the first equalized frame.

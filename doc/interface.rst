@@ -199,10 +199,10 @@ equalizer ``req_valid`` to its ``rsp_valid``. A stall of D cycles loses nothing,
 exactly one frame, the third after the stalled one. A stall that starts inside
 a frame, after the sink took every beat so far without a gap, has the same
 limit counted from that frame's first ``m_axis_tvalid``. A stall that starts
-between frames has a longer limit.
+between frames has a longer limit, so D is a lower bound for it.
 
 With the cycle counts that the unit sections of the specification give
-(64-tap PN removal, 22,812 cycles per FFT, 3,825 cycles per equalizer job, the
+(64-tap PN removal, 22,818 cycles per FFT, 3,825 cycles per equalizer job, the
 CIR of head k+1 ready about 5,000 cycles after its window at FH420), D comes
 to about:
 

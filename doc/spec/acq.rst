@@ -707,9 +707,9 @@ trk_dpll           150 Hz, coarse bypassed            at most 3 Hz RMS over 16 l
                                                       frames, loop vectors (checker)
 ================== ================================== =======================================
 
-One directed case is not yet covered, because the generator has no per-path
-fade schedule: a first path that fades for 40 frames and returns while a
-later path at +100 holds (the anchor rule above). In ``acq_alias_0db`` the
+A first path that fades for 40 frames and returns while a later path at +100
+holds (the anchor rule above) runs at the top level in ``top_prepath_fade``,
+whose generator schedule fades each path on its own. In ``acq_alias_0db`` the
 D=50 stage leaves -951 Hz, the fine loop runs to -1,811 Hz, and the alias
 correction after four locked heads brings it to -11 Hz.
 

@@ -181,44 +181,44 @@ The first valid frame and the stall limit of the large build are measured by
 Measured results
 ----------------
 
-The results below were run on a loaded machine with the models built from
-the tree of this change. The large model runs at about 22 CPU seconds per
-frame, about eight times slower than the small one.
+The results below come from the clean-clone ``.ci/run`` of 532456b, whose RTL
+is that of this release (``make test-<target>``).
 
-===================== ============================================================ ==========
-target                measured                                                     verdict
-===================== ============================================================ ==========
-``top_smoke_large``   lock at frame 5.4, 3 whole frames by frame 10.0              pass
-``top_bittrue_large`` every unit and connection of both antennas on 7 delivered    pass
-                      frames, no mismatch (317,548 FFT values of 28 transforms,
-                      5,253,393 connection and buffer values)
-``top_stall_large``   0.9 frame: no drop, 1.6 frames: one drop (the large build    not
-                      holds about 1.35 frames), run stopped before the 2.2-frame   finished
-                      round
-``top_large_mrc``     23.82 dB against 24.02 dB combined and 23.35 dB for          pass
-                      antenna 0 alone in the double model (loss 0.198 dB)
-``top_registers``     CSI scale change first seen on frame F + 1 (mean CSI 66.0,   pass
-                      65.0, 136.0), 4 missed deadlines against 4 skipped
-                      updates, one-tap snapshot equal to the head's taps, one
-                      drop and one index gap after a 2.2-frame stall,
-                      ``SAT_COUNT`` 698 against 698 railed samples, 1,469
-                      overflows at a fourfold ADC clock, flags 0x1C7F raised by
-                      their causes and cleared, relock at frame 30.36. The
-                      large build passes the same checks
-``top_reset_values``  797 words equal to their reset values after power-on and     pass
-                      after the core reset, one flush counted for each reset,
-                      configuration kept through the ADC reset
-``top_irq_span``      ``SPAN_WARN`` raised within 3 locked frames and cleared      pass
-``top_irq_long_echo`` ``LONG_ECHO`` raised within 3 locked frames and cleared      pass
-``top_frontend``      AGC word 22 codes from the ideal 16 blocks after +20 dB and   fail
-                      4.5 after -20 dB, then up to 34.3 codes off after -20 dB;
-                      MER 18.71 dB with the impairments against 18.63 dB without
-                      over the same 7 frames; ``SAT_COUNT`` 567 against 567
-===================== ============================================================ ==========
+========================= ========================================================== =======
+target                    measured                                                   verdict
+========================= ========================================================== =======
+``top_smoke_large``       3 whole frames of 3,780 carriers after lock                pass
+``top_bittrue_large``     every unit and connection of both antennas on 7 delivered  pass
+                          frames, no mismatch (5,369,973 connection and buffer
+                          values, 185,220 stream values)
+``top_stall_large``       0.9 frame: no drop, 1.6 frames: one drop (the large build  pass
+                          holds about 1.35 frames), 2.2 frames: two drops; 3 index
+                          gaps and 3 counted drops, 64,260 carriers of 17 frames
+                          equal to the equalizer's words
+``top_large_mrc``         23.824 dB against 24.018 dB combined and 23.350 dB for     pass
+                          the better antenna alone in the double model (loss
+                          0.194 dB)
+``top_registers``         1,469 samples lost to overflow at a fourfold ADC clock,    pass
+                          ``SAT_COUNT`` 671 against 671 railed samples, 3 index
+                          gaps, relock after the loss at frame 33.72
+``top_registers_large``   the same checks on both antennas (677 and 676 railed       pass
+                          samples), 4 index gaps, relock after frame 35.96
+``top_reset_values``      every word equal to its reset value after power-on, the    pass
+                          core reset and the ADC reset
+``top_irq_span``          ``SPAN_WARN`` raised within 3 locked frames and cleared    pass
+``top_irq_long_echo``     ``LONG_ECHO`` raised within 3 locked frames and cleared    pass
+``top_frontend``          gain word within 10.4 and 10.7 codes of the ideal over     pass
+                          the 64 blocks after each 20 dB step; MER 19.236 dB with
+                          the impairments against 19.262 dB without over the same
+                          8 frames
+``top_frontend_large``    MER 19.941 dB with the impairments against 19.936 dB       pass
+                          without over the same 8 frames
+========================= ========================================================== =======
 
-The MER of both ``top_frontend`` runs is about 3.7 dB below ``top_mer``.
-Both have the IQ correction on and a settle shift of 3, which ``top_mer``
-does not, so the IQ loop's own noise is the first suspect.
+The MER of both ``top_frontend`` runs is about 5.4 dB below ``top_mer`` at the
+same 25 dB SNR (19.24 against 24.64 dB). Both runs have the IQ correction on
+and an AGC settle shift of 3, which ``top_mer`` does not, so the IQ loop's
+own noise is the first suspect. The cause has not been traced.
 
 Two checks of ``top_registers`` used to fail in the testbench.
 ``DROP_COUNT`` was compared two frames after the stall, before the gap of the
