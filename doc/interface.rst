@@ -94,6 +94,24 @@ nominal rate, because ``RSMP_TNCO`` resets to 30.4/15.12 in the timing NCO's
 format (0x80AD602B), and ``MER`` reads 0 until the first frame after the reset
 has been equalized.
 
+Both resets together, or one asserted while the other is still held, reset
+the whole block. The two flushes join into one, which completes only after
+both resets have ended, and the first sample after it carries a single break
+mark. The core, which has just left reset itself, acquires from the start and
+the frame index restarts as after a core reset.
+
+A sample that arrives at a full FIFO is dropped, counted in
+``OVERFLOW_COUNT`` and flagged in ``IRQ_STATUS.FIFO_OVERFLOW``. At the stated
+clocks this cannot happen, because the core takes a sample every 12.63 cycles
+on average and its matched filter has a margin of 1.6%. It needs an ADC clock
+faster than specified. No stream break is marked, so the core sees a sample
+stream that is one ADC sample short, and the frame that holds the gap is
+processed and delivered like any other. Both antennas share ``clk_adc`` and
+the core pops their FIFOs together, so their fill levels are equal and they
+drop the same samples. Whether the timing loop holds lock through the gaps
+depends on how many are lost. ``top_registers`` runs the ADC clock four times
+too fast for a while and checks the count.
+
 In the first cycle after either reset ends, an APB access and a stream beat
 behave as in any other cycle: the APB slave answers from the reset values, and
 ``m_axis_tvalid`` stays low until a frame has been processed.

@@ -198,4 +198,13 @@ snapshot request while capturing                      the capture is abandoned a
                                                        empty) and the move is kept, nothing is lost
 reset during a commit                                 every register, both banks and the sequencer
                                                        return to reset, no partial commit remains
+read of ``PHASE_STAGE`` or ``PHASE_ACTIVE`` while the  the read takes the table RAM and the refill
+refill runs                                           waits one cycle; ``PHASE_ACTIVE`` reads the
+                                                       table in force, ``PHASE_STAGE`` an entry's
+                                                       refilled value once the refill has passed
+                                                       it and the value from before the swap until
+                                                       then
+``SNAP_CTRL.ANTENNA`` set to 1 on the small build     no tap beat of antenna 1 arrives, so the
+                                                       snapshot stays in ``CAPTURING`` until the
+                                                       next request
 ===================================================== =============================================
