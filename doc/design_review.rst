@@ -76,8 +76,8 @@ Review of the plan
      - Combining weighted by H only lost to a single antenna when the two
        antennas' noise levels differed (25 and 15 dB SNR gave 20.7 dB).
      - serious
-     - X = sum(H* Y / sigma^2) / (sum |H|^2 / sigma^2 + 1), CSI from
-       sum |H|^2 / sigma^2.
+     - ``X = sum(H* Y / sigma^2) / (sum |H|^2 / sigma^2 + 1)``, CSI from
+       ``sum |H|^2 / sigma^2``.
      - eq_large
    * - DR-8
      - The fine loop started only at lock, so the first locked frames carried

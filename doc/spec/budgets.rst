@@ -12,15 +12,15 @@ that noise power among the units as below. Shares add as powers, and the
 shares in the table sum to about 38.6 dB below the signal, which leaves about
 1.3 dB of margin on the 37.3 dB allowance.
 
-=========================== ================ ======================================
-unit                        noise below sig  main contributors
-=========================== ================ ======================================
-front end (DC, AGC, IQ)     at least 50 dB   12-bit ADC word, DC and IQ rounding
+============================ ================ ======================================
+unit                         noise below sig  main contributors
+============================ ================ ======================================
+front end (DC, AGC, IQ)      at least 50 dB   12-bit ADC word, DC and IQ rounding
 resampler and matched filter at least 45 dB   folded noise, Farrow, filter rounding
-channel estimate (CIR)      at least 42 dB   correlation noise, tap quantization
-FFT (two transforms)        at least 62 dB   block floating point, 18-bit twiddles
-equalizer                   at least 45 dB   reciprocal, exponent alignment
-=========================== ================ ======================================
+channel estimate (CIR)       at least 42 dB   correlation noise, tap quantization
+FFT (two transforms)         at least 62 dB   block floating point, 18-bit twiddles
+equalizer                    at least 45 dB   reciprocal, exponent alignment
+============================ ================ ======================================
 
 Noise that reaches the ADC white over its whole band must not fold into the
 signal band when the resampler goes down to 15.12 MS/s. The cubic Farrow on

@@ -321,32 +321,29 @@ reading, so it swings by a few hundred hertz with no offset at all. With
 after four settled updates, and the word then averages the Doppler of about
 60 heads. The register defaults leave the narrowing and the drift reports
 off (``narrow_shift = 0``, ``drift_enable = 0``). With the narrowing alone
-the word keeps the 40 to 120 Hz that the peak pairs leave at lock. With both
-on (``narrow_shift = 5``, ``narrow_after = 4``) the fading runs improve but
-do not yet meet the 0.25 dB limit:
+the word keeps the 40 to 120 Hz that the peak pairs leave at lock. At the
+defaults ``make test-top_fading`` loses these figures against the double
+model:
 
-====================== ============ ========== ===========
-``top_fading`` seed    Doppler      both off   both on
-====================== ============ ========== ===========
-221                    100 Hz       0.895 dB   0.444 dB
-222                    100 Hz       1.310 dB   0.743 dB
-223                    100 Hz       0.864 dB   0.308 dB
-224                    10 Hz                   0.048 dB
-225                    50 Hz                   0.794 dB
-====================== ============ ========== ===========
+====================== ============ ==========
+``top_fading`` seed    Doppler      loss
+====================== ============ ==========
+221                    100 Hz       0.898 dB
+222                    100 Hz       1.444 dB
+223                    100 Hz       0.861 dB
+224                    10 Hz        0.061 dB
+225                    50 Hz        0.808 dB
+====================== ============ ==========
 
-The "both off" column is the figure before the drift reports existed. The
-"both on" runs used RTL that in addition aligned the timing a second time
-before lock when the first reading was 0.4 symbol or more, a rule that was
-not kept because it cost 3.9 dB in ``top_mer_sco100_t00``. With both on,
-``top_mer`` loses 0.073 dB, ``top_multipath`` 0.063, 0.087 and 0.175 dB and
-``top_cfo`` reads 1.906 Hz rms, as before. ``top_acq``, ``top_large_fade``
-and the rotating and echo tests were not run with both on.
+No make target turns the narrowing and the drift reports on at the top level.
+They were tried with both on (``narrow_shift = 5``, ``narrow_after = 4``) on
+earlier RTL and a testbench setting that was not kept, and the 100 Hz seeds
+came out better but still above the 0.25 dB limit, so the defaults stay off.
 
 In seed 222 the word stays near 60 Hz for most of the run. Summing ``z``
-over the retained taps only, instead of every lag, changed the five
-``top_fading`` figures with both on by less than 0.01 dB in an A/B run on
-one tree, so the noise-only lags are not what holds the word off. The word
+over the retained taps only, instead of every lag, made no difference in an
+A/B run with both on, so the noise-only lags are not what holds the word
+off. The word
 is already tens of hertz off when the loop narrows, because four drift
 updates at a gain of 1/2 leave about half of the 50 to 70 Hz rms that one
 reading carries at 100 Hz, and a fixed gain of 1/64 then needs about 64

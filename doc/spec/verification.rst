@@ -866,7 +866,13 @@ target                  measured                                         verdict
                         passes)
 ``top_echo_fh945_D``    D = 450, 600 and 900: loss 0.122, 0.188 and      fail
                         0.339 dB, noise variance above twice the true
-                        one for 600 (450 passes)
+                        one for 600 and 900, and the loss at 900 above
+                        0.25 dB (450 passes)
+``top_multipath_large`` seed 215: loss 0.254 dB, worst frame 0.458 dB    fail
+``top_multipath_guard`` seed 216: 0.007 dB below the double model with   fail
+                        the long-echo path, noise variance 14.66 to
+                        42.20 times the true one, true-channel loss
+                        14.387 dB
 ``top_span_clean``      seed 301: no span warning over 50 frames, lock   pass
                         1,794 Hz off at frame 5.36 left by the alias
                         rule at 8.37, relock by code search at 11.35,
@@ -983,8 +989,8 @@ target                  measured                                     verdict
                         9.33 frames), none of 120 frames wrong,
                         seed 240 at 9.33 frames with 5 right frames
 ``top_fh945``           MER loss 0.073 dB (limit 0.25), residual     pass
-                        carrier 2.314 Hz RMS, worst 7.812 Hz, over 16
-                        locked frames
+                        carrier 2.314 Hz RMS, worst 7.812 Hz, over
+                        16 locked frames
 ``top_table_one``       first frame at 7.65 frames, 7 frames with    pass
                         phase 0 at 11.7 to 19.7 dB
 ``top_table_wrap``      first frame at 7.76 frames, 9 frames with    pass
@@ -1019,8 +1025,8 @@ target                  measured                                     verdict
                         by one at each, word 2.1, -1.6 and -1.1 Hz
                         off after the exits, final lock 0.947 Hz RMS
                         over its first 8 locked heads. Frames 0, 3
-                        and 6, delivered before the check window, are
-                        of the lock one frame rate off
+                        and 6, delivered before the check window,
+                        are of the lock one frame rate off
 ``top_rotating_long``   all 80 seeds on the tree with the slip       pass
                         readings on the rounding edge refused and
                         the alias exits counted, evaluated together
