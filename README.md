@@ -208,7 +208,7 @@ are equal.
 | MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.007 dB against the double model with the long-echo path, but the noise variance reads 14.66 to 42.20 times the true one (fail); against the true channel 14.387 dB | `make test-top_multipath_guard` |
 | MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.056 dB over 30 frames | `make test-top_prepath_fade` |
 | MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.144 dB, none at a wrong index | `make test-top_prepath_strong` |
-| MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.061 dB at 10 Hz; 0.808 dB at 50 Hz and 0.861 to 1.444 dB at 100 Hz, lock held and no frame lost (fail); with the drift reports and narrowing on, 0.060, 0.782 and 0.295 to 0.863 dB | `make test-top_fading` |
+| MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.061 dB at 10 Hz; 0.808 dB at 50 Hz and 0.861 to 1.444 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
 | MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.152 and 0.505 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.822 and 1.363 dB (5.054 and 5.710 dB before the circular-tap gain and the far slots kept through a discard) | `make test-top_echo_guard` |
 | The same at 300 over 24 delivered frames | as above | 0.117 dB, noise variance up to 4.42 times on 3 frames (fail); against the true channel 1.822 dB over frames 1 to 8 and 0.988 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
 | The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.140, 0.229, 0.231, -0.057; 0.122, 0.188, 0.339 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.69 to 3.13 times elsewhere and 81 to 194 times at 410 (fail); against the true channel 0.309, 0.952, 2.475, 13.201; 0.161, 2.949, 2.342 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
@@ -306,10 +306,11 @@ Failing tests, kept in the suite and listed with their figures in
   but MER 0.898, 1.444 and 0.861 dB below the double model at 100 Hz (seeds
   221 to 223) and 0.808 dB at 50 Hz (seed 225), 0.061 dB at 10 Hz (seed 224),
   limit 0.25 dB, with the drift reports and the loop narrowing off at reset
-  (their defaults); with both on (narrowing 5 after 4) the seeds read 0.460,
-  0.863, 0.295, 0.060 and 0.782 dB, and a drift sum over the retained taps
-  only gives the same within 0.01 dB, so the loss comes from the carrier word
-  that the wide-gain updates leave at narrowing, not from the noise-only lags.
+  (their defaults); no make target turns them on at the top level, and runs
+  with both on (earlier RTL, a testbench setting that was not kept) stayed
+  above the limit at 100 Hz, with or without the drift summed over the
+  retained taps only, so the loss comes from the carrier word that the
+  wide-gain updates leave at narrowing, not from the noise-only lags.
 - `top_mer_sco50_t00`: MER 0.317 dB below the double model at 50 ppm and 0
   symbol (limit 0.25 dB); before lock a search update lands about a frame
   after its peak, so the drift in between pushes the offset past half a
@@ -393,9 +394,9 @@ Missed targets and sign-off work not done:
   step from the measured peak distance is the next thing to try.
 - A carrier loop for fading. The drift reports and the narrowed locked loop
   are built and tested bit for bit, but stay off at reset, because with them
-  on the 100 Hz seeds still read 0.30 to 0.86 dB (`top_fading`). Summing the
-  drift over the retained taps only was tried and gives the same figures
-  within 0.01 dB, so it was not kept. The loss comes from the carrier word
+  on the 100 Hz seeds still missed the limit in runs of earlier RTL
+  (`top_fading` has no setting for them). Summing the drift over the
+  retained taps only was tried and changed nothing, so it was not kept. The loss comes from the carrier word
   that the full-gain updates leave when the loop narrows.
 - Coverage. Every unit reaches 90% of its blocks and branches on the runs
   measured, but 39 points have neither a test nor a reason yet, and 28
