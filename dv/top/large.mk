@@ -30,11 +30,13 @@ $(eval $(call hfs_cmd_test,top_stall_large,$(TOP_BUILD_LARGE),\
 
 $(eval $(call hfs_cmd_test,top_reset_adc_large,$(TOP_BUILD_LARGE),\
   $(call top_run_large,top_reset_adc_large,$(BUILD)/top_reset_adc_large,$(TOP_AWGN) --frames 30 --seed 26 --snr 25,\
-    +test=reset_adc +seed=26 +max_frames=30)))
+    +test=reset_adc +seed=26 +max_frames=30 +probe) && \
+  $(call top_reset_frames,$(BUILD)/top_reset_adc_large,$(TOP_TAPS_large))))
 
 $(eval $(call hfs_cmd_test,top_reset_core_large,$(TOP_BUILD_LARGE),\
   $(call top_run_large,top_reset_core_large,$(BUILD)/top_reset_core_large,$(TOP_AWGN) --frames 30 --seed 27 \
-    --snr 25,+test=reset_core +seed=27 +max_frames=30)))
+    --snr 25,+test=reset_core +seed=27 +max_frames=30) && \
+  $(call top_reset_frames,$(BUILD)/top_reset_core_large,$(TOP_TAPS_large))))
 
 
 # Register tests on both builds: reset values from the register description, and the
@@ -49,13 +51,16 @@ $(eval $(call hfs_cmd_test,top_reset_values_large,$(TOP_BUILD_LARGE),$(call top_
   $(call top_run_large,top_reset_values_large,$(BUILD)/top_reset_values_large,$(TOP_AWGN) --frames 30 --seed 31 \
     --snr 25,+test=reset_values +seed=31 +max_frames=30)))
 
+# The resampler probe records the popped words, against which the overflow count is checked
 $(eval $(call hfs_cmd_test,top_registers,$(TOP_BUILD),\
   $(call top_run,top_registers,$(BUILD)/top_registers,$(TOP_AWGN) --frames 48 --seed 32 --snr 25,\
-    +test=registers +seed=32 +max_frames=48)))
+    +test=registers +seed=32 +max_frames=48 +probe) && \
+  cd $(CURDIR) && $(TOP_EVAL) overflow $(BUILD)/top_registers 1))
 
 $(eval $(call hfs_cmd_test,top_registers_large,$(TOP_BUILD_LARGE),\
   $(call top_run_large,top_registers_large,$(BUILD)/top_registers_large,$(TOP_AWGN) --frames 48 --seed 32 \
-    --snr 25,+test=registers +seed=32 +max_frames=48)))
+    --snr 25,+test=registers +seed=32 +max_frames=48 +probe) && \
+  cd $(CURDIR) && $(TOP_EVAL) overflow $(BUILD)/top_registers_large 2))
 
 # Front end through the top level: the impaired and the clean run of one stimulus side by side
 TOP_FE_STIM := $(TOP_AWGN) --frames 30 --seed 33 --snr 25

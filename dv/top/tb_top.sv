@@ -226,6 +226,58 @@ module tb_top;
     end
   end
 
+  // ADC samples as the front end takes them, over the windows that a test opens
+  int     adc_log_file = 0;
+  int     adc_log_window = 0;
+  longint adc_log_edge = 0;
+  longint adc_log_left = 0;
+
+  task automatic adc_log_open(input int window, input longint edges);
+    if (adc_log_file == 0) begin
+      adc_log_file = $fopen("top_adc.txt", "w");
+      $fwrite(adc_log_file, "# window edge");
+      for (int a = 0; a < A; a++) $fwrite(adc_log_file, " re%0d im%0d", a, a);
+      $fwrite(adc_log_file, "\n");
+    end
+    adc_log_window = window;
+    adc_log_edge   = 0;
+    adc_log_left   = edges;
+  endtask
+
+  always @(posedge clk_adc) begin
+    logic signed [ADC_W-1:0] re;
+    logic signed [ADC_W-1:0] im;
+    if (adc_log_left > 0) begin
+      adc_log_edge++;
+      adc_log_left--;
+      $fwrite(adc_log_file, "%0d %0d", adc_log_window, adc_log_edge);
+      for (int a = 0; a < A; a++) begin
+        re = adc_i[a];
+        im = adc_q[a];
+        $fwrite(adc_log_file, " %0d %0d", re, im);
+      end
+      $fwrite(adc_log_file, "\n");
+    end
+  end
+
+  // After an ADC reset the loop measures a whole block of 256 samples before its first step,
+  // so the gain word must hold its reset code at least that long
+  longint agc_hold_edge = 0;
+  longint agc_hold_edges = 0;
+
+  always @(posedge clk_adc) begin
+    if (agc_hold_edge < agc_hold_edges) begin
+      agc_hold_edge++;
+      for (int a = 0; a < A; a++)
+      score::check(agc_gain[a] == AGC_RESET_CODE, $sformatf(
+                   "AGC word %0d of antenna %0d on ADC edge %0d after the reset",
+                   agc_gain[a],
+                   a,
+                   agc_hold_edge
+                   ));
+    end
+  end
+
   // APB master. Every thread posts its transfer to the one bus process below and waits for
   // it, so the bus sequence is compiled once rather than inlined at each of the many call
   // sites, which dominated the build time of the model.
@@ -765,6 +817,8 @@ module tb_top;
     $fclose(polls_file);
     $fclose(moves_file);
     $fclose(cfo_file);
+    if (adc_log_file != 0) $fclose(adc_log_file);
+    if (resets_file != 0) $fclose(resets_file);
     if (score::failures == 0 && score::checks > 0)
       $display("RESULT: PASS %s (%0d checks)", test_name, score::checks);
     else
@@ -776,22 +830,65 @@ module tb_top;
 
   // Reset of one domain alone in mid-frame output
   longint unsigned reset_cycle;
+  int              frames_at_reset;
+  int              resets_file = 0;
+
+  // Cycles and stimulus samples of a reset, for the frame checks after the run
+  task automatic reset_record(input bit core, input longint unsigned assert_cycle,
+                              input longint assert_sample);
+    if (resets_file == 0) begin
+      resets_file = $fopen("top_resets.txt", "w");
+      $fwrite(resets_file, "# core assert_cycle release_cycle assert_sample release_sample\n");
+    end
+    $fwrite(resets_file, "%0d %0d %0d %0d %0d\n", core, assert_cycle, cycle, assert_sample,
+            stim_samples);
+    $fflush(resets_file);
+  endtask
+
+  // A read whose setup phase is the first cycle after the core leaves reset, which is the
+  // second rising edge after rst_core_n rises. It must take exactly one wait state and answer
+  // FRAME_COUNT's reset value. Everything is sampled at the falling edge, away from the bus
+  // edge. Called at the falling edge where rst_core_n rose.
+  task automatic first_read_after_core_reset();
+    @(negedge clk_core);
+    score::check(!pready && !m_axis_tvalid, "PREADY or TVALID high on the first edge after reset");
+    @(negedge clk_core);
+    score::check(!pready && !m_axis_tvalid, "PREADY or TVALID high on the second edge after reset");
+    paddr   = HFS_FRAME_COUNT_OFFSET;
+    pwrite  = 1'b0;
+    pstrb   = 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk_core);
+    penable = 1'b1;
+    #(CORE_HALF / 2);
+    score::check(!pready, "PREADY high in the first cycle of the first access after reset");
+    @(negedge clk_core);
+    score::check(pready, "first access after reset not complete after one wait state");
+    score::check(prdata == 0 && !pslverr, $sformatf(
+                 "first read after core reset gave FRAME_COUNT %0d, PSLVERR %0d", prdata, pslverr));
+    score::check(!m_axis_tvalid, "TVALID high in the first cycles after reset");
+    @(negedge clk_core);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
 
   task automatic reset_mid_traffic(input bit core);
-    logic [31:0] value;
-    logic        error;
-    int          flushes;
-    int          delivered;
+    logic   [31:0] value;
+    logic          error;
+    int            flushes;
+    longint        assert_sample;
     while (!in_frame) @(posedge clk_core);
     repeat (1000) @(posedge clk_core);
-    delivered = frames_delivered;
+    frames_at_reset = frames_delivered;
     if (core) begin
       $display("TOP: core reset at cycle %0d, carrier %0d of frame %0d", cycle, carrier,
                frame_user.frame);
       @(negedge clk_core);
-      rst_core_n  = 1'b0;
-      agc_loop_on = 1'b0;
-      reset_cycle = cycle;
+      rst_core_n    = 1'b0;
+      agc_loop_on   = 1'b0;
+      reset_cycle   = cycle;
+      assert_sample = stim_samples;
 
       // A transfer in reset never completes
       @(posedge clk_core);
@@ -813,13 +910,12 @@ module tb_top;
       // First access right after the reset ends
       rst_core_n       = 1'b1;
       core_reset_cycle = cycle;
-      apb_read_now(HFS_ID_OFFSET, value, error);
-      score::check(value == ID_VALUE && !error, $sformatf(
-                   "first read after core reset gave 0x%08h, error %0d", value, error));
+      reset_record(1'b1, reset_cycle, assert_sample);
+      first_read_after_core_reset();
+      reg_read(HFS_ID_OFFSET, value);
+      score::check(value == ID_VALUE, $sformatf("ID reads 0x%08h after core reset", value));
       reg_read(HFS_COMMIT_STATUS_OFFSET, value);
       score::check(value == 0, $sformatf("COMMIT_STATUS 0x%08h after core reset", value));
-      reg_read(HFS_FRAME_COUNT_OFFSET, value);
-      score::check(value == 0, $sformatf("FRAME_COUNT %0d after core reset", value));
       was_locked = 1'b0;
       program_config();
     end else begin
@@ -831,6 +927,7 @@ module tb_top;
       rst_adc_n     = 1'b0;
       stream_broken = 1'b1;
       reset_cycle   = cycle;
+      assert_sample = stim_samples;
       repeat (3) @(posedge clk_adc);
       for (int a = 0; a < A; a++)
       score::check(agc_gain[a] == AGC_RESET_CODE, $sformatf("AGC word %0d in ADC reset", agc_gain[a]
@@ -839,7 +936,13 @@ module tb_top;
       @(negedge clk_adc);
       rst_adc_n = 1'b1;
 
-      // First access right after the reset ends
+      // The samples after the release, for the first word that reaches the core
+      adc_log_open(1, 400);
+      agc_hold_edge  = 0;
+      agc_hold_edges = 250;
+      reset_record(1'b0, reset_cycle, assert_sample);
+
+      // APB read in the first core cycle after the release
       @(negedge clk_core);
       apb_read_now(HFS_ID_OFFSET, value, error);
       score::check(value == ID_VALUE && !error, $sformatf(
@@ -850,7 +953,7 @@ module tb_top;
                    "flush count %0d after one ADC reset from %0d", value, flushes));
       reg_read(HFS_ACQ_STATE_OFFSET, value);
       score::check(value[2:0] != ACQ_LOCKED, "still locked a quarter frame after the ADC reset");
-      score::check(frames_delivered <= delivered + 1,
+      score::check(frames_delivered <= frames_at_reset + 1,
                    "more than the frame in output followed the break");
     end
   endtask
@@ -1078,10 +1181,12 @@ module tb_top;
       "reset_adc", "reset_core": begin
         wait_frames(2);
         reset_mid_traffic(test_name == "reset_core");
-        wait_frames(2);
-        score::check(frames_delivered >= 4, "no frames delivered again after the reset");
+        wait_frames(4);
+        score::check(
+            frames_delivered >= frames_at_reset + 4, $sformatf(
+            "%0d frames delivered after the reset, 4 wanted", frames_delivered - frames_at_reset));
         figure = $sformatf(
-            "top_%s: two whole frames again %.2f frames after the reset",
+            "top_%s: four whole frames again %.2f frames after the reset",
             test_name,
             real'(cycle - reset_cycle) / FRAME_CYCLES
         );

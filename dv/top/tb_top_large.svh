@@ -361,6 +361,8 @@ task automatic large_registers(output string figure);
   real           csi_old;
   real           csi_new;
   real           csi_before;
+  int            overflow_before;
+  int            overflow_file;
   irq_seen = '0;
 
   // Lock and clear every flag raised during the bring-up
@@ -546,16 +548,25 @@ task automatic large_registers(output string figure);
                "FLUSH_COUNT %0d after one ADC reset from %0d", value, previous));
   large_irq_flag(4, "FIFO_FLUSH");
 
-  // An ADC clock four times too fast fills the FIFO
+  // An ADC clock four times too fast fills the FIFO. The samples of the window are logged, so
+  // that the dropped ones can be counted against the popped words after the run. The FIFO and
+  // the resampler ring hold about 32 samples, which the filter's 1.6% margin works off in about
+  // 2,000 samples, so the window runs 6,000 samples past the fast stretch.
   reg_read(HFS_OVERFLOW_COUNT_OFFSET, value);
   score::check(value == 0, $sformatf("OVERFLOW_COUNT %0d at the nominal clock", value));
+  overflow_before = int'(value);
+  adc_log_open(2, 8200);
+  repeat (200) @(posedge clk_adc);
   adc_half = ADC_HALF / 4;
   repeat (2000) @(posedge clk_adc);
   adc_half = ADC_HALF;
-  repeat (100) @(posedge clk_adc);
+  repeat (6000) @(posedge clk_adc);
   reg_read(HFS_OVERFLOW_COUNT_OFFSET, value);
   $display("TOP: %0d samples lost to overflow with a fourfold ADC clock", value);
   score::check(value > 0, "no overflow counted with a fourfold ADC clock");
+  overflow_file = $fopen("top_overflow.txt", "w");
+  $fwrite(overflow_file, "# before after\n%0d %0d\n", overflow_before, value);
+  $fclose(overflow_file);
   large_irq_flag(5, "FIFO_OVERFLOW");
   large_irq_cleared(2, "FRAME_DONE");
   figure = $sformatf("top_registers: interrupt flags raised and cleared 0x%04h", irq_seen);

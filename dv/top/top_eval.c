@@ -1122,6 +1122,387 @@ static int eval_snapshot(const char *run) {
   return verdict(snapshots > 0 && compared > 0 && mismatches == 0, "top_snapshot");
 }
 
+// Reset of one domain in mid-traffic
+#define RESET_SLACK 64
+#define RESET_LOSS_MAX 0.25
+#define RESET_AFTER_MIN 4
+#define POP_RUN 16
+#define FLUSH_EDGE_FIRST 3
+#define FLUSH_EDGE_LAST 20
+
+typedef struct {
+  int count, partial;
+  int index[MAX_FRAMES], exponent[MAX_FRAMES];
+  long first_row[MAX_FRAMES];
+} whole_t;
+
+// Whole frames only: a frame cut by a core reset leaves a run of carriers without its end
+static void whole_frames(const hfs_vec_t *carriers, whole_t *out) {
+  int fk = hfs_vec_field(carriers, "k"), ff = hfs_vec_field(carriers, "frame");
+  int fe = hfs_vec_field(carriers, "exponent");
+  out->count = out->partial = 0;
+  long row = 0;
+  while (row < carriers->records) {
+    if (hfs_vec_at(carriers, row, fk) != 0) {
+      row++;
+      continue;
+    }
+    int64_t frame = hfs_vec_at(carriers, row, ff);
+    long k = 1;
+    while (row + k < carriers->records && k < HFS_BODY_LEN &&
+           hfs_vec_at(carriers, row + k, fk) == k && hfs_vec_at(carriers, row + k, ff) == frame)
+      k++;
+    if (k == HFS_BODY_LEN && out->count < MAX_FRAMES) {
+      out->index[out->count] = (int)frame;
+      out->exponent[out->count] = (int)hfs_vec_at(carriers, row, fe);
+      out->first_row[out->count] = row;
+      out->count++;
+    } else if (k < HFS_BODY_LEN) {
+      out->partial++;
+    }
+    row += k;
+  }
+}
+
+// Pop position whose next POP_RUN words are ADC samples from `edge` on, each within one LSB
+// of a DC offset that may step by one LSB per sample. The first word must match exactly when
+// `exact` is set.
+static int run_matches(const int64_t *pre, const int64_t *pim, long j, const int64_t *xre,
+                       const int64_t *xim, long e, int exact) {
+  int64_t dre = pre[j] - xre[e], dim = pim[j] - xim[e];
+  if (exact && (dre != 0 || dim != 0)) return 0;
+  for (int m = 1; m < POP_RUN; m++) {
+    int64_t nre = pre[j + m] - xre[e + m], nim = pim[j + m] - xim[e + m];
+    if (llabs(nre - dre) > 1 || llabs(nim - dim) > 1) return 0;
+    dre = nre;
+    dim = nim;
+  }
+  return 1;
+}
+
+static long find_run(const int64_t *pre, const int64_t *pim, long from, long pops,
+                     const int64_t *xre, const int64_t *xim, long e) {
+  for (long j = from; j + POP_RUN <= pops; j++)
+    if (run_matches(pre, pim, j, xre, xim, e, 0)) return j;
+  return -1;
+}
+
+typedef struct {
+  long count;
+  int64_t *re[2], *im[2];
+  long brk_count[2], brk_at[2][4];
+} pops_t;
+
+static int load_pops(const char *run, int antennas, pops_t *pops) {
+  char dir[1024];
+  hfs_vec_t in;
+  snprintf(dir, sizeof dir, "%s/rsmp", run);
+  memset(pops, 0, sizeof *pops);
+  if (load(&in, dir, "rsmp_in.txt")) return -1;
+  int fi = hfs_vec_field(&in, "i"), fa = hfs_vec_field(&in, "antenna");
+  int fr = hfs_vec_field(&in, "re"), fm = hfs_vec_field(&in, "im"), fb = hfs_vec_field(&in, "brk");
+  for (int a = 0; a < antennas; a++) {
+    pops->re[a] = calloc((size_t)in.records + 1, sizeof(int64_t));
+    pops->im[a] = calloc((size_t)in.records + 1, sizeof(int64_t));
+  }
+  long n[2] = {0, 0};
+  int64_t last_i = -1;
+  for (long r = 0; r < in.records; r++) {
+    int a = (int)hfs_vec_at(&in, r, fa);
+    if (a < 0 || a >= antennas) continue;
+    if (a == 0 && hfs_vec_at(&in, r, fi) < last_i) {
+      printf("top_eval: the pop numbering restarts at record %ld\n", r);
+      hfs_vec_free(&in);
+      return -1;
+    }
+    if (a == 0) last_i = hfs_vec_at(&in, r, fi);
+    pops->re[a][n[a]] = hfs_vec_at(&in, r, fr);
+    pops->im[a][n[a]] = hfs_vec_at(&in, r, fm);
+    if (hfs_vec_at(&in, r, fb)) {
+      if (pops->brk_count[a] < 4) pops->brk_at[a][pops->brk_count[a]] = n[a];
+      pops->brk_count[a]++;
+    }
+    n[a]++;
+  }
+  pops->count = n[0];
+  for (int a = 1; a < antennas; a++)
+    if (n[a] != n[0]) {
+      printf("top_eval: %ld pops of antenna %d against %ld of antenna 0\n", n[a], a, n[0]);
+      hfs_vec_free(&in);
+      return -1;
+    }
+  hfs_vec_free(&in);
+  return 0;
+}
+
+// ADC samples of one logged window, indexed by edge (edge 0 unused)
+static long load_window(const char *run, int window, int antennas, int64_t *re[2],
+                        int64_t *im[2]) {
+  hfs_vec_t adc;
+  if (load(&adc, run, "top_adc.txt")) return -1;
+  int fw = hfs_vec_field(&adc, "window"), fe = hfs_vec_field(&adc, "edge");
+  long edges = 0;
+  for (long r = 0; r < adc.records; r++)
+    if (hfs_vec_at(&adc, r, fw) == window && hfs_vec_at(&adc, r, fe) > edges)
+      edges = (long)hfs_vec_at(&adc, r, fe);
+  for (int a = 0; a < antennas; a++) {
+    char name[16];
+    re[a] = calloc((size_t)edges + POP_RUN + 1, sizeof(int64_t));
+    im[a] = calloc((size_t)edges + POP_RUN + 1, sizeof(int64_t));
+    snprintf(name, sizeof name, "re%d", a);
+    int fr = hfs_vec_field(&adc, name);
+    snprintf(name, sizeof name, "im%d", a);
+    int fm = hfs_vec_field(&adc, name);
+    for (long r = 0; r < adc.records; r++)
+      if (hfs_vec_at(&adc, r, fw) == window) {
+        long e = (long)hfs_vec_at(&adc, r, fe);
+        re[a][e] = hfs_vec_at(&adc, r, fr);
+        im[a][e] = hfs_vec_at(&adc, r, fm);
+      }
+  }
+  hfs_vec_free(&adc);
+  return edges;
+}
+
+// The first word popped after the ADC reset carries the break mark and is a sample taken after
+// the front end left reset (edge 3 on), before the flush handshake could have ended, and no
+// word is lost after it
+static int check_first_word(const char *run, int antennas) {
+  pops_t pops;
+  int64_t *xre[2], *xim[2];
+  int ok = 1;
+  if (load_pops(run, antennas, &pops)) return 0;
+  long edges = load_window(run, 1, antennas, xre, xim);
+  if (edges < 64) {
+    printf("top_reset: %ld ADC samples logged after the release\n", edges);
+    return 0;
+  }
+  long first_edge[2] = {-1, -1};
+  for (int a = 0; a < antennas; a++) {
+    if (pops.brk_count[a] != 2) {
+      printf("top_reset: antenna %d: %ld words with the break mark, 2 expected (power-on and the "
+             "reset)\n",
+             a, pops.brk_count[a]);
+      ok = 0;
+      continue;
+    }
+    long j = pops.brk_at[a][1];
+    if (j + POP_RUN > pops.count) {
+      printf("top_reset: antenna %d: too few words after the break\n", a);
+      ok = 0;
+      continue;
+    }
+    for (long e = 1; e + POP_RUN <= edges && first_edge[a] < 0; e++)
+      if (run_matches(pops.re[a], pops.im[a], j, xre[a], xim[a], e, 1)) first_edge[a] = e;
+    if (first_edge[a] < 0) {
+      printf("top_reset: antenna %d: the first word after the break (%lld %lld) is no sample of "
+             "the %ld edges after the release\n",
+             a, (long long)pops.re[a][j], (long long)pops.im[a][j], edges);
+      ok = 0;
+      continue;
+    }
+    printf("top_reset: antenna %d: the first word after the break is the sample of ADC edge %ld "
+           "after the release (limits %d to %d), the next %d follow without a gap\n",
+           a, first_edge[a], FLUSH_EDGE_FIRST, FLUSH_EDGE_LAST, POP_RUN - 1);
+    if (first_edge[a] < FLUSH_EDGE_FIRST || first_edge[a] > FLUSH_EDGE_LAST) ok = 0;
+  }
+  if (antennas == 2 && first_edge[0] != first_edge[1]) {
+    printf("top_reset: the antennas start at edges %ld and %ld\n", first_edge[0], first_edge[1]);
+    ok = 0;
+  }
+  return ok;
+}
+
+// Summed MER of some delivered frames against their generated frames and the double model
+static int segment_loss(const char *name, const hfs_vec_t *carriers, const whole_t *got,
+                        const int *gen_of, int from, int to, const hfs_vec_t *sent,
+                        const hfs_vec_t *ref, double *loss) {
+  double signal = 0, error = 0, ref_error = 0;
+  int covered = 0;
+  for (int n = from; n < to; n++) {
+    double s, e;
+    frame_error(carriers, got->first_row[n], got->exponent[n], sent, gen_of[n], &s, &e);
+    signal += s;
+    error += e;
+    for (long r = 0; r < ref->records; r++)
+      if (hfs_vec_at(ref, r, 0) == gen_of[n]) {
+        ref_error += pow(10.0, -hfs_vec_at(ref, r, 1) / 10000.0);
+        covered++;
+      }
+  }
+  if (covered != to - from || to <= from) {
+    printf("top_reset: the double model covers %d of the %d frames %s the reset\n", covered,
+           to - from, name);
+    return 0;
+  }
+  double mer = 10.0 * log10(signal / error), ref_mer = -10.0 * log10(ref_error / covered);
+  *loss = ref_mer - mer;
+  printf("top_reset: %d frames %s the reset: MER %.3f dB, double model %.3f dB, loss %.3f dB "
+         "(limit %.2f)\n",
+         to - from, name, mer, ref_mer, *loss, RESET_LOSS_MAX);
+  return *loss <= RESET_LOSS_MAX;
+}
+
+static int eval_reset(const char *run) {
+  char gen[1024];
+  hfs_vec_t carriers, frames, resets, sent, gen_frames, ref;
+  hfs_pn_t pn;
+  hfs_params_t params;
+  int phase_first;
+  whole_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&frames, run, "top_frames.txt") ||
+      load(&resets, run, "top_resets.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&gen_frames, gen, "frames.txt") || load(&ref, run, "ref.txt") ||
+      hfs_pn_read(gen, &pn, &phase_first) != 0 || hfs_params_read(gen, &params) != 0)
+    return verdict(0, "top_reset: missing files");
+  if (resets.records != 1) return verdict(0, "top_reset: one reset record expected");
+  int core = (int)hfs_vec_at(&resets, 0, hfs_vec_field(&resets, "core"));
+  long assert_cycle = (long)hfs_vec_at(&resets, 0, hfs_vec_field(&resets, "assert_cycle"));
+  long release_cycle = (long)hfs_vec_at(&resets, 0, hfs_vec_field(&resets, "release_cycle"));
+  double lost_from = hfs_vec_at(&resets, 0, hfs_vec_field(&resets, "assert_sample")) *
+                     HFS_SYMBOL_RATE / HFS_ADC_RATE;
+  double lost_to = hfs_vec_at(&resets, 0, hfs_vec_field(&resets, "release_sample")) *
+                   HFS_SYMBOL_RATE / HFS_ADC_RATE;
+  const char *kind = core ? "core" : "ADC";
+  int head = hfs_head_len(&pn), ft0 = hfs_vec_field(&gen_frames, "t0");
+  int fcycle = hfs_vec_field(&frames, "first_cycle");
+  int ok = 1;
+
+  whole_frames(&carriers, &got);
+  if (got.count != frames.records) {
+    printf("top_reset: %d whole frames among the carriers, %ld in the frame list\n", got.count,
+           frames.records);
+    return verdict(0, "top_reset");
+  }
+  printf("top_reset: %s reset, samples %.0f to %.0f symbols lost, %d whole frames, %d cut\n",
+         kind, lost_from, lost_to, got.count, got.partial);
+  if (got.partial > core) {
+    printf("top_reset: %d frames without their end, at most %d allowed\n", got.partial, core);
+    ok = 0;
+  }
+
+  // Which generated frame each delivered frame carries, and which side of the reset it is on
+  int gen_of[MAX_FRAMES], before = 0, after_first = -1;
+  for (int n = 0; n < got.count; n++) {
+    double mer;
+    long start = (long)hfs_vec_at(&frames, n, fcycle);
+    delivered_t one = {.count = 1};
+    one.index[0] = got.index[n];
+    one.exponent[0] = got.exponent[n];
+    one.first_row[0] = got.first_row[n];
+    gen_of[n] = best_frame(&carriers, &one, 0, &sent, &mer);
+    long t0 = (long)hfs_vec_at(&gen_frames, gen_of[n], ft0);
+    double span_from = t0 - RESET_SLACK, span_to = t0 + 2 * head + HFS_BODY_LEN + RESET_SLACK;
+    const char *side = start < (long)assert_cycle ? "before" : "after";
+    printf("frame %d at cycle %ld (%s): generated frame %d at %.2f dB, symbols %.0f to %.0f\n",
+           got.index[n], start, side, gen_of[n], mer, span_from, span_to);
+    if (mer < MATCH_DB) {
+      printf("top_reset: frame %d matches no generated frame\n", got.index[n]);
+      ok = 0;
+    }
+    if (start < (long)assert_cycle) {
+      before = n + 1;
+      if (span_to > lost_from) {
+        printf("top_reset: frame %d was sent after the reset began but reaches past it\n",
+               got.index[n]);
+        ok = 0;
+      }
+    } else {
+      if (after_first < 0) after_first = n;
+      if (start < release_cycle) {
+        printf("top_reset: frame %d started while the %s domain was in reset\n", got.index[n],
+               kind);
+        ok = 0;
+      }
+      if (span_from < lost_to) {
+        printf("top_reset: frame %d spans the samples lost to the reset\n", got.index[n]);
+        ok = 0;
+      }
+    }
+  }
+  if (before < 2 || after_first < 0 || got.count - after_first < RESET_AFTER_MIN) {
+    printf("top_reset: %d frames before and %d after the reset, at least 2 and %d needed\n",
+           before, after_first < 0 ? 0 : got.count - after_first, RESET_AFTER_MIN);
+    return verdict(0, "top_reset");
+  }
+
+  // One lock on either side: indices and generated frames step together
+  for (int n = 1; n < got.count; n++) {
+    if (n == after_first) continue;
+    int step = (int)(uint16_t)(got.index[n] - got.index[n - 1]);
+    if (gen_of[n] - gen_of[n - 1] != step) {
+      printf("top_reset: frame %d follows frame %d, generated frames %d and %d\n", got.index[n],
+             got.index[n - 1], gen_of[n], gen_of[n - 1]);
+      ok = 0;
+    }
+  }
+
+  // Across the reset
+  int last = after_first - 1;
+  int index_step = (int)(uint16_t)(got.index[after_first] - got.index[last]);
+  int gen_step = gen_of[after_first] - gen_of[last];
+  if (core) {
+    // The count of frame events restarts, so the first frame of the new lock takes the index
+    // that the first frame after power-on took
+    printf("top_reset: first frame after the core reset %d, after power-on %d\n",
+           got.index[after_first], got.index[0]);
+    if (got.index[after_first] != got.index[0]) ok = 0;
+  } else {
+    // Heads received whole before the break had their events, and their frames were discarded
+    int heads = 0;
+    for (int h = gen_of[last] + 1; h < gen_frames.records; h++)
+      if (hfs_vec_at(&gen_frames, h, ft0) + head + RESET_SLACK <= lost_from) heads++;
+    printf("top_reset: index step %d across the break over %d generated frames, %d heads "
+           "received before it (step at least %d and at most %d)\n",
+           index_step, gen_step, heads, heads + 1, gen_step - 1);
+    if (index_step < heads + 1 || index_step > gen_step - 1) ok = 0;
+  }
+
+  double loss;
+  ok = segment_loss("before", &carriers, &got, gen_of, 0, before, &sent, &ref, &loss) && ok;
+  ok = segment_loss("after", &carriers, &got, gen_of, after_first, got.count, &sent, &ref,
+                    &loss) &&
+       ok;
+  if (!core) ok = check_first_word(run, params.antennas) && ok;
+  return verdict(ok, core ? "top_reset_core frames" : "top_reset_adc frames");
+}
+
+// Every sample that the FIFO dropped in the fast stretch of the logged window is counted once
+// in OVERFLOW_COUNT. Both ends of the window run at the nominal clock, so the drops are the
+// samples offered between two aligned points less the words popped between them.
+static int eval_overflow(const char *run, int antennas) {
+  pops_t pops;
+  int64_t *xre[2], *xim[2];
+  hfs_vec_t counts;
+  if (load(&counts, run, "top_overflow.txt") || load_pops(run, antennas, &pops))
+    return verdict(0, "top_overflow: missing files");
+  long edges = load_window(run, 2, antennas, xre, xim);
+  long counted = (long)(hfs_vec_at(&counts, 0, 1) - hfs_vec_at(&counts, 0, 0));
+  long first = 1, end = edges - 100 - POP_RUN, dropped = 0;
+  int ok = edges > 4000;
+  for (int a = 0; a < antennas && ok; a++) {
+    long j_first = find_run(pops.re[a], pops.im[a], 0, pops.count, xre[a], xim[a], first);
+    long j_end = j_first < 0 ? -1
+                             : find_run(pops.re[a], pops.im[a], j_first, pops.count, xre[a],
+                                        xim[a], end);
+    if (j_first < 0 || j_end < 0) {
+      printf("top_overflow: antenna %d: window edge %ld not found among the popped words\n", a,
+             j_first < 0 ? first : end);
+      ok = 0;
+      continue;
+    }
+    long lost = (end - first) - (j_end - j_first);
+    printf("top_overflow: antenna %d: %ld samples offered, %ld popped, %ld dropped\n", a,
+           end - first, j_end - j_first, lost);
+    if (lost < 0) ok = 0;
+    dropped += lost;
+  }
+  printf("top_overflow: %ld samples dropped over %d antennas, OVERFLOW_COUNT rose by %ld\n",
+         dropped, antennas, counted);
+  return verdict(ok && dropped > 0 && counted == dropped, "top_overflow");
+}
+
 int main(int argc, char **argv) {
   if (argc >= 4 && strcmp(argv[1], "mer") == 0) return eval_mer(argv[2], atoi(argv[3]));
   if (argc >= 4 && strcmp(argv[1], "cfo") == 0) return eval_cfo(argv[2], atoi(argv[3]));
@@ -1143,10 +1524,13 @@ int main(int argc, char **argv) {
   if (argc >= 4 && strcmp(argv[1], "lockframe") == 0) return echo_lock_frame(argv[2], argv[3]);
   if (argc >= 6 && strcmp(argv[1], "channel") == 0)
     return eval_channel(argv[2], argv[3], atoi(argv[4]), argc - 5, argv + 5);
+  if (argc >= 3 && strcmp(argv[1], "reset") == 0) return eval_reset(argv[2]);
+  if (argc >= 4 && strcmp(argv[1], "overflow") == 0)
+    return eval_overflow(argv[2], atoi(argv[3]));
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
                   "       channel DIR mer|every|echo|echolong|prepath|switch|span|none N SEED...\n"
-                  "       lockframe RUN FILE\n");
+                  "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n");
   return 2;
 }

@@ -70,6 +70,14 @@ $(eval $(call hfs_cmd_test,top_mer,$(TOP_BUILD),\
     --avg-shift 0 --first-frame 1 >$(BUILD)/top_mer/ref.txt && \
   $(TOP_EVAL) mer $(BUILD)/top_mer 8))
 
+# The stimulus of top_mer with the blind IQ correction on and no imbalance to correct
+$(eval $(call hfs_cmd_test,top_mer_iq,$(TOP_BUILD),\
+  $(call top_run,top_mer_iq,$(BUILD)/top_mer_iq,$(TOP_AWGN) --frames 22 --seed 23 --snr 25,\
+    +test=mer +seed=23 +frames=8 +max_frames=22 +iq_enable=1) && \
+  cd $(CURDIR) && $(MODEL_OUT)/hfs_ref $(BUILD)/top_mer_iq/gen --margin 20 --taps 32 --threshold 8 \
+    --avg-shift 0 --first-frame 1 >$(BUILD)/top_mer_iq/ref.txt && \
+  $(TOP_EVAL) mer $(BUILD)/top_mer_iq 8))
+
 $(eval $(call hfs_cmd_test,top_cfo,$(TOP_BUILD),\
   $(call top_run,top_cfo,$(BUILD)/top_cfo,$(TOP_AWGN) --frames 30 --seed 24 --snr 20 \
     --cfo 200000 --sco 50,+test=cfo +seed=24 +frames=15 +max_frames=30) && \
@@ -88,17 +96,25 @@ $(eval $(call hfs_cmd_test,top_stall,$(TOP_BUILD),\
     +test=stall +seed=25 +max_frames=32 +probe) && \
   cd $(CURDIR) && $(TOP_EVAL) stream $(BUILD)/top_stall))
 
+# Frames on both sides of a reset against the generated frames and the double model: run
+# directory, tap count
+top_reset_frames = cd $(CURDIR) && $(MODEL_OUT)/hfs_ref $(1)/gen --margin 20 --taps $(2) \
+  --threshold 8 --avg-shift 0 --first-frame 1 >$(1)/ref.txt && $(TOP_EVAL) reset $(1)
+
 $(eval $(call hfs_cmd_test,top_reset_adc,$(TOP_BUILD),\
   $(call top_run,top_reset_adc,$(BUILD)/top_reset_adc,$(TOP_AWGN) --frames 30 --seed 26 --snr 25,\
-    +test=reset_adc +seed=26 +max_frames=30)))
+    +test=reset_adc +seed=26 +max_frames=30 +probe) && \
+  $(call top_reset_frames,$(BUILD)/top_reset_adc,32)))
 
 $(eval $(call hfs_cmd_test,top_reset_core,$(TOP_BUILD),\
   $(call top_run,top_reset_core,$(BUILD)/top_reset_core,$(TOP_AWGN) --frames 30 --seed 27 \
-    --snr 25,+test=reset_core +seed=27 +max_frames=30)))
+    --snr 25,+test=reset_core +seed=27 +max_frames=30) && \
+  $(call top_reset_frames,$(BUILD)/top_reset_core,32)))
 
 # The parent make builds the model tools first, so the serialized build above finds them current
 TOP_TESTS := top_smoke top_mer top_cfo top_acq top_stall top_reset_adc top_reset_core
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)
+$(BUILD)/results/top_mer_iq.res: $(MODEL_TOOLS)
 
 # Further top-level test groups, each in its own file beside this one
 include $(sort $(filter-out dv/top/unit.mk,$(wildcard dv/top/*.mk)))
