@@ -251,18 +251,47 @@ Frames must stay whole, the index gaps must equal the counted drops, and
 every delivered carrier must equal the equalizer's word for it.
 
 ``top_reset_adc`` holds the ADC reset for 63 ADC cycles during a frame's
-output. It checks that the AGC word is 2048 in reset, that an APB read in the
-first core cycle after the release returns ``ID`` without error, that
-exactly one flush is counted, that lock is gone a quarter frame later, that
-at most the frame already in output is delivered after the break, and that
-whole frames come again.
+output. It checks that the AGC word is 2048 in reset and on the first 250 ADC
+edges after the release, because the loop measures a whole block of 256
+samples before its first step. An APB read in the first core cycle after the
+release must return ``ID`` without error, exactly one flush must be counted,
+lock must be gone a quarter frame later, and at most the frame already in
+output may be delivered after the break. Four whole frames must then come
+again. The test runs with the resampler probe, so that ``top_eval reset`` can
+also check the first word that reaches the core after the break (see below).
 
 ``top_reset_core`` asserts the core reset during a frame's output with an APB
 transfer open. ``PREADY`` and ``m_axis_tvalid`` must stay low through 30
-cycles of reset, the first read after the release must return ``ID``, and
-``COMMIT_STATUS`` and ``FRAME_COUNT`` must read their reset values. The sink
-reports the cut frame and drops it. The block is then reprogrammed and must
-deliver whole frames again.
+cycles of reset. The core leaves reset on the second rising edge after
+``rst_core_n`` rises, and a read of ``FRAME_COUNT`` whose setup phase is the
+cycle after that edge must have ``PREADY`` low in its first access cycle and
+high in the second, return 0 without PSLVERR, and leave ``m_axis_tvalid`` low
+throughout. ``ID`` and ``COMMIT_STATUS`` must then read their reset values.
+The sink reports the cut frame and drops it. The block is then reprogrammed
+and must deliver four whole frames again.
+
+After either run ``top_eval reset`` takes every whole frame that the sink
+received, finds the generated frame that it fits best and checks these rules:
+
+* every frame fits its generated frame by at least 3 dB, and within one lock
+  the frame index and the generated frame step together,
+* a frame sent before the reset ends, with its next head and a slack of 64
+  symbols, before the first sample lost to the reset, and a frame after the
+  reset starts at least 64 symbols after the release,
+* after an ADC reset the index step across the break is at least one more
+  than the number of heads received whole before the break, and less than the
+  step of the generated frames, because the heads of the reacquisition have
+  no frame events; after a core reset the first index of the new lock equals
+  the first index after power-on,
+* the summed MER of the frames before the reset, and that of the frames after
+  it, is at most 0.25 dB below ``hfs_ref`` on the same generated frames, run
+  with the margin, tap count and threshold of ``top_mer``,
+* after an ADC reset exactly two popped words carry the break mark (power-on
+  and the reset), and the second is the sample of an ADC edge from the third
+  to the twentieth after the release, followed by the next 15 samples without
+  a gap. A sample of the first two edges, taken while the front end is still
+  in reset, must never reach the core, and the flush steps of the FIFO
+  section with ``STAGES`` = 2 end well before the twentieth edge.
 
 The residual carrier offset is the generator's offset minus the offset that
 the carrier NCO actually removes. The NCO word ``W`` (``TRK_CFO``) counts per
@@ -940,10 +969,16 @@ target                   measured                                     verdict
 ``top_stall``            0.9 and 1.6 frames: no drop, 2.2 frames: one pass
                          drop and one index gap, 64,260 streamed
                          carriers equal to the equalizer's words
-``top_reset_adc``        lock again 5.7 frames after the reset, two   pass
-                         more whole frames 9.0 frames after it
-``top_reset_core``       lock again 5.7 frames after the reset, two   pass
-                         more whole frames 9.0 frames after it
+``top_reset_adc``        7 whole frames (generated frames 6 to 8 and  pass
+                         16 to 19), index step 2 over one head
+                         received before the break, loss 0.177 dB
+                         before and 0.095 dB after, first word after
+                         the break from ADC edge 9, four frames again
+                         11.0 frames after the reset
+``top_reset_core``       first read after one wait state, index 0     pass
+                         again after the reset, loss 0.037 dB over 2
+                         frames before and 0.089 dB over 4 after,
+                         four frames again 11.0 frames after it
 ======================== ============================================ ==========
 
 The values that ``top_bittrue`` compared, per checker, were these:
