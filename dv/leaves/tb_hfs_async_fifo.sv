@@ -1,6 +1,8 @@
 // Asynchronous FIFO: scoreboard under random traffic and clock ratios, with resets of each side
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_async_fifo;
+  import hfs_tb_check_pkg::*;
 
   parameter int DEPTH = 16;
   localparam int PHASES = 24;
@@ -73,33 +75,23 @@ module tb_hfs_async_fifo;
     bit first;
   } entry_t;
 
-  entry_t expected                [$];
-  int     checks = 0;
-  int     failures = 0;
-  int     pops = 0;
-  int     accepted = 0;
-  int     dropped = 0;
-  int     overflow_pulses = 0;
-  int     flush_pulses = 0;
-  int     skipped = 0;
-  int     first_cycle_checks = 0;
-  int     resets_done = 0;
+  entry_t      expected                [$];
+  int          pops = 0;
+  int          accepted = 0;
+  int          dropped = 0;
+  int          overflow_pulses = 0;
+  int          flush_pulses = 0;
+  int          skipped = 0;
+  int          first_cycle_checks = 0;
+  int          resets_done = 0;
 
   // Traffic controls set by the phase controller
-  int     write_percent = 100;
-  int     read_percent = 20;
-  int     stall_percent = 0;
-  int     write_reset_request = 0;
-  int     read_reset_request = 0;
-  bit     traffic = 1'b1;
-
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("%t check failed: %s", $realtime, what);
-    end
-  endtask
+  int          write_percent = 100;
+  int          read_percent = 20;
+  int          stall_percent = 0;
+  int          write_reset_request = 0;
+  int          read_reset_request = 0;
+  bit          traffic = 1'b1;
 
   // Write side: samples, reset, then the next offer, all from one process
   int unsigned next_seq = 0;
@@ -119,23 +111,14 @@ module tb_hfs_async_fifo;
       #1ps;
       if (overflow) overflow_pulses++;
       if (!wrst_n) check(wflush, "write side accepts in reset");
-      first_write_cycle = wrst_n && !wrst_seen;
-      wrst_seen         = wrst_n;
+      first_write_cycle = reset_ended(wrst_seen, wrst_n);
       if (first_write_cycle) begin
         check(wflush, "write side accepts in the first cycle after reset");
         first_cycle_checks++;
       end
 
       // Reset requests take effect at this edge
-      if (hold > 0) begin
-        hold--;
-        if (hold == 0) wrst_raw_n = 1'b1;
-      end else if (write_reset_request > 0) begin
-        hold                = write_reset_request;
-        write_reset_request = 0;
-        wrst_raw_n          = 1'b0;
-        resets_done++;
-      end
+      if (step_reset(hold, write_reset_request, wrst_raw_n)) resets_done++;
       #1ps;
 
       // First cycle after a reset always offers a word
@@ -172,18 +155,9 @@ module tb_hfs_async_fifo;
         flushed_since_pop = 1'b1;
       end
       if (!rrst_n) check(!rvalid, "read side offers a word in reset");
-      first_read_cycle = rrst_n && !rrst_seen;
-      rrst_seen        = rrst_n;
+      first_read_cycle = reset_ended(rrst_seen, rrst_n);
 
-      if (hold > 0) begin
-        hold--;
-        if (hold == 0) rrst_raw_n = 1'b1;
-      end else if (read_reset_request > 0) begin
-        hold               = read_reset_request;
-        read_reset_request = 0;
-        rrst_raw_n         = 1'b0;
-        resets_done++;
-      end
+      if (step_reset(hold, read_reset_request, rrst_raw_n)) resets_done++;
       #1ps;
 
       if (stall_percent > 0 && $urandom_range(1, 1000) <= 2) stalled = !stalled;

@@ -1,6 +1,8 @@
 // Clock gate: whole pulses only, enable taken while the clock is low
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_clkgate;
+  import hfs_tb_check_pkg::*;
 
   localparam int CYCLES = 20000;
 
@@ -16,19 +18,9 @@ module tb_hfs_clkgate;
       .clk_gated  (clk_gated)
   );
 
-  int      checks = 0;
-  int      failures = 0;
   int      pulses = 0;
   int      gated_pulses = 0;
   realtime rise_time;
-
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("%t check failed: %s", $realtime, what);
-    end
-  endtask
 
   // Every gated pulse starts and ends with a clock pulse
   always @(posedge clk_gated) begin

@@ -1,6 +1,8 @@
 // CORDIC: random rotations and vectorings against real arithmetic, with a vector dump
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_cordic;
+  import hfs_tb_check_pkg::*;
 
   localparam int WIDTH = 16;
   localparam int ANGLE_W = 16;
@@ -64,26 +66,12 @@ module tb_hfs_cordic;
 
   input_t sent                    [$];
   longint cycle = 0;
-  int     checks = 0;
-  int     failures = 0;
   int     results = 0;
   int     vector_file;
   real    worst_rotate = 0.0;
   real    worst_magnitude = 0.0;
   real    worst_angle_full = 0.0;
   real    worst_angle_ratio = 0.0;
-
-  function automatic real fabs(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("check failed: %s", what);
-    end
-  endtask
 
   always @(posedge clk) cycle <= cycle + 1;
 

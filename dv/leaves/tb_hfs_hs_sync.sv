@@ -1,6 +1,8 @@
 // Handshake synchronizer: order, whole words and resets of either side at random clock ratios
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_hs_sync;
+  import hfs_tb_check_pkg::*;
 
   localparam int PHASES = 12;
   localparam realtime PHASE_TIME = 40us;
@@ -51,8 +53,6 @@ module tb_hfs_hs_sync;
       .dst_data (dst_data)
   );
 
-  int          checks = 0;
-  int          failures = 0;
   int          accepted = 0;
   int          delivered = 0;
   int          repeats = 0;
@@ -67,14 +67,6 @@ module tb_hfs_hs_sync;
   bit          dst_reset_since = 1'b0;
   int unsigned accepted_seq           [$];
 
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("%t check failed: %s", $realtime, what);
-    end
-  endtask
-
   // Source: offers words {seq, ~seq}
   initial begin
     int          hold;
@@ -88,20 +80,13 @@ module tb_hfs_hs_sync;
       @(negedge src_clk);
       #1ps;
       if (!src_rst_n) check(!src_ready, "source ready in reset");
-      first = src_rst_n && !seen;
-      seen  = src_rst_n;
+      first = reset_ended(seen, src_rst_n);
       if (first) begin
         check(!src_ready, "source ready in the first cycle after reset");
         first_cycle_checks++;
       end
-      if (hold > 0) begin
-        hold--;
-        if (hold == 0) src_rst_raw_n = 1'b1;
-      end else if (src_reset_request > 0) begin
-        hold              = src_reset_request;
-        src_reset_request = 0;
-        src_rst_raw_n     = 1'b0;
-        src_reset_since   = 1'b1;
+      if (step_reset(hold, src_reset_request, src_rst_raw_n)) begin
+        src_reset_since = 1'b1;
         resets++;
       end
       #1ps;
@@ -127,8 +112,7 @@ module tb_hfs_hs_sync;
       @(negedge dst_clk);
       #1ps;
       if (!dst_rst_n) check(!dst_valid, "destination valid in reset");
-      first = dst_rst_n && !seen;
-      seen  = dst_rst_n;
+      first = reset_ended(seen, dst_rst_n);
       if (first) begin
         check(!dst_valid, "destination valid in the first cycle after reset");
         first_cycle_checks++;
@@ -154,14 +138,8 @@ module tb_hfs_hs_sync;
         dst_reset_since = 1'b0;
         last_seq        = int'(seq);
       end
-      if (hold > 0) begin
-        hold--;
-        if (hold == 0) dst_rst_raw_n = 1'b1;
-      end else if (dst_reset_request > 0) begin
-        hold              = dst_reset_request;
-        dst_reset_request = 0;
-        dst_rst_raw_n     = 1'b0;
-        dst_reset_since   = 1'b1;
+      if (step_reset(hold, dst_reset_request, dst_rst_raw_n)) begin
+        dst_reset_since = 1'b1;
         resets++;
       end
     end

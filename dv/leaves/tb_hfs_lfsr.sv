@@ -1,7 +1,9 @@
 // LFSR and head-chip generator: vector dump, period and balance of primitive polynomials
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_lfsr;
   import hfs_pkg::*;
+  import hfs_tb_check_pkg::*;
 
   localparam int LFSR_CASES = 24;
   localparam int CHIP_CASES = 12;
@@ -95,25 +97,15 @@ module tb_hfs_lfsr;
     return 1'b1;
   endfunction
 
-  int checks = 0;
-  int failures = 0;
   int expected_checks = 0;
   int primitive_cases = 0;
   int lfsr_file;
   int chip_file;
 
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("check failed: %s", what);
-    end
-  endtask
-
   // Case list: degree, taps, initial state
-  int case_degree[LFSR_CASES];
-  int case_taps  [LFSR_CASES];
-  int case_init  [LFSR_CASES];
+  int case_degree         [LFSR_CASES];
+  int case_taps           [LFSR_CASES];
+  int case_init           [LFSR_CASES];
 
   initial begin
     static int fixed_degree[14] = '{8, 8, 8, 8, 9, 9, 9, 8, 8, 9, 9, 15, 8, 9};

@@ -1,6 +1,8 @@
 // RAM wrappers against a reference array: random access, read-before-write, held read data
 `timescale 1ns / 1ps
+`include "hfs_tb_check_pkg.svh"
 module tb_hfs_ram;
+  import hfs_tb_check_pkg::*;
 
   parameter int DEPTH = 4352;
   parameter int WIDTH = 32;
@@ -50,19 +52,9 @@ module tb_hfs_ram;
       .rdata(rdata2)
   );
 
-  logic [WIDTH-1:0] model_sp     [DEPTH];
-  logic [WIDTH-1:0] model_rf     [DEPTH];
-  int               checks = 0;
-  int               failures = 0;
+  logic [WIDTH-1:0] model_sp  [DEPTH];
+  logic [WIDTH-1:0] model_rf  [DEPTH];
   int               reads = 0;
-
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      if (failures <= 10) $display("check failed: %s", what);
-    end
-  endtask
 
   function automatic logic [WIDTH-1:0] random_word();
     return WIDTH'({
