@@ -241,6 +241,17 @@ module hfs_regs_tb
     repeat (n) @(negedge clk);
   endtask
 
+  // Core reset for some cycles, then a read whose access phase starts while it is still low
+  task automatic read_into_reset(input logic [15:0] addr, input int cycles);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = addr;
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
   task automatic pulse_frame(input logic [15:0] index, input hfs_move_e move);
     @(negedge clk);
     frame_valid  = 1'b1;
@@ -357,20 +368,27 @@ module hfs_regs_tb
 
   reg_row_t rows[$];
 
+  // Table files start with one header line
+  function automatic int open_table(input string path);
+    int    fd;
+    string header;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("RESULT: FAIL cannot open %s", path);
+      $finish;
+    end
+    void'($fgets(header, fd));
+    return fd;
+  endfunction
+
   task automatic load_table();
     int       fd;
     int       n;
     int       frozen;
     int       pop;
     reg_row_t row;
-    string    header;
 
-    fd = $fopen("regmap.txt", "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL cannot open regmap.txt");
-      $finish;
-    end
-    void'($fgets(header, fd));
+    fd = open_table("regmap.txt");
     while (!$feof(
         fd
     )) begin
@@ -410,14 +428,8 @@ module hfs_regs_tb
     int         n;
     limit_row_t row;
     string      name;
-    string      header;
 
-    fd = $fopen("limits.txt", "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL cannot open limits.txt");
-      $finish;
-    end
-    void'($fgets(header, fd));
+    fd = open_table("limits.txt");
     while (!$feof(
         fd
     )) begin
@@ -467,17 +479,11 @@ module hfs_regs_tb
     load_table();
     load_limits();
     check(rows.size() > 300, $sformatf("register table holds %0d rows", rows.size()));
-    plan  = 1;
+    plan = 1;
 
     // A transfer held through reset completes only after the release
-    rst_n = 1'b0;
-    wait_cycles(3);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 16'h0000;
-    @(negedge clk);
-    penable = 1'b1;
-    held    = 0;
+    read_into_reset(16'h0000, 3);
+    held = 0;
     repeat (20) begin
       @(negedge clk);
       if (pready) held++;
@@ -492,13 +498,8 @@ module hfs_regs_tb
     penable = 1'b0;
     plan += 2;
 
-    // Reset values
-    foreach (rows[i]) begin
-      apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
-      check(!err && data == rows[i].reset, $sformatf(
-            "%s reset 0x%08h read 0x%08h err %0d", rows[i].name, rows[i].reset, data, err));
-    end
-    plan += rows.size();
+    read_all_against_reset("first reset");
+    plan += 1;
 
     // Access types (the request-only registers are exercised by the other scenarios)
     foreach (rows[i]) begin
@@ -620,14 +621,8 @@ module hfs_regs_tb
     wait_cycles(100);
     check(dut.commit_busy, "commit still rebuilding its tables");
     @(negedge clk);
-    rst_n = 1'b0;
-    wait_cycles(4);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = R_ACQ_MODE;
-    @(negedge clk);
-    penable = 1'b1;
-    rst_n   = 1'b1;
+    read_into_reset(R_ACQ_MODE, 4);
+    rst_n = 1'b1;
     @(negedge clk);
     check(pready && !pslverr && prdata == 32'h0530_5208, "first access after a mid-commit reset");
     @(negedge clk);
@@ -637,12 +632,8 @@ module hfs_regs_tb
           "active set and sequencer back at reset");
     plan += 3;
     acq_status = '0;
-    foreach (rows[i]) begin
-      apb(1'b0, rows[i].addr, '0, 4'h0, data, err);
-      check(!err && data == rows[i].reset, $sformatf(
-            "%s reset after mid-commit reset: 0x%08h", rows[i].name, data));
-    end
-    plan += rows.size();
+    read_all_against_reset("mid-commit reset");
+    plan += 1;
 
     // Every configuration field reaches its own bits of cfg
     check_cfg_places(plan);
@@ -660,23 +651,17 @@ module hfs_regs_tb
   place_t places[$];
 
   task automatic check_cfg_places(inout int plan);
-    int                              fd;
-    int                              n;
-    int                              lsb;
-    int                              width;
-    int                              offset;
-    logic  [                   15:0] addr;
-    logic  [                   31:0] status;
-    logic  [                   31:0] value    [logic [15:0]];
-    logic  [$bits(hfs_regset_t)-1:0] cfg_bits;
-    string                           header;
+    int                             fd;
+    int                             n;
+    int                             lsb;
+    int                             width;
+    int                             offset;
+    logic [                   15:0] addr;
+    logic [                   31:0] status;
+    logic [                   31:0] value    [logic [15:0]];
+    logic [$bits(hfs_regset_t)-1:0] cfg_bits;
 
-    fd = $fopen("cfgmap.txt", "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL cannot open cfgmap.txt");
-      $finish;
-    end
-    void'($fgets(header, fd));
+    fd = open_table("cfgmap.txt");
     while (!$feof(
         fd
     )) begin
@@ -724,6 +709,19 @@ module hfs_regs_tb
     plan += 1;
   endtask
 
+  // Acquisition table and slip map, each answer taken a cycle after its index
+  task automatic read_entry(input int index);
+    @(negedge clk);
+    tbl_acq_rd.index = 8'(index);
+    @(negedge clk);
+  endtask
+
+  task automatic read_slip(input int diff);
+    @(negedge clk);
+    slip_rd.diff = 9'(diff);
+    @(negedge clk);
+  endtask
+
   // Table check: both read ports and both banks against the expected entries and shifts
   task automatic check_tables(input logic [8:0] entries[], input int shifts[], input string what);
     logic [31:0] active;
@@ -756,6 +754,16 @@ module hfs_regs_tb
   task automatic shifted_table(input int shifts[], output logic [8:0] entries[]);
     entries = new[shifts.size()];
     foreach (shifts[k]) entries[k] = lfsr_advance(9'h001, 9'h01D, 8, shifts[k]);
+  endtask
+
+  // Reads of the active page, entry i modulo the table size, against the table in force
+  task automatic read_active(input logic [8:0] entries[], input int count, output int wrong);
+    logic [31:0] data;
+    wrong = 0;
+    for (int i = 0; i < count; i++) begin
+      rd(R_ACTIVE + 16'(4 * (i % entries.size())), data);
+      if (data != 32'(entries[i%entries.size()])) wrong++;
+    end
   endtask
 
   task automatic run_commit();
@@ -1423,9 +1431,7 @@ module hfs_regs_tb
 
       for (int k = 0; k < limit; k++) begin
         int shift;
-        @(negedge clk);
-        tbl_acq_rd.index = 8'(k);
-        @(negedge clk);
+        read_entry(k);
         shift = status[CS_REJECTED] ? -1 : int'(tbl_acq_rsp.shift);
         $fdisplay(fd_entries, "%0d %0d %0d %0d", n, k, case_state(c, k), shift);
       end
@@ -1433,9 +1439,7 @@ module hfs_regs_tb
       if (!verdict[0]) begin
         // Shifts against the testbench's own steps from the base state
         for (int k = 0; k < c.count; k++) begin
-          @(negedge clk);
-          tbl_acq_rd.index = 8'(k);
-          @(negedge clk);
+          read_entry(k);
           check(tbl_acq_rsp.state == case_state(c, k) && tbl_acq_rsp.shift == 9'(c.shifts[k]),
                 $sformatf(
                 "case %0d entry %0d shift %0d, expected %0d", n, k, tbl_acq_rsp.shift, c.shifts[k]
@@ -1446,9 +1450,7 @@ module hfs_regs_tb
         for (int i = 0; i < c.count; i++) begin
           int d;
           d = (c.shifts[(i+1)%c.count] - c.shifts[i] + L) % L;
-          @(negedge clk);
-          slip_rd.diff = 9'(d);
-          @(negedge clk);
+          read_slip(d);
           check(slip_rsp.hit && (slip_rsp.ambiguous || slip_rsp.index == 8'((i + 1) % c.count)),
                 $sformatf(
                 "case %0d difference %0d (i %0d): hit %0d ambiguous %0d index %0d",
@@ -1463,9 +1465,7 @@ module hfs_regs_tb
         plan += 2 * c.count;
 
         for (int d = 0; d < L; d++) begin
-          @(negedge clk);
-          slip_rd.diff = 9'(d);
-          @(negedge clk);
+          read_slip(d);
           $fdisplay(fd_slip, "%0d %0d %0d %0d %0d", n, d, slip_rsp.hit, slip_rsp.ambiguous,
                     slip_rsp.index);
         end
@@ -1488,9 +1488,7 @@ module hfs_regs_tb
     count = shifts.size();
     for (int i = 0; i < count; i++) begin
       d = (shifts[(i+1)%count] - shifts[i] + 255) % 255;
-      @(negedge clk);
-      slip_rd.diff = 9'(d);
-      @(negedge clk);
+      read_slip(d);
       check(slip_rsp.hit && !slip_rsp.ambiguous && slip_rsp.index == 8'((i + 1) % count), $sformatf(
             "%s difference %0d: hit %0d ambiguous %0d index %0d",
             what,
@@ -1503,16 +1501,15 @@ module hfs_regs_tb
   endtask
 
   task automatic run_table_reads();
-    logic [31:0] data;
-    int          cycles;
-    int          wrong;
-    int          base;
-    int          shifts_a[] = '{0, 17, 100, 200};
-    int          shifts_b[] = '{5, 60, 61, 250};
-    int          shifts_c[];
-    logic [ 8:0] table_a [];
-    logic [ 8:0] table_b [];
-    logic [ 8:0] table_c [];
+    int         cycles;
+    int         wrong;
+    int         base;
+    int         shifts_a[] = '{0, 17, 100, 200};
+    int         shifts_b[] = '{5, 60, 61, 250};
+    int         shifts_c[];
+    logic [8:0] table_a [];
+    logic [8:0] table_b [];
+    logic [8:0] table_c [];
 
     base = 255 + 4 + 262;
     shifted_table(shifts_a, table_a);
@@ -1528,11 +1525,7 @@ module hfs_regs_tb
     stage_table(table_b, 4);
     busy_seen = 1'b0;
     wr(R_COMMIT, 32'h1);
-    wrong = 0;
-    for (int i = 0; i < 20; i++) begin
-      rd(R_ACTIVE + 16'(4 * (i % 4)), data);
-      if (data != 32'(table_a[i%4])) wrong++;
-    end
+    read_active(table_a, 20, wrong);
     while (dut.commit_busy) @(negedge clk);
     cycles = busy_cycles;
     check(wrong == 0, $sformatf("%0d of 20 active reads in the walk differ", wrong));
@@ -1544,11 +1537,7 @@ module hfs_regs_tb
     busy_seen = 1'b0;
     wr(R_COMMIT, 32'h1);
     do @(posedge clk); while (!mode_commit);
-    wrong = 0;
-    for (int i = 0; i < 10; i++) begin
-      rd(R_ACTIVE + 16'(4 * (i % 4)), data);
-      if (data != 32'(table_a[i%4])) wrong++;
-    end
+    read_active(table_a, 10, wrong);
     while (dut.commit_busy) @(negedge clk);
     cycles = busy_cycles;
     check(wrong == 0, $sformatf("%0d of 10 active reads in ENTRIES differ", wrong));
@@ -1566,11 +1555,7 @@ module hfs_regs_tb
     busy_seen = 1'b0;
     wr(R_COMMIT, 32'h1);
     do @(negedge clk); while (dut.u_commit.state_q != 3'd6);
-    wrong = 0;
-    for (int i = 0; i < 10; i++) begin
-      rd(R_ACTIVE + 16'(4 * i), data);
-      if (data != 32'(table_c[i])) wrong++;
-    end
+    read_active(table_c, 10, wrong);
     check(dut.u_commit.state_q == 3'd6, "the ten reads ended inside RUNS");
     while (dut.commit_busy) @(negedge clk);
     cycles = busy_cycles;
@@ -1929,29 +1914,16 @@ module hfs_regs_tb
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "map";
     $display("hfs_regs_tb test %s", test_name);
+    // The map and reset scenarios drive their own first reset
+    if (test_name != "map" && test_name != "reset") reset_dut();
     case (test_name)
-      "map":   run_map();
-      "commit": begin
-        reset_dut();
-        run_commit();
-      end
-      "irq": begin
-        reset_dut();
-        run_irq();
-      end
-      "tables": begin
-        reset_dut();
-        run_tables();
-      end
+      "map": run_map();
+      "commit": run_commit();
+      "irq": run_irq();
+      "tables": run_tables();
       "reset": run_reset();
-      "table_reads": begin
-        reset_dut();
-        run_table_reads();
-      end
-      "table_enables": begin
-        reset_dut();
-        run_table_enables();
-      end
+      "table_reads": run_table_reads();
+      "table_enables": run_table_enables();
       default: $display("RESULT: FAIL unknown test %s", test_name);
     endcase
     finish();
