@@ -22,6 +22,43 @@ package top_busy_pkg;
   int unsigned cir_full = 0;
 endpackage
 
+// Vector files and columns shared by the probes
+package top_probe_pkg;
+  import hfs_pkg::*;
+
+  function automatic int open_log(input string path, input string header);
+    int file;
+    file = $fopen(path, "w");
+    $fwrite(file, "%s\n", header);
+    return file;
+  endfunction
+
+  // Fields go through typed variables before printing, so the signs come out right
+  function automatic void write_iq(input int file, input hfs_cplx_t value);
+    logic signed [IQ_W-1:0] re;
+    logic signed [IQ_W-1:0] im;
+    re = value.re;
+    im = value.im;
+    $fwrite(file, " %0d %0d", re, im);
+  endfunction
+
+  function automatic void write_acc(input int file, input hfs_acc_t value);
+    logic signed [CORR_ACC_W-1:0] re;
+    logic signed [CORR_ACC_W-1:0] im;
+    re = value.re;
+    im = value.im;
+    $fwrite(file, " %0d %0d", re, im);
+  endfunction
+
+  function automatic int move_step(input hfs_move_e move);
+    return move == HFS_MOVE_LATE ? 1 : move == HFS_MOVE_EARLY ? -1 : 0;
+  endfunction
+
+  function automatic int head_length(input hfs_head_mode_t mode);
+    return int'(mode.pre_len) + (1 << mode.degree) - 1 + int'(mode.post_len);
+  endfunction
+endpackage
+
 module top_acq_probe
   import hfs_pkg::*;
 (
@@ -47,8 +84,8 @@ module top_acq_probe
 
   initial begin
     cycle = 0;
-    file  = $fopen("top_events.txt", "w");
-    $fwrite(file, "# cycle t0 frame phase locked move discard spacing\n");
+    file = top_probe_pkg::open_log("top_events.txt",
+                                   "# cycle t0 frame phase locked move discard spacing");
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -62,13 +99,12 @@ module top_acq_probe
       previous_frame  <= '0;
     end else begin
       if (frame_valid) begin
-        frame_len = int'(frame_event.mode.pre_len) + int'(frame_event.mode.post_len) +
-          (1 << frame_event.mode.degree) - 1 + int'(BODY_LEN);
-        spacing = have_previous ? int'($signed(frame_event.t0 - previous_t0)) - frame_len : 0;
-        move = frame_event.move == HFS_MOVE_EARLY ? -1 : frame_event.move == HFS_MOVE_LATE ? 1 : 0;
-        t0 = frame_event.t0;
-        frame = frame_event.frame;
-        phase = frame_event.phase;
+        frame_len = top_probe_pkg::head_length(frame_event.mode) + int'(BODY_LEN);
+        spacing   = have_previous ? int'($signed(frame_event.t0 - previous_t0)) - frame_len : 0;
+        move      = top_probe_pkg::move_step(frame_event.move);
+        t0        = frame_event.t0;
+        frame     = frame_event.frame;
+        phase     = frame_event.phase;
         $fwrite(file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, t0, frame, phase,
                 frame_event.locked, move, frame_event.discard, spacing);
         top_tb_pkg::events_seen++;
@@ -138,31 +174,27 @@ module top_eq_probe
   logic          [ CARRIER_W-1:0] read_addr  [JOB_RD_LAT];
 
   // Fields go through typed variables before printing, so the signs come out right
+  string                          header;
   hfs_eq_ant_t                    ant_word;
   hfs_out_word_t                  word;
   hfs_eq_rsp_t                    response;
   logic signed   [     EXP_W-1:0] exponent_y;
   logic signed   [     EXP_W-1:0] exponent_h;
   logic          [   NOISE_W-1:0] noise_var;
-  logic signed   [      IQ_W-1:0] part       [         4];
-  logic          [    MEM_DW-1:0] body;
-  logic          [    MEM_DW-1:0] channel;
+  logic signed   [      IQ_W-1:0] part       [         2];
 
   initial begin
     enabled = $test$plusargs("probe");
     if (enabled) begin
-      job_file = $fopen("eq/eq_job.txt", "w");
-      in_file  = $fopen("eq/eq_in.txt", "w");
-      out_file = $fopen("eq/eq_out.txt", "w");
-      rsp_file = $fopen("eq/eq_rsp.txt", "w");
-      $fwrite(job_file, "# seq frame phase antennas constellation grid_step csi_scale");
-      for (int a = 0; a < A; a++) $fwrite(job_file, " ey%0d eh%0d nv%0d", a, a, a);
-      $fwrite(job_file, "\n");
-      $fwrite(in_file, "# seq k");
-      for (int a = 0; a < A; a++) $fwrite(in_file, " yr%0d yi%0d hr%0d hi%0d", a, a, a, a);
-      $fwrite(in_file, "\n");
-      $fwrite(out_file, "# seq k i q csi\n");
-      $fwrite(rsp_file, "# seq frame exponent mer\n");
+      header = "# seq frame phase antennas constellation grid_step csi_scale";
+      for (int a = 0; a < A; a++) header = {header, $sformatf(" ey%0d eh%0d nv%0d", a, a, a)};
+      job_file = top_probe_pkg::open_log("eq/eq_job.txt", header);
+      header   = "# seq k";
+      for (int a = 0; a < A; a++)
+      header = {header, $sformatf(" yr%0d yi%0d hr%0d hi%0d", a, a, a, a)};
+      in_file  = top_probe_pkg::open_log("eq/eq_in.txt", header);
+      out_file = top_probe_pkg::open_log("eq/eq_out.txt", "# seq k i q csi");
+      rsp_file = top_probe_pkg::open_log("eq/eq_rsp.txt", "# seq frame exponent mer");
     end
     seq = -1;
   end
@@ -197,13 +229,8 @@ module top_eq_probe
       if (enabled && read_valid[JOB_RD_LAT-1]) begin
         $fwrite(in_file, "%0d %0d", seq, read_addr[JOB_RD_LAT-1]);
         for (int a = 0; a < A; a++) begin
-          body    = y_rdata[a];
-          channel = h_rdata[a];
-          part[0] = body[15:0];
-          part[1] = body[31:16];
-          part[2] = channel[15:0];
-          part[3] = channel[31:16];
-          $fwrite(in_file, " %0d %0d %0d %0d", part[0], part[1], part[2], part[3]);
+          top_probe_pkg::write_iq(in_file, y_rdata[a][31:0]);
+          top_probe_pkg::write_iq(in_file, h_rdata[a][31:0]);
         end
         $fwrite(in_file, "\n");
       end
@@ -266,12 +293,9 @@ module top_rsmp_probe
   longint                         halves;
   longint                         next_symbol;
   hfs_fifo_word_t                 fifo_word;
-  hfs_cplx_t                      sample;
   hfs_tnco_upd_t                  timing;
   hfs_cnco_upd_t                  carrier;
   logic signed    [         15:0] coef;
-  logic signed    [         15:0] part_re;
-  logic signed    [         15:0] part_im;
   logic signed    [         11:0] adc_re;
   logic signed    [         11:0] adc_im;
   logic signed    [         31:0] freq;
@@ -280,14 +304,10 @@ module top_rsmp_probe
   initial begin
     enabled = $test$plusargs("probe");
     if (enabled) begin
-      in_file   = $fopen("rsmp/rsmp_in.txt", "w");
-      upd_file  = $fopen("rsmp/rsmp_upd.txt", "w");
-      half_file = $fopen("rsmp/rsmp_half.txt", "w");
-      sym_file  = $fopen("rsmp/rsmp_sym.txt", "w");
-      $fwrite(in_file, "# i antenna re im brk\n");
-      $fwrite(upd_file, "# kind apply_at value step late\n");
-      $fwrite(half_file, "# h antenna re im on_time\n");
-      $fwrite(sym_file, "# s antenna re im brk\n");
+      in_file   = top_probe_pkg::open_log("rsmp/rsmp_in.txt", "# i antenna re im brk");
+      upd_file  = top_probe_pkg::open_log("rsmp/rsmp_upd.txt", "# kind apply_at value step late");
+      half_file = top_probe_pkg::open_log("rsmp/rsmp_half.txt", "# h antenna re im on_time");
+      sym_file  = top_probe_pkg::open_log("rsmp/rsmp_sym.txt", "# s antenna re im brk");
     end
     config_written = 1'b0;
     pops           = 0;
@@ -340,20 +360,17 @@ module top_rsmp_probe
       end
       if (half_valid) begin
         for (int a = 0; a < A; a++) begin
-          sample  = half_iq[a];
-          part_re = sample.re;
-          part_im = sample.im;
-          $fwrite(half_file, "%0d %0d %0d %0d %0d\n", halves, a, part_re, part_im, half_on_time);
+          $fwrite(half_file, "%0d %0d", halves, a);
+          top_probe_pkg::write_iq(half_file, half_iq[a]);
+          $fwrite(half_file, " %0d\n", half_on_time);
         end
         halves = halves + 1;
       end
       if (sym_valid) begin
         for (int a = 0; a < A; a++) begin
-          sample  = sym_iq[a];
-          part_re = sample.re;
-          part_im = sample.im;
-          $fwrite(sym_file, "%0d %0d %0d %0d %0d\n", sym_meta.idx, a, part_re, part_im,
-                  sym_meta.brk);
+          $fwrite(sym_file, "%0d %0d", sym_meta.idx, a);
+          top_probe_pkg::write_iq(sym_file, sym_iq[a]);
+          $fwrite(sym_file, " %0d\n", sym_meta.brk);
         end
         next_symbol = longint'(sym_meta.idx) + 1;
       end
@@ -408,12 +425,11 @@ module top_fft_probe
   initial begin
     enabled = $test$plusargs("probe");
     if (enabled) begin
-      vector_file = $fopen("fft/fft_vectors.txt", "w");
-      job_file    = $fopen("fft/fft_jobs.txt", "w");
-      frame_file  = $fopen("fft/fft_frames.txt", "w");
-      $fwrite(vector_file, "# job kind headroom point in_re in_im out_re out_im exponent\n");
-      $fwrite(job_file, "# job kind headroom exponent cycles stimulus param\n");
-      $fwrite(frame_file, "# job frame antenna\n");
+      vector_file = top_probe_pkg::open_log(
+          "fft/fft_vectors.txt", "# job kind headroom point in_re in_im out_re out_im exponent");
+      job_file = top_probe_pkg::open_log("fft/fft_jobs.txt",
+                                         "# job kind headroom exponent cycles stimulus param");
+      frame_file = top_probe_pkg::open_log("fft/fft_frames.txt", "# job frame antenna");
     end
     job     = 0;
     running = 1'b0;
@@ -498,8 +514,7 @@ module top_link_probe #(
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      file = $fopen({"links/", NAME, ".txt"}, "w");
-      $fwrite(file, "# time value\n");
+      file = top_probe_pkg::open_log({"links/", NAME, ".txt"}, "# time value");
     end
     have_last = 1'b0;
     pipe      = '0;
@@ -553,41 +568,28 @@ module top_corr_probe
 
   localparam int A = CFG.antennas;
 
-  logic                         enabled;
-  logic                         config_written;
-  int                           sym_file;
-  int                           rsp_file;
-  int                           seq;
-  int                           open_requests  [$];
-  string                        request_text   [$];
-  bit                           request_flushed[$];
-  hfs_cplx_t                    sample;
-  hfs_acc_t                     value;
-  logic signed [      IQ_W-1:0] part_re;
-  logic signed [      IQ_W-1:0] part_im;
-  logic signed [CORR_ACC_W-1:0] wide_re;
-  logic signed [CORR_ACC_W-1:0] wide_im;
-  logic signed [     LAG_W-1:0] lag;
-  hfs_cplx_t   [         A-1:0] off_held;
+  logic                    enabled;
+  logic                    config_written;
+  int                      sym_file;
+  int                      rsp_file;
+  int                      seq;
+  int                      open_requests  [$];
+  string                   request_text   [$];
+  bit                      request_flushed[$];
+  string                   columns;
+  logic signed [LAG_W-1:0] lag;
+  hfs_cplx_t   [    A-1:0] off_held;
 
   initial begin
     off_held = '0;
     enabled  = $test$plusargs("chain");
     if (enabled) begin
-      sym_file = $fopen({DIR, "/sym.txt"}, "w");
-      rsp_file = $fopen({DIR, "/corr_rsp.txt"}, "w");
-      $fwrite(sym_file, "# idx brk");
-      $fwrite(rsp_file, "# seq pass lag frame last energy");
-      for (int a = 0; a < A; a++) begin
-        $fwrite(sym_file, " re%0d im%0d", a, a);
-        $fwrite(rsp_file, " re%0d im%0d", a, a);
-      end
-      for (int a = 0; a < A; a++) begin
-        $fwrite(sym_file, " hre%0d him%0d", a, a);
-        $fwrite(rsp_file, " hre%0d him%0d", a, a);
-      end
-      $fwrite(sym_file, "\n");
-      $fwrite(rsp_file, "\n");
+      columns = "";
+      for (int a = 0; a < A; a++) columns = {columns, $sformatf(" re%0d im%0d", a, a)};
+      for (int a = 0; a < A; a++) columns = {columns, $sformatf(" hre%0d him%0d", a, a)};
+      sym_file = top_probe_pkg::open_log({DIR, "/sym.txt"}, {"# idx brk", columns});
+      rsp_file = top_probe_pkg::open_log({DIR, "/corr_rsp.txt"},
+                                         {"# seq pass lag frame last energy", columns});
     end
     config_written = 1'b0;
     seq            = 0;
@@ -624,18 +626,8 @@ module top_corr_probe
     end else if (enabled) begin
       if (sym_valid) begin
         $fwrite(sym_file, "%0d %0d", sym_meta.idx, sym_meta.brk);
-        for (int a = 0; a < A; a++) begin
-          sample  = sym[a];
-          part_re = sample.re;
-          part_im = sample.im;
-          $fwrite(sym_file, " %0d %0d", part_re, part_im);
-        end
-        for (int a = 0; a < A; a++) begin
-          sample  = off_held[a];
-          part_re = sample.re;
-          part_im = sample.im;
-          $fwrite(sym_file, " %0d %0d", part_re, part_im);
-        end
+        for (int a = 0; a < A; a++) top_probe_pkg::write_iq(sym_file, sym[a]);
+        for (int a = 0; a < A; a++) top_probe_pkg::write_iq(sym_file, off_held[a]);
         $fwrite(sym_file, "\n");
       end
       if (off_valid) off_held = off;
@@ -645,18 +637,8 @@ module top_corr_probe
         $fwrite(rsp_file, "%0d %0d %0d %0d %0d %0d",
                 open_requests.size() > 0 ? open_requests[0] : -1, rsp.pass, lag, rsp.frame,
                 rsp.last, rsp.energy);
-        for (int a = 0; a < A; a++) begin
-          value   = rsp_value[a];
-          wide_re = value.re;
-          wide_im = value.im;
-          $fwrite(rsp_file, " %0d %0d", wide_re, wide_im);
-        end
-        for (int a = 0; a < A; a++) begin
-          value   = rsp.half[a];
-          wide_re = value.re;
-          wide_im = value.im;
-          $fwrite(rsp_file, " %0d %0d", wide_re, wide_im);
-        end
+        for (int a = 0; a < A; a++) top_probe_pkg::write_acc(rsp_file, rsp_value[a]);
+        for (int a = 0; a < A; a++) top_probe_pkg::write_acc(rsp_file, rsp.half[a]);
         $fwrite(rsp_file, "\n");
         if (rsp.last && open_requests.size() > 0) void'(open_requests.pop_front());
       end
@@ -694,8 +676,8 @@ module top_corr_probe
   final
     if (enabled) begin
       int file;
-      file = $fopen({DIR, "/corr_req.txt"}, "w");
-      $fwrite(file, "# seq pass first lag_first lags delay state frame flushed\n");
+      file = top_probe_pkg::open_log({DIR, "/corr_req.txt"},
+                                     "# seq pass first lag_first lags delay state frame flushed");
       foreach (request_text[i]) $fwrite(file, "%s %0d\n", request_text[i], request_flushed[i]);
       $fclose(file);
       $fclose(sym_file);
@@ -725,6 +707,7 @@ module top_meas_probe
   logic                           enabled;
   logic signed [ DRIFT_SUM_W-1:0] drift_re;
   logic signed [ DRIFT_SUM_W-1:0] drift_im;
+  string                          header;
   int                             meas_file;
   int                             frame_file;
   int                             seq;
@@ -736,12 +719,14 @@ module top_meas_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      meas_file  = $fopen({DIR, "/trk_in.txt"}, "w");
-      frame_file = $fopen({DIR, "/frame.txt"}, "w");
-      $fwrite(meas_file, "# seq kind last_idx pair pos pos_next early on_time late delay down");
-      $fwrite(meas_file, " re0 im0 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1");
-      $fwrite(meas_file, " lre0 lim0 lre1 lim1\n");
-      $fwrite(frame_file, "# t0 frame phase locked move discard\n");
+      header = {
+        "# seq kind last_idx pair pos pos_next early on_time late delay down",
+        " re0 im0 re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1",
+        " lre0 lim0 lre1 lim1"
+      };
+      meas_file = top_probe_pkg::open_log({DIR, "/trk_in.txt"}, header);
+      frame_file =
+          top_probe_pkg::open_log({DIR, "/frame.txt"}, "# t0 frame phase locked move discard");
     end
     seq = 0;
   end
@@ -797,7 +782,7 @@ module top_meas_probe
       end
 
       if (frame_valid) begin
-        move = frame_event.move == HFS_MOVE_LATE ? 1 : frame_event.move == HFS_MOVE_EARLY ? -1 : 0;
+        move = top_probe_pkg::move_step(frame_event.move);
         $fwrite(frame_file, "%0d %0d %0d %0d %0d %0d\n", frame_event.t0, frame_event.frame,
                 frame_event.phase, frame_event.locked, move, frame_event.discard);
       end
@@ -868,14 +853,10 @@ module top_trk_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      sym_file  = $fopen("trk/sym.txt", "w");
-      cnco_file = $fopen("trk/cnco.txt", "w");
-      tnco_file = $fopen("trk/tnco.txt", "w");
-      miss_file = $fopen("trk/trk_miss.txt", "w");
-      $fwrite(sym_file, "# idx\n");
-      $fwrite(cnco_file, "# apply_at freq\n");
-      $fwrite(tnco_file, "# apply_at rate phase_step\n");
-      $fwrite(miss_file, "# seq kind n\n");
+      sym_file  = top_probe_pkg::open_log("trk/sym.txt", "# idx");
+      cnco_file = top_probe_pkg::open_log("trk/cnco.txt", "# apply_at freq");
+      tnco_file = top_probe_pkg::open_log("trk/tnco.txt", "# apply_at rate phase_step");
+      miss_file = top_probe_pkg::open_log("trk/trk_miss.txt", "# seq kind n");
     end
     config_written = 1'b0;
     seq            = 0;
@@ -1076,10 +1057,8 @@ module top_chest_probe
   logic                             discard_open;
   logic                             discard_late;
   int                               step;
-  hfs_acc_t                         value;
+  string                            header;
   hfs_cir_t                         estimate;
-  logic signed    [ CORR_ACC_W-1:0] wide_re;
-  logic signed    [ CORR_ACC_W-1:0] wide_im;
   logic signed    [      CIR_W-1:0] tap_re;
   logic signed    [      CIR_W-1:0] tap_im;
   logic signed    [      LAG_W-1:0] lag;
@@ -1096,27 +1075,22 @@ module top_chest_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      drift_file = $fopen("chest/chest_drift.txt", "w");
-      $fwrite(drift_file, "# seq locked pos last_idx re im taken t0\n");
-      pass_file  = $fopen("chest/chest_pass.txt", "w");
-      beat_file  = $fopen("chest/chest_beats.txt", "w");
-      out_file   = $fopen("chest/chest_out.txt", "w");
-      far_file   = $fopen("chest/chest_far.txt", "w");
-      chips_file = $fopen("chest/chest_chips.txt", "w");
-      $fwrite(chips_file, "# seq taps state\n");
-      $fwrite(pass_file, "# seq frame degree pre post margin avg_shift thr_factor taps move");
-      $fwrite(pass_file, " discard long_echo antennas cir_taps span_echo");
-      for (int j = 0; j < ECHO_FAR_SLOTS; j++) $fwrite(pass_file, " valid%0d delay%0d", j, j);
-      $fwrite(pass_file, "\n");
-      $fwrite(beat_file, "# seq lag");
-      $fwrite(far_file, "# seq lag");
-      for (int a = 0; a < A; a++) begin
-        $fwrite(beat_file, " re%0d im%0d", a, a);
-        $fwrite(far_file, " re%0d im%0d", a, a);
-      end
-      $fwrite(beat_file, "\n");
-      $fwrite(far_file, "\n");
-      $fwrite(out_file, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
+      drift_file = top_probe_pkg::open_log("chest/chest_drift.txt",
+                                           "# seq locked pos last_idx re im taken t0");
+      header = {
+        "# seq frame degree pre post margin avg_shift thr_factor taps move",
+        " discard long_echo antennas cir_taps span_echo"
+      };
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++)
+      header = {header, $sformatf(" valid%0d delay%0d", j, j)};
+      pass_file = top_probe_pkg::open_log("chest/chest_pass.txt", header);
+      header    = "# seq lag";
+      for (int a = 0; a < A; a++) header = {header, $sformatf(" re%0d im%0d", a, a)};
+      beat_file  = top_probe_pkg::open_log("chest/chest_beats.txt", header);
+      far_file   = top_probe_pkg::open_log("chest/chest_far.txt", header);
+      header     = "# seq kind antenna index pos re im noise_var taps span_warn long_echo";
+      out_file   = top_probe_pkg::open_log("chest/chest_out.txt", header);
+      chips_file = top_probe_pkg::open_log("chest/chest_chips.txt", "# seq taps state");
     end
   end
 
@@ -1130,6 +1104,13 @@ module top_chest_probe
   function automatic int clip_move(input int distance);
     return distance > 4 ? 4 : distance < -4 ? -4 : distance;
   endfunction
+
+  task automatic write_beat(input int file, input int index);
+    lag = corr_rsp.lag;
+    $fwrite(file, "%0d %0d", index, lag);
+    for (int a = 0; a < A; a++) top_probe_pkg::write_acc(file, corr_value[a]);
+    $fwrite(file, "\n");
+  endtask
 
   // A beat is handled before an event of the same cycle, which counts for the next pass.
   // Moves and discards from the first beat of a pass on stay for the pass after it.
@@ -1188,17 +1169,7 @@ module top_chest_probe
             $fwrite(chips_file, "%0d %0d %0d\n", seq, pn_taps, chips_state);
           end
         end
-        if (!dropped) begin
-          lag = corr_rsp.lag;
-          $fwrite(beat_file, "%0d %0d", seq, lag);
-          for (int a = 0; a < A; a++) begin
-            value   = corr_value[a];
-            wide_re = value.re;
-            wide_im = value.im;
-            $fwrite(beat_file, " %0d %0d", wide_re, wide_im);
-          end
-          $fwrite(beat_file, "\n");
-        end
+        if (!dropped) write_beat(beat_file, seq);
         if (corr_rsp.last) begin
           in_pass = 1'b0;
           if (!dropped) begin
@@ -1214,28 +1185,19 @@ module top_chest_probe
       // A single-lag request of the scan, offered while idle, measures the far slots. It
       // counts for the pass after the last recorded one.
       if (corr_rsp_valid) begin
-        if (corr_rsp.pass == HFS_PASS_TRACK && corr_rsp.last && previous_last && !busy) begin
-          lag = corr_rsp.lag;
-          $fwrite(far_file, "%0d %0d", seq - 1, lag);
-          for (int a = 0; a < A; a++) begin
-            value   = corr_value[a];
-            wide_re = value.re;
-            wide_im = value.im;
-            $fwrite(far_file, " %0d %0d", wide_re, wide_im);
-          end
-          $fwrite(far_file, "\n");
-        end
+        if (corr_rsp.pass == HFS_PASS_TRACK && corr_rsp.last && previous_last && !busy)
+          write_beat(far_file, seq - 1);
         previous_last = corr_rsp.last;
       end
 
       if (frame_valid) begin
         frame_t0[int'(frame_event.frame)] = longint'(frame_event.t0);
-        mode = frame_event.mode;
-        step = frame_event.move == HFS_MOVE_LATE ? 1 : frame_event.move == HFS_MOVE_EARLY ? -1 : 0;
-        move_open = clip_move(move_open + step);
-        move_late = clip_move(move_late + step);
-        discard_open = discard_open || frame_event.discard;
-        discard_late = discard_late || frame_event.discard;
+        mode                              = frame_event.mode;
+        step                              = top_probe_pkg::move_step(frame_event.move);
+        move_open                         = clip_move(move_open + step);
+        move_late                         = clip_move(move_late + step);
+        discard_open                      = discard_open || frame_event.discard;
+        discard_late                      = discard_late || frame_event.discard;
       end
 
       if (tap_valid) begin
@@ -1295,6 +1257,7 @@ module top_pnr_probe
 );
 
   logic                           enabled;
+  string                          header;
   int                             job_file;
   int                             tap_file;
   int                             in_file;
@@ -1324,15 +1287,13 @@ module top_pnr_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      job_file = $fopen("pnr/pnr_job.txt", "w");
-      tap_file = $fopen("pnr/pnr_taps.txt", "w");
-      in_file  = $fopen("pnr/pnr_store_in.txt", "w");
-      out_file = $fopen("pnr/pnr_store_out.txt", "w");
-      $fwrite(job_file, "# seq frame antenna degree pre post margin pn_taps state_this");
-      $fwrite(job_file, " state_next cir_taps\n");
-      $fwrite(tap_file, "# seq next index pos re im\n");
-      $fwrite(in_file, "# seq row re im\n");
-      $fwrite(out_file, "# seq row re im\n");
+      header = {
+        "# seq frame antenna degree pre post margin pn_taps state_this", " state_next cir_taps"
+      };
+      job_file = top_probe_pkg::open_log("pnr/pnr_job.txt", header);
+      tap_file = top_probe_pkg::open_log("pnr/pnr_taps.txt", "# seq next index pos re im");
+      in_file = top_probe_pkg::open_log("pnr/pnr_store_in.txt", "# seq row re im");
+      out_file = top_probe_pkg::open_log("pnr/pnr_store_out.txt", "# seq row re im");
     end
     seq     = 0;
     running = 1'b0;
@@ -1463,8 +1424,8 @@ module top_axis_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      file = $fopen("sched/sched_axis.txt", "w");
-      $fwrite(file, "# cycle frame phase start last exponent csi q i\n");
+      file = top_probe_pkg::open_log("sched/sched_axis.txt",
+                                     "# cycle frame phase start last exponent csi q i");
     end
     cycle = 0;
   end
@@ -1503,6 +1464,7 @@ module top_fe_probe
 );
 
   logic                       enabled;
+  string                      header;
   int                         adc_file;
   int                         pop_file;
   int                         cfg_file;
@@ -1526,14 +1488,14 @@ module top_fe_probe
       if (path.substr(c, c + 4) == "g_fe[") antenna = path.substr(c + 5, c + 5);
     end
     if (enabled) begin
-      adc_file = $fopen({"fe", antenna, "/fe_adc.txt"}, "w");
-      pop_file = $fopen({"fe", antenna, "/fe_pop.txt"}, "w");
-      $fwrite(adc_file, "# n adc_re adc_im gain_before dc_shift_before agc_enable_before");
-      $fwrite(adc_file, " agc_target_before agc_attack_before agc_settle_before agc_init_before");
-      $fwrite(adc_file, " iq_enable_before iq_step_before\n");
-      $fwrite(pop_file, "# p re im brk\n");
-      cfg_file = $fopen({"links/cfg_fe.fe", antenna, ".txt"}, "w");
-      $fwrite(cfg_file, "# time value\n");
+      header = {
+        "# n adc_re adc_im gain_before dc_shift_before agc_enable_before",
+        " agc_target_before agc_attack_before agc_settle_before agc_init_before",
+        " iq_enable_before iq_step_before"
+      };
+      adc_file = top_probe_pkg::open_log({"fe", antenna, "/fe_adc.txt"}, header);
+      pop_file = top_probe_pkg::open_log({"fe", antenna, "/fe_pop.txt"}, "# p re im brk");
+      cfg_file = top_probe_pkg::open_log({"links/cfg_fe.fe", antenna, ".txt"}, "# time value");
     end
     have_cfg = 1'b0;
     n        = 0;
@@ -1608,8 +1570,7 @@ module top_store_probe
   initial begin
     enabled = $test$plusargs("chain");
     if (enabled) begin
-      file = $fopen("sched/store_rows.txt", "w");
-      $fwrite(file, "# frame antenna row re im\n");
+      file = top_probe_pkg::open_log("sched/store_rows.txt", "# frame antenna row re im");
     end
   end
 
@@ -1832,8 +1793,7 @@ module top_store_reuse_probe
       end
 
       if (frame_valid && frame.locked && !frame.discard) begin
-        head_len = int'(frame.mode.pre_len) + (1 << frame.mode.degree) - 1 +
-            int'(frame.mode.post_len);
+        head_len = top_probe_pkg::head_length(frame.mode);
         first_row.push_back(frame.t0 + SYM_IDX_W'(head_len) - SYM_IDX_W'(margin));
         first_frame.push_back(frame.frame);
       end
