@@ -13,24 +13,7 @@ module tb_acq;
   localparam int unsigned MER_BAD = 400;
   localparam int unsigned MER_FLOOR = 2000;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-
-  always #1 clk = ~clk;
-
-  // Test mode and generated stimulus
-  string           mode;
-  string           gen_dir;
-  int              max_cycles;
-  int              max_frames;
-  hfs_gen_stimulus stimulus = new(ANT, MAX_SAMPLES);
-  hfs_tb_ncos      ncos = new(TNCO_NOMINAL);
-  hfs_tb_tally     tally = new();
-
-  // Configuration
-  hfs_acq_cfg_t    acq_cfg;
-  hfs_trk_cfg_t    trk_cfg;
+  `include "hfs_tb_loops.svh"
 
   task automatic set_config();
     int value;
@@ -40,6 +23,7 @@ module tb_acq;
     if ($value$plusargs("search_timeout=%d", value)) acq_cfg.search_timeout = 8'(value);
     if ($value$plusargs("loss_count=%d", value)) acq_cfg.loss_count = 8'(value);
     if ($value$plusargs("reacq_limit=%d", value)) acq_cfg.reacq_limit = 4'(value);
+    if ($value$plusargs("coarse_avg=%d", value)) acq_cfg.coarse_avg = 4'(value);
     if ($value$plusargs("mer_frames=%d", value)) begin
       acq_cfg.mer_frames = 8'(value);
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
@@ -59,8 +43,6 @@ module tb_acq;
         / real'(stimulus.pre + stimulus.post + stimulus.seq_len() + int'(BODY_LEN));
     return CNCO_W'(longint'((stimulus.cfo + frame_rate) * PHASE_TURN / HALF_RATE));
   endfunction
-
-  `include "hfs_tb_loops.svh"
 
   // Phase table and slip map as hfs_regs builds them, read one cycle after the address
   hfs_slip_rsp_t slip_map[PN_MAX_LEN];
@@ -87,21 +69,11 @@ module tb_acq;
     slip_rsp      <= (slip_rd.diff < PN_LEN_W'(stimulus.seq_len())) ? slip_map[slip_rd.diff] : '0;
   end
 
-  // Behavioural NCOs
-  int sym_index;
-
   function automatic real residual_now();
     return stimulus.cfo - ncos.carrier_hz();
   endfunction
 
-  always @(posedge clk) begin
-    if (cnco_valid) ncos.carrier_update(cnco_upd, sym_index);
-    if (tnco_valid) ncos.timing_update(tnco_upd, sym_index);
-  end
-
   // Vector files for the correlator and acquisition checkers
-  int fd_sym;
-  int fd_frame;
   int fd_trk_in;
   int measure_seq;
 
@@ -124,19 +96,13 @@ module tb_acq;
       $fdisplay(fd, "%0d %0d %0d", k, stimulus.table_state[k], stimulus.table_shift[k]);
     end
     $fclose(fd);
-    fd_sym = $fopen("sym.txt", "w");
-    $fdisplay(fd_sym, "# idx brk re0 im0 hre0 him0");
-    open_beats();
-    fd_frame = $fopen("frame.txt", "w");
-    $fdisplay(fd_frame, "# t0 frame phase locked move discard");
+    open_loop_files();
     fd_trk_in = $fopen("trk_in.txt", "w");
     $fdisplay(fd_trk_in, TRK_IN_HEADER);
   endtask
 
   task automatic close_vectors();
-    close_beats();
-    $fclose(fd_sym);
-    $fclose(fd_frame);
+    close_loop_files();
     $fclose(fd_trk_in);
   endtask
 
@@ -154,6 +120,7 @@ module tb_acq;
 
   event_t         events              [$];
   int             state_entries       [8];
+  int             moves               [8] [8];
   int             coarse_after_commit;
   int             coarse_exits;
   hfs_acq_state_e last_state;
@@ -166,6 +133,7 @@ module tb_acq;
   int             next_frame_index;
   int             commits;
   int             commit_at;
+  hfs_acq_state_e commit_state;
   int             frame_len;
   int             mer_pending         [$];
   real            mer_residual        [$];
@@ -183,6 +151,7 @@ module tb_acq;
       if (acq_status.state != last_state) begin
         $display("symbol %0d: state %s", sym_index, acq_status.state.name());
         state_entries[acq_status.state]++;
+        moves[last_state][acq_status.state]++;
         if ((acq_status.state == HFS_ACQ_COARSE1) && (coarse_exits < 0)) begin
           coarse_exits = false_locks + (false_lock ? 1 : 0);
         end
@@ -325,12 +294,6 @@ module tb_acq;
   endtask
 
   // Stimulus
-  int accumulate;
-
-  task automatic wait_symbol();
-    repeat (symbol_gap(accumulate)) @(posedge clk);
-  endtask
-
   task automatic deliver_symbol();
     hfs_cplx_t value;
     hfs_cplx_t half;
@@ -348,6 +311,7 @@ module tb_acq;
     $fdisplay(fd_sym, "%0d 0 %0d %0d %0d %0d", sym_index, int'(value.re), int'(value.im),
               int'(half.re), int'(half.im));
     if ((commit_at >= 0) && (sym_index == commit_at)) begin
+      commit_state = acq_status.state;
       mode_commit <= 1'b1;
       commits++;
       $display("symbol %0d: mode commit", sym_index);
@@ -372,6 +336,7 @@ module tb_acq;
     sym_index           = 0;
     accumulate          = 0;
     last_state          = HFS_ACQ_SETTLE;
+    commit_state        = HFS_ACQ_SETTLE;
     lock_losses         = 0;
     false_locks         = 0;
     next_frame_index    = 0;
@@ -387,6 +352,8 @@ module tb_acq;
     relock_at           = -1;
     holds_left          = 1;
     hold_due            = 1'b0;
+
+    foreach (moves[from, to]) moves[from][to] = 0;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "rotate";
     if (!$value$plusargs("fade_end=%d", fade_end)) fade_end = 0;
@@ -589,6 +556,38 @@ module tb_acq;
                   "locked again within 12 frames of the fade end");
       tally.check(worst_carrier < 250000.0, "carrier NCO stayed inside 250 kHz");
       tally.expected += 3;
+    end else if (mode == "fade_reacq") begin
+      tally.check(lock_losses >= 1, "the deep fade dropped the lock");
+      tally.check(moves[HFS_ACQ_LOCKED][HFS_ACQ_COARSE1] >= 1,
+                  "the loss at the re-acquisition limit went back to coarse stage 1");
+      tally.check(moves[HFS_ACQ_LOCKED][HFS_ACQ_SEARCH] == 0, "no loss went to code search");
+      tally.check(relock_at >= 0, "locked again after the coarse stages");
+      tally.expected += 4;
+    end else if (mode == "confirm_fade") begin
+      tally.check(moves[HFS_ACQ_CONFIRM][HFS_ACQ_SEARCH] >= 1,
+                  "a missed confirmation went back to code search");
+      tally.check(state_entries[HFS_ACQ_CONFIRM] >= 2 && state_entries[HFS_ACQ_LOCKED] >= 1,
+                  "confirmed again after the miss and locked");
+      tally.check(lock_losses == 0, "the lock held once gained");
+      tally.check(locked_events >= 5, "locked for at least five frame events");
+      tally.expected += 4;
+    end else if (mode == "coarse_avg") begin
+      tally.check(state_entries[HFS_ACQ_COARSE1] == 1 && state_entries[HFS_ACQ_COARSE2] == 1,
+                  "each coarse stage ran once");
+      tally.check(lock_losses == 0, "the lock held");
+      tally.check(locked_events >= 5, "locked for at least five frame events");
+      tally.expected += 3;
+    end else if (mode == "commit_coarse") begin
+      tally.check(commits == 1 && commit_state == HFS_ACQ_COARSE1,
+                  "mode commit issued in coarse stage 1");
+      tally.check(
+          moves[HFS_ACQ_COARSE1][HFS_ACQ_COARSE2] == 1
+                  && moves[HFS_ACQ_COARSE1][HFS_ACQ_SEARCH] == 0,
+          "the commit kept the unit in coarse stage 1");
+      tally.check(discards == 0 && mode_discards == 0,
+                  "no discard event, because nothing was locked before the commit");
+      tally.check(lock_losses == 0 && locked_events >= 5, "locked after the commit and held");
+      tally.expected += 4;
     end else if (mode == "mode_commit") begin
       tally.check(commits == 1 && last_before_commit >= 0, "mode commit issued while locked");
       tally.check(unlocked_discards == 1 && discards == 1 && mode_discards == 1,

@@ -90,3 +90,38 @@ $(eval $(call hfs_sim_test,acq_deep_fade,tb_acq,$(ACQ_SOURCES),,\
   $(call acq_gen,acq_deep_fade,--frames 41 --seed 55 --cfo 200000 --phases const \
     --schedule all=10:0/10.02:-60/25.98:-60/26:0),\
   $(call acq_checks,acq_deep_fade),$(ACQ_TOOLS)))
+
+# The fade of acq_fade_eight with a re-acquisition limit of one: the first loss already
+# sends the unit back to coarse stage 1 instead of code search.
+$(eval $(call hfs_sim_test,acq_fade_reacq,tb_acq,$(ACQ_SOURCES),,\
+  +mode=fade_reacq +frames=34 +fade_end=18 +alias_heads=2 +loss_count=4 +reacq_limit=1,\
+  $(call acq_gen,acq_fade_reacq,--frames 35 --seed 56 --cfo 200000 --phases const \
+    --schedule all=10:0/10.02:-60/17.98:-60/18:0),\
+  $(call acq_checks,acq_fade_reacq),$(ACQ_TOOLS)))
+
+# The same seed faded for one head only, the one that the first confirmation waits for
+$(eval $(call hfs_sim_test,acq_confirm_fade,tb_acq,$(ACQ_SOURCES),,\
+  +mode=confirm_fade +frames=20 +alias_heads=2 +loss_count=4,\
+  $(call acq_gen,acq_confirm_fade,--frames 21 --seed 56 --cfo 200000 --phases const \
+    --schedule all=3.97:0/3.98:-60/4.12:-60/4.13:0),\
+  $(call acq_checks,acq_confirm_fade),$(ACQ_TOOLS)))
+
+# Each coarse estimate summed over two windows
+$(eval $(call hfs_sim_test,acq_coarse_avg,tb_acq,$(ACQ_SOURCES),,\
+  +mode=coarse_avg +frames=20 +alias_heads=2 +coarse_avg=2,\
+  $(call acq_gen,acq_coarse_avg,--frames 21 --seed 56 --cfo 200000 --phases const),\
+  $(call acq_checks,acq_coarse_avg),$(ACQ_TOOLS)))
+
+# A mode commit in coarse stage 1, which restarts the stage and leaves the state alone
+$(eval $(call hfs_sim_test,acq_commit_coarse,tb_acq,$(ACQ_SOURCES),,\
+  +mode=commit_coarse +frames=20 +commit_at=2000 +alias_heads=2,\
+  $(call acq_gen,acq_commit_coarse,--frames 21 --seed 54 --cfo 50000 --phases rotate --phase-count 8),\
+  $(call acq_checks,acq_commit_coarse),$(ACQ_TOOLS)))
+
+# Every shift is between 1 and 44, so the base-sequence peak of an identified head lies more
+# than half a head after the head start, and identification takes the peak one L earlier
+$(eval $(call hfs_sim_test,acq_rotate_near,tb_acq,$(ACQ_SOURCES),,\
+  +mode=rotate +frames=20 +alias_heads=2 +alias_exit=4,\
+  $(call acq_gen,acq_rotate_near,--frames 21 --seed 51 --cfo 200000 \
+    --phase-file dv/tests/cases/acq_phases_fh420_near4.txt),\
+  $(call acq_checks,acq_rotate_near),$(ACQ_TOOLS)))

@@ -1,5 +1,25 @@
-// Correlator, acquisition and tracking under test, their request log and the watchdog of the
-// loop testbenches; included inside the module after its configuration and check tally
+// Correlator, acquisition and tracking under test, their stimulus, request log and watchdog in
+// the loop testbenches; the module declares CFG, ANT, MAX_SAMPLES and TNCO_NOMINAL before it
+// includes this file
+
+// Clock and reset
+logic clk = 1'b0;
+logic rst_n = 1'b0;
+
+always #1 clk = ~clk;
+
+// Test mode and generated stimulus
+string           mode;
+string           gen_dir;
+int              max_cycles;
+int              max_frames;
+hfs_gen_stimulus stimulus = new(ANT, MAX_SAMPLES);
+hfs_tb_ncos      ncos = new(TNCO_NOMINAL);
+hfs_tb_tally     tally = new();
+
+// Configuration
+hfs_acq_cfg_t    acq_cfg;
+hfs_trk_cfg_t    trk_cfg;
 
 `include "hfs_tb_trk.svh"
 
@@ -102,11 +122,33 @@ hfs_acq #(
     .echo_far      ()
 );
 
-// Correlator requests and beats
+// Behavioural NCOs, stepped at every symbol sent
+int accumulate;
+int sym_index;
+
+always @(posedge clk) begin
+  if (cnco_valid) ncos.carrier_update(cnco_upd, sym_index);
+  if (tnco_valid) ncos.timing_update(tnco_upd, sym_index);
+end
+
+task automatic wait_symbol();
+  repeat (symbol_gap(accumulate)) @(posedge clk);
+endtask
+
+// Symbols, frame events, correlator requests and beats
 hfs_corr_log requests = new();
+int          fd_sym;
+int          fd_frame;
 int          fd_rsp;
 
-task automatic open_beats();
+task automatic open_loop_files();
+  fd_sym = $fopen("sym.txt", "w");
+  $fwrite(fd_sym, "# idx brk");
+  for (int a = 0; a < ANT; a++) $fwrite(fd_sym, " re%0d im%0d", a, a);
+  for (int a = 0; a < ANT; a++) $fwrite(fd_sym, " hre%0d him%0d", a, a);
+  $fdisplay(fd_sym, "");
+  fd_frame = $fopen("frame.txt", "w");
+  $fdisplay(fd_frame, "# t0 frame phase locked move discard");
   fd_rsp = $fopen("corr_rsp.txt", "w");
   $fwrite(fd_rsp, "# seq pass lag frame last energy");
   for (int a = 0; a < ANT; a++) $fwrite(fd_rsp, " re%0d im%0d", a, a);
@@ -114,8 +156,10 @@ task automatic open_beats();
   $fdisplay(fd_rsp, "");
 endtask
 
-task automatic close_beats();
+task automatic close_loop_files();
   requests.write("corr_req.txt");
+  $fclose(fd_sym);
+  $fclose(fd_frame);
   $fclose(fd_rsp);
 endtask
 

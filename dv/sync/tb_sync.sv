@@ -15,25 +15,9 @@ module tb_sync;
   localparam longint unsigned TNCO_NOMINAL = 64'd2158843244;
   localparam real SYMBOL_RATE = 7.56e6;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "hfs_tb_loops.svh"
 
-  always #1 clk = ~clk;
-
-  // Test mode and generated stimulus
-  string           mode;
-  string           gen_dir;
-  string           seeds_base;
-  int              max_cycles;
-  int              max_frames;
-  hfs_gen_stimulus stimulus = new(ANT, MAX_SAMPLES);
-  hfs_tb_ncos      ncos = new(TNCO_NOMINAL);
-  hfs_tb_tally     tally = new();
-
-  // Configuration
-  hfs_acq_cfg_t    acq_cfg;
-  hfs_trk_cfg_t    trk_cfg;
+  string seeds_base;
 
   task automatic set_config();
     int taps_override;
@@ -43,6 +27,8 @@ module tb_sync;
     if ($value$plusargs("bsw=%d", window)) acq_cfg.bsw = HEAD_LEN_W'(window);
     if ($value$plusargs("fsw=%d", window)) acq_cfg.fsw = HEAD_LEN_W'(window);
     trk_cfg = loop_trk_cfg();
+    if ($value$plusargs("narrow_shift=%d", window)) trk_cfg.narrow_shift = 5'(window);
+    if ($value$plusargs("narrow_after=%d", window)) trk_cfg.narrow_after = 4'(window);
 
     if (mode == "metric") begin
       acq_cfg.coarse_bypass = 1'b1;
@@ -62,8 +48,6 @@ module tb_sync;
     end
   endtask
 
-  `include "hfs_tb_loops.svh"
-
   // No slip map, mode commit or MER report in these tests
   assign slip_rsp    = '0;
   assign mode_commit = 1'b0;
@@ -78,23 +62,15 @@ module tb_sync;
     tbl_rsp.shift = PN_LEN_W'(stimulus.table_shift[0]);
   endtask
 
-  // Behavioural NCOs
-  int                  sym_index;
-  hfs_cplx_t [ANT-1:0] off_sent;
-
-  always @(posedge clk) begin
-    if (cnco_valid) ncos.carrier_update(cnco_upd, sym_index);
-    if (tnco_valid) ncos.timing_update(tnco_upd, sym_index);
-  end
+  // Off-time samples of the symbol in flight
+  hfs_cplx_t      [ANT-1:0] off_sent;
 
   // Vector files
-  int             fd_sym;
-  int             fd_frame;
-  int             fd_trace;
-  int             measure_seq;
-  int             last_engine;
+  int                       fd_trace;
+  int                       measure_seq;
+  int                       last_engine;
 
-  hfs_trk_vectors trk_files = new();
+  hfs_trk_vectors           trk_files = new();
 
   task automatic open_vectors();
     int fd;
@@ -115,23 +91,13 @@ module tb_sync;
         acq_cfg.alias_heads, acq_cfg.alias_exit);
     $fclose(fd);
     write_mode_file("cfg.txt", acq_cfg, ANT);
-    fd_sym = $fopen("sym.txt", "w");
-    open_beats();
-    if (ANT == 2) begin
-      $fdisplay(fd_sym, "# idx brk re0 im0 re1 im1 hre0 him0 hre1 him1");
-    end else begin
-      $fdisplay(fd_sym, "# idx brk re0 im0 hre0 him0");
-    end
-    fd_frame = $fopen("frame.txt", "w");
-    $fdisplay(fd_frame, "# t0 frame phase locked move discard");
+    open_loop_files();
     fd_trace = $fopen("acq_trace.txt", "w");
     $fdisplay(fd_trace, "# idx state");
   endtask
 
   task automatic close_vectors();
-    close_beats();
-    $fclose(fd_sym);
-    $fclose(fd_frame);
+    close_loop_files();
     $fclose(fd_trace);
     trk_files.close();
   endtask
@@ -281,7 +247,6 @@ module tb_sync;
   real metric_mean;
   real metric_theory;
   real rms;
-  int  accumulate;
 
   initial begin
     sym_valid          = 1'b0;
@@ -357,10 +322,6 @@ module tb_sync;
     if (mode == "metric") return metric_count >= 12;
     return 1'b0;
   endfunction
-
-  task automatic wait_symbol();
-    repeat (symbol_gap(accumulate)) @(posedge clk);
-  endtask
 
   // Both antennas go out in one nonblocking write. Verilator 5.052 keeps only the last of
   // several element writes in a loop when the value comes from a class method.

@@ -109,3 +109,15 @@ $(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK
 # Measurements back to back, behind a coarse measurement and in the same cycle, and one lost
 $(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) dv/sync/tb_trk.sv,,,,\
   $(BUILD)/model/hfs_check trk $(BUILD)/trk_hold,$(SYNC_TOOLS)))
+
+# The DPLL run with the carrier loop narrowed after four settled updates, and with a
+# narrowing shift whose sum with dpll_shift (1) passes 31, so the shift clips at 31
+$(eval $(call hfs_sim_test,trk_dpll_narrow,tb_sync,$(SYNC_SOURCES),,\
+  +mode=dpll +frames=30 +narrow_shift=5 +narrow_after=4,\
+  $(call sync_gen,trk_dpll_narrow,--frames 31 --seed 29 --snr 20 --cfo 150),\
+  $(call sync_checks,trk_dpll_narrow),$(SYNC_TOOLS)))
+
+$(eval $(call hfs_sim_test,trk_dpll_narrow_clip,tb_sync,$(SYNC_SOURCES),,\
+  +mode=dpll +frames=30 +narrow_shift=31 +narrow_after=4,\
+  $(call sync_gen,trk_dpll_narrow_clip,--frames 31 --seed 29 --snr 20 --cfo 150),\
+  $(call sync_checks,trk_dpll_narrow_clip),$(SYNC_TOOLS)))
