@@ -14,6 +14,22 @@ module tb_eq;
   localparam real AMPLITUDE = 4096.0;
   localparam int WATCHDOG = 200000;
 
+  // Bit-true equalizer of the model: expected words and CSI of one job, and the response MER
+  // as the return value, or -1 when the arrays do not fit
+  import "DPI-C" function int hfs_dpi_eq_job(
+    input  int constellation,
+    input  int grid_step,
+    input  int csi_scale,
+    input  int exponent_y   [],
+    input  int exponent_h   [],
+    input  int noise_var    [],
+    input  int y_word       [][],
+    input  int h_word       [][],
+    output int out_i        [],
+    output int out_q        [],
+    output int out_csi      []
+  );
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
@@ -116,6 +132,10 @@ module tb_eq;
   int  out_i      [       N];
   int  out_q      [       N];
   int  out_csi    [       N];
+  int  model_i    [       N];
+  int  model_q    [       N];
+  int  model_csi  [       N];
+  int  model_mer;
   int  ey         [ANTENNAS];
   int  eh         [ANTENNAS];
 
@@ -126,14 +146,11 @@ module tb_eq;
   int out_count;
   int out_run;
   int out_gap_errors;
-  int fd_job;
-  int fd_in;
-  int fd_out;
-  int fd_rsp;
   int cycle;
-  int seq;
+  int job_number;
+  bit job_open;
 
-  // Output capture and the one-carrier-per-cycle rule
+  // Output capture, model comparison and the one-carrier-per-cycle rule
   bit recording;
   int responses;
 
@@ -141,16 +158,23 @@ module tb_eq;
     cycle = cycle + 1;
     if (rst_n && rsp_valid) responses++;
     if (rst_n && recording && out_valid) begin
+      if (!job_open) $fatal(1, "carrier %0d written with no job in flight", int'(out_addr));
+      if (int'(out_addr) >= N)
+        $fatal(1, "job %0d: carrier index %0d beyond the frame", job_number, int'(out_addr));
+      if (int'(out_word.i) != model_i[out_addr] || int'(out_word.q) != model_q[out_addr] ||
+          int'(out_word.csi) != model_csi[out_addr]) begin
+        $fatal(1, "job %0d carrier %0d: I %0d Q %0d CSI %0d, the model gives %0d %0d %0d",
+               job_number, int'(out_addr), int'(out_word.i), int'(out_word.q), int'(out_word.csi),
+               model_i[out_addr], model_q[out_addr], model_csi[out_addr]);
+      end
       if (int'(out_addr) != out_count) begin
         out_gap_errors++;
       end
       out_i[out_addr]   = int'(out_word.i);
       out_q[out_addr]   = int'(out_word.q);
       out_csi[out_addr] = int'(out_word.csi);
-      $fdisplay(fd_out, "%0d %0d %0d %0d %0d", seq, int'(out_addr), int'(out_word.i),
-                int'(out_word.q), int'(out_word.csi));
-      out_count = out_count + 1;
-      out_run   = out_run + 1;
+      out_count         = out_count + 1;
+      out_run           = out_run + 1;
     end else if (recording) begin
       if (out_run != 0 && out_run != N) begin
         out_gap_errors++;
@@ -216,27 +240,15 @@ module tb_eq;
     recording = 1'b1;
   endtask
 
-  // Job vectors for the checker, then the request and the response
+  // Request, the model's expectation, then the run and the response
   task automatic issue_job(input int job, input int nv[ANTENNAS], input real grid,
                            input bit at_once, output int wait_cycles);
-    $fwrite(fd_job, "%0d %0d %0d %0d %0d 32", job, 100 + job, ANTENNAS, constellation,
-            int'(grid * 128.0 + 0.5));
-    for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_job, " %0d %0d %0d", ey[a], eh[a], nv[a]);
-    $fwrite(fd_job, "\n");
-    for (int k = 0; k < N; k++) begin
-      $fwrite(fd_in, "%0d %0d", job, k);
-      for (int a = 0; a < ANTENNAS; a++) begin
-        hfs_cplx_t y_word;
-        hfs_cplx_t h_word;
-        y_word = hfs_cplx_t'(y_buffer[a][k]);
-        h_word = hfs_cplx_t'(h_buffer[a][k]);
-        $fwrite(fd_in, " %0d %0d %0d %0d", int'(y_word.re), int'(y_word.im), int'(h_word.re),
-                int'(h_word.im));
-      end
-      $fwrite(fd_in, "\n");
-    end
+    int exponent_y[ANTENNAS];
+    int exponent_h[ANTENNAS];
+    int noise_var [ANTENNAS];
+    int y_word    [ANTENNAS] [N];
+    int h_word    [ANTENNAS] [N];
 
-    // Run
     cfg.constellation = 2'(constellation);
     cfg.const_power   = 16'd0;
     cfg.csi_scale     = 8'd32;
@@ -248,8 +260,36 @@ module tb_eq;
       ant[a].exponent_h = EXP_W'(eh[a]);
       ant[a].noise_var  = NOISE_W'(nv[a]);
     end
-    seq       = job;
-    out_count = 0;
+
+    // The model takes the values on the ports, not the testbench's own copies
+    for (int a = 0; a < ANTENNAS; a++) begin
+      exponent_y[a] = int'($signed(ant[a].exponent_y));
+      exponent_h[a] = int'($signed(ant[a].exponent_h));
+      noise_var[a]  = int'(ant[a].noise_var);
+      for (int k = 0; k < N; k++) begin
+        y_word[a][k] = int'(y_buffer[a][k]);
+        h_word[a][k] = int'(h_buffer[a][k]);
+      end
+    end
+    model_mer = hfs_dpi_eq_job(
+        int'(cfg.constellation),
+        int'(cfg.grid_step),
+        int'(cfg.csi_scale),
+        exponent_y,
+        exponent_h,
+        noise_var,
+        y_word,
+        h_word,
+        model_i,
+        model_q,
+        model_csi
+    );
+    if (model_mer < 0) $fatal(1, "job %0d: the model refused the job", job);
+
+    // Run
+    job_number = job;
+    job_open   = 1'b1;
+    out_count  = 0;
     if (!at_once) @(negedge clk);
     req_valid = 1'b1;
     do @(posedge clk); while (!req_ready);
@@ -260,12 +300,15 @@ module tb_eq;
       @(posedge clk);
       wait_cycles++;
     end
-    $fdisplay(fd_rsp, "%0d %0d %0d %0d", job, int'(rsp.frame), int'(rsp.exponent), int'(rsp.mer));
     @(posedge clk);
+    job_open = 1'b0;
 
-    tally.check(out_count == N, $sformatf("job %0d wrote %0d carriers", job, out_count));
+    tally.check(out_count == N, $sformatf(
+                "job %0d wrote %0d carriers, each equal to the model", job, out_count));
     tally.check(rsp.frame == FRAME_IDX_W'(100 + job), "response frame");
     tally.check($signed(rsp.exponent) == -7, "response exponent");
+    tally.check(int'(rsp.mer) == model_mer, $sformatf(
+                "response MER %0d, the model gives %0d", int'(rsp.mer), model_mer));
   endtask
 
   // Output shifts of 16 and more: channel words of a few LSBs under received words far
@@ -296,9 +339,9 @@ module tb_eq;
     end
   end
 
-  // Corner jobs: random received words over random channel words at chosen exponents. The
-  // checker holds every word, CSI and MER against the model, and the counters below show
-  // that each job reached the case it was written for.
+  // Corner jobs: random received words over random channel words at chosen exponents. Every
+  // word, CSI and MER is held against the model as usual, and the counters below show that
+  // each job reached the case it was written for.
   localparam int CORNER_JOBS = 4;
   int zero_at_large_shift;
   int denominator_clipped;
@@ -557,21 +600,8 @@ module tb_eq;
 
   initial begin
     void'($urandom(ANTENNAS * 1000 + 17));
-    fd_job = $fopen("eq_job.txt", "w");
-    fd_in  = $fopen("eq_in.txt", "w");
-    fd_out = $fopen("eq_out.txt", "w");
-    fd_rsp = $fopen("eq_rsp.txt", "w");
-    if (ANTENNAS == 2) begin
-      $fdisplay(fd_job,
-                "# seq frame antennas constellation grid_step csi_scale ey0 eh0 nv0 ey1 eh1 nv1");
-      $fdisplay(fd_in, "# seq k yr0 yi0 hr0 hi0 yr1 yi1 hr1 hi1");
-    end else begin
-      $fdisplay(fd_job, "# seq frame antennas constellation grid_step csi_scale ey0 eh0 nv0");
-      $fdisplay(fd_in, "# seq k yr0 yi0 hr0 hi0");
-    end
-    $fdisplay(fd_out, "# seq k i q csi");
-    $fdisplay(fd_rsp, "# seq frame exponent mer");
     cycle          = 0;
+    job_open       = 1'b0;
     responses      = 0;
     recording      = 1'b1;
     out_gap_errors = 0;
@@ -623,7 +653,7 @@ module tb_eq;
       tally.check(denominator_clipped > 0, "a denominator exponent below -32");
       tally.check(zero_at_large_shift > 0, "a zero numerator at an output shift of 16");
       if (ANTENNAS == 2) tally.check(far_antenna_clipped > 0, "an antenna shift clipped at 63");
-      tally.expected = CORNER_JOBS * 3 + 7 + ((ANTENNAS == 2) ? 1 : 0);
+      tally.expected = CORNER_JOBS * 4 + 7 + ((ANTENNAS == 2) ? 1 : 0);
     end else if ($test$plusargs("scale")) begin
       saturated = 0;
       run_scale_job(0, 30);
@@ -633,7 +663,7 @@ module tb_eq;
       tally.check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
       tally.check(responses == SCALE_JOBS, "one response per job");
       tally.check(saturated > 0, "some carriers reach an output shift of 16");
-      tally.expected = SCALE_JOBS * 3 + 4;
+      tally.expected = SCALE_JOBS * 4 + 4;
     end else begin
       run_job(0, 25.0, 15.0, 1'b0);
       run_job(1, 25.0, 15.0, 1'b1);
@@ -647,12 +677,8 @@ module tb_eq;
       run_job(8, 25.0, 25.0, 1'b1, 1'b0, 2, 1'b1);
       tally.check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
       tally.check(responses == JOBS, "one response per completed job, none for the dropped one");
-      tally.expected = JOBS * 7 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 7;
+      tally.expected = JOBS * 8 + ((ANTENNAS == 2) ? JOBS - 1 : 0) + 7;
     end
-    $fclose(fd_job);
-    $fclose(fd_in);
-    $fclose(fd_out);
-    $fclose(fd_rsp);
     tally.report();
     $finish;
   end

@@ -7,8 +7,8 @@ import sys
 
 import numpy as np
 
-POINTS = 3780
-SQNR_MIN_DB = 62.0
+from check_fft import POINTS, SQNR_MIN_DB, sqnr_db
+
 NAME = "test-fft_model_numpy"
 
 
@@ -46,9 +46,7 @@ def main():
             failures.append(f"{label}: {table.shape} values, {POINTS} records of 3 expected")
             continue
         seen = (table[:, 0] + 1j * table[:, 1]) * np.exp2(table[:, 2])
-        reference = np.fft.fft(data)
-        error = np.sum(np.abs(seen - reference) ** 2)
-        sqnr = np.inf if error == 0 else 10 * np.log10(np.sum(np.abs(reference) ** 2) / error)
+        sqnr = sqnr_db(np.fft.fft(data), seen)
         print(f"{NAME}: {label}: model SQNR {sqnr:.2f} dB against numpy.fft")
         if sqnr < SQNR_MIN_DB:
             failures.append(f"{label}: SQNR {sqnr:.2f} dB below {SQNR_MIN_DB} dB")

@@ -6,6 +6,16 @@ module tb_hfs_fft;
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned FULL = 2047 * 16;
 
+  // Bit-true transform of the model: expected points and block exponent of one job, 0 on
+  // success and -1 when the arrays or the headroom do not fit
+  import "DPI-C" function int hfs_dpi_fft_job(
+    input  int headroom,
+    input  int in_word [],
+    output int out_re  [],
+    output int out_im  [],
+    output int exponent
+  );
+
   typedef enum int {
     STIM_RANDOM = 0,
     STIM_RANDOM_SHIFT3 = 1,
@@ -93,6 +103,10 @@ module tb_hfs_fft;
   int                       vectors_file;
   int                       jobs_file;
   string                    scenario;
+  bit                       bittrue;
+  int                       model_re          [N];
+  int                       model_im          [N];
+  int                       model_exponent;
 
   task automatic check(input bit condition, input string what);
     checks++;
@@ -221,6 +235,11 @@ module tb_hfs_fft;
     while (in_flight_valid || pending.size() != 0) @(posedge clk);
   endtask
 
+  task automatic run_alone(input job_t job);
+    submit(job);
+    wait_idle();
+  endtask
+
   // Monitor: responses, then acceptance, then vectors
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -246,6 +265,24 @@ module tb_hfs_fft;
             for (int n = 0; n < N; n++) same &= u_operand.mem[n] == previous_out[n];
             check(same && exponent == previous_exponent - 1,
                   "input shifted by 3 with headroom 1 gives the same words, exponent less one");
+          end
+          if (bittrue) begin
+            for (int n = 0; n < N; n++) begin
+              int seen_re;
+              int seen_im;
+              seen_re = part(u_operand.mem[n], 0);
+              seen_im = part(u_operand.mem[n], 1);
+              if (seen_re != model_re[n] || seen_im != model_im[n]) begin
+                $fatal(1, "job %0d point %0d: %0d %0d, the model gives %0d %0d", completed, n,
+                       seen_re, seen_im, model_re[n], model_im[n]);
+              end
+            end
+            check(exponent == model_exponent, $sformatf(
+                  "job %0d: every point equal to the model, exponent %0d against %0d",
+                  completed,
+                  exponent,
+                  model_exponent
+                  ));
           end
           for (int n = 0; n < N; n++) begin
             logic [MEM_DW-1:0] in_word;
@@ -277,6 +314,14 @@ module tb_hfs_fft;
         if (in_flight.stimulus == STIM_AT_ACCEPT || in_flight.stimulus == STIM_GAUSSIAN_AT_ACCEPT)
           load_input(in_flight);
         for (int n = 0; n < N; n++) in_flight_words[n] = u_operand.mem[n];
+        if (bittrue) begin
+          int in_word[N];
+          int status;
+          for (int n = 0; n < N; n++) in_word[n] = int'(in_flight_words[n]);
+          status = hfs_dpi_fft_job(int'(in_flight.headroom), in_word, model_re, model_im,
+                                   model_exponent);
+          if (status != 0) $fatal(1, "job %0d: the model refused the job", completed);
+        end
         if (last_rsp_cycle == cycle) back_to_back_gaps++;
       end
     end
@@ -354,6 +399,7 @@ module tb_hfs_fft;
     void'($value$plusargs("seed=%d", seed));
     stimulus_seed = seed;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "sqnr";
+    bittrue      = $test$plusargs("bittrue");
     vectors_file = $fopen("fft_vectors.txt", "w");
     jobs_file    = $fopen("fft_jobs.txt", "w");
     #1 rst_n = 1'b0;
@@ -364,31 +410,19 @@ module tb_hfs_fft;
 
     if (scenario == "sqnr") begin
       for (int i = 0; i < 16; i++) begin
-        submit(make_job(STIM_RANDOM, 0, 0, HFS_FFT_BODY));
-        wait_idle();
+        run_alone(make_job(STIM_RANDOM, 0, 0, HFS_FFT_BODY));
       end
-      submit(make_job(STIM_RANDOM_SHIFT3, 0, 1, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_IMPULSE, 0, 0, HFS_FFT_CHANNEL));
-      wait_idle();
-      submit(make_job(STIM_IMPULSE, 1234, 0, HFS_FFT_CHANNEL));
-      wait_idle();
-      submit(make_job(STIM_TONE, 17, 0, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_TONE, 3001, 0, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_SMALL, 0, 12, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_CORNER, 0, 0, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_SPARSE, 0, 2, HFS_FFT_CHANNEL));
-      wait_idle();
-      submit(make_job(STIM_ALTERNATE, 0, 0, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_GAUSSIAN, 0, 0, HFS_FFT_BODY));
-      wait_idle();
-      submit(make_job(STIM_LAST_PEAK, 0, 0, HFS_FFT_BODY));
-      wait_idle();
+      run_alone(make_job(STIM_RANDOM_SHIFT3, 0, 1, HFS_FFT_BODY));
+      run_alone(make_job(STIM_IMPULSE, 0, 0, HFS_FFT_CHANNEL));
+      run_alone(make_job(STIM_IMPULSE, 1234, 0, HFS_FFT_CHANNEL));
+      run_alone(make_job(STIM_TONE, 17, 0, HFS_FFT_BODY));
+      run_alone(make_job(STIM_TONE, 3001, 0, HFS_FFT_BODY));
+      run_alone(make_job(STIM_SMALL, 0, 12, HFS_FFT_BODY));
+      run_alone(make_job(STIM_CORNER, 0, 0, HFS_FFT_BODY));
+      run_alone(make_job(STIM_SPARSE, 0, 2, HFS_FFT_CHANNEL));
+      run_alone(make_job(STIM_ALTERNATE, 0, 0, HFS_FFT_BODY));
+      run_alone(make_job(STIM_GAUSSIAN, 0, 0, HFS_FFT_BODY));
+      run_alone(make_job(STIM_LAST_PEAK, 0, 0, HFS_FFT_BODY));
       expected_jobs = 27;
     end else begin
       // Back-to-back, each request presented while the previous transform runs

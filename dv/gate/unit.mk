@@ -59,8 +59,8 @@ $(eval $(call hfs_gate_test,fe,hfs_fe,large,$(FE_GATE_SOURCES),,+scenario=bittru
   tb_hfs_fe.dut,clk core_clk,rst_n core_rst_n,40000000))
 
 # Equalizer, two antennas, the first 30,000 cycles of the unit test
-$(eval $(call hfs_gate_test,eq,hfs_eq,large,$$(EQ_RTL) dv/eq/tb_eq.sv,-GANTENNAS=2,,,\
-  tb_eq.dut,clk,rst_n,60000000))
+$(eval $(call hfs_gate_test,eq,hfs_eq,large,$$(EQ_TB),-GANTENNAS=2,,,\
+  tb_eq.dut,clk,rst_n,60000000,$$(HFS_DPI)))
 
 # Scheduler, two antennas, random job timing and backpressure, first 10,000 cycles
 $(eval $(call hfs_gate_test,sched,hfs_sched,large,$$(SCHED_SOURCES),,\
