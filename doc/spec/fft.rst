@@ -293,8 +293,12 @@ the accepting cycle to ``rsp_valid``, and stimulus and param name the input
 pattern for the NumPy check (for example 2 and 1234 for an impulse at point
 1,234). A job abandoned by reset appears in neither file.
 
-A bit-true checker recomputes ``out_re``, ``out_im`` and ``exponent`` from
-the inputs and the job's ``headroom``, and must match them exactly.
+With ``+bittrue`` the testbench also calls ``hfs_dpi_fft_job`` over DPI with
+the operand buffer and the headroom when a job is accepted, and at the
+response compares every point and the exponent with the model's, stopping at
+the first wrong point. The top-level FFT probe writes the same two files, and
+``hfs_check fft`` recomputes ``out_re``, ``out_im`` and ``exponent`` from them
+after the run.
 
 Verification
 ------------
@@ -302,7 +306,7 @@ Verification
 The unit has a testbench of its own (``tb_hfs_fft``) with behavioural buffers
 that answer reads after two cycles and return noise when no read was
 issued. Expected values come from numpy.fft, from closed forms and from the
-reference model's bit-true checker, never from the design.
+reference model's bit-true transform, called over DPI, never from the design.
 
 =================== ===================================================================
 test                what it shows
@@ -310,10 +314,12 @@ test                what it shows
 ``fft_sqnr``        27 transforms (17 full-scale random 12-bit, impulses, tones, small,
                     sparse, corner and alternating inputs) against numpy.fft, each at
                     62 dB or better, and the cycle count
-``fft_bittrue``     the same transforms, bit-exact against the reference model
+``fft_bittrue``     the same transforms, every point and exponent compared with the
+                    reference model in the run (``+bittrue``)
 ``fft_job``         back-to-back requests (among them a quiet input accepted right after
                     a full-scale tone), requests held while busy, nine resets in
-                    mid-transform, then bit-exact and NumPy checks of every completed job
+                    mid-transform, every completed job bit-exact against the model in
+                    the run and checked by NumPy after it
 ``fft_model_numpy`` the reference model's bit-true transform against numpy.fft
 =================== ===================================================================
 

@@ -1138,6 +1138,25 @@ Unit tests, proofs, coverage and gate level
 The unit pages describe their own testbenches. The unit tests below cover
 behaviour that the top-level runs above depend on.
 
+Two unit testbenches call the bit-true model over DPI while they run. ``tb_eq``
+passes each job to ``hfs_dpi_eq_job`` when it issues it, with the values on the
+unit's ports, and compares the word and CSI of every carrier as it leaves the
+unit and the MER of the response. ``tb_hfs_fft`` with ``+bittrue`` (``fft_job``
+and ``fft_bittrue``) passes the operand buffer to ``hfs_dpi_fft_job`` when a
+transform is accepted, and compares every point and the block exponent at the
+response. The first wrong carrier or point stops the run with its job and
+index. Because the model is C99 with complex types, it is compiled with the
+model compiler into an archive that the Verilator model links.
+
+Every other testbench records its traffic in files, and the model's programs
+compare them after the run. ``hfs_check`` reads the files of the leaf,
+correlator, acquisition, synchronization, echo, channel-estimation,
+PN-removal, front-end, resampler, scheduler and register tests. ``top_eval``
+and ``hfs_ref`` read those of the top-level tests, and ``top_bittrue`` also
+runs ``hfs_check`` on the traffic of every unit in the chain. The NumPy checks
+of ``fft_sqnr`` and ``fft_job`` read the recorded transforms after the run too,
+because NumPy is the independent implementation.
+
 ======================== ============================================= ================================
 target                   stimulus                                      pass figure
 ======================== ============================================= ================================
@@ -1158,7 +1177,7 @@ target                   stimulus                                      pass figu
                                                                        33,000 cycles
 ``pnr_fh945_guard_full`` as ``pnr_fh945_guard`` with 64 taps           as ``pnr_fh945_guard``
 ``eq_scale``             small channel words under large received      every word, CSI and MER equal
-                         words, output shifts of 16 and more, one      to the eq checker
+                         words, output shifts of 16 and more, one      to the bit-true model
                          antenna, one job with the denominator
                          exponent at 0
 ``eq_scale_large``       as ``eq_scale`` with two antennas             as ``eq_scale``
