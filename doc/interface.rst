@@ -100,15 +100,21 @@ both resets have ended, and the first sample after it carries a single break
 mark. The core, which has just left reset itself, acquires from the start and
 the frame index restarts as after a core reset.
 
-A sample that arrives at a full FIFO is dropped, counted in
-``OVERFLOW_COUNT`` and flagged in ``IRQ_STATUS.FIFO_OVERFLOW``. At the stated
+A sample that arrives at a full FIFO is dropped and flagged in
+``IRQ_STATUS.FIFO_OVERFLOW``. Each front end sends one overflow pulse per
+dropped sample into the core domain, and ``OVERFLOW_COUNT`` counts the core
+cycles in which a pulse of any antenna arrives. At the stated
 clocks this cannot happen, because the core takes a sample every 12.63 cycles
 on average and its matched filter has a margin of 1.6%. It needs an ADC clock
 faster than specified. No stream break is marked, so the core sees a sample
 stream that is one ADC sample short, and the frame that holds the gap is
 processed and delivered like any other. Both antennas share ``clk_adc`` and
 the core pops their FIFOs together, so their fill levels are equal and they
-drop the same samples. Whether the timing loop holds lock through the gaps
+drop the same samples. Their two pulses for one sample normally arrive in the
+same core cycle and count once, but each crosses through its own
+synchronizer, so they can land a cycle apart and count twice. In the large
+build the count therefore lies between the number of dropped samples and
+twice that number. Whether the timing loop holds lock through the gaps
 depends on how many are lost. ``top_registers`` runs the ADC clock four times
 too fast for a while and checks the count.
 

@@ -538,7 +538,7 @@
 #define HFS_DEADLINE_COUNT_VALUE_SHIFT 0u
 #define HFS_DEADLINE_COUNT_VALUE_MASK 0x0000FFFFu
 
-/* ADC FIFO overflows, saturating at 65535. */
+/* Core cycles in which an overflow pulse of any ADC FIFO arrives, saturating at 65535. */
 #define HFS_OVERFLOW_COUNT_OFFSET 0x0894u
 #define HFS_OVERFLOW_COUNT_RESET 0x00000000u
 #define HFS_OVERFLOW_COUNT_VALUE_SHIFT 0u
