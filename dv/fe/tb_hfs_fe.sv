@@ -8,6 +8,26 @@ module tb_hfs_fe;
   localparam realtime CORE_HALF = 1.302ns;
   localparam int FIFO_DEPTH = 16;
 
+  // Bit-true front end of the model: expected gain word and FIFO word of one ADC cycle, with fill
+  // set while nothing may be written yet. Returns -1 when n is out of sequence.
+  import "DPI-C" function int hfs_dpi_fe_cycle(
+    input  int n,
+    input  int adc_re,
+    input  int adc_im,
+    input  int dc_shift,
+    input  int agc_enable,
+    input  int agc_target,
+    input  int agc_attack,
+    input  int agc_settle,
+    input  int agc_init,
+    input  int iq_enable,
+    input  int iq_step,
+    output int gain,
+    output int fill,
+    output int out_re,
+    output int out_im
+  );
+
   logic clk = 1'b0;
   logic core_clk = 1'b0;
   always #(ADC_HALF) clk = ~clk;
@@ -177,9 +197,11 @@ module tb_hfs_fe;
     sample_seq++;
   endtask
 
-  // ADC side: sample numbering, vector dump and the words offered to the FIFO
+  // ADC side: sample numbering, model check, vector dump and the words offered to the FIFO
   longint n = 0;
   bit     dump = 1'b0;
+  bit     bittrue = 1'b0;
+  longint model_cycles = 0;
   int     vector_file;
   longint seq_at_edge       [$];
   real    out_re;
@@ -200,6 +222,7 @@ module tb_hfs_fe;
       n                   = 0;
       clipped_since_reset = 0;
     end else if (dut.valid_pipe[0]) begin
+      if (bittrue) check_cycle();
       if (dump) begin
         logic signed [ADC_W-1:0] in_re;
         logic signed [ADC_W-1:0] in_im;
@@ -235,6 +258,51 @@ module tb_hfs_fe;
     end
     next_sample();
   end
+
+  // The cycle's inputs, configuration, gain word and FIFO word against the model, read from the
+  // same points as the vector dump. The first difference stops the run.
+  task automatic check_cycle();
+    logic signed [ADC_W-1:0] in_re;
+    logic signed [ADC_W-1:0] in_im;
+    logic signed [ADC_W-1:0] word_re;
+    logic signed [ADC_W-1:0] word_im;
+    int                      gain;
+    int                      fill;
+    int                      model_re;
+    int                      model_im;
+    int                      status;
+    in_re = dut.adc_q.re;
+    in_im = dut.adc_q.im;
+    word_re = dut.corrected.re;
+    word_im = dut.corrected.im;
+    status = hfs_dpi_fe_cycle(
+        int'(n),
+        int'(in_re),
+        int'(in_im),
+        int'(dut.cfg_adc.dc_shift),
+        int'(dut.cfg_adc.agc_enable),
+        int'(dut.cfg_adc.agc_target),
+        int'(dut.cfg_adc.agc_attack_shift),
+        int'(dut.cfg_adc.agc_settle_shift),
+        int'(dut.cfg_adc.agc_init),
+        int'(dut.cfg_adc.iq_enable),
+        int'(dut.cfg_adc.iq_step_shift),
+        gain,
+        fill,
+        model_re,
+        model_im
+    );
+    if (status != 0) $fatal(1, "sample %0d out of sequence for the model", n);
+    if (int'(agc_gain) != gain) begin
+      $fatal(1, "sample %0d: gain word %0d, the model gives %0d", n, agc_gain, gain);
+    end
+    if (fill && dut.u_fifo.push) $fatal(1, "sample %0d: FIFO written before the pipeline fills", n);
+    if (!fill && (int'(word_re) != model_re || int'(word_im) != model_im)) begin
+      $fatal(1, "sample %0d: FIFO word %0d %0d, the model gives %0d %0d", n, word_re, word_im,
+             model_re, model_im);
+    end
+    model_cycles++;
+  endtask
 
   // Core side: pops with a random ready, checked against the words written
   int     ready_percent = 70;
@@ -682,7 +750,8 @@ module tb_hfs_fe;
   initial begin
     void'($urandom(31));
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "bittrue";
-    dump = $test$plusargs("dump");
+    dump    = $test$plusargs("dump");
+    bittrue = $test$plusargs("bittrue");
     if (dump) begin
       vector_file = $fopen("fe_vectors.txt", "w");
       $fdisplay(vector_file, "# n adc_re adc_im dc_shift agc_enable agc_target agc_attack %s",
@@ -720,6 +789,11 @@ module tb_hfs_fe;
     check(written.size() <= 2, $sformatf("%0d written words never popped", written.size()));
     check(popped_count > 1000, "words reached the core");
     expected_checks += 2;
+    if (bittrue) begin
+      check(model_cycles > 0, "ADC cycles compared with the model");
+      expected_checks += 1;
+      $display("%0d ADC cycles equal to the model", model_cycles);
+    end
     if (dump) $fclose(vector_file);
     $display("%0d words written, %0d popped, %0d flush pulses, %0d overflow pulses", written_count,
              popped_count, flush_pulses, overflow_pulses);

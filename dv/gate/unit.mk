@@ -52,11 +52,11 @@ endef
 
 FE_GATE_SOURCES := rtl/hfs_pkg.sv rtl/hfs_sync.sv rtl/hfs_rst_sync.sv rtl/hfs_hs_sync.sv \
   rtl/hfs_async_fifo.sv rtl/hfs_fe_dc.sv rtl/hfs_fe_agc.sv rtl/hfs_fe_iq.sv rtl/hfs_fe.sv \
-  dv/fe/tb_hfs_fe.sv
+  dv/fe/tb_hfs_fe.sv $(HFS_DPI)
 
 # Front end, every loop on with configuration changes, first 40 us
 $(eval $(call hfs_gate_test,fe,hfs_fe,large,$(FE_GATE_SOURCES),,+scenario=bittrue,,\
-  tb_hfs_fe.dut,clk core_clk,rst_n core_rst_n,40000000))
+  tb_hfs_fe.dut,clk core_clk,rst_n core_rst_n,40000000,$$(HFS_DPI)))
 
 # Equalizer, two antennas, the first 30,000 cycles of the unit test
 $(eval $(call hfs_gate_test,eq,hfs_eq,large,$$(EQ_TB),-GANTENNAS=2,,,\

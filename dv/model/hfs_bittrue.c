@@ -385,6 +385,128 @@ int hfs_bt_mer_value(const hfs_bt_mer_t *mer) {
   return (int)(v < 0 ? 0 : v > 65535 ? 65535 : v);
 }
 
+// Leading-one position and 8-bit fraction, plus the log correction at the centre of
+// the fraction's quarter
+static int64_t lg24(int64_t v) {
+  if (v <= 0) return 0;
+  int q = 0;
+  while ((v >> (q + 1)) != 0) q++;
+  int64_t f = ((v << (23 - q)) >> 15) & 255;
+  double m = 4.0 * (double)(f >> 2) + 1.5;
+  int64_t correction = (int64_t)floor(256.0 * log2(1.0 + m / 256.0) - m + 0.5);
+  return 256 * q + f + correction;
+}
+
+// AGC loop modes: acquire, 16 blocks of settling, then one step per 16 blocks
+enum { AGC_ACQUIRE, AGC_SETTLE, AGC_TRACK };
+
+void hfs_bt_fe_reset(hfs_bt_fe_t *fe) {
+  memset(fe, 0, sizeof *fe);
+  fe->gain = 2048 * 256;
+  fe->mode = AGC_ACQUIRE;
+}
+
+// The IQ correction of sample n depends on iq_enable three cycles later, so cycle n corrects
+// sample n - 3. Its word is compared in cycle n + 1 and feeds the weights in cycle n + 3.
+void hfs_bt_fe_step(hfs_bt_fe_t *fe, const hfs_bt_fe_cfg_t *cfg, int32_t adc_re, int32_t adc_im,
+                    hfs_bt_fe_out_t *out) {
+  const int history = HFS_BT_FE_HISTORY;
+  long n = fe->n;
+  int slot = (int)(n % history);
+  int64_t x[2] = {adc_re, adc_im};
+  out->gain = (int)(fe->gain >> 8);
+
+  // DC removal
+  int k = cfg->dc_shift;
+  for (int c = 0; c < 2; c++) {
+    int64_t e = k > 0 ? x[c] - (fe->acc[c] >> k) : x[c];
+    fe->y[slot][c] = hfs_sat(e, 12);
+    fe->acc[c] = k > 0 ? fe->acc[c] + fe->e_prev[c] : 0;
+    fe->e_prev[c] = e;
+  }
+  fe->target[slot] = cfg->agc_target;
+
+  // IQ weights
+  int64_t wr_next = fe->wr, wi_next = fe->wi;
+  if (n >= 6 && cfg->iq_enable) {
+    int s6 = (int)((n - 6) % history);
+    int64_t zr = fe->z[s6][0], zi = fe->z[s6][1];
+    wr_next = hfs_sat(fe->wr - ((8 * (zr * zr - zi * zi)) >> cfg->iq_step), 32);
+    wi_next = hfs_sat(fe->wi - ((8 * (2 * zr * zi)) >> cfg->iq_step), 32);
+  }
+  if (!cfg->iq_enable) wr_next = wi_next = 0;
+  fe->w[slot][0] = wr_next >> 16;
+  fe->w[slot][1] = wi_next >> 16;
+
+  // IQ correction of sample n - 3
+  if (n >= 3) {
+    int s3 = (int)((n - 3) % history);
+    const int64_t *y = fe->y[s3], *w = fe->w[s3];
+    fe->z[s3][0] = y[0];
+    fe->z[s3][1] = y[1];
+    if (cfg->iq_enable) {
+      int64_t cr = w[0] * y[0] + w[1] * y[1] + (1 << 14);
+      int64_t ci = w[1] * y[0] - w[0] * y[1] + (1 << 14);
+      fe->z[s3][0] = hfs_sat(y[0] + (cr >> 15), 12);
+      fe->z[s3][1] = hfs_sat(y[1] + (ci >> 15), 12);
+    }
+  }
+
+  // FIFO word
+  out->fill = n < 4;
+  out->out_re = out->out_im = 0;
+  if (n >= 4) {
+    int s4 = (int)((n - 4) % history);
+    out->out_re = (int32_t)fe->z[s4][0];
+    out->out_im = (int32_t)fe->z[s4][1];
+  }
+
+  // AGC block and gain update
+  fe->block_sum += fe->y[slot][0] * fe->y[slot][0] + fe->y[slot][1] * fe->y[slot][1];
+  if (n % 256 == 255) {
+    fe->block_power = fe->block_sum >> 8;
+    fe->block_sum = 0;
+  }
+  // Mode and step of block b in cycle 256 b + 261, applied at the end of 256 b + 262
+  if (n >= 261 && (n - 261) % 256 == 0) {
+    int64_t err = lg24(fe->block_power) - lg24(128 * fe->target[(n - 2) % history]);
+    int acquiring = fe->mode == AGC_ACQUIRE || llabs(err) >= 256;
+    int period_end = fe->blocks == 15;
+    if (acquiring) {
+      fe->step_pending = (192 * err) >> cfg->agc_attack;
+      fe->mode = llabs(err) < 64 ? AGC_SETTLE : AGC_ACQUIRE;
+      fe->blocks = 0;
+      fe->error_sum = 0;
+    } else if (fe->mode == AGC_SETTLE) {
+      fe->step_pending = (192 * err) >> cfg->agc_settle;
+      if (period_end) fe->mode = AGC_TRACK;
+      fe->blocks = (fe->blocks + 1) % 16;
+    } else {
+      int64_t total = fe->error_sum + err;
+      fe->step_pending = period_end ? (192 * total) >> (cfg->agc_settle + 4) : 0;
+      if (period_end) fe->tracking_steps++;
+      fe->error_sum = period_end ? 0 : total;
+      fe->blocks = (fe->blocks + 1) % 16;
+    }
+  }
+  int64_t gain_next = fe->gain;
+  if (n >= 262 && (n - 262) % 256 == 0) {
+    gain_next = fe->gain - fe->step_pending;
+    if (gain_next < 0) gain_next = 0;
+    if (gain_next > (1 << 20) - 1) gain_next = (1 << 20) - 1;
+  }
+  if (!cfg->agc_enable) {
+    gain_next = (int64_t)cfg->agc_init * 256;
+    fe->mode = AGC_ACQUIRE;
+    fe->blocks = 0;
+    fe->error_sum = 0;
+  }
+  fe->gain = gain_next;
+  fe->wr = wr_next;
+  fe->wi = wi_next;
+  fe->n = n + 1;
+}
+
 // Closed forms of the leaves
 static void selftest_leaves(hfs_expect_fn expect) {
   uint32_t s = hfs_lfsr_step(8, 0x1d, 0x01, NULL);

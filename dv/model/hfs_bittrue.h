@@ -42,6 +42,39 @@ void hfs_bt_eq_carrier(const hfs_bt_eq_t *eq, const int32_t *yr, const int32_t *
 void hfs_bt_mer_add(hfs_bt_mer_t *mer, int32_t i, int32_t q);
 int hfs_bt_mer_value(const hfs_bt_mer_t *mer);
 
+// Front end, one ADC cycle at a time from the release of its reset
+#define HFS_BT_FE_HISTORY 8
+
+typedef struct {
+  int dc_shift, agc_enable, agc_target, agc_attack, agc_settle, agc_init, iq_enable, iq_step;
+} hfs_bt_fe_cfg_t;
+
+typedef struct {
+  long n;
+  int64_t acc[2], e_prev[2];
+  int64_t block_sum, block_power;
+  int64_t gain;
+  int64_t wr, wi;
+  int64_t y[HFS_BT_FE_HISTORY][2], w[HFS_BT_FE_HISTORY][2], z[HFS_BT_FE_HISTORY][2];
+  int64_t target[HFS_BT_FE_HISTORY];
+  int64_t step_pending;
+  int mode, blocks;
+  int64_t error_sum;
+  long tracking_steps;
+} hfs_bt_fe_t;
+
+// Expected values of one cycle: the gain word in force during it and, from cycle 4 on, the
+// FIFO word. Before cycle 4 fill is set and nothing may be written.
+typedef struct {
+  int gain;
+  int fill;
+  int32_t out_re, out_im;
+} hfs_bt_fe_out_t;
+
+void hfs_bt_fe_reset(hfs_bt_fe_t *fe);
+void hfs_bt_fe_step(hfs_bt_fe_t *fe, const hfs_bt_fe_cfg_t *cfg, int32_t adc_re, int32_t adc_im,
+                    hfs_bt_fe_out_t *out);
+
 void hfs_bittrue_selftest(hfs_expect_fn expect);
 
 #endif
