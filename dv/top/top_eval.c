@@ -1129,6 +1129,7 @@ static int eval_snapshot(const char *run) {
 #define POP_RUN 16
 #define FLUSH_EDGE_FIRST 3
 #define FLUSH_EDGE_LAST 20
+#define FLUSH_DC_OFFSET 2
 
 typedef struct {
   int count, partial;
@@ -1165,12 +1166,12 @@ static void whole_frames(const hfs_vec_t *carriers, whole_t *out) {
 }
 
 // Pop position whose next POP_RUN words are ADC samples from `edge` on, each within one LSB
-// of a DC offset that may step by one LSB per sample. The first word must match exactly when
-// `exact` is set.
+// of a DC offset that may step by one LSB per sample. Unless `first_offset` is negative, the
+// offset of the first word may be at most that many LSB.
 static int run_matches(const int64_t *pre, const int64_t *pim, long j, const int64_t *xre,
-                       const int64_t *xim, long e, int exact) {
+                       const int64_t *xim, long e, int first_offset) {
   int64_t dre = pre[j] - xre[e], dim = pim[j] - xim[e];
-  if (exact && (dre != 0 || dim != 0)) return 0;
+  if (first_offset >= 0 && (llabs(dre) > first_offset || llabs(dim) > first_offset)) return 0;
   for (int m = 1; m < POP_RUN; m++) {
     int64_t nre = pre[j + m] - xre[e + m], nim = pim[j + m] - xim[e + m];
     if (llabs(nre - dre) > 1 || llabs(nim - dim) > 1) return 0;
@@ -1183,7 +1184,7 @@ static int run_matches(const int64_t *pre, const int64_t *pim, long j, const int
 static long find_run(const int64_t *pre, const int64_t *pim, long from, long pops,
                      const int64_t *xre, const int64_t *xim, long e) {
   for (long j = from; j + POP_RUN <= pops; j++)
-    if (run_matches(pre, pim, j, xre, xim, e, 0)) return j;
+    if (run_matches(pre, pim, j, xre, xim, e, -1)) return j;
   return -1;
 }
 
@@ -1266,7 +1267,10 @@ static long load_window(const char *run, int window, int antennas, int64_t *re[2
 
 // The first word popped after the ADC reset carries the break mark and is a sample taken after
 // the front end left reset (edge 3 on), before the flush handshake could have ended, and no
-// word is lost after it
+// word is lost after it. The DC loop restarts from 0 at the reset, but it runs as soon as the
+// configuration word arrives, which can be before the flush ends. Over the at most 17 samples
+// until then its offset (acc >> 15) stays within -2 to 1, so the first word may differ from
+// its sample by up to 2 LSB.
 static int check_first_word(const char *run, int antennas) {
   pops_t pops;
   int64_t *xre[2], *xim[2];
@@ -1293,7 +1297,8 @@ static int check_first_word(const char *run, int antennas) {
       continue;
     }
     for (long e = 1; e + POP_RUN <= edges && first_edge[a] < 0; e++)
-      if (run_matches(pops.re[a], pops.im[a], j, xre[a], xim[a], e, 1)) first_edge[a] = e;
+      if (run_matches(pops.re[a], pops.im[a], j, xre[a], xim[a], e, FLUSH_DC_OFFSET))
+        first_edge[a] = e;
     if (first_edge[a] < 0) {
       printf("top_reset: antenna %d: the first word after the break (%lld %lld) is no sample of "
              "the %ld edges after the release\n",
@@ -1302,8 +1307,11 @@ static int check_first_word(const char *run, int antennas) {
       continue;
     }
     printf("top_reset: antenna %d: the first word after the break is the sample of ADC edge %ld "
-           "after the release (limits %d to %d), the next %d follow without a gap\n",
-           a, first_edge[a], FLUSH_EDGE_FIRST, FLUSH_EDGE_LAST, POP_RUN - 1);
+           "after the release (limits %d to %d), %lld %lld LSB off it, the next %d follow "
+           "without a gap\n",
+           a, first_edge[a], FLUSH_EDGE_FIRST, FLUSH_EDGE_LAST,
+           (long long)(pops.re[a][j] - xre[a][first_edge[a]]),
+           (long long)(pops.im[a][j] - xim[a][first_edge[a]]), POP_RUN - 1);
     if (first_edge[a] < FLUSH_EDGE_FIRST || first_edge[a] > FLUSH_EDGE_LAST) ok = 0;
   }
   if (antennas == 2 && first_edge[0] != first_edge[1]) {
@@ -1316,7 +1324,7 @@ static int check_first_word(const char *run, int antennas) {
 // Summed MER of some delivered frames against their generated frames and the double model
 static int segment_loss(const char *name, const hfs_vec_t *carriers, const whole_t *got,
                         const int *gen_of, int from, int to, const hfs_vec_t *sent,
-                        const hfs_vec_t *ref, double *loss) {
+                        const hfs_vec_t *ref, int limited, double *loss) {
   double signal = 0, error = 0, ref_error = 0;
   int covered = 0;
   for (int n = from; n < to; n++) {
@@ -1337,10 +1345,10 @@ static int segment_loss(const char *name, const hfs_vec_t *carriers, const whole
   }
   double mer = 10.0 * log10(signal / error), ref_mer = -10.0 * log10(ref_error / covered);
   *loss = ref_mer - mer;
-  printf("top_reset: %d frames %s the reset: MER %.3f dB, double model %.3f dB, loss %.3f dB "
-         "(limit %.2f)\n",
-         to - from, name, mer, ref_mer, *loss, RESET_LOSS_MAX);
-  return *loss <= RESET_LOSS_MAX;
+  printf("top_reset: %d frames %s the reset: MER %.3f dB, double model %.3f dB, loss %.3f dB",
+         to - from, name, mer, ref_mer, *loss);
+  printf(limited ? " (limit %.2f)\n" : " (figure only)\n", RESET_LOSS_MAX);
+  return !limited || *loss <= RESET_LOSS_MAX;
 }
 
 static int eval_reset(const char *run) {
@@ -1459,18 +1467,23 @@ static int eval_reset(const char *run) {
     if (index_step < heads + 1 || index_step > gen_step - 1) ok = 0;
   }
 
+  // The limit holds for the frames after the reset. The two or three first locked frames before
+  // it give a figure only, because the target is set over 8 locked frames, which top_mer
+  // measures in the same setting.
   double loss;
-  ok = segment_loss("before", &carriers, &got, gen_of, 0, before, &sent, &ref, &loss) && ok;
-  ok = segment_loss("after", &carriers, &got, gen_of, after_first, got.count, &sent, &ref,
+  ok = segment_loss("before", &carriers, &got, gen_of, 0, before, &sent, &ref, 0, &loss) && ok;
+  ok = segment_loss("after", &carriers, &got, gen_of, after_first, got.count, &sent, &ref, 1,
                     &loss) &&
        ok;
   if (!core) ok = check_first_word(run, params.antennas) && ok;
   return verdict(ok, core ? "top_reset_core frames" : "top_reset_adc frames");
 }
 
-// Every sample that the FIFO dropped in the fast stretch of the logged window is counted once
-// in OVERFLOW_COUNT. Both ends of the window run at the nominal clock, so the drops are the
-// samples offered between two aligned points less the words popped between them.
+// OVERFLOW_COUNT counts the core cycles in which an overflow pulse of any antenna arrives. Both
+// ends of the logged window run at the nominal clock, so the drops of an antenna are the
+// samples offered between two aligned points less the words popped between them. With one
+// antenna the count equals its drops. Two antennas drop the same samples, and the two pulses of
+// one sample may land in one core cycle or in two, so the count lies between N and 2N.
 static int eval_overflow(const char *run, int antennas) {
   pops_t pops;
   int64_t *xre[2], *xim[2];
@@ -1479,7 +1492,7 @@ static int eval_overflow(const char *run, int antennas) {
     return verdict(0, "top_overflow: missing files");
   long edges = load_window(run, 2, antennas, xre, xim);
   long counted = (long)(hfs_vec_at(&counts, 0, 1) - hfs_vec_at(&counts, 0, 0));
-  long first = 1, end = edges - 100 - POP_RUN, dropped = 0;
+  long first = 1, end = edges - 100 - POP_RUN, dropped[2] = {0, 0};
   int ok = edges > 4000;
   for (int a = 0; a < antennas && ok; a++) {
     long j_first = find_run(pops.re[a], pops.im[a], 0, pops.count, xre[a], xim[a], first);
@@ -1496,11 +1509,17 @@ static int eval_overflow(const char *run, int antennas) {
     printf("top_overflow: antenna %d: %ld samples offered, %ld popped, %ld dropped\n", a,
            end - first, j_end - j_first, lost);
     if (lost < 0) ok = 0;
-    dropped += lost;
+    dropped[a] = lost;
   }
-  printf("top_overflow: %ld samples dropped over %d antennas, OVERFLOW_COUNT rose by %ld\n",
-         dropped, antennas, counted);
-  return verdict(ok && dropped > 0 && counted == dropped, "top_overflow");
+  long least = dropped[0], most = antennas * dropped[0];
+  if (antennas == 2 && dropped[1] != dropped[0]) {
+    printf("top_overflow: the antennas dropped %ld and %ld samples\n", dropped[0], dropped[1]);
+    ok = 0;
+  }
+  printf("top_overflow: %ld samples dropped per antenna, OVERFLOW_COUNT rose by %ld (allowed %ld "
+         "to %ld)\n",
+         dropped[0], counted, least, most);
+  return verdict(ok && dropped[0] > 0 && counted >= least && counted <= most, "top_overflow");
 }
 
 int main(int argc, char **argv) {
