@@ -253,11 +253,16 @@ within 10.7 codes of the ideal for 64 blocks after a 20 dB step
 Test vectors
 ------------
 
-The ``fe_`` tests write ``fe_vectors.txt`` in their build directory, one
-record per ADC cycle from the release of ``rst_n``, whitespace-separated
-decimal integers, with a first line starting with ``#`` that names the
-fields. After an ADC reset in the middle of a test, ``n`` restarts at 0 and
-the model restarts from the reset state.
+Every ``fe_`` test compares each ADC cycle with the bit-true model while it
+runs (``+bittrue``). The testbench passes the fields below, from the release
+of ``rst_n``, to ``hfs_dpi_fe_cycle``, which returns the expected gain word
+and FIFO word of the cycle, and the first difference stops the run with its
+cycle number. After an ADC reset in the middle of a test, ``n`` restarts at 0
+and the model restarts from the reset state. With ``+dump`` the testbench
+also writes the same records to ``fe_vectors.txt`` in its run directory,
+whitespace-separated decimal integers after a first line starting with ``#``
+that names the fields, and ``hfs_check fe`` checks such a file after a run,
+as it checks the one the top-level probe writes.
 
 =============== ===========================================================
 field           meaning

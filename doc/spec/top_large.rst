@@ -100,8 +100,15 @@ stream after lock:
    and the receiver must lock again.
 7. With the input silenced again, ``SAT_COUNT`` of each antenna must equal
    the testbench's railed samples modulo 2^16.
-8. An ADC reset must count one flush, and an ADC clock four times too fast
-   for 2,000 cycles must count overflows.
+8. An ADC reset must count one flush. The ADC clock then runs four times too
+   fast for 2,000 cycles and at its own rate for 6,000 more, while the
+   testbench logs every sample that the front end takes. ``top_eval
+   overflow`` finds the first and the last logged sample among the words that
+   the resampler popped, so the samples dropped by an antenna are those
+   offered in between less the words popped in between. Both antennas must
+   drop the same number N, and ``OVERFLOW_COUNT`` must have risen by exactly
+   N in the small build and by N to 2N in the large one, as the interface
+   document gives it.
 
 ``FRAME_COUNT`` is compared with the delivered frames 20 cycles after a last
 beat, four times along the way. Every flag is checked set after its cause
@@ -198,11 +205,14 @@ target                    measured                                              
 ``top_large_mrc``         23.824 dB against 24.018 dB combined and 23.350 dB for     pass
                           the better antenna alone in the double model (loss
                           0.194 dB)
-``top_registers``         1,469 samples lost to overflow at a fourfold ADC clock,    pass
-                          ``SAT_COUNT`` 671 against 671 railed samples, 3 index
-                          gaps, relock after the loss at frame 33.72
-``top_registers_large``   the same checks on both antennas (677 and 676 railed       pass
-                          samples), 4 index gaps, relock after frame 35.96
+``top_registers``         1,469 samples dropped at a fourfold ADC clock (8,083       pass
+                          offered, 6,614 popped) and 1,469 counted, ``SAT_COUNT``
+                          671 against 671 railed samples, 3 index gaps, relock
+                          after the loss at frame 33.72
+``top_registers_large``   1,469 samples dropped by each antenna and 1,469 counted    pass
+                          (allowed 1,469 to 2,938), the other checks on both
+                          antennas (677 and 676 railed samples), 4 index gaps,
+                          relock after frame 35.96
 ``top_reset_values``      every word equal to its reset value after power-on, the    pass
                           core reset and the ADC reset
 ``top_irq_span``          ``SPAN_WARN`` raised within 3 locked frames and cleared    pass

@@ -283,15 +283,20 @@ received, finds the generated frame that it fits best and checks these rules:
   step of the generated frames, because the heads of the reacquisition have
   no frame events; after a core reset the first index of the new lock equals
   the first index after power-on,
-* the summed MER of the frames before the reset, and that of the frames after
-  it, is at most 0.25 dB below ``hfs_ref`` on the same generated frames, run
-  with the margin, tap count and threshold of ``top_mer``,
+* the summed MER of the four or more frames after the reset is at most 0.25
+  dB below ``hfs_ref`` on the same generated frames, run with the margin, tap
+  count and threshold of ``top_mer``. The two or three frames before the
+  reset give a figure only, because the target is set over 8 locked frames,
+  which ``top_mer`` measures in the same setting,
 * after an ADC reset exactly two popped words carry the break mark (power-on
   and the reset), and the second is the sample of an ADC edge from the third
   to the twentieth after the release, followed by the next 15 samples without
   a gap. A sample of the first two edges, taken while the front end is still
   in reset, must never reach the core, and the flush steps of the FIFO
-  section with ``STAGES`` = 2 end well before the twentieth edge.
+  section with ``STAGES`` = 2 end well before the twentieth edge. The first
+  word may lie up to 2 LSB off its sample, because the DC loop starts again
+  from 0 but runs as soon as the configuration word arrives, which can be
+  before the flush ends.
 
 The residual carrier offset is the generator's offset minus the offset that
 the carrier NCO actually removes. The NCO word ``W`` (``TRK_CFO``) counts per
@@ -1138,20 +1143,22 @@ Unit tests, proofs, coverage and gate level
 The unit pages describe their own testbenches. The unit tests below cover
 behaviour that the top-level runs above depend on.
 
-Two unit testbenches call the bit-true model over DPI while they run. ``tb_eq``
+Three unit testbenches call the bit-true model over DPI while they run. ``tb_eq``
 passes each job to ``hfs_dpi_eq_job`` when it issues it, with the values on the
 unit's ports, and compares the word and CSI of every carrier as it leaves the
 unit and the MER of the response. ``tb_hfs_fft`` with ``+bittrue`` (``fft_job``
 and ``fft_bittrue``) passes the operand buffer to ``hfs_dpi_fft_job`` when a
 transform is accepted, and compares every point and the block exponent at the
-response. The first wrong carrier or point stops the run with its job and
-index. Because the model is C99 with complex types, it is compiled with the
+response. Every test of ``tb_hfs_fe`` runs with ``+bittrue`` and passes each
+ADC cycle (sample, configuration in force and cycle number) to
+``hfs_dpi_fe_cycle``, which gives the expected gain word and FIFO word of that
+cycle. The first wrong carrier, point or sample stops the run with its index. Because the model is C99 with complex types, it is compiled with the
 model compiler into an archive that the Verilator model links.
 
 Every other testbench records its traffic in files, and the model's programs
 compare them after the run. ``hfs_check`` reads the files of the leaf,
 correlator, acquisition, synchronization, echo, channel-estimation,
-PN-removal, front-end, resampler, scheduler and register tests. ``top_eval``
+PN-removal, resampler, scheduler and register tests. ``top_eval``
 and ``hfs_ref`` read those of the top-level tests, and ``top_bittrue`` also
 runs ``hfs_check`` on the traffic of every unit in the chain. The NumPy checks
 of ``fft_sqnr`` and ``fft_job`` read the recorded transforms after the run too,
