@@ -227,8 +227,14 @@ target                    measured                                              
 
 The MER of both ``top_frontend`` runs is about 5.4 dB below ``top_mer`` at the
 same 25 dB SNR (19.24 against 24.64 dB). Both runs have the IQ correction on
-and an AGC settle shift of 3, which ``top_mer`` does not, so the IQ loop's
-own noise is the first suspect. The cause has not been traced.
+and an AGC settle shift of 3, which ``top_mer`` does not. ``top_mer_iq`` runs
+the stimulus of ``top_mer`` with the IQ correction alone and loses 5.405 dB,
+so the correction is the cause. Its LMS drives ``E[z^2]`` to zero, which
+holds for a proper signal, but the BPSK frame head is real, so with no
+carrier offset the weight settles on an image of the head's own second
+moment. A carrier offset turns that moment at twice its rate and averages
+it out. The fix is to hold the update during the heads, which needs the
+frame timing in the ADC domain.
 
 Two checks of ``top_registers`` used to fail in the testbench.
 ``DROP_COUNT`` was compared two frames after the stall, before the gap of the

@@ -183,7 +183,7 @@ prints line and branch coverage per unit. `make synth` synthesizes and times
 each unit on ASAP7 before placement, `make synth-hfs_top` times the whole
 block over the unit netlists, `make pnr-<unit>` lays a unit out with the
 stock flow, and `make gate-<unit>` replays a unit test on its netlist in
-Icarus Verilog from power-on (see `doc/synthesis.rst`). None of these four
+Icarus Verilog from power-on (see Synthesis, timing and layout). None of these four
 runs in CI.
 
 ## Measured results
@@ -218,7 +218,7 @@ are equal.
 | Two locks one frame rate off in a row | each left, final lock within 3 Hz | both left by code search (re-acquisition limit 3), final lock 0.422 Hz RMS; unit level: both left after 3 locked events, third lock within 1.3 Hz | `make test-top_alias_twice`, `make test-acq_alias_twice` |
 | Three locks one frame rate off, re-acquisition limit 3 | every exit moves the carrier word by the frame rate, the third exit goes to the first coarse stage, final lock within 3 Hz | word 2.1, -1.6 and -1.1 Hz off after the exits, states SEARCH, SEARCH, COARSE1, final lock 0.947 Hz RMS | `make test-top_alias_limit`, `make test-acq_alias_limit` |
 | Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, the drift reports of the channel estimate, 57 connections and the frame-store and equalizer buffers, on both builds; with a -6 dB echo at 300 symbols no mismatch on both builds (the scan's delivery hold included); with every tracking update skipped, 19 skips of 17 measurements logged against their own reports; on rotating FH945 heads (seed 240 of the rotating test) no mismatch | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo`, `make test-top_bittrue_echo_large`, `make test-top_bittrue_skips`, `make test-top_bittrue_rotating` |
-| Busiest shared resource per frame, FH945, 64 taps, echo at 800, two antennas | within 213,333 cycles | the FFT, 91,268 cycles | `make test-top_occupancy_fh945` |
+| Busiest shared resource per frame, FH945, 64 taps, echo at 800, two antennas | within 213,333 cycles | the FFT, 91,268 cycles (42.8%, against about 43% expected for four transforms) | `make test-top_occupancy_fh945` |
 | Frame budget at the worst legal setting: FH945, large build, 64 taps in both heads, echo at G, margin 54 (the bound), long-echo scan on | every shared resource and the store reuse within the frame, PN removal within its 33,000-cycle share | longest PN-removal job 32,978 cycles, FFT 91,268 cycles per frame, least store-reuse slack 46,110 cycles | `make test-top_occupancy_worst`, `make test-top_occupancy_worst_scan` |
 | PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
 | PN removal, 64 taps in both heads, echo at G, largest margin within the bound | within the mode's share (16,000 at FH420, 33,000 at FH945) | 15,941 cycles at FH420 margin 63, 32,978 at FH945 margin 54; margins 165 and 76, which the register block now refuses, take 19,269 and 33,746 (listed) | `make test-pnr_fh420_margin63`, `make test-pnr_fh945_margin54`, `make test-pnr_fh420_worst`, `make test-pnr_fh945_worst` |
@@ -235,7 +235,8 @@ are equal.
 | A table commit while locked, then a commit of other fields | lock, drops and index gaps unchanged over the second commit | 19 of 19 frames right with their phases, lock held | `make test-top_table_quiet` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
-| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps | MER within 0.25 dB of the clean run, gain word within 32 codes | 19.236 against 19.262 dB (19.941 against 19.936 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
+| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 19.236 against 19.262 dB (19.941 against 19.936 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
+| MER with the IQ correction on and no imbalance, stimulus of `top_mer` | at most 0.25 dB below the double model | 5.405 dB (19.281 against 24.686 dB) against 0.050 dB with the correction off (fail) | `make test-top_mer_iq`, `make test-top_mer` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Stream invariant | exactly 3,780 carriers per frame, consecutive frame indices, nothing lost or duplicated under backpressure | checked by the stream sink in every top-level run at 70% TREADY; 64,260 streamed carriers of 17 frames equal to the equalizer's words | every top-level test, `make test-top_stall` |
 | Boundary invariant | while locked, at most one sample per frame, every move logged | largest step between locked heads and the move log checked in every top-level run; 8 early moves, all logged, in `top_switch` | every top-level test, `make test-top_irq_moves`, `make test-top_switch` |
@@ -243,11 +244,11 @@ are equal.
 | Reset of each clock domain alone, in traffic | an access in the first cycle after it, no transfer accepted in reset, whole frames again | ADC reset: `ID` read in the first core cycle after release, one flush, lock dropped, frames again 9.02 frames after it; core reset: PREADY and TVALID low in reset, first read `ID`, frames again 9.03 frames after it | `make test-top_reset_adc`, `make test-top_reset_core` and their `_large` twins |
 | Offset near the 378 kHz wrap of the D = 10 stage | acquires or retries, never hangs | 370 kHz locks after 5.29 frames and 385 kHz after 9.29 frames, both after trying the wrap candidates; the search timeout returns to the coarse stages | `make test-acq_wrap370`, `make test-acq_wrap385`, `make test-acq_timeout` |
 | Echo longer than the guard | flagged, lock held | long-echo flag and interrupt raised, lock held, 6 frames delivered | `make test-top_echo_beyond`, `make test-top_irq_long_echo` |
-| The 3780-point transform against numpy.fft | model and RTL checked | model 67.80 to 73.86 dB, bit-true model 67.86 to 69.60 dB, RTL at least 66.38 dB | `make test-model_fft_numpy`, `make test-fft_model_numpy`, `make test-fft_sqnr` |
+| The 3780-point transform against numpy.fft | model and RTL checked | double model within a relative error of 1.2e-15, bit-true model 67.80 to 73.86 dB and 67.86 to 69.60 dB, RTL at least 66.38 dB | `make test-model_fft_numpy`, `make test-fft_model_numpy`, `make test-fft_sqnr` |
 | Lint and elaboration, both builds | Verilator -Wall and slang clean with every waiver reasoned; no unintended latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` |
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
 | Half-symbol timing detector, unit level | bias at most 0.02 symbol with a -6 dB path at 1.5 symbols, slope within 5% of 1, noise as the formula | bias 0.00003 symbol, slope 1.0043, noise 0.00243 and 0.00767 symbol at 20 and 10 dB against 0.00246 and 0.00777 | `make test-trk_ted` |
-| Correlator search occupancy at L = 511 | about 44% | 41.5% | `make test-acq_fh945` |
+| Correlator throughput, L = 511 | one full correlation per symbol within about 50 cycles | 41.5% of the search time, about 21 of the 50.79 cycles per symbol | `make test-acq_fh945` |
 | Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,956 and 13,189 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
 | Two antennas at 25 and 15 dB, equalizer alone | at least the better antenna | 25.36 dB against 24.94 dB | `make test-eq_large` |
 | Output stall | nothing lost up to the stall limit of the interface document (about 1.66 frames small, 1.35 large at FH420), whole frames dropped and counted beyond it | small build: 0.9 and 1.6 frames none lost, 2.2 frames one frame dropped; large build: 0.9 frames none, 1.6 frames one, 2.2 frames two; every index gap counted | `make test-top_stall`, `make test-top_stall_large` |
