@@ -30,6 +30,13 @@ endif
 # Model C++ at -O2, except the setup code that runs once
 VL_CXX_FLAGS := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
+# Model objects go through ccache where it is installed. A planted fault changes one or two
+# files of its model, so its copy compiles only those and takes the rest from the cache that
+# the models of the main build filled. The copies find that cache through CCACHE_DIR.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+VL_CXX_FLAGS += $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
 # A model compiles inside the job slots of a parallel make, or on MODEL_JOBS cores alone
 MODEL_JOBS ?= 2
 vl_make = $(MAKE) $(VL_CXX_FLAGS) $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(MODEL_JOBS))
@@ -120,9 +127,13 @@ endef
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-# Every model that a test runs on
+# Every model that a test runs on. The unit models start from the longest build down, by the
+# sim/<model> lines of dv/bin/durations.txt.
+MODEL_ORDER = $(addprefix $(BUILD)/,$(addsuffix /status,$(shell dv/bin/schedule \
+  dv/bin/durations.txt 0 $(patsubst $(BUILD)/%/status,%,$(SIM_MODEL_STATUS)))))
+
 .PHONY: models
-models: top-models $(SIM_MODEL_STATUS)
+models: top-models $(MODEL_ORDER)
 
 .PHONY: all lint test elab mutants coverage coverage-run coverage-report FORCE lint-format format clean
 
@@ -206,12 +217,18 @@ mutant-%: FORCE
 # unit. Old runs are removed first, so a test that no longer runs leaves nothing behind.
 # coverage-run runs only the tests that COVER_TESTS names (% patterns allowed) into the same
 # folder and keeps the runs of the others, so that the long top-level runs can be spread out.
+# As in make test, the models of those tests are built first and the jobs of a joined test are
+# scheduled by their own lengths. HFS_MODELS_READY=1 keeps the coverage models of an earlier run.
 # coverage-report merges what is there, and fails while any test lacks a run on the current
 # sources.
 COVERAGE_BUILD = $(BUILD)/coverage
 COVER_TESTS ?=
 COVER_RUN = $(filter $(COVER_TESTS),$(TESTS))
-COVER_ORDER = $(shell dv/bin/schedule dv/bin/durations.txt $(MUTANT_SECONDS) $(COVER_RUN))
+COVER_JOINED = $(filter $(JOINED_TESTS),$(COVER_RUN))
+COVER_JOBS = $(filter-out $(JOINED_TESTS),$(COVER_RUN)) \
+  $(foreach test,$(COVER_JOINED),$(TEST_PARTS_$(test)))
+COVER_ORDER = $(shell dv/bin/schedule dv/bin/durations.txt $(MUTANT_SECONDS) $(COVER_JOBS)) \
+  $(COVER_JOINED)
 COVER_SCRIPT = $(PYTHON) scripts/coverage.py
 
 coverage:
@@ -228,9 +245,15 @@ coverage-run:
 	  rm -f $(COVERAGE_BUILD)/results/$$test.res; \
 	done
 	@$(COVER_SCRIPT) stamp $(COVERAGE_BUILD) $(COVER_RUN)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) COVERAGE=1 BUILD=$(COVERAGE_BUILD) cover-models || true
 	@$(MAKE) --no-print-directory -k -j$(NPROC) COVERAGE=1 BUILD=$(COVERAGE_BUILD) \
-	  $(addprefix $(COVERAGE_BUILD)/results/,$(COVER_ORDER:=.res)) || true
+	  HFS_MODELS_READY=1 $(addprefix $(COVERAGE_BUILD)/results/,$(COVER_ORDER:=.res)) || true
 	@dv/bin/summarize $(COVERAGE_BUILD)/results dv/known_failures.txt $(COVER_RUN)
+
+# Models of the tests that COVER_TESTS names, for the coverage-run above
+.PHONY: cover-models
+cover-models: $(MODEL_TOOLS) $(sort $(foreach test,$(COVER_RUN),\
+  $(if $(SIM_MODEL_$(test)),$(BUILD)/sim/$(SIM_MODEL_$(test))/status) $(call top_models_of,$(test))))
 
 coverage-report:
 	@$(COVER_SCRIPT) report $(COVERAGE_BUILD) $(TESTS)

@@ -23,6 +23,12 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 # The proofs that finish well under two minutes also run inside make test
 FORMAL_QUICK := fifo_order:prove fifo_flush:prove sched_own:prove sched_wait:prove regs_entry:prove
 
+# The other proofs, which the CI runs beside make test so that none of them runs twice
+FORMAL_LONG := $(filter-out $(FORMAL_QUICK),$(FORMAL_PROOFS))
+
+.PHONY: formal-long
+formal-long: $(addprefix formal-,$(foreach proof,$(FORMAL_LONG),$(firstword $(subst :, ,$(proof)))))
+
 $(foreach proof,$(FORMAL_QUICK),$(eval $(call hfs_cmd_test,formal_$(firstword $(subst :, ,$(proof))),,\
   TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal_$(firstword $(subst :, ,$(proof)))/sby \
   dv/formal/$(firstword $(subst :, ,$(proof))).sby $(lastword $(subst :, ,$(proof))) && echo 'RESULT: PASS')))
