@@ -1,6 +1,9 @@
 // Channel estimation testbench: circular correlations of generated heads
+`include "hfs_tb_check_pkg.svh"
+
 module tb_chest;
   import hfs_pkg::*;
+  import hfs_tb_check_pkg::*;
 
   parameter int ANTENNAS = 1;
   parameter int TAPS = 32;
@@ -75,19 +78,6 @@ module tb_chest;
       .overrun       (overrun)
   );
 
-  // Stimulus helpers
-  function automatic real uniform();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-  endfunction
-
-  function automatic real fabs(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
   // Our own m-sequence: x^8 + x^4 + x^3 + x^2 + 1 or x^9 + x^4 + 1
   int chip    [L];
   int chip_bit[L];
@@ -132,8 +122,6 @@ module tb_chest;
   int  long_amble;
   bit  move_clip;
 
-  int  checks;
-  int  failures;
   int  fd_pass;
   int  fd_beats;
   int  fd_out;
@@ -153,14 +141,6 @@ module tb_chest;
   int  bad_position;
   int  bad_order;
   int  last_antenna;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      $display("check failed: %s", what);
-    end
-  endtask
 
   // Output capture
   always @(posedge clk) begin
@@ -453,8 +433,6 @@ module tb_chest;
       done_seen[a]  = 0;
     end
     sigma2         = AMPLITUDE * AMPLITUDE / (10.0 ** (SNR_DB / 10.0));
-    checks         = 0;
-    failures       = 0;
     cycle          = 0;
     bad_position   = 0;
     bad_order      = 0;

@@ -40,6 +40,20 @@ static int half_at(const symbols_t *sym, uint32_t index, int antenna, int32_t *r
 
 static int is_16bit(int64_t v) { return v >= -32768 && v <= 32767; }
 
+// Columns hre<a> and him<a> of every antenna; 1 when all of them are there
+static int find_half_fields(const hfs_vec_t *vec, int antennas, int field[4]) {
+  int found = 1;
+  for (int a = 0; a < antennas; a++) {
+    char name[16];
+    snprintf(name, sizeof name, "hre%d", a);
+    field[2 * a] = hfs_vec_find(vec, name);
+    snprintf(name, sizeof name, "him%d", a);
+    field[2 * a + 1] = hfs_vec_find(vec, name);
+    if (field[2 * a] < 0 || field[2 * a + 1] < 0) found = 0;
+  }
+  return found;
+}
+
 static int load_symbols(hfs_report_t *report, const char *dir, int antennas, symbols_t *sym) {
   hfs_vec_t vec;
   int field[6];
@@ -54,15 +68,7 @@ static int load_symbols(hfs_report_t *report, const char *dir, int antennas, sym
   memset(sym, 0, sizeof *sym);
   sym->antennas = antennas;
   int half_field[4];
-  sym->has_half = 1;
-  for (int a = 0; a < antennas; a++) {
-    char name[8];
-    snprintf(name, sizeof name, "hre%d", a);
-    half_field[2 * a] = hfs_vec_find(&vec, name);
-    snprintf(name, sizeof name, "him%d", a);
-    half_field[2 * a + 1] = hfs_vec_find(&vec, name);
-    if (half_field[2 * a] < 0 || half_field[2 * a + 1] < 0) sym->has_half = 0;
-  }
+  sym->has_half = find_half_fields(&vec, antennas, half_field);
   sym->first = (uint32_t)hfs_vec_at(&vec, 0, field[0]);
   uint32_t last = 0;
   for (long r = 0; r < vec.records; r++) {
@@ -227,15 +233,8 @@ int hfs_check_corr(const char *dir) {
     return hfs_report_finish(&report);
 
   // Half-symbol values are checked wherever the run recorded them, and both files must agree
-  int hf[4], rsp_half = 1;
-  for (int a = 0; a < antennas; a++) {
-    char name[8];
-    snprintf(name, sizeof name, "hre%d", a);
-    hf[2 * a] = hfs_vec_find(&rsp, name);
-    snprintf(name, sizeof name, "him%d", a);
-    hf[2 * a + 1] = hfs_vec_find(&rsp, name);
-    if (hf[2 * a] < 0 || hf[2 * a + 1] < 0) rsp_half = 0;
-  }
+  int hf[4];
+  int rsp_half = find_half_fields(&rsp, antennas, hf);
   if (rsp_half != sym.has_half) {
     hfs_error(&report, "half-symbol values recorded in %s but not in %s",
               rsp_half ? "corr_rsp.txt" : "sym.txt", rsp_half ? "sym.txt" : "corr_rsp.txt");

@@ -1,6 +1,9 @@
 // PN removal testbench: a generated frame through a static channel with a pre-echo
+`include "hfs_tb_check_pkg.svh"
+
 module tb_pnr;
   import hfs_pkg::*;
+  import hfs_tb_check_pkg::*;
 
   parameter int TAPS = 64;
   parameter int DEGREE = 8;
@@ -105,14 +108,6 @@ module tb_pnr;
   assign tbl_rsp = tbl_answer[TBL_RD_LAT];
 
   // Stimulus helpers
-  function automatic real uniform();
-    return (real'($urandom) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-  endfunction
-
   function automatic int round_int(real value);
     return int'($floor(value + 0.5));
   endfunction
@@ -131,17 +126,7 @@ module tb_pnr;
     end
   endtask
 
-  int checks;
-  int failures;
   int cycle;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      $display("check failed: %s", what);
-    end
-  endtask
 
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -367,8 +352,6 @@ module tb_pnr;
     $fdisplay(fd_taps, "# seq next index pos re im");
     $fdisplay(fd_in, "# seq row re im");
     $fdisplay(fd_out, "# seq row re im");
-    checks    = 0;
-    failures  = 0;
     responses = 0;
     cycle     = 0;
     req_valid = 1'b0;
