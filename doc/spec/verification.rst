@@ -1278,6 +1278,41 @@ resets are released. ``make gate`` runs all six (``gate-fe``, ``gate-trk``,
 one replays and its result are given in Synthesis, timing and layout, under
 Gate-level reset check.
 
+Coverage results
+----------------
+
+Every one of the 231 tests was run on coverage models of the RTL of this
+release (``make coverage-run``, then ``make coverage-report``). The runs used
+the testbenches of 6a95aa8, and the tests added later were run from the tree
+that added them. Later testbench commits that only refactor or add checks
+were not measured again. Blocks are line-coverage blocks, in which every arm
+of an ``if`` or ``case`` counts.
+
+======== ================== ================== ========== ========
+unit     blocks             branches           no reason  excluded
+======== ================== ================== ========== ========
+fe       41 of 42 (97.6%)   71 of 72 (98.6%)   2          0
+rsmp     93 of 93 (100%)    128 of 128 (100%)  0          1
+corr     79 of 79 (100%)    99 of 100 (99.0%)  1          2
+acq      243 of 245 (99.2%) 449 of 458 (98.0%) 11         2
+trk      95 of 97 (97.9%)   136 of 136 (100%)  2          3
+chest    570 of 572 (99.7%) 270 of 271 (99.6%) 3          5
+pnr      41 of 42 (97.6%)   104 of 105 (99.0%) 2          3
+fft      1053 of 1053       72 of 72 (100%)    0          31
+         (100%)
+eq       164 of 165 (99.4%) 88 of 88 (100%)    1          3
+sched    121 of 121 (100%)  183 of 184 (99.5%) 1          4
+regs     172 of 172 (100%)  183 of 184 (99.5%) 1          2
+leaves   48 of 48 (100%)    88 of 88 (100%)    0          11
+======== ================== ================== ========== ========
+
+The table fails on the 24 points that have neither a test nor a reason. Each
+of them can be reached as far as we know, so none has a reason. 89 of the 93
+covergroup bins are hit, and ``dv/coverage/missed_bins.txt`` gives the
+reason for each of the other four (the lost tracking report in the error and
+interrupt groups, an identification timeout with the coarse stages on, and
+an exit from lock outside the state table).
+
 Planted faults
 --------------
 
