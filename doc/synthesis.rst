@@ -80,8 +80,10 @@ the port ``clk`` carries the ADC clock and ``core_clk`` the core clock, and
 the ports it finds.
 
 Every other port gets a minimum and a maximum delay. An ADC port is timed
-against ``clk_adc``. A core port is timed against ``neighbor_clk``, a virtual
-clock of the same period that stands for the flops of the neighboring unit:
+against ``clk_adc`` at the port. A core port is timed against the core
+clock as it arrives at the clock pin of one of the unit's own flops
+(``-reference_pin``), which stands for a flop of the neighboring unit on
+the same tree:
 
 =============== ============= =========================================
 delay           of the period  meaning
@@ -97,15 +99,25 @@ a path straight from an input to an output has 40%. At the top level the
 paths between units are timed through both netlists instead, and only the
 block's own ports carry these budgets.
 
-The neighbor's flops hang on the same core clock tree as ours, and we budget
-the insertion delay of that tree at 250 ps. ``neighbor_clk`` carries it as
-source latency, and the core clock carries it as ideal latency until its tree
-is built. Before placement both ends of a port path therefore move by the same
-250 ps, and the slack is that of the budgets above. After clock tree synthesis
-a flop behind a port is clocked at its real insertion delay against the 250 ps
-of the neighbor, so the tree no longer eats the 2% minimum input delay. The
-timing run counts ``neighbor_clk`` with the core clock when it sorts clock
-domain crossings and reports the worst slack per clock.
+The neighbor's flops hang on the same core clock tree as ours, so its clock
+edge reaches them when ours reaches our own flops. The constraint file
+takes the first core flop of the netlist by name as the reference pin, and
+the flow writes that pin by name into the constraints of every later stage.
+Before placement the clock is ideal and carries no latency, so a port path
+starts or ends at the clock edge and its slack is that of the budgets
+above. After clock tree synthesis the reference pin is clocked at its
+propagated insertion delay at each corner, like the flops behind the ports,
+so the budgets hold at both corners whatever the length of the tree, and
+only the skew of the tree is left between the two ends of a port path.
+
+The core clock carries no latency. OpenSTA leaves the ideal latency of a
+clock out of an input delay taken from a reference pin (only a source
+latency is added), and a source latency would count against the crossing
+bound below, which ignores only network latency. The timing run sorts the
+crossings and reports the worst slack per clock over ``clk_core`` and
+``clk_adc``. ``make sta-hfs_fe`` and ``make sta-hfs_acq_peak`` give the
+same slacks as the earlier constraints with the virtual clock, and
+``hfs_fe`` keeps its 135 crossings.
 
 The two clocks are asynchronous. We bound every path between them to one core
 period with ``set_max_delay`` and drop their hold checks. The bound also keeps
@@ -134,85 +146,84 @@ Results before placement
 Setup and hold are given at the slow corner (WC: SS, 0.63 V, 100 C) and the
 fast corner (BC: FF, 0.77 V, 25 C), in ps. Cells include the macros, and area
 is the standard-cell and macro area. Every row was measured by ``make
-synth-<unit>`` (with ``HFS_BUILD=small`` for the small build), and the RTL
-column names the commit whose RTL of the unit was read. The rows of 4e1eb9f
-were synthesized again in this round, with the neighbor clock in the
-constraint file. The other rows are of the previous round. ``hfs_rsmp``,
-``hfs_corr``, ``hfs_eq`` and ``hfs_regs`` have since had their functions
-rewritten in single-return form (f798ea9), and ``hfs_eq`` and ``hfs_chest``
-share the bit-length and tap saturation functions of 4e1eb9f. These rewrites
-are meant to keep the logic, but their rows are of older RTL. ``hfs_acq`` and
-``hfs_pnr`` have had the same rewrite after 4e1eb9f (6505c7c). ``hfs_fft``
-gives exactly the figures of 88fa367, whose RTL it still has. The small build
-was synthesized again for ``hfs_trk`` alone. No endpoint has negative slack in
-any row.
+synth-<unit>`` (with ``HFS_BUILD=small`` for the small build) and timed with
+the constraint file described above. The RTL column names the commit whose RTL
+was read. The runs were started at commits from 6a95aa8 to a04e233, and
+``rtl/`` is the same in all of them. In the large build ``hfs_fft`` was not
+synthesized again, because neither its own files nor the shared package have
+changed since 4e1eb9f. Its netlist of 4e1eb9f was timed again with ``make
+sta-hfs_fft``. In the small build it was synthesized again and gives the same
+figures. No endpoint has negative slack or is left unconstrained in any row.
 
 The large build:
 
 ========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
 unit      RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops    macros
 ========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
-hfs_fe    4e1eb9f 17,469  2,270      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
-hfs_rsmp  88fa367 161,201 21,523     678.2    873.6    30.8    33.2    23 (6,128 bits)  none
-hfs_corr  88fa367 178,680 35,381     814.2    1436.3   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
-hfs_acq   4e1eb9f 69,466  9,553      376.0    848.5    32.1    33.2    15 (2,548 bits)  none
-hfs_trk   4e1eb9f 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
-hfs_chest ed70bee 212,861 33,639     661.6    1014.2   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
-hfs_pnr   4e1eb9f 35,077  4,113      771.0    1308.9   30.8    34.7    none             none
+hfs_fe    6a95aa8 17,469  2,270      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
+hfs_rsmp  6a95aa8 161,130 21,524     672.4    873.0    30.8    33.2    23 (6,128 bits)  none
+hfs_corr  6a95aa8 176,380 35,205     771.3    1434.9   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
+hfs_acq   6a95aa8 69,485  9,547      486.3    800.5    32.2    33.2    15 (2,548 bits)  none
+hfs_trk   6a95aa8 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
+hfs_chest 6a95aa8 212,917 33,650     670.4    1027.4   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
+hfs_pnr   6a95aa8 34,615  4,072      707.4    1297.5   30.8    34.7    none             none
 hfs_fft   4e1eb9f 64,217  9,138      968.5    1518.3   30.8    62.7    none             none
-hfs_eq    88fa367 61,441  7,762      614.5    1247.0   30.8    34.7    none             none
-hfs_sched 4e1eb9f 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
-hfs_regs  88fa367 70,250  11,857     474.4    1194.4   2.0     52.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
+hfs_eq    6a95aa8 60,825  7,712      630.3    1256.3   30.8    34.7    none             none
+hfs_sched 6a95aa8 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
+hfs_regs  6a95aa8 71,708  11,988     494.1    1195.9   2.1     44.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
 ========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
-
-In the large build the worst setup path at WC runs between these points
-(flop names without the cell suffix):
-
-========= =============================== ==========================
-unit      startpoint                      endpoint
-========= =============================== ==========================
-hfs_fe    u_fifo.rbin[1]                  fifo_rdata[24]
-hfs_rsmp  u_mf.acc_q[229]                 u_mf.acc_q[263]
-hfs_corr  lane_energy[0]                  u_lanes.shadow_energy[964]
-hfs_acq   cfg[235]                        u_lock.peak[517]
-hfs_trk   peak_q[446]                     dividend[35]
-hfs_chest margin[4]                       g_lane[0].u_lane.limit[6]
-hfs_pnr   write_lane[1]                   mem[10]
-hfs_fft   u_kernel7.s17_3[31]             u_kernel7.p8_4[34]
-hfs_eq    cfg[3]                          u_mer.level_value[74]
-hfs_sched u_taps.u_taps.g_macro.rrow_q[0] tap_rd_data[0]
-hfs_regs  paddr[15]                       u_commit.nonzero_q[162]
-========= =============================== ==========================
 
 The small build:
 
 ========= ======= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
 unit      RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops   macros
 ========= ======= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
-hfs_fe    88fa367 17,567  2,275      1364.4   1604.3   30.8    67.2    1 (400 bits)    none
-hfs_rsmp  88fa367 86,663  11,598     716.5    932.7    30.8    33.2    14 (3,312 bits) none
-hfs_corr  88fa367 100,662 19,136     748.4    1383.4   2.1     2.1     11 (6,945 bits) 2 x fakeram7_2048x39
-hfs_acq   dbd2549 55,632  7,608      472.8    802.1    32.0    33.2    15 (2,034 bits) none
-hfs_trk   4e1eb9f 41,041  5,690      491.0    1283.0   30.8    33.2    3 (2,560 bits)  none
-hfs_chest ed70bee 99,363  15,869     789.4    1011.2   13.3    33.2    2 (960 bits)    1 x fakeram7_2048x39
-hfs_pnr   88fa367 34,802  4,083      751.2    1313.4   30.8    34.7    none            none
-hfs_fft   88fa367 64,217  9,138      968.5    1518.3   30.8    62.7    none            none
-hfs_eq    88fa367 44,283  5,614      661.8    1268.7   30.8    34.7    none            none
-hfs_sched 88fa367 23,538  41,652     1072.0   1352.9   2.1     2.1     1 (296 bits)    4 x fakeram7_2048x39, 42 x fakeram7_256x32, 30 x fakeram7_128x64, 1 x fakeregfile_128x64
-hfs_regs  88fa367 63,637  10,890     444.8    1148.5   2.0     52.6    3 (5,744 bits)  4 x fakeram7_256x32, 2 x fakeregfile_128x64
+hfs_fe    6a95aa8 17,469  2,270      1364.4   1604.3   30.8    67.2    1 (400 bits)    none
+hfs_rsmp  6a95aa8 87,091  11,628     766.4    933.7    30.8    33.2    14 (3,312 bits) none
+hfs_corr  6a95aa8 101,198 19,199     914.3    1432.4   2.1     2.1     11 (6,945 bits) 2 x fakeram7_2048x39
+hfs_acq   6a95aa8 55,295  7,578      461.4    800.7    32.2    33.2    15 (2,034 bits) none
+hfs_trk   6a95aa8 41,041  5,690      491.0    1283.0   30.8    33.2    3 (2,560 bits)  none
+hfs_chest 6a95aa8 100,434 15,992     775.0    1013.3   13.3    33.2    2 (960 bits)    1 x fakeram7_2048x39
+hfs_pnr   6a95aa8 35,387  4,141      739.0    1303.8   30.8    34.7    none            none
+hfs_fft   6a95aa8 64,217  9,138      968.5    1518.3   30.8    62.7    none            none
+hfs_eq    6a95aa8 44,359  5,614      671.8    1270.3   30.8    34.7    none            none
+hfs_sched 6a95aa8 23,425  41,645     1121.7   1374.4   2.1     2.1     1 (296 bits)    4 x fakeram7_2048x39, 42 x fakeram7_256x32, 30 x fakeram7_128x64, 1 x fakeregfile_128x64
+hfs_regs  6a95aa8 66,177  11,053     461.3    1177.3   2.0     52.6    3 (5,744 bits)  4 x fakeram7_256x32, 2 x fakeregfile_128x64
 ========= ======= ======= ========== ======== ======== ======= ======= =============== ========================================================================================
 
-Every row keeps the 300 ps we keep before placement for wire load and skew.
-The smallest margin is that of ``hfs_acq`` in the large build (376.0 ps),
-whose worst path runs from the configuration port (``cfg[235]``, behind the
-30% input budget) into the peak register of ``u_lock``. The tracking change of
-76655b3 left the worst path of ``hfs_trk`` in place. It runs from ``peak_q``
-through the detector's power shift and the multiply by the detector gain into
-``dividend``, with 441.8 ps in the large build and 491.0 ps in the small one
-(383.6 ps on 88fa367). The ``hfs_sched`` path starts at the row register of
-the tap-store read and ends at the port ``tap_rd_data``, so the output budget
-takes 30% of it. In the small build the worst path of ``hfs_regs`` on 88fa367
-runs from ``paddr[8]`` into the write data of a ``u_commit.u_banks`` macro.
+The worst setup path at WC runs between these points (flop names without the
+cell suffix):
+
+========= ================================================ ========================== ================================================== ==========================
+unit      startpoint, large                                endpoint, large            startpoint, small                                  endpoint, small
+========= ================================================ ========================== ================================================== ==========================
+hfs_fe    u_fifo.rbin[1]                                   fifo_rdata[24]             u_fifo.rbin[1]                                     fifo_rdata[24]
+hfs_rsmp  u_mf.acc_q[342]                                  u_mf.acc_q[377]            u_mf.g_lane[2].g_antenna[0].g_part[1].product_q[1] u_mf.acc_q[226]
+hfs_corr  u_lanes.lane_energy[1][127]                      u_lanes.shadow_energy[545] lane_energy[0]                                     u_lanes.shadow_energy[963]
+hfs_acq   cfg[235]                                         u_lock.peak[517]           cfg[234]                                           u_lock.peak[517]
+hfs_trk   peak_q[446]                                      dividend[35]               peak_q[444]                                        dividend[36]
+hfs_chest g_lane[0].u_lane.u_select.u_topn.entry_valid[63] cir_done[8]                g_lane[0].u_lane.u_select.u_topn.entry_valid[31]   cir_done[6]
+hfs_pnr   write_lane[0]                                    mem[10]                    write_base[1]                                      mem[17]
+hfs_fft   u_kernel7.s17_3[31]                              u_kernel7.p8_4[34]         u_kernel7.s17_3[31]                                u_kernel7.p8_4[34]
+hfs_eq    cfg[4]                                           u_mer.level_value[73]      cfg[4]                                             u_mer.level_value[74]
+hfs_sched u_taps.u_taps.g_macro.rrow_q[0]                  tap_rd_data[0]             u_taps.u_taps macro, rdata_out[36]                 tap_rd_data[46]
+hfs_regs  paddr[11]                                        u_commit.nonzero_q[506]    paddr[3]                                           shadow_q[409]
+========= ================================================ ========================== ================================================== ==========================
+
+Every row keeps the 300 ps that we keep before placement for wire load and
+skew. The smallest margin is that of ``hfs_trk`` in the large build
+(441.8 ps, 491.0 ps in the small one). Its path runs from ``peak_q`` through
+the detector's power shift and the multiply by the detector gain into
+``dividend``. Next come ``hfs_acq`` and ``hfs_regs``, with 461.3 to 494.1 ps in
+the two builds. The path of ``hfs_acq`` runs from the configuration port
+(``cfg[235]`` in the large build, behind the 30% input budget) into the peak
+register of ``u_lock``. The same path kept 376.0 ps on 4e1eb9f, although the
+only change of the unit since is the single-return form of the window start,
+and we have not looked into where the difference comes from. ``hfs_regs`` is
+limited by the APB address, from ``paddr`` into the commit state of
+``u_commit`` in the large build and into the shadow registers in the small
+one. The ``hfs_sched`` paths end at the port ``tap_rd_data``, so the output
+budget takes 30% of them.
 
 ``hfs_chest`` did not synthesize between 7421cbf and ed70bee. The gain table
 of the circular taps was one case statement of 512 entries, which yosys turns
@@ -226,18 +237,18 @@ minimum input delay of a port is 2% of the cycle (52.1 ps), which leaves
 2.1 ps behind a port (BC and WC alike, because the macro models carry one
 corner):
 
-========= ===== ==== ============================== =================================================
+========= ===== ==== ============================== ========================================================
 unit      build hold startpoint                     endpoint
-========= ===== ==== ============================== =================================================
+========= ===== ==== ============================== ========================================================
 hfs_corr  large 2.1  port ``sym[0]``                ``g_ring[0].u_ring`` macro, pin ``wd_in[0]``
 hfs_corr  small 2.1  port ``sym[0]``                ``g_ring[0].u_ring`` macro, pin ``wd_in[0]``
-hfs_sched large 2.1  port ``tap[48]``               ``u_taps`` tap-store macro, pin ``waddr_in[0]``
-hfs_sched small 2.1  port ``tap[48]``               ``u_taps`` tap-store macro, pin ``waddr_in[0]``
-hfs_regs  large 2.0  ``u_commit.lookup_state_q[0]`` ``u_commit.u_acq_table`` macro, pin ``wd_in[9]``
+hfs_sched large 2.1  port ``tap[48]``               ``u_taps.u_taps`` macro, pin ``waddr_in[0]``
+hfs_sched small 2.1  port ``tap[48]``               ``u_taps.u_taps`` macro, pin ``waddr_in[0]``
+hfs_regs  large 2.1  ``u_commit.lookup_state_q[8]`` ``u_commit.u_acq_table`` macro, pin ``wd_in[17]``
 hfs_regs  small 2.0  ``u_commit.lookup_state_q[8]`` ``u_commit.u_acq_table`` macro, pin ``wd_in[17]``
-hfs_chest large 13.3 ``g_lane[0].u_lane.bank``      ``u_average`` macro, pin ``addr_in[9]``
-hfs_chest small 13.3 ``g_lane[0].u_lane.bank``      ``u_average`` macro, pin ``addr_in[9]``
-========= ===== ==== ============================== =================================================
+hfs_chest large 13.3 ``g_lane[1].u_lane.bank``      ``g_lane[1].u_lane.u_average`` macro, pin ``addr_in[9]``
+hfs_chest small 13.3 ``g_lane[0].u_lane.bank``      ``g_lane[0].u_lane.u_average`` macro, pin ``addr_in[9]``
+========= ===== ==== ============================== ========================================================
 
 They are left to the hold repair of the layout. Every endpoint of a clock
 domain crossing in ``hfs_fe`` (135 endpoints) falls into one of the three
@@ -259,69 +270,63 @@ build become one box). OpenSTA then reads the unit netlists from
 constraint file. A unit without a netlist is synthesized first, and a missing
 netlist stops the run.
 
-``make synth-hfs_top`` took 4 minutes 53 seconds on this machine with the
-unit netlists in place (about 20 seconds of it the top's own synthesis), and
-9 and 12 minutes for the runs below on the loaded machine. The units
-themselves took from about 1 to 51 minutes each (``hfs_chest`` the
-longest). Both builds were timed in the previous round (``make synth-hfs_top``
-and ``make synth-hfs_top HFS_BUILD=small``), over unit netlists of 88fa367
-with ``hfs_acq`` of dbd2549 and ``hfs_chest`` of ed70bee. That tree came
-before the tracking change of 76655b3, so these figures are of RTL older than
-2c66ec1:
+On the loaded machine of this round ``make synth-hfs_top`` took 8 minutes
+51 seconds for the large build and 6 minutes 18 seconds for the small one,
+with the unit netlists in place. The top's own synthesis takes a few seconds
+of that, and the rest is the timing run. The units themselves took from about
+1 to 21 minutes each (``hfs_chest`` the longest), and the large-build
+``hfs_fft`` took 43 minutes on 4e1eb9f against 9 minutes for the small one
+here.
 
-================================ ============================================ ============================================
-figure                           large build                                  small build
-================================ ============================================ ============================================
-cells                            958,284                                      631,065
-area                             207,390 um2                                  133,504 um2
-macros                           12 x fakeram7_2048x39,                       7 x fakeram7_2048x39,
-                                 88 x fakeram7_256x32,                        46 x fakeram7_256x32,
-                                 30 x fakeram7_128x64,                        30 x fakeram7_128x64,
-                                 6 x fakeregfile_128x64                       3 x fakeregfile_128x64
-setup slack WC, BC               464.8 ps, 1,194.4 ps                         383.6 ps, 1,148.5 ps
-hold slack BC, WC                2.0 ps, 55.8 ps                              2.0 ps, 55.8 ps
-failing endpoints                0                                            0
-unconstrained endpoints          0                                            0
-clock domain crossings           749 (40 sync, 180 handshake, 529 fifo)       375 (20 sync, 90 handshake, 265 fifo)
-unexpected crossings             0                                            0
-================================ ============================================ ============================================
+Both builds were timed over the unit netlists of the tables above, so every
+figure below is of the RTL of 6a95aa8 (``make synth-hfs_top`` and ``make
+synth-hfs_top HFS_BUILD=small``):
+
+======================= ====================================== =====================================
+figure                  large build                            small build
+======================= ====================================== =====================================
+cells                   956,178                                636,111
+area                    207,265 um2                            133,950 um2
+macros                  12 x fakeram7_2048x39,                 7 x fakeram7_2048x39,
+                        88 x fakeram7_256x32,                  46 x fakeram7_256x32,
+                        30 x fakeram7_128x64,                  30 x fakeram7_128x64,
+                        6 x fakeregfile_128x64                 3 x fakeregfile_128x64
+setup slack WC, BC      441.8 ps, 1,195.9 ps                   461.3 ps, 1,177.3 ps
+hold slack BC, WC       2.1 ps, 55.9 ps                        2.0 ps, 55.8 ps
+failing endpoints       0                                      0
+unconstrained endpoints 0                                      0
+clock domain crossings  749 (40 sync, 180 handshake, 529 fifo) 375 (20 sync, 90 handshake, 265 fifo)
+unexpected crossings    0                                      0
+======================= ====================================== =====================================
 
 The worst slack per capturing clock, in ps (the summary lists it for any run
 with both clocks):
 
-======== ======== ======== ======== ======= =======
-build    clock    setup WC setup BC hold BC hold WC
-======== ======== ======== ======== ======= =======
-large    clk_core 464.8    1194.4   2.0     55.8
-large    clk_adc  2439.7   2530.9   30.8    67.2
-small    clk_core 383.6    1148.5   2.0     55.8
-small    clk_adc  2439.7   2530.9   30.8    67.2
-======== ======== ======== ======== ======= =======
+===== ======== ======== ======== ======= =======
+build clock    setup WC setup BC hold BC hold WC
+===== ======== ======== ======== ======= =======
+large clk_core 441.8    1195.9   2.1     55.9
+large clk_adc  2439.7   2530.9   30.8    67.2
+small clk_core 461.3    1177.3   2.0     55.8
+small clk_adc  2439.7   2530.9   30.8    67.2
+===== ======== ======== ======== ======= =======
 
-In both builds the worst core path is the one inside ``hfs_trk`` from
-``u_trk/peak_q`` into ``u_trk/dividend``, the same as in the unit alone, so
-every path between units keeps at least 464.8 ps at WC in the large build
-and 383.6 ps in the small one. The worst hold path is the reader-table write
-data of ``hfs_regs`` (``u_regs/u_commit.lookup_state_q`` into pin ``wd_in``
-of the ``u_acq_table`` macro). The worst setup path captured by ``clk_adc``
-is a gray-pointer bit of the front-end FIFO entering its synchronizer
-(``g_fe[0].u_fe/u_fifo.u_ptr_to_w.chain[4]``), which the crossing bound
-limits to one core period. Every path inside the ADC domain therefore keeps
-at least that much against its 32,890 ps period. The worst hold path at
-``clk_adc`` is a stage of the configuration handshake's synchronizer.
-
-The earlier figures of the whole block (530.7 ps at WC in the large build on
-89ef941, 536.3 ps in the small build on 600052e) were limited by the APB
-address path into ``hfs_regs``. The lower figures here come from a register
-path inside the tracking unit, which it has had since the tracking changes
-of bff8746, and not from a path between units.
-
-The whole block has not been timed on 4e1eb9f yet. Every unit except
-``hfs_fft`` has changed since the run above, so every unit netlist has to be
-built again first, and on the loaded machine of this round that did not fit
-beside the sub-unit runs. The tracking unit alone now keeps 441.8 ps (large)
-and 491.0 ps (small), so the core setup figures above, which come from its
-path, are out of date.
+The worst core path of the large build is the one inside ``hfs_trk`` from
+``u_trk/peak_q`` into ``u_trk/dividend``, and that of the small build is the
+APB address path of ``hfs_regs`` from ``paddr[3]`` into
+``u_regs/shadow_q[409]``. Both are the paths of the units alone with the same
+slack, so every path between units keeps at least 441.8 ps at WC in the large
+build and 461.3 ps in the small one. The worst hold path in both builds
+is the reader-table write data of ``hfs_regs``
+(``u_regs/u_commit.lookup_state_q[8]`` into pin ``wd_in[17]`` of the
+``u_acq_table`` macro), which is left to the hold repair of the layout. The
+worst setup path captured by ``clk_adc`` is a gray-pointer bit of the
+front-end FIFO entering its synchronizer
+(``g_fe[0].u_fe/u_fifo.u_ptr_to_w.chain[4]``), which the crossing bound limits
+to one core period. Every path inside the ADC domain therefore keeps at least
+that much against its 32,890 ps period. The worst hold path at ``clk_adc`` is
+a stage of the configuration handshake's synchronizer. Every crossing is one
+of the three kinds under Constraints, and none is left over.
 
 Sub-units
 ---------
@@ -385,10 +390,12 @@ hfs_acq    ``hfs_acq_echo``, ``hfs_acq_lock``, ``hfs_acq_peak``, then the rest
 hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
 ========== ===============================================================================
 
-The sub-units of the large build were measured by ``make synth-<part>``. The
-rows of bff8746 are of the previous round. The RTL of ``hfs_rsmp_mf`` has not
-changed since, and that of ``hfs_corr_lanes`` has (f798ea9).
-``hfs_regs_commit`` gives exactly its figures of bff8746 again:
+The sub-units of the large build were synthesized by ``make synth-<part>`` on
+4e1eb9f, whose RTL of each of them is that of 6a95aa8. In this round they were
+timed again by ``make sta-<part>`` with the present constraint file, which
+gave the same figures. The rows of bff8746 are of the previous round and of
+the earlier constraint file. ``hfs_corr_lanes`` has changed since (f798ea9),
+and of ``hfs_rsmp_mf`` only the shared package has:
 
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
@@ -414,17 +421,21 @@ of ``hfs_regs``. Its worst setup path runs from its input ``shadow[247]`` to
 its output ``rejected_pulse`` and is such a port-to-port path, which is why it
 keeps less than 300 ps as a top.
 
-The remainders of the large build were measured by ``make synth-<unit>-rest``.
-Own cells count the remainder's netlist, linked cells the remainder with its
-sub-unit netlists, and the unit whole is the row of the unit in the
-large-build table above. The slacks are those of the linked design:
+The remainders of the large build were synthesized by ``make
+synth-<unit>-rest`` on 4e1eb9f and timed again in this round by ``make
+sta-<unit>-rest``, with the same figures. The RTL of ``hfs_fft`` and
+``hfs_regs`` has not changed since, and that of ``hfs_acq`` has in its window
+start (6505c7c). Own cells count the remainder's netlist, linked cells the
+remainder with its sub-unit netlists, and the unit whole is the row of the
+unit in the large-build table above. The slacks are those of the linked
+design:
 
 ================= ======= ========= ============ ========== ======== ======== ======= =======
 remainder         RTL     own cells linked cells unit whole setup WC setup BC hold BC hold WC
 ================= ======= ========= ============ ========== ======== ======== ======= =======
-``hfs_acq-rest``  4e1eb9f 42,982    79,397       69,466     560.8    843.0    32.3    33.2
+``hfs_acq-rest``  4e1eb9f 42,982    79,397       69,485     560.8    843.0    32.3    33.2
 ``hfs_fft-rest``  4e1eb9f 24,201    66,793       64,217     1152.6   1510.7   30.8    62.7
-``hfs_regs-rest`` 4e1eb9f 18,366    76,044       70,250     260.7    1065.1   1.4     44.6
+``hfs_regs-rest`` 4e1eb9f 18,366    76,044       71,708     260.7    1065.1   1.4     44.6
 ================= ======= ========= ============ ========== ======== ======== ======= =======
 
 ``hfs_acq`` is thus covered by four layouts of 4,829, 14,671, 16,918 and
@@ -439,9 +450,8 @@ synthesized whole, because each run maps the kernel on its own.
 costs it margin. Linked, its worst path runs from ``paddr[11]`` into
 ``u_commit``, back out to the rest and into ``u_commit`` again before it ends
 at ``u_commit/nonzero_q[383]``. It keeps only 260.7 ps at WC, below the 300 ps
-we keep before placement, while the unit synthesized whole on 88fa367 keeps
-474.4 ps on the same kind of path (``paddr[15]`` into
-``u_commit.nonzero_q[162]``). Synthesized apart, the logic on the two sides of
+we keep before placement, while the unit synthesized whole keeps 494.1 ps on
+the same kind of path (``paddr[11]`` into ``u_commit.nonzero_q[506]``). Synthesized apart, the logic on the two sides of
 the boundary cannot be merged. A layout of ``hfs_regs`` by sub-units therefore
 needs that path looked at first, for example with a register at the boundary,
 and the RTL was not changed for it. The worst hold path is the commit walk
@@ -508,6 +518,11 @@ an unconstrained endpoint. The timing script reads the slack back from its
 own reports, because ``find_timing_paths`` crashes openroad on a routed
 design with parasitics.
 
+``make pnr-sta-<unit>`` runs the same timing step again on a unit that is
+already routed, with a copy of the current constraint file in place of the
+one the flow wrote, and prints the summary of that unit. It is meant for a
+constraint change, and it leaves the layout as it is.
+
 The flow keeps its defaults except for the core utilization (40%), the
 placement density (0.60), a macro halo of 2 um and the search distance of
 detailed placement. The macro placer packs RAM tiles with only their halos
@@ -520,56 +535,63 @@ raises the limit to 110 um in both directions.
 Port timing after the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Once the clock tree is built, a flop is clocked at its insertion delay, and
-a port is timed against ``neighbor_clk`` with its 250 ps (see Constraints).
-A port path is therefore balanced when the unit's own tree is close to
-250 ps. The layout summary lists the tree of every routed unit, and the
-trees seen so far, at placement parasitics right after clock tree synthesis,
-are these:
+Once the clock tree is built, every flop is clocked at its own insertion
+delay, and so is the reference pin that the core ports are timed from (see
+Constraints). A port path thus sees the tree at both of its ends, at either
+corner, and only the skew of the tree is left between them. Take the output
+``coarse_result[40]`` of the routed ``hfs_trk``, which its own flop drives
+with no logic between. At BC the reference pin is clocked at 133.9 ps, so
+the neighbor captures there, and the output flop launches at about the same
+time from the same tree. Timed again by ``make pnr-sta-hfs_trk``, its hold
+slack is 73.3 ps. Against the earlier
+virtual clock, whose fixed 250 ps could not follow a tree of 124 to 153 ps,
+the same path failed by 42.9 ps.
 
-================ ====== ============== ==============
-unit             sinks  WC (ps)        BC (ps)
-================ ====== ============== ==============
-``hfs_trk``      4,220  286.3 to 359.1 191.2 to 256.7
-``hfs_acq_peak`` 1,009  158.1 to 189.5 86.4 to 109.3
-================ ====== ============== ==============
+The trees of the routed units, as ``pnr_summary.txt`` lists them (insertion
+delay at the register pins, shortest to longest):
 
-The ASAP7 fast corner runs the tree at about 0.6 of its slow delay, so no
-single figure fits both corners. In ``hfs_trk`` the hold repair found 94
-endpoints after the clock tree (worst -29.5 ps, a register loaded from an
-input) and 234 after global routing, and fixed them with 101 and 388
-buffers. A small sub-unit has a much shorter tree. Every output that one of
-its flops drives with little logic between then fails hold by 80 to 100 ps
-before repair, because the neighbor is taken to capture at 250 ps while the
-flop launches at about 100 ps at BC. That costs one or more hold buffers per
-output bit. Inside its unit the sub-unit hangs on the unit's tree, so this
-is a limit of laying out a small sub-unit alone, not of the sub-unit.
+================ ======= ============== ==============
+unit             RTL     WC (ps)        BC (ps)
+================ ======= ============== ==============
+``hfs_trk``      2c66ec1 207.2 to 243.0 123.9 to 152.7
+``hfs_acq_lock`` 6a95aa8 147.1 to 187.0 82.6 to 106.3
+``hfs_acq_echo`` 6a95aa8 150.7 to 185.4 84.2 to 105.5
+================ ======= ============== ==============
 
-Note that ``set_clock_latency -min`` and ``-max`` cannot give one figure per
-corner. They are the early and late values inside each corner's analysis,
-so a pair would make the input hold check take the smaller figure and the
-output hold check the larger one, at both corners. The flow reads one
-constraint file for both corners.
+The ASAP7 fast corner runs a tree at about 0.6 of its slow delay, and a
+small sub-unit has a short tree, which is why no single latency figure
+could serve every unit at both corners. With the reference pin the hold
+repair of ``hfs_acq_lock`` and ``hfs_acq_echo`` found no violation after the
+clock tree or after global routing, where the first attempt at
+``hfs_acq_lock``, against the virtual clock, had needed 2,508 and 651 hold
+buffers.
 
 Results
 ~~~~~~~
 
 Slack is in ps and power in mW. Every row was measured by ``make
-pnr-<unit>``:
+pnr-<unit>`` (the sub-units by ``make pnr-<part>``), except ``hfs_trk``, whose routed layout was timed again by
+``make pnr-sta-hfs_trk`` under the current constraints:
 
-========= ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
-unit      RTL     setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
-                                                                        (um2)                  WC    BC
-========= ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
-hfs_fe    c2dc4a7 1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
-hfs_pnr   600052e 279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
-hfs_trk   2c66ec1 70.0     1,142.8  57.4    -42.9   0   0        45,982 6,028      42.5%       18.50 30.90
-========= ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+unit             RTL     setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
+                                                                               (um2)                  WC    BC
+================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+``hfs_fe``       c2dc4a7 1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
+``hfs_pnr``      600052e 279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
+``hfs_trk``      2c66ec1 70.0     1,250.1  57.4    22.6    0   0        45,982 6,028      42.5%       18.50 30.90
+``hfs_acq_lock`` 6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
+``hfs_acq_echo`` 6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
+================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+
+None of these units has a macro, so no hold path into a macro pin has been
+timed after routing, and no unit has an unconstrained endpoint. The hold
+paths of 2.0 to 2.1 ps into the macro pins of ``hfs_corr``, ``hfs_sched`` and
+``hfs_regs`` before placement are still open.
 
 The ``hfs_fe`` and ``hfs_pnr`` rows are older layouts, of older RTL (c2dc4a7
-and 600052e) and of the earlier constraints, which timed every core port
-against the real core clock. Neither unit has a macro or an unconstrained
-endpoint, and every net is routed. The ``hfs_fe`` floorplan inserted 1,059
+and 600052e) and of the first constraints, which timed every core port
+against the core clock at the port. The ``hfs_fe`` floorplan inserted 1,059
 TIEHI cells, one for the set pin of each of the 1,057 flops with an
 asynchronous reset, because ASAP7 has only a set-and-reset flop, and
 detailed routing took five passes (3,211 violations after the first). The
@@ -578,33 +600,53 @@ the end. Its worst setup path at WC runs from a write-lane register to the
 ``mem`` output port, whose output delay takes 30% of the cycle.
 
 The ``hfs_trk`` row is the second layout of the unit (RTL of 2c66ec1, ``make
-pnr-hfs_trk``), with the neighbor clock. Its floorplan held 41,102 instances
-on a die of 121.3 um square with 1,267 pins, and added 2,706 TIEHI cells.
-Placement took 19 minutes and the clock tree 2 minutes on the loaded
-machine. Global routing took 21 minutes and left no overflow. Detailed
-routing left 8,945 violations after its first pass and was stopped by hand
+pnr-hfs_trk``), which was built under the virtual clock. Its floorplan held
+41,102 instances on a die of 121.3 um square with 1,267 pins, and added
+2,706 TIEHI cells. Placement took 19 minutes and the clock tree 2 minutes on
+the loaded machine. Global routing took 21 minutes and left no overflow.
+Detailed routing left 8,945 violations after its first pass and was stopped
 in the second, then resumed from the global route on the quiet machine with
-eight threads, where it reached no violation in about 20 minutes. The
-routed trees run 207.2 to 243.0 ps at WC and 123.9 to 152.7 ps at BC, well
-below the 250 ps of the neighbor clock at BC, and 280 endpoints fail hold at
-BC (worst -42.9 ps, from the flop of ``coarse_result[40]`` to its output
-port). That is the single latency figure again: an output launched at about
-140 ps against a neighbor that captures at 250 ps. Setup is met at both
-corners, hold at WC, and the router left no violation and no unrouted net,
-so the only miss of this layout is the BC hold at its outputs, and
-``hfs_trk`` is listed as a miss after two attempts with this row as its best
-figure.
+eight threads, where it reached no violation in about 20 minutes. Timed by
+``make pnr-hfs_trk`` itself, against the virtual clock, 280 endpoints failed
+hold at BC (worst -42.9 ps, from the flop of ``coarse_result[40]`` to its
+output port) and setup at BC was 1,142.8 ps. Timed again with the reference
+pin, every check is met. The worst hold path at BC is now a register pair
+inside the CORDIC (``u_cordic.valid_pipe[14]`` to ``[15]``), and setup at BC
+rises because its worst path starts at the input ``cfg[10]``, which the
+virtual clock launched at 250 ps and the reference pin launches at about
+134 ps. The netlist still holds the 489 hold buffers that the flow inserted
+against the virtual clock, and the unit has not been laid out again under
+the current constraints.
 
-No routed unit has a macro, so no hold path into a macro pin has been timed
-after routing. The hold paths of 2.0 to 2.1 ps into the macro pins of
-``hfs_corr``, ``hfs_sched`` and ``hfs_regs`` before placement are still
-open.
+``hfs_acq_lock`` (RTL of 6a95aa8, ``make pnr-hfs_acq_lock``) is its second
+attempt and the first under the reference pin. Its floorplan held 14,671
+instances on a die of 69.4 um square with 2,501 pins, and added 1,246 TIEHI
+cells. The hold repair found nothing to fix after the clock tree or after
+global routing, which left no overflow. Detailed routing went from 4,188
+violations after its first pass to none after the fifth, and took 33 of the
+46 minutes of the run on the loaded machine. Its worst setup path at WC runs
+from the input ``ref_power[7]`` into ``switch_greater``, and a path from an
+input has only 70% of the cycle here. The worst hold path at BC is
+a flop that holds its own value (``lock_frame[10]``).
+
+``hfs_acq_echo`` (RTL of 6a95aa8, ``make pnr-hfs_acq_echo``) is its first
+layout. Its floorplan held 16,918 instances on a die of 76.9 um square with
+633 pins, and added 277 TIEHI cells. Again the hold repair found nothing to
+fix after the clock tree or after global routing. Detailed routing went from
+3,137 violations after its first pass to none after the fifth and took 48 of
+the 81 minutes of the run, at lowered priority on the loaded machine. The
+worst setup path at WC runs from the input ``rsp[164]`` straight to the
+output ``rsp_taken`` and so has 40% of the cycle. The worst hold path at BC
+is a register pair of ``u_metric`` (``path_test[35]`` to
+``path_test3[35]``).
 
 Attempts
 ~~~~~~~~
 
-Every layout tried since the rows above, with the commit of its RTL and the
-step where it ended:
+Every layout tried since the ``hfs_fe`` and ``hfs_pnr`` rows, with the
+commit of its RTL and the step where it ended. The rows of 6a95aa8 ran under
+the reference pin, the rows of 2c66ec1 under the virtual clock and the
+earlier ones under the first constraints:
 
 ================ ======= ============================== ====================== ==========================================
 unit             RTL     make target                    ended in               result
@@ -615,21 +657,21 @@ unit             RTL     make target                    ended in               r
 ``hfs_trk``      88fa367 ``pnr-hfs_trk``                clock tree             hold repair stopped at the buffer limit,
                                                                                2,940 endpoints, worst -277.5 ps
 ``hfs_trk``      2c66ec1 ``pnr-hfs_trk``                final report           routed, 0 DRC, hold at BC -42.9 ps at 280
-                                                                               output endpoints (Results)
+                                                                               output endpoints, every check met when
+                                                                               timed again (Results)
 ``hfs_acq_peak`` 2c66ec1 ``pnr-hfs_acq_peak``           global routing         337 overflows left
 ``hfs_acq_peak`` 2c66ec1 ``pnr-hfs_acq_peak``           clock tree             hold repair stopped at the buffer limit,
                          ``CORE_UTILIZATION=20``                               -50.1 ps left
-``hfs_acq_lock`` 2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped by hand to free memory
+``hfs_acq_lock`` 2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
+``hfs_acq_lock`` 6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
+``hfs_acq_echo`` 6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ================ ======= ============================== ====================== ==========================================
 
-Two runs of this round are left out of the table. The first runs of
-``make pnr-hfs_trk`` and ``make pnr-hfs_acq_peak`` on 2c66ec1 had a
-constraint file whose virtual clock carried its 250 ps as network latency.
-Clock tree synthesis marks every clock propagated, which drops a network
-latency, so the written constraints of ``hfs_acq_peak`` after the clock tree
-had a virtual clock at zero latency. Both runs were stopped by hand (in
-synthesis and in global routing), and the virtual clock now carries source
-latency, which the propagation keeps.
+Two more runs on 2c66ec1 are left out of the table. The first runs of
+``make pnr-hfs_trk`` and ``make pnr-hfs_acq_peak`` had a virtual clock that
+carried its 250 ps as network latency, which clock tree synthesis drops when
+it marks every clock propagated. Both were stopped (in synthesis and in
+global routing) and run again with the latency as source latency.
 
 ``hfs_sched`` failed twice in placement. The first attempt ran with the
 default search of detailed placement and stopped after 38 minutes, because a
@@ -656,41 +698,48 @@ failures come from the packing of the RAM tiles with channels that hold no
 row. ``hfs_sched`` is a miss after two attempts, and its best figure is the
 second attempt, which placed every cell. A third attempt should widen the
 macro halo, so that the channels between tiles hold standard-cell rows,
-rather than widen the search again. It was not run in this round.
+rather than widen the search again. It has not been run.
 
 The first ``hfs_trk`` attempt failed in the hold repair after the clock tree,
 which found 2,940 endpoints with hold violations (worst -277.5 ps, at
 ``u_timing.nominal_q[30]``, and many at ``u_intake.held_peak`` and
 ``u_intake.held_coarse``) and stopped at the resizer's buffer limit after
 8,979 hold buffers. These are registers loaded straight from input ports.
-The ports were timed against the real core clock, so an input could change
-52.1 ps after the clock edge at the port while the flop behind it was
-clocked about 300 ps after that edge. That is why the core ports are now
-timed against ``neighbor_clk``, and the second attempt needed only a few
-hundred hold buffers (see Port timing after the clock tree).
+The ports were timed against the core clock at the port, so an input could
+change 52.1 ps after the clock edge while the flop behind it was clocked
+about 300 ps after that edge. The second attempt, against a virtual clock of
+250 ps, needed 101 hold buffers after the clock tree and 388 after global
+routing, and missed hold at BC at its outputs (Results). ``hfs_trk`` is a
+miss after two layouts. Its best figure is the second layout, which is
+routed with no DRC violation and meets every check when it is timed under
+the reference pin.
 
 ``hfs_acq_peak`` is a miss after two attempts, and both failures come from
-its size. Its 4,829 cells and 1,082 pins gave a die of 44.1 um square at 40%
-utilization. The hold repair after the clock tree fixed 879 output endpoints
-(worst -103.3 ps) with 931 buffers, and global routing then ended with 337
-overflows. The second attempt (``make pnr-hfs_acq_peak CORE_UTILIZATION=20``,
-die 61.6 um square) started from 879 endpoints at -95.5 ps and stopped in the
-hold repair, at the resizer's buffer limit after 1,510 buffers, with -50.1 ps
-left at ``best_value[77]``. Its best figure is the first attempt, which
-met hold after the clock tree.
+its size under the virtual clock. Its 4,829 cells and 1,082 pins gave a die
+of 44.1 um square at 40% utilization. Its tree ran 86.4 to 109.3 ps at BC
+right after clock tree synthesis, so every output that a flop drives with
+little logic between failed hold against the neighbor's 250 ps. The hold
+repair after the clock tree fixed 879 output endpoints (worst -103.3 ps)
+with 931 buffers, and global routing then ended with 337 overflows. The
+second attempt (``make pnr-hfs_acq_peak CORE_UTILIZATION=20``, die 61.6 um
+square) started from 879 endpoints at -95.5 ps and stopped in the hold
+repair, at the resizer's buffer limit after 1,510 buffers, with -50.1 ps
+left at ``best_value[77]``. Its best figure is the first attempt, which met
+hold after the clock tree.
 
-``hfs_acq_lock`` (14,671 cells, 2,499 pins, die 69.4 um square) passed the
-clock tree, where the hold repair fixed 925 output endpoints (worst
--81.3 ps) with 2,508 buffers, and global routing, with no overflow and 614
-more hold endpoints fixed with 651 buffers. It was stopped by hand in the
-first pass of detailed routing (1,805 violations at 70%), because the
-two detailed routers together left less than the 6 GB of free memory that
-the other jobs on this machine need. It did not fail, and it has not been
-run to the end.
+The first attempt at ``hfs_acq_lock`` passed the clock tree, where the hold
+repair fixed 925 output endpoints (worst -81.3 ps) with 2,508 buffers, and
+global routing, with no overflow and 614 more hold endpoints fixed with 651
+buffers. It was stopped in the first pass of detailed routing (1,805
+violations at 70%), because the two detailed routers running then left less
+than the 6 GB of free memory that the other jobs needed. The second attempt
+is the row in Results.
 
-``hfs_acq_echo``, ``hfs_fft_kernel7``, ``hfs_fft_kernel5`` and
-``hfs_regs_snap`` have not been laid out, for lack of machine time, and
-neither has the third attempt at ``hfs_sched``.
+``hfs_fft_kernel5``, ``hfs_regs_snap`` and ``hfs_fft_kernel7`` have not been
+laid out. At the rate of the two sub-unit layouts above on the loaded
+machine, the next one could not have ended in the time that was left. A third
+attempt at ``hfs_acq_peak``, ``hfs_trk`` or ``hfs_sched`` has not been run
+either.
 
 Gate-level reset check
 ----------------------
@@ -713,25 +762,23 @@ the count of checked cycles every thousand cycles.
 The netlist must come from the same tree as the test. ``make gate`` takes it
 from ``$(BUILD)/synth`` and synthesizes the unit first where it is missing, so
 a netlist left from older RTL must be removed (or the unit synthesized again)
-before the check. Every netlist here is of the large build, and the RTL named
-is that of both the netlist and the test. The ``gate-trk`` row is of the
-tracking unit after 76655b3, and the other rows are of older RTL. Cycles
-counts the checked clock edges:
+before the check. Every netlist here is of the large build. The rows of
+6a95aa8 ran in this round on the netlists of the tables above, with the unit
+tests as they stood from 1c59594 to 2f75590 (for ``gate-eq`` and ``gate-fe``
+the testbenches that call the model over DPI). The ``gate-trk`` row is of
+4e1eb9f, netlist and test, and the RTL of the tracking unit has not changed
+since. Cycles counts the checked clock edges:
 
-========== ======= =================================== ====================== ============================
-test       RTL     stimulus                            cycles                 result
-========== ======= =================================== ====================== ============================
-gate-fe    88fa367 ``fe_bittrue``, first 40 us         16,270                 pass
-gate-sched 88fa367 ``sched_own``, first 100 us         9,995                  pass
-gate-trk   4e1eb9f ``corr_vectors_two``, first 200 us  99,995                 pass
-gate-eq    88fa367 ``eq_large``, first 60 us           29,995                 pass
-gate-pnr   88fa367 ``pnr_fh420``, whole test (23 us)   11,284                 fail, 2,266 cycles with an
-                                                                              unknown output, none
-                                                                              different
-gate-pnr   4b4e665 ``pnr_fh420``, whole test (23 us)   11,284                 pass
-gate-regs  88fa367 ``regs_table_enables``, whole test  9,015                  pass
-                   (18 us)
-========== ======= =================================== ====================== ============================
+========== ======= ========================================== ====== ===========================================================
+test       RTL     stimulus                                   cycles result
+========== ======= ========================================== ====== ===========================================================
+gate-fe    6a95aa8 ``fe_bittrue``, first 40 us                16,270 pass
+gate-sched 6a95aa8 ``sched_own``, first 100 us                9,995  pass
+gate-trk   4e1eb9f ``corr_vectors_two``, first 200 us         99,995 pass
+gate-eq    6a95aa8 ``eq_large``, first 60 us                  19,000 not finished, no error so far
+gate-pnr   6a95aa8 ``pnr_fh420``, whole test (23 us)          11,284 fail, 5 cycles with unknown bits on ``mem``, none different
+gate-regs  6a95aa8 ``regs_table_enables``, whole test (18 us) 9,015  pass
+========== ======= ========================================== ====== ===========================================================
 
 The check found flops without reset that reach an output in four units. The
 read port of ``hfs_async_fifo`` showed the unreset array on ``fifo_rdata``
@@ -744,59 +791,56 @@ macro's read data reached ``fft_scr_rdata`` before its first read. Since
 fcddd10 the stream beat reads zero without TVALID and the scratch word is
 passed only in the cycle that answers its read.
 
-``hfs_pnr`` fails on 88fa367 with unknown bits on four outputs and no known
-value that differs from the RTL:
+``hfs_pnr`` failed on 88fa367 with unknown bits on ``rsp``, ``tap_rd``,
+``tbl_rd`` and ``mem``, from job fields without reset and from unwritten chip
+bits that chose the sign of a zero term. Since 4b4e665 the job fields and the
+response that reach the outputs are reset and a lane without a hit reads no
+chip, and ``gate-pnr`` passed on the netlist of that commit.
 
-========== ======= ==========================================================
-output     cycles  cause
-========== ======= ==========================================================
-``rsp``    1,736   ``frame_q`` and ``antenna_q`` have no reset, and the
-                   response takes them only when the first job ends
-``tap_rd`` 4       the antenna bit comes from ``antenna_q`` before the first
-                   request
-``tbl_rd`` 4       the index comes from ``phase_next_q`` before the first
-                   request, and the port has no valid of its own
-``mem``    522     a write of the end pass from 6.81 us on carries unknown
-                   bits in the upper half of its data
-========== ======= ==========================================================
-
-A dump of the netlist at 6.81 us shows unknown bits in the unwritten part of
-the chip buffers (``chips_this`` and ``chips_next``, about 525 bits each),
-in ``partner_word``, ``add_negate`` and ``result``. The RTL run repeated with
-a second seed gives the same 8,140 values on ``mem``, so the RTL output does
-not depend on the initial state, and the unknown write is most likely an
-unwritten chip bit choosing the sign of a zero term, which the RTL masks and
-the gates do not. This was not traced further. Since 4b4e665 the job fields
-and the response that reach the outputs are reset and a lane without a hit
-reads no chip, and ``gate-pnr`` passes on a netlist synthesized again from
-that commit.
+On 6a95aa8 ``gate-pnr`` fails again, with 5 cycles of unknown bits on ``mem``
+and no known value that differs from the RTL. The first is a write at 3.60 us
+whose word should read 0x6ec50079f590 and reads 0x6ec50079XXX0, where X marks
+a hex digit with unknown bits. A dump of the netlist shows the cause one stage
+earlier. At the finish of about 3.57 us ``own_word`` and the rounded sums are
+known, but ``partner_word`` has not been loaded yet, and 7 bits of the re word
+of lane 2 come out of ``finish`` unknown into ``result``. Two RTL runs with
+different seeds give the same 8,141 values on ``mem``, so the RTL output does
+not depend on the unloaded partner word, and only the netlist lets its unknown
+bits through the fold term or the saturation compare of ``finish``. The only
+change in ``hfs_pnr.sv`` since 4b4e665 is the single-return form of
+``finish`` (6505c7c), which is the likely reason why the netlist now differs. We would
+fix it by resetting ``partner_word`` and ``own_word`` with the other job
+state, or by clearing them when a job starts, so that the fold term never
+sees an unloaded word. The RTL was frozen in this round, so the fix has not
+been made.
 
 What was not run
 ----------------
 
-Only ``hfs_fe`` and ``hfs_pnr`` have been laid out to the end with every
-check met, both on older RTL (c2dc4a7 and 600052e) and with the earlier port
+Only ``hfs_fe`` and ``hfs_pnr`` have been laid out to the end with every check
+met, both on older RTL (c2dc4a7 and 600052e) and with the earlier port
 constraints. The second layout of ``hfs_trk`` is routed and clean but fails
-hold at BC at its outputs, ``hfs_sched``, ``hfs_trk`` and ``hfs_acq_peak`` are misses after two
-attempts each, and ``hfs_acq_lock`` was
-stopped in detailed routing. The other sub-units have not been laid out, and
-no unit of the small build has been laid out. No routed unit has a macro, so
-the hold paths of 2.0 to 2.1 ps into macro pins before placement
-(``hfs_corr``, ``hfs_sched`` and ``hfs_regs``) have not been seen after
-routing.
+hold at BC at its outputs, ``hfs_sched``, ``hfs_trk`` and ``hfs_acq_peak`` are
+misses after two attempts each, and ``hfs_acq_lock`` was stopped in detailed
+routing. The other sub-units have not been laid out, and no unit of the small
+build has been laid out. No routed unit has a macro, so the hold paths of 2.0
+to 2.1 ps into macro pins before placement (``hfs_corr``, ``hfs_sched`` and
+``hfs_regs``) have not been seen after routing.
 
-The whole block has not been timed on 4e1eb9f yet. Every unit except
-``hfs_fft`` has changed since the run above, so every unit netlist has to be
-built again first, and on the loaded machine of this round that did not fit
-beside the sub-unit runs. The tracking unit alone now keeps 441.8 ps (large)
-and 491.0 ps (small), so the core setup figures above, which come from its
-path, are out of date.
+Every unit of both builds was synthesized again on 6a95aa8 except ``hfs_fft``
+of the large build, whose netlist of 4e1eb9f has the same RTL and was only
+timed again. Of the sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were
+not synthesized again and their rows are of older RTL and the earlier
+constraint file. The other sub-units and the remainders were only timed
+again, so ``hfs_acq-rest`` is of older RTL. The remainders of ``hfs_corr``,
+``hfs_rsmp`` and ``hfs_chest`` have not been measured, and no sub-unit of the
+small build has been synthesized.
 
-
-Of the small build only ``hfs_trk`` was synthesized again in this round.
-``hfs_rsmp``, ``hfs_corr``, ``hfs_chest``, ``hfs_eq`` and ``hfs_regs`` were
-not synthesized again either, and their rows are of older RTL. Of the
-sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were not synthesized again,
-and the remainders of ``hfs_corr``, ``hfs_rsmp`` and ``hfs_chest`` have not
-been measured. The gate-level check has covered six units, and no top-level
-test was run on a netlist.
+The gate-level check ran in this round on the new netlists of ``hfs_fe``,
+``hfs_sched``, ``hfs_regs``, ``hfs_pnr`` and ``hfs_eq``. ``gate-pnr`` fails
+(see Gate-level reset check), and ``gate-eq`` had checked 19,000 of its
+roughly 30,000 cycles without an error when this was written but had not
+finished, so it is not a pass. ``gate-trk`` was not run again, because the
+tracking unit has not changed since its row. ``hfs_rsmp``, ``hfs_corr``,
+``hfs_acq``, ``hfs_chest`` and ``hfs_fft`` have no gate-level check, and no
+top-level test was run on a netlist.
