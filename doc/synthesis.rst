@@ -665,6 +665,8 @@ unit             RTL     make target                    ended in               r
 ``hfs_acq_lock`` 2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
 ``hfs_acq_lock`` 6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
 ``hfs_acq_echo`` 6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
+``hfs_acq_peak`` 6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
+                                                                               after the first pass, no hold repair needed
 ================ ======= ============================== ====================== ==========================================
 
 Two more runs on 2c66ec1 are left out of the table. The first runs of
@@ -735,11 +737,19 @@ violations at 70%), because the two detailed routers running then left less
 than the 6 GB of free memory that the other jobs needed. The second attempt
 is the row in Results.
 
+The third attempt at ``hfs_acq_peak`` (RTL of 6a95aa8, ``make
+pnr-hfs_acq_peak``) is the first under the reference pin, at the default 40%
+utilization (die 44.1 um square). The hold repair found no violation after
+the clock tree or after global routing, where the first attempt had needed
+931 buffers, and global routing left no overflow, where the first attempt
+had left 337. Detailed routing left 1,361 violations after its first pass,
+and the run was stopped in the second pass because it could not end in the
+time that was left. It did not fail, and its routing is not finished.
+
 ``hfs_fft_kernel5``, ``hfs_regs_snap`` and ``hfs_fft_kernel7`` have not been
 laid out. At the rate of the two sub-unit layouts above on the loaded
-machine, the next one could not have ended in the time that was left. A third
-attempt at ``hfs_acq_peak``, ``hfs_trk`` or ``hfs_sched`` has not been run
-either.
+machine, none of them could have ended in the time that was left. A third
+attempt at ``hfs_trk`` or ``hfs_sched`` has not been run either.
 
 Gate-level reset check
 ----------------------
@@ -817,15 +827,16 @@ been made.
 What was not run
 ----------------
 
-Only ``hfs_fe`` and ``hfs_pnr`` have been laid out to the end with every check
-met, both on older RTL (c2dc4a7 and 600052e) and with the earlier port
-constraints. The second layout of ``hfs_trk`` is routed and clean but fails
-hold at BC at its outputs, ``hfs_sched``, ``hfs_trk`` and ``hfs_acq_peak`` are
-misses after two attempts each, and ``hfs_acq_lock`` was stopped in detailed
-routing. The other sub-units have not been laid out, and no unit of the small
-build has been laid out. No routed unit has a macro, so the hold paths of 2.0
-to 2.1 ps into macro pins before placement (``hfs_corr``, ``hfs_sched`` and
-``hfs_regs``) have not been seen after routing.
+Five units and sub-units have been laid out to the end with every check met.
+``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e) and of the
+first port constraints, ``hfs_trk`` is of 2c66ec1 and meets every check when
+timed again under the present constraints, and ``hfs_acq_lock`` and
+``hfs_acq_echo`` are of 6a95aa8. ``hfs_sched`` and ``hfs_acq_peak`` are misses
+after two attempts each. ``hfs_fft_kernel5``, ``hfs_fft_kernel7``,
+``hfs_regs_snap`` and the other sub-units have not been laid out, and no unit
+of the small build has been laid out. No routed unit has a macro, so the hold
+paths of 2.0 to 2.1 ps into macro pins before placement (``hfs_corr``,
+``hfs_sched`` and ``hfs_regs``) have not been seen after routing.
 
 Every unit of both builds was synthesized again on 6a95aa8 except ``hfs_fft``
 of the large build, whose netlist of 4e1eb9f has the same RTL and was only

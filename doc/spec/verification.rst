@@ -1316,7 +1316,7 @@ an exit from lock outside the state table).
 Planted faults
 --------------
 
-The table ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, one line
+The table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, one line
 each, drawn by ``scripts/mutants.py draw`` with ``shuf`` across the units,
 half in control logic. Each row gives the file, the old and new text and the
 test that must catch it. ``make mutants`` applies every row to its own copy of
@@ -1359,7 +1359,16 @@ left out   M05 and M08 (their lines were rewritten), M19 (does not build)
 ========== =============================================================
 
 Rows M31 to M34 come from a later draw, after M05 and M08 had left the count,
-and M35 to M38 from a third draw, committed before their first run. M31 (the
+and M35 to M38 from a third draw, committed before their first run. M39 to
+M42 come from a fourth draw with its pool limited to ``hfs_trk`` and then
+``hfs_corr``, because the earlier draws had put no row there. M39 is killed
+by ``trk_dpll`` and M40 by ``acq_alias_0db``, since ``trk_dpll`` sends no
+alias report. M41 (the end of a correlation input inverted) survives the
+correlator and acquisition unit tests and is killed by ``top_bittrue``, whose
+correlator checker finds 90 wrong beats. M42 (the lane loop one lane past
+``LANES``) is listed as surviving: the extra lane indexes past every lane
+array, so ``make lint`` and slang reject the mutated tree, while the test
+build drops its writes and no simulation can see it. M31 (the
 entry-rule loop one pass too long) is killed by ``formal_regs_entry``.
 Verilator masks the index to 8 bits, so the read of entry 256 returns entry 0
 and no simulation shows the fault. M33 and M38 are killed by ``eq_scale``,
