@@ -785,7 +785,7 @@ test       RTL     stimulus                                   cycles result
 gate-fe    6a95aa8 ``fe_bittrue``, first 40 us                16,270 pass
 gate-sched 6a95aa8 ``sched_own``, first 100 us                9,995  pass
 gate-trk   4e1eb9f ``corr_vectors_two``, first 200 us         99,995 pass
-gate-eq    6a95aa8 ``eq_large``, first 60 us                  19,000 not finished, no error so far
+gate-eq    6a95aa8 ``eq_large``, first 60 us                  29,995 pass
 gate-pnr   6a95aa8 ``pnr_fh420``, whole test (23 us)          11,284 fail, 5 cycles with unknown bits on ``mem``, none different
 gate-regs  6a95aa8 ``regs_table_enables``, whole test (18 us) 9,015  pass
 ========== ======= ========================================== ====== ===========================================================
@@ -848,10 +848,8 @@ again, so ``hfs_acq-rest`` is of older RTL. The remainders of ``hfs_corr``,
 small build has been synthesized.
 
 The gate-level check ran in this round on the new netlists of ``hfs_fe``,
-``hfs_sched``, ``hfs_regs``, ``hfs_pnr`` and ``hfs_eq``. ``gate-pnr`` fails
-(see Gate-level reset check), and ``gate-eq`` had checked 19,000 of its
-roughly 30,000 cycles without an error when this was written but had not
-finished, so it is not a pass. ``gate-trk`` was not run again, because the
-tracking unit has not changed since its row. ``hfs_rsmp``, ``hfs_corr``,
+``hfs_sched``, ``hfs_regs``, ``hfs_pnr`` and ``hfs_eq``, and ``gate-pnr``
+fails (see Gate-level reset check). ``gate-trk`` was not run again, because
+the tracking unit has not changed since its row. ``hfs_rsmp``, ``hfs_corr``,
 ``hfs_acq``, ``hfs_chest`` and ``hfs_fft`` have no gate-level check, and no
 top-level test was run on a netlist.
