@@ -1344,17 +1344,18 @@ flop-matched Yosys flow merges the identical multipliers structurally and
 proves the phasor row in about 30 seconds. A deliberately killable variant of
 the same row (a shift of 2 instead of 1) is reported unproven by that flow.
 
-The last run of ``make mutants`` gave:
+The last run of ``make mutants`` (the clean-clone ``.ci/run`` of ebca6d0)
+gave:
 
 ========== =============================================================
 outcome    rows
 ========== =============================================================
-killed     31 of the 35 counted rows
+killed     34 of the 39 counted rows
 proved     M17 (phasor shift) and M21 (equalizer operand width)
 waived     M20 (matched-filter half span: equal arms at equality, the proof
            on the 129-tap history did not finish in 20 minutes) and M28 (FFT
            read flag's reset value, overwritten at every pass start)
-listed     none
+listed     M42 (the lane loop one lane past ``LANES``)
 left out   M05 and M08 (their lines were rewritten), M19 (does not build)
 ========== =============================================================
 

@@ -59,7 +59,7 @@ Verilator model, `make test` builds every model first and then runs the
 tests from the longest down, with each seed of a multi-seed test as a job of
 its own, and every test log ends its steps with their
 times (`$(BUILD)/results/times.txt` lists them, slowest first). `.ci/run`
-runs lint, elaboration and `make formal` on one core beside the tests. The tools are Verilator 5, slang, Yosys with read_slang,
+runs lint, elaboration and the proofs that `make test` does not run (`make formal-long`) on one core beside the tests, so each proof runs once. The tools are Verilator 5, slang, Yosys with read_slang,
 SymbiYosys, Verible, gcc and Python 3 with NumPy and PyYAML.
 
 ## Features
@@ -168,6 +168,9 @@ and come from one RTL tree through the configuration struct.
 Every unit has a self-checking testbench that runs from random initial state
 with assertions on. Bit-true comparisons use the C reference model in
 `dv/model/`, written from the specification, and NumPy checks the FFT. The
+equalizer, FFT and front-end unit testbenches call the model over DPI and
+stop at the first wrong value; the other testbenches record their traffic,
+and the model's programs compare it after the run. The
 top-level testbench in `dv/top/` builds one Verilator model per build and
 drives it with tuner and ADC models per antenna, an APB driver and a stream
 sink with random backpressure. `top_bittrue` compares every unit of the
@@ -176,8 +179,8 @@ running chain bit for bit with the model fed with that unit's recorded inputs
 removal, both FFTs, equalizer and the output stream with TUSER), and both ends
 of every connection in `hfs_top`. The generator makes rotating heads, static
 multipath, Rayleigh fading with the classic Doppler spectrum, CFO, SCO and
-AWGN. `make formal` runs the SymbiYosys proofs (the fast ones also run in
-`make test`, and `.ci/run` runs them all), `make mutants` runs the planted faults and proves the surviving
+AWGN. `make formal` runs the SymbiYosys proofs (the fast ones run inside
+`make test`, the rest with `make formal-long`), `make mutants` runs the planted faults and proves the surviving
 ones equivalent, and `make coverage` runs the tests on coverage models and
 prints line and branch coverage per unit. `make synth` synthesizes and times
 each unit on ASAP7 before placement, `make synth-hfs_top` times the whole
@@ -190,10 +193,10 @@ runs in CI.
 
 Each figure names the make target that measured it. Unless a row says
 otherwise, the figures come from the clean-clone runs of `.ci/run` of
-2c66ec1 and of 532456b on this 8-core machine, the new tests from the second.
-The RTL changes between the two keep the logic, and the figures compared
-between the runs (`top_mer`, `top_mer_scom100_t50`, `top_fading`, `top_cfo`)
-are equal.
+2c66ec1, 532456b and ebca6d0 on this 8-core machine, each new test from the
+run that first had it. The RTL of the last two is that of this release, and
+the figures compared between the runs (`top_mer`, `top_mer_large`,
+`top_cfo`, `top_acq`, `top_fh945`) are equal.
 
 | figure | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -241,7 +244,7 @@ are equal.
 | Stream invariant | exactly 3,780 carriers per frame, consecutive frame indices, nothing lost or duplicated under backpressure | checked by the stream sink in every top-level run at 70% TREADY; 64,260 streamed carriers of 17 frames equal to the equalizer's words | every top-level test, `make test-top_stall` |
 | Boundary invariant | while locked, at most one sample per frame, every move logged | largest step between locked heads and the move log checked in every top-level run; 8 early moves, all logged, in `top_switch` | every top-level test, `make test-top_irq_moves`, `make test-top_switch` |
 | Pre-echo growing stronger than the main path | lock held, the boundary follows, moves logged | both seeds: 8 early moves and 8 log entries, main-path switch at head 32 | `make test-top_switch` |
-| Reset of each clock domain alone, in traffic | an access in the first cycle after it, no transfer accepted in reset, whole frames again | ADC reset: `ID` read in the first core cycle after release, one flush, lock dropped, frames again 9.02 frames after it; core reset: PREADY and TVALID low in reset, first read `ID`, frames again 9.03 frames after it | `make test-top_reset_adc`, `make test-top_reset_core` and their `_large` twins |
+| Reset of each clock domain alone, in traffic | an access in the first cycle after it, no transfer accepted in reset, whole frames again | ADC reset: gain word 2048 for the 250 ADC edges after the release, first word after the break from ADC edge 9, `ID` read in the first core cycle after the release, every delivered frame matched to its generated frame and none reaching into the lost samples, MER 0.095 dB (0.132 dB large) below the double model over the 4 frames after the reset; core reset: PREADY and TVALID low in reset, a `FRAME_COUNT` read set up in the first cycle after it completes after one wait state with 0, the index restarts at 0, 0.089 dB (0.244 dB large) over the 4 frames after it | `make test-top_reset_adc`, `make test-top_reset_core` and their `_large` twins |
 | Offset near the 378 kHz wrap of the D = 10 stage | acquires or retries, never hangs | 370 kHz locks after 5.29 frames and 385 kHz after 9.29 frames, both after trying the wrap candidates; the search timeout returns to the coarse stages | `make test-acq_wrap370`, `make test-acq_wrap385`, `make test-acq_timeout` |
 | Echo longer than the guard | flagged, lock held | long-echo flag and interrupt raised, lock held, 6 frames delivered | `make test-top_echo_beyond`, `make test-top_irq_long_echo` |
 | The 3780-point transform against numpy.fft | model and RTL checked | double model within a relative error of 1.2e-15, bit-true model 67.80 to 73.86 dB and 67.86 to 69.60 dB, RTL at least 66.38 dB | `make test-model_fft_numpy`, `make test-fft_model_numpy`, `make test-fft_sqnr` |
@@ -255,14 +258,14 @@ are equal.
 | Fading statistics at 10, 50 and 100 Hz (J0 within 0.03, Rayleigh KS within 0.02) | | 0.0098, 0.0040, 0.0027, KS 0.0105 | `make test-model_fading` |
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
-| Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build: core 464.8 ps setup at WC, 1,194.4 ps at BC, hold 2.0 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build: core 383.6 ps setup at WC, 1,148.5 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained; on RTL older than this release and not timed again on it, because every unit but `hfs_fft` has changed since | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_acq` 376.0 ps (large) and 472.8 ps (small), `hfs_trk` 441.8 ps (large) and 491.0 ps (small) on this round's RTL; every unit of both builds at least 376.0 ps on the RTL that the synthesis notes name per row, five of them older than this release | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
-| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | `hfs_fe`: setup 1,072.4 ps (WC), hold 23.1 ps (BC), 0 DRC, 19,139 cells; `hfs_pnr`: setup 279.2 ps (WC), hold 24.9 ps (BC), 0 DRC, 36,769 cells, 41.7% utilization (both of older RTL); `hfs_sched` stopped in the clock-tree step on its second attempt (miss); `hfs_trk` on its second attempt routed with 0 DRC, setup 70.0 ps (WC), hold 57.4 ps (WC) but -42.9 ps at BC at 280 output endpoints, 45,982 cells (miss after two attempts); `hfs_acq_peak` miss after two attempts; the other units and sub-units not laid out | `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-hfs_trk`, `make pnr-hfs_acq_peak` |
-| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_trk` (99,995 cycles) on this round's netlist; `hfs_fe` (16,270), `hfs_eq` (29,995), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_pnr` (11,284) on netlists older than this release | `make gate-trk`, `make gate-fe`, `make gate-eq`, `make gate-sched`, `make gate-regs`, `make gate-pnr` |
+| Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build: core 441.8 ps setup at WC, 1,195.9 ps at BC, hold 2.1 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build: core 461.3 ps setup at WC, 1,177.3 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained, every crossing of a known kind (749 large, 375 small); on the RTL of this release | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_trk` 441.8 ps (large) and `hfs_regs` 461.3 ps (small), every unit of both builds on the RTL of this release | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | this release, core ports timed from a reference pin: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, same tracking RTL, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched` and `hfs_acq_peak` misses after two attempts; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-hfs_acq_peak` |
+| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | on netlists of this release `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass, and `hfs_trk` (99,995) on a netlist of the same tracking RTL; `hfs_pnr` fails with unknown bits on `mem` in 5 cycles, none different (listed) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
-| Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 31 of 35 counted rows killed, M17 and M21 proved equivalent, M20 and M28 waived, none surviving | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 32 min 16 s for `.ci/run` of 532456b (lint, elaboration and all six proofs beside 206 passing tests, 17 listed failures and 38 planted-fault rows; 14,394 processor seconds), with one layout at the lowest session priority on the machine throughout (miss; the run before, with the top-level tests deferred behind the short jobs by make, took 103 minutes on a shared machine) | `.ci/run` |
-| Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 95.3% of blocks (`hfs_pnr`) and 96.7% of branches (`hfs_acq`) at the least, on the RTL of 2c66ec1 with every unit test and 45 of its 74 top-level tests; 39 points open without a reason and 65 of 93 covergroup bins hit, so the table fails | `make coverage-run`, `make coverage-report` |
+| Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
+| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 38 min 27 s for `.ci/run` of ebca6d0 (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 13,391 processor seconds of user time against 14,394 for the run of 532456b), with synthesis, layout, coverage and test runs of other work beside it for its first 27 minutes at a machine load of 13 to 20 (miss); the best run so far is 32 min 16 s (532456b, one layout beside it at the lowest priority) | `.ci/run` |
+| Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests run on coverage models of the RTL of this release (the testbenches of 6a95aa8 and the new tests); 24 points open without a reason and 89 of 93 covergroup bins hit, the other four listed with reasons, so the table fails | `make coverage-run`, `make coverage-report` |
 
 
 ## Release status
@@ -273,12 +276,14 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it, and a drift update that meets an alias move in the carrier NCO has not been run |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_fe` and `hfs_pnr` only (not met) |
+| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; the IQ correction costs 5.4 dB on every frame without a carrier offset; a drift update that meets an alias move in the carrier NCO has not been run |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
-| gate-level reset check from X | six units pass (`make gate-fe`, `-trk`, `-eq`, `-sched`, `-regs`, `-pnr`), five of them on netlists older than this release; `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` not run (not met) |
-| full-size design synthesized and timed | both builds without negative slack on RTL older than this release (`make synth-hfs_top`); not run on this release (not met) |
-| coverage of 90% of lines and branches per unit, and the cover points | not met (`make coverage` fails) |
+| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs` and `hfs_trk` pass on this release (`make gate-fe`, `-sched`, `-regs`, `-trk`); `hfs_pnr` fails (unknown write data from a word without reset); `hfs_eq` passes (`make gate-eq`, 29,995 cycles); `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` not run (not met) |
+| full-size design synthesized and timed | met on this release, both builds (`make synth-hfs_top`) |
+| coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches, but 24 points without a reason, so `make coverage` fails; not in `.ci/run` (not met) |
+| testbench calls the reference model over DPI | the equalizer, FFT and front-end unit testbenches do; the other testbenches record files that the model checks after the run (not met) |
+| assertions at the end of each module | not met by 15 hand-written modules, `hfs_top` among them |
 | proofs | all six unbounded (`make formal`) |
 | planted faults | see the table above (`make mutants`) |
 
@@ -378,6 +383,14 @@ Failing tests, kept in the suite and listed with their figures in
   2), and the true-channel loss is 14.387 dB (figure only). The RTL follows
   the model, and the estimate with two echoes, one past the clean span, is
   the weak part.
+- `top_mer_iq`: the stimulus of `top_mer` (FH420, AWGN, 25 dB, no carrier
+  offset, no IQ imbalance) with the blind IQ correction on: MER 19.281 dB
+  against 24.686 dB from the double model, a loss of 5.405 dB over 8 frames
+  (limit 0.25 dB). The LMS drives `E[z^2]` to zero, but the BPSK frame head
+  is real and so not proper, and the weight settles on an image of the
+  head's own second moment. With the correction off the same stimulus loses
+  0.050 dB (`top_mer`), and `top_frontend` compares two runs that both have
+  it on.
 
 Missed targets and sign-off work not done:
 
@@ -399,50 +412,74 @@ Missed targets and sign-off work not done:
   (`top_fading` has no setting for them). Summing the drift over the
   retained taps only was tried and changed nothing, so it was not kept. The loss comes from the carrier word
   that the full-gain updates leave when the loop narrows.
-- Coverage. Every unit reaches 90% of its blocks and branches on the runs
-  measured, but 39 points have neither a test nor a reason yet, and 28
-  covergroup bins are empty, most of them in tests that were not run on
-  coverage models (the table-size, commit-state and relock tests among
-  them), so `make coverage` fails. Open points include a CONFIRM that closes
-  without a hit, a false lock with the coarse stages bypassed, saturating
-  alias and MER counters, three far taps in `hfs_chest`, a stale-data
-  overrun in the correlator and an error-free frame in the MER estimate, and
-  four places where it is not yet decided whether the design can reach them
-  (antenna lanes of the drift report out of step, the IQ weight clamp, both
-  scheduler buffer slots ready at the take, the PN-removal reach clip). A
+- Coverage. Every unit reaches 90% of its blocks and branches with every test
+  run on coverage models, but 24 points have neither a test nor a reason, so
+  `make coverage` fails. Tests for them have not been written: a false lock
+  with the coarse stages bypassed, the saturating alias-run and MER counters,
+  three far taps in `hfs_chest`, a stale-data overrun in the correlator, an
+  error-free frame in the MER estimate, the output clips of the PN removal,
+  the positive clip of the carrier change and the negative clip of the
+  channel load, a coarse measurement while the carrier NCO is held, an IQ
+  weight clamp (not decided whether the design can reach it) and edge cases
+  of head identification and the long-echo scan. Four covergroup bins stay
+  empty, each listed with its reason in `dv/coverage/missed_bins.txt`. A
   coverage model runs about twice as slowly as a plain one, so `make
   coverage` does not run in `.ci/run`; the top-level tests can be measured a
   few at a time with `make coverage-run COVER_TESTS=...` and merged with
   `make coverage-report`.
-- `make synth-hfs_top` on this release's RTL, in either build. Every unit
-  but `hfs_fft` has changed since the whole block was last timed, and the
-  unit netlists were not all rebuilt.
+- The blind IQ correction costs 5.4 dB of MER on a clean signal with no
+  carrier offset (`top_mer_iq`). It drives `E[z^2]` to zero, which holds for
+  a proper signal, but the BPSK frame head is real. The update has to be held
+  during the heads, which needs the frame timing in the ADC domain.
 - A synthesized netlist in a top-level test.
-- `make pnr` for every unit but `hfs_fe` and `hfs_pnr`, and those two are
-  of older RTL and the earlier port constraints. Both layouts of `hfs_sched`
-  stopped before routing: the first in detailed placement (one buffer inside
-  a packed RAM tile array), the second in the clock-tree step, whose own
-  legalization left one clock buffer inside the tile array (miss after two
-  attempts; a wider macro halo is the next thing to try). The first layout of
-  `hfs_trk` stopped in the hold repair of the clock tree, because every core
-  port was timed against the ideal core clock while its flop is clocked one
-  insertion delay later. The core ports are now timed against a neighbor
-  clock that carries 250 ps of tree latency, and the second `hfs_trk` layout
-  routed with no DRC violation and met setup at both corners and hold at WC,
-  but 280 outputs fail hold at BC by up to 42.9 ps, because its routed tree
-  runs 124 to 153 ps at BC against the neighbor's 250 ps (miss after two
-  attempts). One latency figure cannot fit both corners (the fast tree runs
-  at about 0.6 of the slow one), and a small sub-unit laid out alone fails
-  hold at its outputs the same way: `hfs_acq_peak` is a miss after two attempts (337 routing
-  overflows, then -50.1 ps left at the hold repair's buffer limit), and
-  `hfs_acq_lock` was stopped in detailed routing to free memory. `hfs_eq`,
-  `hfs_acq`, `hfs_regs`, `hfs_fft`, `hfs_chest`, `hfs_corr` and `hfs_rsmp`
-  are above the size this machine lays out; their sub-units are synthesized
-  (see the synthesis notes) but not laid out, and the lane bank, the
-  matched filter and the channel-estimate lane are still two to four times
-  the size that fits. No routed unit has a macro, so the post-route hold of
-  the 2.0 to 2.1 ps paths into macro pins in `hfs_corr`, `hfs_sched` and
-  `hfs_regs` is not seen.
+- `make gate-pnr` fails on the netlist of this release: in 5 cycles the write
+  data of `mem` carries unknown bits, and no known value differs from the
+  RTL. `partner_word` of a PN-removal lane has no reset and is not loaded
+  before the first finish, and its unknown bits reach the fold term of
+  lane 2. The fix is to reset it (and `own_word`) with the other job state.
+  `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` have no
+  gate-level check.
+- `make pnr` for most units (see Layout state below). No unit of the small
+  build has been laid out, and no routed unit has a macro, so the post-route
+  hold of the 2.0 to 2.1 ps paths into macro pins in `hfs_corr`, `hfs_sched`
+  and `hfs_regs` is not seen.
+- Only the equalizer, FFT and front-end unit testbenches call the reference
+  model over DPI. The other unit testbenches and the top-level testbench
+  write their traffic to files, and `hfs_check`, `hfs_ref` and `top_eval`
+  compare after the run.
+- Fifteen hand-written modules carry no assertion: `hfs_top`,
+  `hfs_chest_align`, `hfs_chest_average`, `hfs_chest_emit`,
+  `hfs_chest_floor`, `hfs_chest_gain`, `hfs_chest_phasor`,
+  `hfs_chest_scale`, `hfs_chest_select`, `hfs_chest_sweep`, `hfs_clkgate`,
+  `hfs_eq_recip`, `hfs_fe_dc`, `hfs_fe_iq` and `hfs_fft_bound`.
+- The long-echo scan and the far slots are tested with one path beyond
+  L - m. No RTL test has two to four.
+- Planted fault M42 survives and is listed: the lane it adds past the last
+  one indexes past every lane array, so `make lint` and slang reject the
+  mutated tree and the test build drops its writes.
+
+Layout state. The core ports are timed from the clock arrival at one of the
+unit's own flops (a reference pin), so that a port path follows the unit's
+tree at each corner as a neighboring unit on the same tree would. The port
+budgets are unchanged. Routed with every check met: `hfs_acq_lock` (this
+release, `make pnr-hfs_acq_lock`) and `hfs_trk` (its second layout, of the
+tracking RTL of this release, timed again with `make pnr-sta-hfs_trk`),
+and `hfs_fe` and `hfs_pnr` on older RTL and the earlier port constraints.
+`hfs_sched` failed twice in placement (RAM tiles packed with channels that
+hold no row) and `hfs_acq_peak` twice in hold repair under the earlier port
+constraints, both listed as misses after two attempts. `hfs_acq_echo` was laid
+out for the first time and met every check (`make pnr-hfs_acq_echo`), and
+neither of the two acquisition sub-units needed hold repair. A third attempt
+at `hfs_acq_peak` under the new port model passed global routing without
+overflow and was stopped in detailed routing (1,361 violations after the
+first pass) for lack of time.
+`hfs_fft_kernel5`, `hfs_regs_snap`, `hfs_fft_kernel7` and the rest of
+`hfs_acq` have not been laid out.
+`hfs_eq`, `hfs_acq`, `hfs_regs`, `hfs_fft`, `hfs_chest`, `hfs_corr` and
+`hfs_rsmp` are above the size this machine lays out; their sub-units are
+synthesized (see the synthesis notes), and the lane bank, the matched filter
+and the channel-estimate lane are still two to four times the size that
+fits.
 
 Weaknesses found and left:
 
@@ -479,12 +516,11 @@ Weaknesses found and left:
   `hfs_bittrue.c`; the scheduler proof and its SVA twin write the claim
   bookkeeping twice, and the register-entry proof and its twin the entry rule;
   the FIFO proofs repeat the FIFO instance of its unit testbench.
-- The whole-block timing, five unit synthesis rows, five of the six
-  gate-level checks and both layouts are of RTL older than this release, as
-  the synthesis notes list per unit.
+- The layouts of `hfs_fe` and `hfs_pnr` are of older RTL and of the earlier
+  port constraints, as the synthesis notes say.
 - Split for layout, the remainder of `hfs_regs` keeps only 260.7 ps before
   placement, because its worst path crosses into the commit walk and back
-  (`make synth-hfs_regs-rest`); the whole unit keeps 474.4 ps.
+  (`make synth-hfs_regs-rest`); the whole unit keeps 494.1 ps.
 - Each lane of the matched filter selects from the whole 129-entry history,
   although it only reads 22 entries from either end. A select over the lane's
   own window would be far smaller (found by reading, not measured).
@@ -496,16 +532,29 @@ Weaknesses found and left:
   report, and no port sets that timing. `trk_hold` reaches it at the unit
   level, and every top-level run checks the count and flag against the
   tracking unit's pulses.
-- `top_registers` checks only that `OVERFLOW_COUNT` rises above zero, and
-  `top_reset_adc` does not compare its frames against the model.
+- The first two or three locked frames of the large build lie about 0.3 dB
+  below the double model (0.298 dB before the ADC reset of
+  `top_reset_adc_large`, 0.280 dB before the core reset of
+  `top_reset_core_large`), against 0.147 dB over the first 8 in
+  `top_mer_large`. The reset tests hold the 0.25 dB limit on the frames
+  after each reset only.
+- `OVERFLOW_COUNT` counts the core cycles in which an overflow pulse of any
+  antenna arrives. The two antennas drop the same samples, but their pulses
+  cross separate synchronizers and can land a cycle apart, so in the large
+  build the count lies between the dropped samples and twice that number.
+- `top_rotating_long` (40 seeds per head mode, outside `make test`) has not
+  been run on this release.
+- `top_acq` logs the lock time per seed but not the time of each
+  acquisition stage.
 - In `top_relock` (small build) the relock at the re-acquisition limit takes
   11.02 of the 12 frames allowed: the first coarse window after the signal
   returns, with the AGC still at full gain, moves the carrier word from 200.0
   to 553.5 kHz.
-- No planted fault lies in `hfs_trk` or `hfs_corr`, and 13 of the 38 rows
-  are in `hfs_eq`.
+- The first draw of planted faults put none in `hfs_trk` or `hfs_corr`. A
+  later draw added four there (M39 to M42), and 12 of the 42 rows are in
+  `hfs_eq`.
 - `.ci/run` checks for Verilator, slang, Yosys, SymbiYosys, Yices and Verible
-  but installs only make, gcc and Python with NumPy and PyYAML; the others
-  are taken from the machine.
+  but installs only make, gcc, ccache and Python with NumPy and PyYAML; the
+  others are taken from the machine.
 - Planted faults M05 and M08 are left out of the count because their old
   text no longer matches one line, and M19 does not build.
