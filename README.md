@@ -277,9 +277,9 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
 | no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; the IQ correction costs 5.4 dB on every frame without a carrier offset; a drift update that meets an alias move in the carrier NCO has not been run |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
-| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs` and `hfs_trk` pass on this release (`make gate-fe`, `-sched`, `-regs`, `-trk`); `hfs_pnr` fails (unknown write data from a word without reset); `hfs_eq` passes (`make gate-eq`, 29,995 cycles); `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` not run (not met) |
+| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq` and `hfs_trk` pass on this release (`make gate-fe`, `-sched`, `-regs`, `-eq`, `-trk`); `hfs_pnr` fails (unknown write data from a word without reset); `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` not run (not met) |
 | full-size design synthesized and timed | met on this release, both builds (`make synth-hfs_top`) |
 | coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches, but 24 points without a reason, so `make coverage` fails; not in `.ci/run` (not met) |
 | testbench calls the reference model over DPI | the equalizer, FFT and front-end unit testbenches do; the other testbenches record files that the model checks after the run (not met) |
@@ -410,8 +410,9 @@ Missed targets and sign-off work not done:
   are built and tested bit for bit, but stay off at reset, because with them
   on the 100 Hz seeds still missed the limit in runs of earlier RTL
   (`top_fading` has no setting for them). Summing the drift over the
-  retained taps only was tried and changed nothing, so it was not kept. The loss comes from the carrier word
-  that the full-gain updates leave when the loop narrows.
+  retained taps only was tried and changed nothing, so it was not kept. The
+  loss comes from the carrier word that the full-gain updates leave when the
+  loop narrows.
 - Coverage. Every unit reaches 90% of its blocks and branches with every test
   run on coverage models, but 24 points have neither a test nor a reason, so
   `make coverage` fails. Tests for them have not been written: a false lock
@@ -465,8 +466,8 @@ budgets are unchanged. Routed with every check met: `hfs_acq_lock` (this
 release, `make pnr-hfs_acq_lock`) and `hfs_trk` (its second layout, of the
 tracking RTL of this release, timed again with `make pnr-sta-hfs_trk`),
 and `hfs_fe` and `hfs_pnr` on older RTL and the earlier port constraints.
-`hfs_sched` failed twice in placement (RAM tiles packed with channels that
-hold no row) and `hfs_acq_peak` twice in hold repair under the earlier port
+`hfs_sched` failed twice, in placement and in the clock-tree step (RAM tiles
+packed with channels that hold no row) and `hfs_acq_peak` twice in hold repair under the earlier port
 constraints, both listed as misses after two attempts. `hfs_acq_echo` was laid
 out for the first time and met every check (`make pnr-hfs_acq_echo`), and
 neither of the two acquisition sub-units needed hold repair. A third attempt
