@@ -264,7 +264,7 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | on netlists of this release `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass, and `hfs_trk` (99,995) on a netlist of the same tracking RTL; `hfs_pnr` fails with unknown bits on `mem` in 5 cycles, none different (listed) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 38 min 27 s for `.ci/run` of ebca6d0 (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 13,391 processor seconds of user time against 14,394 for the run of 532456b), with synthesis, layout, coverage and test runs of other work beside it for its first 27 minutes at a machine load of 13 to 20 (miss); the best run so far is 32 min 16 s (532456b, one layout beside it at the lowest priority) | `.ci/run` |
+| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 22 min 47 s for `.ci/run` of 8f26381 on the otherwise idle machine (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 10,369 processor seconds of user time). The run of ebca6d0, the same tree but for documents, took 38 min 27 s with synthesis, layout and coverage runs beside it for its first 27 minutes | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests run on coverage models of the RTL of this release (the testbenches of 6a95aa8 and the new tests); 24 points open without a reason and 89 of 93 covergroup bins hit, the other four listed with reasons, so the table fails | `make coverage-run`, `make coverage-report` |
 
 
