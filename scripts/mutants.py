@@ -277,6 +277,23 @@ def result_files(build, ident):
             os.path.join(results, f"mutant-{ident}.time"))
 
 
+def trim(build, row):
+    """Drop the copy's models and stimulus once the verdict is in, keeping its test log, so
+    that the planted faults do not hold a full build each."""
+    copy = os.path.join(build, "mutants", row["id"])
+    for item in ("sim", "model"):
+        shutil.rmtree(os.path.join(copy, "build", item), ignore_errors=True)
+    run = os.path.join(copy, "build", row["test"])
+    if os.path.isdir(run):
+        for name in os.listdir(run):
+            path = os.path.join(run, name)
+            if name != "test.log":
+                if os.path.isdir(path):
+                    shutil.rmtree(path, ignore_errors=True)
+                else:
+                    os.remove(path)
+
+
 def one(build, ident):
     rows = {row["id"]: row for row in read_table()}
     if ident not in rows:
@@ -288,6 +305,7 @@ def one(build, ident):
     proof = ""
     if verdict == "survived" and ident in listed("equivalent.txt"):
         proof = prove(row, build)
+    trim(build, row)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     verdict_file, time_file = result_files(build, ident)
     os.makedirs(os.path.dirname(verdict_file), exist_ok=True)
