@@ -5,14 +5,6 @@
 
 #include "hfs_bittrue.h"
 #include "hfs_check.h"
-#include "hfs_fixed.h"
-
-#define FIR_CENTRE 64
-#define FIR_LEN 129
-
-#define AA_TAPS 11
-
-static void prefilter(int32_t *x, const uint8_t *brk, long samples);
 
 typedef struct {
   int kind;
@@ -127,10 +119,6 @@ static int load_inputs(hfs_report_t *report, const char *dir, rsmp_in_t *in) {
     if (hfs_vec_at(&samples, r, sf[4])) in->brk[i] = 1;
   }
   free(seen);
-  for (int a = 0; a < in->antennas; a++) {
-    prefilter(in->re[a], in->brk, in->samples);
-    prefilter(in->im[a], in->brk, in->samples);
-  }
 
   in->timing = calloc((size_t)upd.records + 1, sizeof(update_t));
   in->carrier = calloc((size_t)upd.records + 1, sizeof(update_t));
@@ -153,147 +141,71 @@ static int load_inputs(hfs_report_t *report, const char *dir, rsmp_in_t *in) {
   return 0;
 }
 
-// Half-band anti-alias filter at the input rate, in place. Samples before a break are read as 0.
-static const int32_t aa_coef[AA_TAPS] = {53, 0, -262, 0, 1236, 2048, 1236, 0, -262, 0, 53};
-
-static void prefilter(int32_t *x, const uint8_t *brk, long samples) {
-  int32_t history[AA_TAPS] = {0};
-  for (long i = 0; i < samples; i++) {
-    if (brk[i])
-      for (int k = 0; k < AA_TAPS; k++) history[k] = 0;
-    for (int k = AA_TAPS - 1; k > 0; k--) history[k] = history[k - 1];
-    history[0] = x[i];
-    int64_t acc = 0;
-    for (int k = 0; k < AA_TAPS; k++) acc += (int64_t)aa_coef[k] * history[k];
-    int64_t y = (acc + (1 << 11)) >> 12;
-    x[i] = (int32_t)(y > 2047 ? 2047 : y < -2048 ? -2048 : y);
-  }
-}
-
-static int32_t farrow(int32_t a, int32_t b, int32_t c, int32_t d, int64_t m) {
-  int64_t d3 = (d - a) + 3 * (b - c);
-  int64_t d2 = 3 * (a + c - 2 * b);
-  int64_t d1 = 3 * (2 * c - b) - (2 * a + d);
-  int64_t v2 = 4 * d2 + ((m * d3) >> 14);
-  int64_t v1 = 4 * d1 + ((m * v2) >> 16);
-  int64_t v0 = (m * v1) >> 16;
-  int64_t t = b * (1ll << 18) + v0 * 10923;
-  return (int32_t)((t + (1 << 14)) >> 15);
-}
-
-// Half samples within the input
+// Half samples within the input. The model takes the pops as it needs them, and each kept
+// update once the one before it of its kind has applied.
 static int run_model(hfs_report_t *report, const rsmp_in_t *in, rsmp_out_t *out) {
   long capacity = in->samples + 16;
   memset(out, 0, sizeof *out);
   out->marked = calloc((size_t)capacity, 1);
-  int32_t *ure[2], *uim[2];
   for (int a = 0; a < in->antennas; a++) {
     out->re[a] = calloc((size_t)capacity, sizeof(int32_t));
     out->im[a] = calloc((size_t)capacity, sizeof(int32_t));
-    ure[a] = calloc((size_t)capacity, sizeof(int32_t));
-    uim[a] = calloc((size_t)capacity, sizeof(int32_t));
   }
 
-  // Latest break per index
-  long *last_break = malloc(sizeof(long) * (size_t)(in->samples + 1));
-  long latest = -1;
-  for (long i = 0; i < in->samples; i++) {
-    if (in->brk[i]) latest = i;
-    last_break[i] = latest;
-  }
-
-  int K = in->fir_taps >> 1;
-  if (K > 64) K = 64;
-  int64_t coef[65] = {0};
-  for (int d = 0; d <= K; d++) coef[d] = in->coef[d];
-
-  uint64_t position = 1ull << 30;
-  uint32_t rate = in->nominal;
-  uint32_t psi = 0;
-  int32_t freq = 0;
+  hfs_bt_rsmp_t *model = malloc(sizeof *model);
+  hfs_bt_rsmp_reset(model, in->antennas, in->nominal, in->fir_taps, in->coef);
   int next_timing = 0, next_carrier = 0;
-  long previous_top = -1;
-  long last_mark = -1;
-  long h;
-  for (h = 0; h < capacity; h++) {
-    uint32_t symbol = (uint32_t)(h >> 1);
-    int even = (h & 1) == 0;
+  long pushed = 0, h = 0;
+  int status = HFS_BT_RSMP_OK;
+  while (h < capacity) {
+    if (!model->pending[0] && next_timing < in->timing_count) {
+      const update_t *u = &in->timing[next_timing++];
+      status = hfs_bt_rsmp_update(model, 0, u->apply_at, u->value, u->step);
+    }
+    if (status == HFS_BT_RSMP_OK && !model->pending[1] && next_carrier < in->carrier_count) {
+      const update_t *u = &in->carrier[next_carrier++];
+      status = hfs_bt_rsmp_update(model, 1, u->apply_at, u->value, u->step);
+    }
+    if (status != HFS_BT_RSMP_OK) {
+      hfs_error(report, "update behind half sample %ld, which the model has placed", h);
+      break;
+    }
 
-    // Timing NCO
-    int64_t step_high = 0;
-    if (h > 0) {
-      uint64_t inc = rate;
-      if (even && next_timing < in->timing_count &&
-          in->timing[next_timing].apply_at == symbol) {
-        const update_t *u = &in->timing[next_timing++];
-        step_high = (int64_t)(((uint64_t)u->step >> 15) & 0xffff);
-        if (step_high >= 32768) step_high -= 65536;
-        int64_t step = 2 * step_high * (int64_t)((uint32_t)u->value >> 16);
-        rate = (uint32_t)u->value;
-        inc = (uint64_t)((int64_t)rate + step);
+    hfs_bt_rsmp_out_t half;
+    status = hfs_bt_rsmp_half(model, &half);
+    if (status == HFS_BT_RSMP_NEED_INPUT) {
+      if (pushed >= in->samples) {
+        status = HFS_BT_RSMP_OK;
+        break;
       }
-      position += inc;
-    } else if (next_timing < in->timing_count && in->timing[0].apply_at == 0) {
-      rate = (uint32_t)in->timing[next_timing++].value;
+      int32_t re[2], im[2];
+      for (int a = 0; a < in->antennas; a++) {
+        re[a] = in->re[a][pushed];
+        im[a] = in->im[a][pushed];
+      }
+      hfs_bt_rsmp_push(model, re, im, in->brk[pushed]);
+      pushed++;
+      status = HFS_BT_RSMP_OK;
+      continue;
     }
-
-    // Carrier NCO, turned by the carrier advance over a timing step
-    if (even && next_carrier < in->carrier_count && in->carrier[next_carrier].apply_at == symbol)
-      freq = (int32_t)in->carrier[next_carrier++].value;
-    if (h > 0) {
-      int64_t freq_high = (int64_t)(freq >> 16);
-      psi -= (uint32_t)freq;
-      psi -= (uint32_t)(2 * freq_high * step_high);
+    if (status == HFS_BT_RSMP_NO_CORDIC) {
+      hfs_error(report, "the CORDIC is not modelled, no resampler output can be checked");
+      break;
     }
-
-    long n = (long)(position >> 30);
-    int64_t m = (int64_t)((position & ((1u << 30) - 1)) >> 14);
-    long top = n + 2;
-    if (top >= in->samples) break;
-
-    long brk = last_break[top];
-    if (brk > previous_top) {
-      out->marked[h] = 1;
-      last_mark = h;
+    if (status != HFS_BT_RSMP_OK) {
+      hfs_error(report, "resampler model stopped at half sample %ld (status %d)", h, status);
+      break;
     }
-    previous_top = top;
-
-    int angle = (int)(psi >> 16);
+    out->marked[h] = (uint8_t)half.marked;
     for (int a = 0; a < in->antennas; a++) {
-      int32_t tap[2][4];
-      for (int t = 0; t < 4; t++) {
-        long idx = n - 1 + t;
-        int zero = brk > idx;
-        tap[0][t] = zero ? 0 : in->re[a][idx];
-        tap[1][t] = zero ? 0 : in->im[a][idx];
-      }
-      int32_t yr = farrow(tap[0][0], tap[0][1], tap[0][2], tap[0][3], m);
-      int32_t yi = farrow(tap[1][0], tap[1][1], tap[1][2], tap[1][3], m);
-      if (hfs_bt_cordic_rotate(yr, yi, angle, &ure[a][h], &uim[a][h]) != 0) {
-        hfs_error(report, "the CORDIC is not modelled, no resampler output can be checked");
-        return -1;
-      }
-
-      // Matched filter
-      int64_t accr = 0, acci = 0;
-      for (int k = 0; k < FIR_LEN; k++) {
-        long idx = h - k;
-        int distance = k > FIR_CENTRE ? k - FIR_CENTRE : FIR_CENTRE - k;
-        if (idx < 0 || idx < last_mark || coef[distance] == 0) continue;
-        accr += coef[distance] * ure[a][idx];
-        acci += coef[distance] * uim[a][idx];
-      }
-      out->re[a][h] = hfs_sat((accr + (1 << 14)) >> 15, 16);
-      out->im[a][h] = hfs_sat((acci + (1 << 14)) >> 15, 16);
+      out->re[a][h] = half.re[a];
+      out->im[a][h] = half.im[a];
     }
+    h++;
   }
   out->halves = h;
-  free(last_break);
-  for (int a = 0; a < in->antennas; a++) {
-    free(ure[a]);
-    free(uim[a]);
-  }
-  return 0;
+  free(model);
+  return status == HFS_BT_RSMP_OK ? 0 : -1;
 }
 
 static void compare_file(hfs_report_t *report, const char *dir, const rsmp_in_t *in,

@@ -235,6 +235,154 @@ int hfs_bt_fft(int32_t *re, int32_t *im, int headroom, int *exponent, int *pass_
   return 0;
 }
 
+// Resampler
+static const int32_t rsmp_aa_coef[HFS_BT_RSMP_AA_TAPS] = {53,   0, -262, 0,   1236, 2048,
+                                                          1236, 0, -262, 0,   53};
+
+void hfs_bt_rsmp_reset(hfs_bt_rsmp_t *rsmp, int antennas, uint32_t nominal, int fir_taps,
+                       const int32_t *coef) {
+  memset(rsmp, 0, sizeof *rsmp);
+  rsmp->antennas = antennas;
+  rsmp->nominal = nominal;
+  rsmp->half_span = fir_taps >> 1 > 64 ? 64 : fir_taps >> 1;
+  for (int d = 0; d <= rsmp->half_span; d++) rsmp->coef[d] = coef[d];
+  rsmp->latest_break = -1;
+  rsmp->position = 1ull << 30;
+  rsmp->rate = nominal;
+  rsmp->previous_top = -1;
+  rsmp->last_mark = -1;
+}
+
+// One pop through the anti-alias filter. A break clears the filter history first.
+void hfs_bt_rsmp_push(hfs_bt_rsmp_t *rsmp, const int32_t *re, const int32_t *im, int brk) {
+  long slot = rsmp->samples % HFS_BT_RSMP_RING;
+  if (brk) rsmp->latest_break = rsmp->samples;
+  rsmp->last_break[slot] = rsmp->latest_break;
+  for (int a = 0; a < rsmp->antennas; a++) {
+    for (int c = 0; c < 2; c++) {
+      int32_t *history = rsmp->history[a][c];
+      if (brk) memset(history, 0, sizeof rsmp->history[a][c]);
+      memmove(history + 1, history, sizeof(int32_t) * (HFS_BT_RSMP_AA_TAPS - 1));
+      history[0] = c == 0 ? re[a] : im[a];
+      int64_t acc = 0;
+      for (int k = 0; k < HFS_BT_RSMP_AA_TAPS; k++) acc += (int64_t)rsmp_aa_coef[k] * history[k];
+      rsmp->y[a][c][slot] = (int32_t)hfs_sat((acc + (1 << 11)) >> 12, 12);
+    }
+  }
+  rsmp->samples++;
+}
+
+// An update of kind 0 (timing) or 1 (carrier), in the order the unit receives it. A pending
+// update of the same kind is replaced.
+int hfs_bt_rsmp_update(hfs_bt_rsmp_t *rsmp, int kind, uint32_t apply_at, int64_t value,
+                       int64_t step) {
+  int32_t ahead = (int32_t)(apply_at - (uint32_t)(rsmp->h >> 1));
+  if (ahead < 0 || (ahead == 0 && (rsmp->h & 1))) return HFS_BT_RSMP_BEHIND;
+  int replaced = rsmp->pending[kind];
+  rsmp->pending[kind] = 1;
+  rsmp->next[kind] = (hfs_bt_rsmp_upd_t){apply_at, value, step};
+  return replaced ? HFS_BT_RSMP_REPLACED : HFS_BT_RSMP_OK;
+}
+
+static int32_t rsmp_farrow(int32_t a, int32_t b, int32_t c, int32_t d, int64_t m) {
+  int64_t d3 = (d - a) + 3 * (b - c);
+  int64_t d2 = 3 * (a + c - 2 * b);
+  int64_t d1 = 3 * (2 * c - b) - (2 * a + d);
+  int64_t v2 = 4 * d2 + ((m * d3) >> 14);
+  int64_t v1 = 4 * d1 + ((m * v2) >> 16);
+  int64_t v0 = (m * v1) >> 16;
+  int64_t t = b * (1ll << 18) + v0 * 10923;
+  return (int32_t)((t + (1 << 14)) >> 15);
+}
+
+// The next half sample. Nothing changes unless it returns HFS_BT_RSMP_OK, so after
+// HFS_BT_RSMP_NEED_INPUT the caller pushes the next pop and asks again.
+int hfs_bt_rsmp_half(hfs_bt_rsmp_t *rsmp, hfs_bt_rsmp_out_t *out) {
+  long h = rsmp->h;
+  uint32_t symbol = (uint32_t)(h >> 1);
+  int even = (h & 1) == 0;
+  int take_timing = even && rsmp->pending[0] && rsmp->next[0].apply_at == symbol;
+  int take_carrier = even && rsmp->pending[1] && rsmp->next[1].apply_at == symbol;
+
+  // Timing NCO
+  uint64_t position = rsmp->position;
+  uint32_t rate = rsmp->rate;
+  int64_t step_high = 0;
+  if (take_timing) {
+    const hfs_bt_rsmp_upd_t *u = &rsmp->next[0];
+    rate = (uint32_t)u->value;
+    if (h > 0) {
+      step_high = (int64_t)(((uint64_t)u->step >> 15) & 0xffff);
+      if (step_high >= 32768) step_high -= 65536;
+      position += (uint64_t)((int64_t)rate + 2 * step_high * (int64_t)(rate >> 16));
+    }
+  } else if (h > 0) {
+    position += rate;
+  }
+
+  // Carrier NCO, turned by the carrier advance over a timing step
+  int32_t freq = take_carrier ? (int32_t)rsmp->next[1].value : rsmp->freq;
+  uint32_t psi = rsmp->psi;
+  if (h > 0) {
+    psi -= (uint32_t)freq;
+    psi -= (uint32_t)(2 * (int64_t)(freq >> 16) * step_high);
+  }
+
+  long n = (long)(position >> 30);
+  int64_t m = (int64_t)((position & ((1u << 30) - 1)) >> 14);
+  long top = n + 2;
+  if (top >= rsmp->samples) return HFS_BT_RSMP_NEED_INPUT;
+  if (rsmp->samples - (n - 1) > HFS_BT_RSMP_RING) return HFS_BT_RSMP_RING_FULL;
+
+  // Interpolation and derotation
+  long brk = rsmp->last_break[top % HFS_BT_RSMP_RING];
+  int marked = brk > rsmp->previous_top;
+  int32_t u[2][2];
+  int angle = (int)(psi >> 16);
+  for (int a = 0; a < rsmp->antennas; a++) {
+    int32_t tap[2][4];
+    for (int t = 0; t < 4; t++) {
+      long index = n - 1 + t;
+      for (int c = 0; c < 2; c++)
+        tap[c][t] = brk > index ? 0 : rsmp->y[a][c][index % HFS_BT_RSMP_RING];
+    }
+    int32_t yr = rsmp_farrow(tap[0][0], tap[0][1], tap[0][2], tap[0][3], m);
+    int32_t yi = rsmp_farrow(tap[1][0], tap[1][1], tap[1][2], tap[1][3], m);
+    if (hfs_bt_cordic_rotate(yr, yi, angle, &u[a][0], &u[a][1]) != 0) return HFS_BT_RSMP_NO_CORDIC;
+  }
+
+  // The update and the sample are taken
+  if (take_timing) rsmp->pending[0] = 0;
+  if (take_carrier) rsmp->pending[1] = 0;
+  rsmp->position = position;
+  rsmp->rate = rate;
+  rsmp->freq = freq;
+  rsmp->psi = psi;
+  rsmp->previous_top = top;
+  int previous_marked = h > 0 && rsmp->last_mark == h - 1;
+  if (marked) rsmp->last_mark = h;
+
+  // Matched filter over the derotated history, flushed before the latest mark
+  out->h = h;
+  out->marked = marked;
+  out->sym_brk = even && (marked || previous_marked);
+  for (int a = 0; a < rsmp->antennas; a++) {
+    int64_t acc[2] = {0, 0};
+    for (int c = 0; c < 2; c++) {
+      rsmp->u[a][c][h % HFS_BT_RSMP_FIR_LEN] = u[a][c];
+      for (int k = 0; k < HFS_BT_RSMP_FIR_LEN; k++) {
+        int distance = k > 64 ? k - 64 : 64 - k;
+        if (h - k < 0 || h - k < rsmp->last_mark || distance > rsmp->half_span) continue;
+        acc[c] += rsmp->coef[distance] * rsmp->u[a][c][(h - k) % HFS_BT_RSMP_FIR_LEN];
+      }
+    }
+    out->re[a] = (int32_t)hfs_sat((acc[0] + (1 << 14)) >> 15, 16);
+    out->im[a] = (int32_t)hfs_sat((acc[1] + (1 << 14)) >> 15, 16);
+  }
+  rsmp->h = h + 1;
+  return HFS_BT_RSMP_OK;
+}
+
 // Equalizer
 static int lzc(uint64_t v, int width) {
   int n = 0;

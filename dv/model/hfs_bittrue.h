@@ -17,6 +17,66 @@ int hfs_bt_cordic(const hfs_cordic_t *cfg, int vector, int32_t in_x, int32_t in_
 int hfs_bt_cordic_rotate(int32_t x, int32_t y, int angle, int32_t *out_x, int32_t *out_y);
 extern int hfs_bt_fft_overflows;
 int hfs_bt_fft(int32_t *re, int32_t *im, int headroom, int *exponent, int *pass_shift);
+
+// Resampler, fed one pop and one update at a time from the release of the core reset, and
+// asked for one half sample at a time
+#define HFS_BT_RSMP_AA_TAPS 11
+#define HFS_BT_RSMP_FIR_LEN 129
+#define HFS_BT_RSMP_RING 256
+
+// Return values. An update is behind when its half sample has already been computed, and the
+// ring is full when the pops run more than a ring ahead of the oldest tap still needed.
+enum {
+  HFS_BT_RSMP_OK,
+  HFS_BT_RSMP_NEED_INPUT,
+  HFS_BT_RSMP_REPLACED,
+  HFS_BT_RSMP_BEHIND,
+  HFS_BT_RSMP_RING_FULL,
+  HFS_BT_RSMP_NO_CORDIC
+};
+
+typedef struct {
+  uint32_t apply_at;
+  int64_t value, step;
+} hfs_bt_rsmp_upd_t;
+
+typedef struct {
+  int antennas;
+  uint32_t nominal;
+  int half_span;
+  int64_t coef[65];
+
+  long samples;
+  int32_t history[2][2][HFS_BT_RSMP_AA_TAPS];
+  int32_t y[2][2][HFS_BT_RSMP_RING];
+  long latest_break;
+  long last_break[HFS_BT_RSMP_RING];
+
+  int pending[2];
+  hfs_bt_rsmp_upd_t next[2];
+
+  long h;
+  uint64_t position;
+  uint32_t rate, psi;
+  int32_t freq;
+  long previous_top, last_mark;
+  int32_t u[2][2][HFS_BT_RSMP_FIR_LEN];
+} hfs_bt_rsmp_t;
+
+// Half sample h of every antenna, whether it is marked, and for even h the break mark of
+// symbol h / 2
+typedef struct {
+  long h;
+  int marked, sym_brk;
+  int32_t re[2], im[2];
+} hfs_bt_rsmp_out_t;
+
+void hfs_bt_rsmp_reset(hfs_bt_rsmp_t *rsmp, int antennas, uint32_t nominal, int fir_taps,
+                       const int32_t *coef);
+void hfs_bt_rsmp_push(hfs_bt_rsmp_t *rsmp, const int32_t *re, const int32_t *im, int brk);
+int hfs_bt_rsmp_update(hfs_bt_rsmp_t *rsmp, int kind, uint32_t apply_at, int64_t value,
+                       int64_t step);
+int hfs_bt_rsmp_half(hfs_bt_rsmp_t *rsmp, hfs_bt_rsmp_out_t *out);
 typedef struct {
   int antennas;
   int ey[2], eh[2];
