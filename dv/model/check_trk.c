@@ -5,33 +5,7 @@
 #include "hfs_check.h"
 #include "hfs_fixed.h"
 
-#define LEAD_SYMS 4
-#define WIDE_FINE_REPORTS 2
-#define WIDE_TIMING_REPORTS 3
-#define WIDE_KI_SHIFT 12
-#define SETTLE_SYMS 64
-
-enum { MEAS_COARSE, MEAS_WRAP, MEAS_PEAK, MEAS_ALIAS, MEAS_DRIFT };
-
-typedef struct {
-  int fine_enable, timing_enable, dpll_shift, kp_shift, ki_shift, nco_hold, apply_offset;
-  int64_t hold_freq;
-  uint32_t nominal;
-  int narrow_shift, narrow_after, drift_enable;
-} trk_cfg_t;
-
-static int32_t vector_angle(int64_t x, int64_t y) {
-  static const hfs_cordic_t cfg = {24, 16};
-  while (x < -(1 << 20) || x > (1 << 20) - 1 || y < -(1 << 20) || y > (1 << 20) - 1) {
-    x >>= 1;
-    y >>= 1;
-  }
-  int32_t ox, oy, angle;
-  hfs_bt_cordic(&cfg, 1, (int32_t)x, (int32_t)y, 0, &ox, &oy, &angle);
-  return angle;
-}
-
-static int64_t clip(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : v > hi ? hi : v; }
+#define LEAD_SYMS HFS_BT_TRK_LEAD_SYMS
 
 typedef struct {
   hfs_report_t *report;
@@ -112,45 +86,6 @@ static int take_alias(streams_t *s, int64_t seq, uint32_t apply_at, int64_t valu
   return 1;
 }
 
-// Carrier word and the counts of the settling rules
-typedef struct {
-  uint32_t w, w_before;
-  int64_t carrier_at;
-  int fine_wide, settled;
-} carrier_t;
-
-// Fine update from the pair phase phi over distance symbols, the pair starting at start
-static int fine_update(streams_t *s, const trk_cfg_t *cfg, carrier_t *c, int64_t seq,
-                       uint32_t apply_at, int32_t phi, int32_t distance, uint32_t start,
-                       int drift_first) {
-  // Full gain only away from the ends of the fine range, where an aliased reading is likely
-  int wide = (c->fine_wide || drift_first) && llabs(phi) < (1 << 14);
-  // The symbols between the start of the pair and the latest carrier update ran under the word
-  // before it, so their share of the phase is put back
-  int64_t span = c->carrier_at < 0 ? 0 : (int32_t)((uint32_t)c->carrier_at - start);
-  if (span < 0 || span >= 8192) span = 0;
-  int64_t change = clip((int32_t)(c->w_before - c->w), -(1 << 23), (1 << 23) - 1);
-  int64_t e = ((int64_t)phi * 32768 + span * change) / distance;
-  // Once settled, the loop narrows by narrow_shift
-  int narrow = cfg->narrow_shift != 0 && c->settled >= cfg->narrow_after;
-  int shift = wide ? 0 : narrow ? cfg->dpll_shift + cfg->narrow_shift : cfg->dpll_shift;
-  int64_t dw = e >> (shift > 31 ? 31 : shift);
-  if (take_update(s, seq, 0, apply_at, (int32_t)(c->w + (uint32_t)dw), 0) == 1) {
-    c->w_before = c->w;
-    c->w += (uint32_t)dw;
-    c->carrier_at = apply_at;
-    // The first drift update takes what the single-path pairs left and restarts the settled count
-    if (drift_first)
-      c->settled = 0;
-    else if (wide)
-      c->fine_wide--;
-    else if (c->settled < 15)
-      c->settled++;
-    return 1;
-  }
-  return 0;
-}
-
 int hfs_check_trk(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "trk");
@@ -174,11 +109,15 @@ int hfs_check_trk(const char *dir) {
     return hfs_report_finish(&report);
   }
 
-  trk_cfg_t cfg = {(int)hfs_vec_at(&cfgv, 0, gf[0]), (int)hfs_vec_at(&cfgv, 0, gf[1]),
-                   (int)hfs_vec_at(&cfgv, 0, gf[2]), (int)hfs_vec_at(&cfgv, 0, gf[3]),
-                   (int)hfs_vec_at(&cfgv, 0, gf[4]), (int)hfs_vec_at(&cfgv, 0, gf[5]),
-                   (int)hfs_vec_at(&cfgv, 0, gf[7]), hfs_vec_at(&cfgv, 0, gf[6]),
-                   (uint32_t)hfs_vec_at(&cfgv, 0, gf[8]), 0, 0, 0};
+  hfs_bt_trk_cfg_t cfg = {.fine_enable = (int)hfs_vec_at(&cfgv, 0, gf[0]),
+                          .timing_enable = (int)hfs_vec_at(&cfgv, 0, gf[1]),
+                          .dpll_shift = (int)hfs_vec_at(&cfgv, 0, gf[2]),
+                          .kp_shift = (int)hfs_vec_at(&cfgv, 0, gf[3]),
+                          .ki_shift = (int)hfs_vec_at(&cfgv, 0, gf[4]),
+                          .apply_offset = (int)hfs_vec_at(&cfgv, 0, gf[7]),
+                          .nominal = (uint32_t)hfs_vec_at(&cfgv, 0, gf[8])};
+  int nco_hold = (int)hfs_vec_at(&cfgv, 0, gf[5]);
+  int64_t hold_freq = hfs_vec_at(&cfgv, 0, gf[6]);
   // Vector sets written without the narrowing and drift fields come from runs with both off
   int nf_shift = hfs_vec_find(&cfgv, "narrow_shift"), nf_after = hfs_vec_find(&cfgv, "narrow_after");
   if (nf_shift >= 0 && nf_after >= 0) {
@@ -188,165 +127,36 @@ int hfs_check_trk(const char *dir) {
   int df = hfs_vec_find(&cfgv, "drift_enable");
   if (df >= 0) cfg.drift_enable = (int)hfs_vec_at(&cfgv, 0, df);
   streams_t s = {&report, &cnco, &tnco, &miss, cf, tf, mf, 0, 0, 0};
-
-  // Latest apply index of each loop, or -1 before its first update
-  carrier_t c = {0, 0, -1, WIDE_FINE_REPORTS, 0};
-  int64_t timing_at = -1;
+  hfs_bt_trk_t trk;
+  hfs_bt_trk_reset(&trk, &cfg);
 
   // Held NCO
-  if (cfg.nco_hold) {
+  if (nco_hold) {
     if (sym.records == 0) {
       hfs_error(&report, "sym.txt holds no symbol");
     } else {
       uint32_t first = (uint32_t)hfs_vec_at(&sym, 0, sf[0]);
-      if (take_update(&s, -1, 0, first + 1 + LEAD_SYMS, (int32_t)cfg.hold_freq, 0) == 1)
-        c.carrier_at = (uint32_t)(first + 1 + LEAD_SYMS);
+      if (take_update(&s, -1, 0, first + 1 + LEAD_SYMS, (int32_t)hold_freq, 0) == 1)
+        trk.carrier_at = (uint32_t)(first + 1 + LEAD_SYMS);
     }
   }
 
-  int64_t integral = 0;
-  int have_prev = 0;
-  int64_t alias_r = 0, alias_i = 0, alias_span = 0, alias_reports = 0;
-  int timing_wide = WIDE_TIMING_REPORTS;
-  int have_drift = 0, drift_locked = 0, drift_started = 0;
-  uint32_t drift_pos = 0;
-  int64_t prev_re[2] = {0}, prev_im[2] = {0};
-  uint32_t prev_pos = 0;
-  for (long r = 0; r < in.records && !cfg.nco_hold; r++) {
-    int64_t v[27];
-    for (int k = 0; k < 27; k++) v[k] = hfs_vec_at(&in, r, inf[k]);
-    int64_t seq = v[0];
-    int kind = (int)v[1];
-    uint32_t apply_at = (uint32_t)v[2] + (uint32_t)cfg.apply_offset;
-    int64_t *value = v + 11, *value_next = v + 15, *early = v + 19, *late = v + 23;
-
-    if (kind == MEAS_COARSE || kind == MEAS_WRAP) {
-      int64_t d = v[9];
-      c.fine_wide = WIDE_FINE_REPORTS;
-      c.settled = 0;
-      drift_started = 0;
-      timing_wide = WIDE_TIMING_REPORTS;
-      if (d < 1) {
-        hfs_error(&report, "trk_in.txt record %ld: delay %lld", r, (long long)d);
-        continue;
-      }
-      int64_t dw;
-      if (kind == MEAS_COARSE)
-        dw = ((int64_t)vector_angle(value[0], value[1]) * 32768) / d;
-      else
-        dw = v[10] ? -((1ll << 31) / d) : (1ll << 31) / d;
-      if (take_update(&s, seq, 0, apply_at, (int32_t)(c.w + (uint32_t)dw), 0) == 1) {
-        c.w_before = c.w;
-        c.w += (uint32_t)dw;
-        c.carrier_at = apply_at;
-      }
-      continue;
-    }
-    // Frame-rate alias: products summed over the alias heads, whole frame-rate steps at the last
-    if (kind == MEAS_ALIAS) {
-      if (v[3]) alias_r = alias_i = alias_span = alias_reports = 0;
-      alias_span += v[8];
-      alias_reports++;
-      for (int a = 0; a < 2; a++) {
-        int64_t pr = value_next[2 * a] >> 8, pi = value_next[2 * a + 1] >> 8;
-        int64_t cr = value[2 * a] >> 8, ci = value[2 * a + 1] >> 8;
-        alias_r = hfs_wrap(alias_r + pr * cr + pi * ci, 38);
-        alias_i = hfs_wrap(alias_i + pr * ci - pi * cr, 38);
-      }
-      if (v[10]) {
-        // Heads of one check can have different spans, so the phase is scaled by their mean
-        int64_t frame_len = v[6], span = alias_span, count = alias_reports;
-        int32_t theta = vector_angle(alias_r, alias_i);
-        alias_r = alias_i = alias_span = alias_reports = 0;
-        if (frame_len < 1 || span < 1) {
-          hfs_error(&report, "trk_in.txt record %ld: alias report without frame or head length", r);
-          continue;
-        }
-        int64_t k = (((2 * llabs(theta) * frame_len * count) / span + (1 << 15)) >> 16) & 31;
-        int64_t dw = k * ((1ll << 31) / frame_len);
-        if (theta < 0) dw = -dw;
-        uint32_t applied = apply_at;
-        if (k != 0 && take_alias(&s, seq, apply_at, (int32_t)(c.w + (uint32_t)dw), &applied) == 1) {
-          c.w_before = c.w;
-          c.w += (uint32_t)dw;
-          c.carrier_at = applied;
-        }
-      }
-      continue;
-    }
-    // A loop uses a measurement only once its previous update has reached the symbols,
-    // SETTLE_SYMS before its place
-    int fine_fresh =
-        c.carrier_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)c.carrier_at) >= SETTLE_SYMS;
-
-    // Frame-to-frame phase over every path from the channel estimate, between two CIR windows
-    if (kind == MEAS_DRIFT) {
-      int32_t distance = (int32_t)((uint32_t)v[4] - drift_pos);
-      if (v[3] && have_drift && cfg.drift_enable && cfg.fine_enable && distance >= 1 &&
-          distance <= 8191 && fine_fresh &&
-          fine_update(&s, &cfg, &c, seq, apply_at, vector_angle(value[0], value[1]), distance,
-                      drift_pos, !drift_started))
-        drift_started = 1;
-      if (!v[3]) drift_started = 0;
-      have_drift = 1;
-      drift_locked = (int)v[3];
-      drift_pos = (uint32_t)v[4];
-      continue;
-    }
-    if (kind != MEAS_PEAK) {
-      hfs_error(&report, "trk_in.txt record %ld: kind %d", r, kind);
-      continue;
-    }
-    int32_t distance = (int32_t)((uint32_t)v[4] - prev_pos);
-    int timing_fresh = timing_at < 0 || (int32_t)((uint32_t)v[4] - (uint32_t)timing_at) >= SETTLE_SYMS;
-
-    // Fine offset, left to the drift reports while they arrive in lock
-    int drift_active = cfg.drift_enable && have_drift && drift_locked &&
-                       (int32_t)((uint32_t)v[4] - drift_pos) < 8192;
-    if (v[3] && have_prev && cfg.fine_enable && distance >= 1 && distance <= 8191 && fine_fresh &&
-        !drift_active) {
-      int64_t xr = 0, xi = 0;
-      for (int a = 0; a < 2; a++) {
-        int64_t pr = prev_re[a] >> 8, pi = prev_im[a] >> 8;
-        int64_t cr = value[2 * a] >> 8, ci = value[2 * a + 1] >> 8;
-        xr += pr * cr + pi * ci;
-        xi += pr * ci - pi * cr;
-      }
-      fine_update(&s, &cfg, &c, seq, apply_at, vector_angle(xr, xi), distance, prev_pos, 0);
-    }
-    for (int a = 0; a < 2; a++) {
-      prev_re[a] = value_next[2 * a];
-      prev_im[a] = value_next[2 * a + 1];
-    }
-    prev_pos = (uint32_t)v[5];
-    have_prev = 1;
-
-    // Timing loop on the complex neighbours of the reference lag. An unpaired report restarts
-    // the settling and is measured as the aligning one of the restarted count.
-    if (!v[3]) timing_wide = WIDE_TIMING_REPORTS;
-    if (cfg.timing_enable && timing_fresh) {
-      int64_t num = 0;
-      for (int k = 0; k < 4; k++) num += (value[k] >> 8) * ((late[k] >> 8) - (early[k] >> 8));
-      int sh = hfs_bit_length((uint64_t)v[7]) - 16;
-      if (sh < 0) sh = 0;
-      int64_t numq = num >> sh, den = v[7] >> sh, delta = 0;
-      if (den > 0) {
-        int64_t q = clip((llabs(numq) * 25721) / den, 0, 32767);
-        delta = numq < 0 ? -q : q;
-      }
-      // Full gain for the first reports with neighbours after reset or a coarse correction
-      int ki_shift = timing_wide ? WIDE_KI_SHIFT : cfg.ki_shift;
-      int kp_shift = timing_wide ? 0 : cfg.kp_shift;
-      int64_t next_integral = (int32_t)(integral + ((delta * 16384) >> ki_shift));
-      // The first measurement after reset or a coarse correction aligns the phase only
-      if (timing_wide == WIDE_TIMING_REPORTS) next_integral = integral;
-      uint32_t rate = cfg.nominal + (uint32_t)next_integral;
-      int64_t step = clip((delta * 32768) >> kp_shift, -(1ll << 30), (1ll << 30) - 1);
-      if (take_update(&s, seq, 1, apply_at, rate, step) == 1) {
-        integral = next_integral;
-        timing_at = apply_at;
-        if (timing_wide && (v[6] != 0 || v[8] != 0)) timing_wide--;
-      }
+  // Every update a record yields is matched with the recorded updates and skips, and only an
+  // issued one moves the model on
+  for (long r = 0; r < in.records && !nco_hold; r++) {
+    int64_t v[HFS_BT_TRK_FIELDS];
+    for (int k = 0; k < HFS_BT_TRK_FIELDS; k++) v[k] = hfs_vec_at(&in, r, inf[k]);
+    hfs_bt_trk_upd_t updates[2];
+    const char *error = "";
+    int count = hfs_bt_trk_measure(&trk, v, updates, &error);
+    if (count < 0) hfs_error(&report, "trk_in.txt record %ld: %s", r, error);
+    for (int k = 0; k < count; k++) {
+      const hfs_bt_trk_upd_t *u = &updates[k];
+      uint32_t applied = u->apply_at;
+      int taken = u->source == HFS_BT_TRK_ALIAS
+                      ? take_alias(&s, u->seq, u->apply_at, u->value, &applied)
+                      : take_update(&s, u->seq, u->kind, u->apply_at, u->value, u->step);
+      if (taken == 1) hfs_bt_trk_commit(&trk, u, applied);
     }
   }
 

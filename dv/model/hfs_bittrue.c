@@ -383,6 +383,239 @@ int hfs_bt_rsmp_half(hfs_bt_rsmp_t *rsmp, hfs_bt_rsmp_out_t *out) {
   return HFS_BT_RSMP_OK;
 }
 
+// Tracking loops
+#define TRK_WIDE_FINE 2
+#define TRK_WIDE_TIMING 3
+#define TRK_WIDE_KI_SHIFT 12
+#define TRK_SETTLE_SYMS 64
+
+enum { TRK_COARSE, TRK_WRAP, TRK_PEAK, TRK_ALIAS, TRK_DRIFT };
+
+static int32_t trk_angle(int64_t x, int64_t y) {
+  static const hfs_cordic_t cfg = {24, 16};
+  while (x < -(1 << 20) || x > (1 << 20) - 1 || y < -(1 << 20) || y > (1 << 20) - 1) {
+    x >>= 1;
+    y >>= 1;
+  }
+  int32_t ox, oy, angle;
+  hfs_bt_cordic(&cfg, 1, (int32_t)x, (int32_t)y, 0, &ox, &oy, &angle);
+  return angle;
+}
+
+static int64_t trk_clip(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : v > hi ? hi : v; }
+
+void hfs_bt_trk_reset(hfs_bt_trk_t *trk, const hfs_bt_trk_cfg_t *cfg) {
+  memset(trk, 0, sizeof *trk);
+  trk->cfg = *cfg;
+  trk->carrier_at = -1;
+  trk->timing_at = -1;
+  trk->fine_wide = TRK_WIDE_FINE;
+  trk->timing_wide = TRK_WIDE_TIMING;
+}
+
+// Fine update from the pair phase phi over distance symbols, the pair starting at start
+static void trk_fine(const hfs_bt_trk_t *trk, int source, int64_t seq, uint32_t apply_at,
+                     int32_t phi, int32_t distance, uint32_t start, hfs_bt_trk_upd_t *update) {
+  const hfs_bt_trk_cfg_t *cfg = &trk->cfg;
+
+  // Full gain only away from the ends of the fine range, where an aliased reading is likely
+  int wide = (trk->fine_wide || source == HFS_BT_TRK_DRIFT_FIRST) && llabs(phi) < (1 << 14);
+
+  // The symbols between the start of the pair and the latest carrier update ran under the word
+  // before it, so their share of the phase is put back
+  int64_t span = trk->carrier_at < 0 ? 0 : (int32_t)((uint32_t)trk->carrier_at - start);
+  if (span < 0 || span >= 8192) span = 0;
+  int64_t change = trk_clip((int32_t)(trk->w_before - trk->w), -(1 << 23), (1 << 23) - 1);
+  int64_t e = ((int64_t)phi * 32768 + span * change) / distance;
+
+  // Once settled, the loop narrows by narrow_shift
+  int narrow = cfg->narrow_shift != 0 && trk->settled >= cfg->narrow_after;
+  int shift = wide ? 0 : narrow ? cfg->dpll_shift + cfg->narrow_shift : cfg->dpll_shift;
+  int64_t dw = e >> (shift > 31 ? 31 : shift);
+  *update = (hfs_bt_trk_upd_t){.kind = HFS_BT_TRK_CARRIER,
+                               .source = source,
+                               .seq = seq,
+                               .apply_at = apply_at,
+                               .value = (int32_t)(trk->w + (uint32_t)dw),
+                               .wide = wide};
+}
+
+// The updates of one record, carrier first: 0, 1 or 2 of them, or -1 with the reason in error
+int hfs_bt_trk_measure(hfs_bt_trk_t *trk, const int64_t *v, hfs_bt_trk_upd_t *updates,
+                       const char **error) {
+  static char message[96];
+  const hfs_bt_trk_cfg_t *cfg = &trk->cfg;
+  int64_t seq = v[0];
+  int kind = (int)v[1];
+  uint32_t apply_at = (uint32_t)v[2] + (uint32_t)cfg->apply_offset;
+  const int64_t *value = v + 11, *value_next = v + 15, *early = v + 19, *late = v + 23;
+  int count = 0;
+
+  // Coarse measurement or wrap step
+  if (kind == TRK_COARSE || kind == TRK_WRAP) {
+    int64_t d = v[9];
+    trk->fine_wide = TRK_WIDE_FINE;
+    trk->settled = 0;
+    trk->drift_started = 0;
+    trk->timing_wide = TRK_WIDE_TIMING;
+    if (d < 1) {
+      snprintf(message, sizeof message, "delay %lld", (long long)d);
+      *error = message;
+      return -1;
+    }
+    int64_t dw;
+    if (kind == TRK_COARSE)
+      dw = ((int64_t)trk_angle(value[0], value[1]) * 32768) / d;
+    else
+      dw = v[10] ? -((1ll << 31) / d) : (1ll << 31) / d;
+    updates[count++] = (hfs_bt_trk_upd_t){.kind = HFS_BT_TRK_CARRIER,
+                                          .source = HFS_BT_TRK_COARSE,
+                                          .seq = seq,
+                                          .apply_at = apply_at,
+                                          .value = (int32_t)(trk->w + (uint32_t)dw)};
+    return count;
+  }
+
+  // Frame-rate alias: products summed over the alias heads, whole frame-rate steps at the last
+  if (kind == TRK_ALIAS) {
+    if (v[3]) trk->alias_r = trk->alias_i = trk->alias_span = trk->alias_reports = 0;
+    trk->alias_span += v[8];
+    trk->alias_reports++;
+    for (int a = 0; a < 2; a++) {
+      int64_t pr = value_next[2 * a] >> 8, pi = value_next[2 * a + 1] >> 8;
+      int64_t cr = value[2 * a] >> 8, ci = value[2 * a + 1] >> 8;
+      trk->alias_r = hfs_wrap(trk->alias_r + pr * cr + pi * ci, 38);
+      trk->alias_i = hfs_wrap(trk->alias_i + pr * ci - pi * cr, 38);
+    }
+    if (!v[10]) return count;
+
+    // Heads of one check can have different spans, so the phase is scaled by their mean
+    int64_t frame_len = v[6], span = trk->alias_span, reports = trk->alias_reports;
+    int32_t theta = trk_angle(trk->alias_r, trk->alias_i);
+    trk->alias_r = trk->alias_i = trk->alias_span = trk->alias_reports = 0;
+    if (frame_len < 1 || span < 1) {
+      *error = "alias report without frame or head length";
+      return -1;
+    }
+    int64_t k = (((2 * llabs(theta) * frame_len * reports) / span + (1 << 15)) >> 16) & 31;
+    int64_t dw = k * ((1ll << 31) / frame_len);
+    if (theta < 0) dw = -dw;
+    if (k != 0)
+      updates[count++] = (hfs_bt_trk_upd_t){.kind = HFS_BT_TRK_CARRIER,
+                                            .source = HFS_BT_TRK_ALIAS,
+                                            .seq = seq,
+                                            .apply_at = apply_at,
+                                            .value = (int32_t)(trk->w + (uint32_t)dw)};
+    return count;
+  }
+
+  // A loop uses a measurement only once its previous update has reached the symbols,
+  // TRK_SETTLE_SYMS before its place
+  int fine_fresh = trk->carrier_at < 0 ||
+                   (int32_t)((uint32_t)v[4] - (uint32_t)trk->carrier_at) >= TRK_SETTLE_SYMS;
+
+  // Frame-to-frame phase over every path from the channel estimate, between two CIR windows
+  if (kind == TRK_DRIFT) {
+    int32_t distance = (int32_t)((uint32_t)v[4] - trk->drift_pos);
+    if (v[3] && trk->have_drift && cfg->drift_enable && cfg->fine_enable && distance >= 1 &&
+        distance <= 8191 && fine_fresh)
+      trk_fine(trk, trk->drift_started ? HFS_BT_TRK_DRIFT : HFS_BT_TRK_DRIFT_FIRST, seq, apply_at,
+               trk_angle(value[0], value[1]), distance, trk->drift_pos, &updates[count++]);
+    if (!v[3]) trk->drift_started = 0;
+    trk->have_drift = 1;
+    trk->drift_locked = (int)v[3];
+    trk->drift_pos = (uint32_t)v[4];
+    return count;
+  }
+  if (kind != TRK_PEAK) {
+    snprintf(message, sizeof message, "kind %d", kind);
+    *error = message;
+    return -1;
+  }
+
+  // Fine offset, left to the drift reports while they arrive in lock
+  int32_t distance = (int32_t)((uint32_t)v[4] - trk->prev_pos);
+  int timing_fresh = trk->timing_at < 0 ||
+                     (int32_t)((uint32_t)v[4] - (uint32_t)trk->timing_at) >= TRK_SETTLE_SYMS;
+  int drift_active = cfg->drift_enable && trk->have_drift && trk->drift_locked &&
+                     (int32_t)((uint32_t)v[4] - trk->drift_pos) < 8192;
+  if (v[3] && trk->have_prev && cfg->fine_enable && distance >= 1 && distance <= 8191 &&
+      fine_fresh && !drift_active) {
+    int64_t xr = 0, xi = 0;
+    for (int a = 0; a < 2; a++) {
+      int64_t pr = trk->prev_re[a] >> 8, pi = trk->prev_im[a] >> 8;
+      int64_t cr = value[2 * a] >> 8, ci = value[2 * a + 1] >> 8;
+      xr += pr * cr + pi * ci;
+      xi += pr * ci - pi * cr;
+    }
+    trk_fine(trk, HFS_BT_TRK_FINE, seq, apply_at, trk_angle(xr, xi), distance, trk->prev_pos,
+             &updates[count++]);
+  }
+  for (int a = 0; a < 2; a++) {
+    trk->prev_re[a] = value_next[2 * a];
+    trk->prev_im[a] = value_next[2 * a + 1];
+  }
+  trk->prev_pos = (uint32_t)v[5];
+  trk->have_prev = 1;
+
+  // Timing loop on the complex neighbours of the reference lag. An unpaired report restarts
+  // the settling and is measured as the aligning one of the restarted count.
+  if (!v[3]) trk->timing_wide = TRK_WIDE_TIMING;
+  if (cfg->timing_enable && timing_fresh) {
+    int64_t num = 0;
+    for (int k = 0; k < 4; k++) num += (value[k] >> 8) * ((late[k] >> 8) - (early[k] >> 8));
+    int sh = hfs_bit_length((uint64_t)v[7]) - 16;
+    if (sh < 0) sh = 0;
+    int64_t numq = num >> sh, den = v[7] >> sh, delta = 0;
+    if (den > 0) {
+      int64_t q = trk_clip((llabs(numq) * 25721) / den, 0, 32767);
+      delta = numq < 0 ? -q : q;
+    }
+
+    // Full gain for the first reports with neighbours after reset or a coarse correction
+    int ki_shift = trk->timing_wide ? TRK_WIDE_KI_SHIFT : cfg->ki_shift;
+    int kp_shift = trk->timing_wide ? 0 : cfg->kp_shift;
+    int64_t integral = (int32_t)(trk->integral + ((delta * 16384) >> ki_shift));
+
+    // The first measurement after reset or a coarse correction aligns the phase only
+    if (trk->timing_wide == TRK_WIDE_TIMING) integral = trk->integral;
+    updates[count++] = (hfs_bt_trk_upd_t){
+        .kind = HFS_BT_TRK_TIMING,
+        .seq = seq,
+        .apply_at = apply_at,
+        .value = (uint32_t)(cfg->nominal + (uint32_t)integral),
+        .step = trk_clip((delta * 32768) >> kp_shift, -(1ll << 30), (1ll << 30) - 1),
+        .counts = v[6] != 0 || v[8] != 0,
+        .integral = integral};
+  }
+  return count;
+}
+
+// An update the unit issued, at applied_at (later than asked only for an alias move)
+void hfs_bt_trk_commit(hfs_bt_trk_t *trk, const hfs_bt_trk_upd_t *update, uint32_t applied_at) {
+  if (update->kind == HFS_BT_TRK_TIMING) {
+    trk->integral = update->integral;
+    trk->timing_at = update->apply_at;
+    if (trk->timing_wide && update->counts) trk->timing_wide--;
+    return;
+  }
+  trk->w_before = trk->w;
+  trk->w = (uint32_t)update->value;
+  trk->carrier_at = applied_at;
+
+  // The first drift update takes what the single-path pairs left and restarts the settled count
+  if (update->source == HFS_BT_TRK_DRIFT_FIRST) {
+    trk->settled = 0;
+  } else if (update->source == HFS_BT_TRK_FINE || update->source == HFS_BT_TRK_DRIFT) {
+    if (update->wide)
+      trk->fine_wide--;
+    else if (trk->settled < 15)
+      trk->settled++;
+  }
+  if (update->source == HFS_BT_TRK_DRIFT || update->source == HFS_BT_TRK_DRIFT_FIRST)
+    trk->drift_started = 1;
+}
+
 // Equalizer
 static int lzc(uint64_t v, int width) {
   int n = 0;

@@ -135,6 +135,49 @@ void hfs_bt_fe_reset(hfs_bt_fe_t *fe);
 void hfs_bt_fe_step(hfs_bt_fe_t *fe, const hfs_bt_fe_cfg_t *cfg, int32_t adc_re, int32_t adc_im,
                     hfs_bt_fe_out_t *out);
 
+// Tracking loops, one measurement record at a time in the order the engine takes them. A
+// record has the 27 fields of a trk_in.txt line. Each update it yields is committed only once
+// the caller knows that the unit issued it.
+#define HFS_BT_TRK_FIELDS 27
+#define HFS_BT_TRK_LEAD_SYMS 4
+
+enum { HFS_BT_TRK_CARRIER, HFS_BT_TRK_TIMING };
+enum { HFS_BT_TRK_COARSE, HFS_BT_TRK_FINE, HFS_BT_TRK_DRIFT, HFS_BT_TRK_DRIFT_FIRST, HFS_BT_TRK_ALIAS };
+
+typedef struct {
+  int fine_enable, timing_enable, dpll_shift, kp_shift, ki_shift, apply_offset;
+  uint32_t nominal;
+  int narrow_shift, narrow_after, drift_enable;
+} hfs_bt_trk_cfg_t;
+
+typedef struct {
+  int kind, source;
+  int64_t seq;
+  uint32_t apply_at;
+  int64_t value, step;
+  int wide, counts;
+  int64_t integral;
+} hfs_bt_trk_upd_t;
+
+typedef struct {
+  hfs_bt_trk_cfg_t cfg;
+  uint32_t w, w_before;
+  int64_t carrier_at, timing_at;
+  int fine_wide, settled, timing_wide;
+  int64_t integral;
+  int have_prev;
+  int64_t prev_re[2], prev_im[2];
+  uint32_t prev_pos;
+  int64_t alias_r, alias_i, alias_span, alias_reports;
+  int have_drift, drift_locked, drift_started;
+  uint32_t drift_pos;
+} hfs_bt_trk_t;
+
+void hfs_bt_trk_reset(hfs_bt_trk_t *trk, const hfs_bt_trk_cfg_t *cfg);
+int hfs_bt_trk_measure(hfs_bt_trk_t *trk, const int64_t *record, hfs_bt_trk_upd_t *updates,
+                       const char **error);
+void hfs_bt_trk_commit(hfs_bt_trk_t *trk, const hfs_bt_trk_upd_t *update, uint32_t applied_at);
+
 void hfs_bittrue_selftest(hfs_expect_fn expect);
 
 #endif
