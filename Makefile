@@ -125,7 +125,27 @@ $(addprefix $(BUILD)/results/$(1).,$(addsuffix .res,$(2))): $(BUILD)/results/$(1
 	 dv/bin/run_part $(1).$$* $(BUILD)/$(1)/$$*.job.log $$@
 endef
 
+# Reference model archive for the DPI calls of the unit testbenches. The model is C99 with
+# complex types, which the C++ compile of a Verilator model cannot take, so we compile it with
+# the model compiler and pass the archive to the link. Each unit adds the models that link it
+# to HFS_DPI_MODELS.
+HFS_DPI := $(abspath $(BUILD))/model/dpi/libhfs_dpi.a
+HFS_DPI_SOURCES = $(wildcard dv/model/hfs_dpi_*.c) $(MODEL_LIB)
+HFS_DPI_MODELS :=
+
 -include $(sort $(wildcard dv/*/unit.mk))
+
+# A Verilator model does not link again when only a library has changed, so a new archive
+# removes the linked models that use it.
+$(addsuffix /status,$(HFS_DPI_MODELS)): $(HFS_DPI)
+
+$(HFS_DPI): $(wildcard dv/model/*.c dv/model/*.h)
+	@mkdir -p $(@D)
+	cd $(@D) && $(MODEL_CC) $(MODEL_CFLAGS) -I$(abspath dv/model) \
+	  -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+	  -c $(abspath $(HFS_DPI_SOURCES))
+	rm -f $@ $(addsuffix /obj/sim,$(HFS_DPI_MODELS))
+	ar rcs $@ $(patsubst %.c,$(@D)/%.o,$(notdir $(HFS_DPI_SOURCES)))
 
 # Every model that a test runs on. The unit models start from the longest build down, by the
 # sim/<model> lines of dv/bin/durations.txt.

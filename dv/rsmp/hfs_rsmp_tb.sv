@@ -1,4 +1,4 @@
-// Testbench of hfs_rsmp: FIFO timing model, NCO updates, invariants and vector dump
+// Testbench of hfs_rsmp: FIFO timing model, NCO updates and invariants, outputs checked over DPI
 module hfs_rsmp_tb
   import hfs_pkg::*;
 #(
@@ -26,6 +26,40 @@ module hfs_rsmp_tb
     longint step;
     int late;
   } update_t;
+
+  // Bit-true resampler of the model, restarted at every core reset. Each call returns -1, after
+  // the model has printed why, when it cannot follow.
+  import "DPI-C" function int hfs_dpi_rsmp_start(
+    input int antennas,
+    input int nominal,
+    input int fir_taps,
+    input int coef    []
+  );
+
+  import "DPI-C" function int hfs_dpi_rsmp_pop(
+    input int i,
+    input int re0,
+    input int im0,
+    input int re1,
+    input int im1,
+    input int brk
+  );
+
+  import "DPI-C" function int hfs_dpi_rsmp_update(
+    input int     kind,
+    input int     apply_at,
+    input longint value,
+    input longint step
+  );
+
+  import "DPI-C" function int hfs_dpi_rsmp_half(
+    input  int h,
+    output int re0,
+    output int im0,
+    output int re1,
+    output int im1,
+    output int sym_brk
+  );
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -159,39 +193,13 @@ module hfs_rsmp_tb
     return int'(h / (1.0 - beta + 4.0 * beta / PI) * 16384.0);
   endfunction
 
-  // Files of the current segment
-  int segment = 0;
-  int fd_cfg, fd_coef, fd_in, fd_upd, fd_half, fd_sym;
-
-  task automatic open_segment();
-    string dir;
-    dir = $sformatf("seg%0d", segment);
-    void'($system({"mkdir -p ", dir}));
-    fd_cfg  = $fopen({dir, "/rsmp_cfg.txt"}, "w");
-    fd_coef = $fopen({dir, "/rsmp_coef.txt"}, "w");
-    fd_in   = $fopen({dir, "/rsmp_in.txt"}, "w");
-    fd_upd  = $fopen({dir, "/rsmp_upd.txt"}, "w");
-    fd_half = $fopen({dir, "/rsmp_half.txt"}, "w");
-    fd_sym  = $fopen({dir, "/rsmp_sym.txt"}, "w");
-    $fdisplay(fd_cfg, "# antennas tnco_nominal fir_taps");
-    $fdisplay(fd_cfg, "%0d %0d %0d", ANTENNAS, cfg.tnco_nominal, cfg.fir_taps);
-    $fdisplay(fd_coef, "# d coef");
-    for (int d = 0; d < FIR_HALF_TAPS; d++) begin
-      $fdisplay(fd_coef, "%0d %0d", d, from_iq(cfg.fir_coef[d]));
+  // Model restart with the configuration in force
+  task automatic start_model();
+    int coef[FIR_HALF_TAPS];
+    for (int d = 0; d < FIR_HALF_TAPS; d++) coef[d] = from_iq(cfg.fir_coef[d]);
+    if (hfs_dpi_rsmp_start(ANTENNAS, int'(cfg.tnco_nominal), int'(cfg.fir_taps), coef) != 0) begin
+      $fatal(1, "the model does not take this configuration");
     end
-    $fdisplay(fd_in, "# i antenna re im brk");
-    $fdisplay(fd_upd, "# kind apply_at value step late");
-    $fdisplay(fd_half, "# h antenna re im on_time");
-    $fdisplay(fd_sym, "# s antenna re im brk");
-  endtask
-
-  task automatic close_segment();
-    $fclose(fd_cfg);
-    $fclose(fd_coef);
-    $fclose(fd_in);
-    $fclose(fd_upd);
-    $fclose(fd_half);
-    $fclose(fd_sym);
   endtask
 
   // ADC and FIFO model: samples become visible after a synchronizer delay, and
@@ -239,15 +247,25 @@ module hfs_rsmp_tb
       fifo_rvalid <= '0;
       fifo_rdata  <= '0;
     end else begin
-      // Pops, logged as they are taken
+      // Pops go to the model as they are taken
       if (fifo_rready != '0) begin
+        int re  [2];
+        int im  [2];
+        bit brk;
         check(fifo_rready == '1 && fifo_rvalid == '1, "pop not in lockstep or without data");
+        re  = '{0, 0};
+        im  = '{0, 0};
+        brk = 1'b0;
         for (int a = 0; a < ANTENNAS; a++) begin
           hfs_fifo_word_t word;
-          word = fifo_rdata[a];
-          $fdisplay(fd_in, "%0d %0d %0d %0d %0d", input_index, a, from_adc(word.iq.re), from_adc(
-                    word.iq.im), word.brk);
+          word  = fifo_rdata[a];
+          re[a] = from_adc(word.iq.re);
+          im[a] = from_adc(word.iq.im);
+          brk   = brk | word.brk;
           void'(fifo_q[a].pop_front());
+        end
+        if (hfs_dpi_rsmp_pop(int'(input_index), re[0], im[0], re[1], im[1], int'(brk)) != 0) begin
+          $fatal(1, "pop %0d out of sequence for the model", input_index);
         end
         input_index++;
         popped++;
@@ -321,8 +339,11 @@ module hfs_rsmp_tb
     schedule.push_back(u);
   endtask
 
+  // A late update must be dropped, so the model never sees it
   task automatic send_update(update_t u);
-    $fdisplay(fd_upd, "%0d %0d %0d %0d %0d", u.kind, u.apply_at, u.value, u.step, u.late);
+    if (u.late == 0 && hfs_dpi_rsmp_update(u.kind, int'(u.apply_at), u.value, u.step) != 0) begin
+      $fatal(1, "update for symbol %0d refused by the model", u.apply_at);
+    end
     if (u.kind == 0) begin
       tnco_upd.rate       <= TNCO_W'(u.value);
       tnco_upd.phase_step <= (TNCO_FRAC_W + 1)'(u.step);
@@ -345,6 +366,8 @@ module hfs_rsmp_tb
   longint last_start = -100;
   longint sym_count = 0;
   longint last_half_cycle = -100;
+  int     model_sym_brk;
+  longint model_halves = 0;
   bit     expect_brk_symbol = 1'b0;
   real    sym_phase                [$];
   real    sym_re                   [$];
@@ -374,13 +397,25 @@ module hfs_rsmp_tb
       last_half_cycle = cycle;
       check(half_on_time == (half_count % 2 == 0), "on-time phase does not alternate");
       check(sym_valid == half_on_time, "symbol beat without on-time half beat");
-      for (int a = 0; a < ANTENNAS; a++) begin
-        hfs_cplx_t value;
-        value = half_iq[a];
-        $fdisplay(fd_half, "%0d %0d %0d %0d %0d", half_count, a, from_iq(value.re), from_iq(
-                  value.im), half_on_time);
+      begin
+        int want_re[2];
+        int want_im[2];
+        if (hfs_dpi_rsmp_half(
+                int'(half_count), want_re[0], want_im[0], want_re[1], want_im[1], model_sym_brk
+            ) != 0) begin
+          $fatal(1, "half sample %0d: no model value", half_count);
+        end
+        for (int a = 0; a < ANTENNAS; a++) begin
+          hfs_cplx_t value;
+          value = half_iq[a];
+          if (from_iq(value.re) != want_re[a] || from_iq(value.im) != want_im[a]) begin
+            $fatal(1, "half sample %0d antenna %0d: %0d %0d, the model gives %0d %0d", half_count,
+                   a, from_iq(value.re), from_iq(value.im), want_re[a], want_im[a]);
+          end
+        end
       end
       half_count++;
+      model_halves++;
     end else if (rst_n) begin
       check(!sym_valid, "symbol beat without half beat");
     end
@@ -392,15 +427,15 @@ module hfs_rsmp_tb
       // The NCO may run at most four half samples ahead of the symbol leaving
       check((u_dut.u_nco.next_half_q - {sym_meta.idx, 1'b0}) <= 33'd5, $sformatf(
             "NCO placed up to half %0d at symbol %0d", u_dut.u_nco.next_half_q - 1, sym_meta.idx));
-      for (int a = 0; a < ANTENNAS; a++) begin
-        hfs_cplx_t value;
-        value = sym_iq[a];
-        $fdisplay(fd_sym, "%0d %0d %0d %0d %0d", sym_meta.idx, a, from_iq(value.re), from_iq(
-                  value.im), sym_meta.brk);
-        if (a == 0) begin
-          sym_re.push_back(real'(from_iq(value.re)));
-          sym_im.push_back(real'(from_iq(value.im)));
-        end
+      if (int'(sym_meta.brk) != model_sym_brk) begin
+        $fatal(1, "symbol %0d: break mark %0d, the model gives %0d", sym_count, sym_meta.brk,
+               model_sym_brk);
+      end
+      begin
+        hfs_cplx_t first;
+        first = sym_iq[0];
+        sym_re.push_back(real'(from_iq(first.re)));
+        sym_im.push_back(real'(from_iq(first.im)));
       end
       if (sym_count == 0) check(sym_meta.brk, "first symbol after reset has no break mark");
       if (sym_meta.brk) brk_symbols++;
@@ -608,7 +643,7 @@ module hfs_rsmp_tb
     endcase
     cycle_limit = longint'(symbols_wanted + (scenario == SCENARIO_RESET ? 1200 : 0)) * 60 + 20000;
 
-    open_segment();
+    start_model();
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -618,9 +653,7 @@ module hfs_rsmp_tb
       repeat (random_range(1, 20)) @(posedge clk);
       #1 rst_n = 1'b0;
       repeat (12) @(posedge clk);
-      close_segment();
       check(sym_count == 1200 || sym_count == 1201, "symbols lost before the reset");
-      segment         = 1;
       sym_count       = 0;
       half_count      = 0;
       input_index     = 0;
@@ -633,7 +666,7 @@ module hfs_rsmp_tb
       for (int a = 0; a < ANTENNAS; a++) last_visible[a] = 0;
       sym_re.delete();
       sym_im.delete();
-      open_segment();
+      start_model();
       // An update in the first cycle after reset, well ahead of its symbol
       urgent.push_back('{kind: 0, apply_at: 200, value: ppm_rate(-100.0), step: 0, late: 0});
       add_update(1, 700, -30000000, 0, 0);
@@ -677,10 +710,11 @@ module hfs_rsmp_tb
           "not one symbol per two half samples");
     check_rate();
     if (scenario == SCENARIO_TONE) check_tone();
-    close_segment();
 
     $display("checks %0d, failures %0d, symbols %0d, inputs %0d", checks, failures, sym_count,
              popped);
+    $display("half samples equal to the model %0d, the last segment's %0d", model_halves,
+             half_count);
     if (failures == 0 && checks > symbols_wanted * 4) begin
       $display("RESULT: PASS");
     end else begin
