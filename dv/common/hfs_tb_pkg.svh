@@ -480,12 +480,10 @@ package hfs_tb_pkg;
     };
   endfunction
 
-  // Tracking vector files: configuration, measurements, NCO updates and deadline misses
+  // Tracking vector files for the acquisition checker: configuration and measurements. The
+  // updates are checked over DPI as they leave the unit.
   class hfs_trk_vectors;
     int fd_in;
-    int fd_cnco;
-    int fd_tnco;
-    int fd_miss;
 
     function void open(hfs_trk_cfg_t cfg, longint nominal);
       int fd;
@@ -500,36 +498,14 @@ package hfs_tb_pkg;
       $fclose(fd);
       fd_in = $fopen("trk_in.txt", "w");
       $fdisplay(fd_in, TRK_IN_HEADER);
-      fd_cnco = $fopen("cnco.txt", "w");
-      $fdisplay(fd_cnco, "# apply_at freq");
-      fd_tnco = $fopen("tnco.txt", "w");
-      $fdisplay(fd_tnco, "# apply_at rate phase_step");
-      fd_miss = $fopen("trk_miss.txt", "w");
-      $fdisplay(fd_miss, "# seq kind n");
     endfunction
 
     function void measurement(string record);
       $fdisplay(fd_in, "%s", record);
     endfunction
 
-    function void carrier(hfs_cnco_upd_t update);
-      $fdisplay(fd_cnco, "%0d %0d", update.apply_at, long_value(update.freq));
-    endfunction
-
-    function void timing(hfs_tnco_upd_t update);
-      $fdisplay(fd_tnco, "%0d %0d %0d", update.apply_at, update.rate, long_value(
-                TNCO_W'(update.phase_step)));
-    endfunction
-
-    function void miss(int seq, int kind, int index);
-      $fdisplay(fd_miss, "%0d %0d %0d", seq, kind, index);
-    endfunction
-
     function void close();
       $fclose(fd_in);
-      $fclose(fd_cnco);
-      $fclose(fd_tnco);
-      $fclose(fd_miss);
     endfunction
   endclass
 

@@ -1,7 +1,6 @@
 // Resampler checker
 #include <stdlib.h>
 #include <string.h>
-#include <sys/stat.h>
 
 #include "hfs_bittrue.h"
 #include "hfs_check.h"
@@ -248,27 +247,14 @@ static void compare_file(hfs_report_t *report, const char *dir, const rsmp_in_t 
   hfs_vec_free(&vec);
 }
 
-static void check_segment(hfs_report_t *report, const char *dir) {
-  rsmp_in_t in;
-  rsmp_out_t out;
-  printf("rsmp segment %s\n", dir);
-  if (load_inputs(report, dir, &in) != 0) return;
-  if (run_model(report, &in, &out) != 0) return;
-  compare_file(report, dir, &in, &out, 0);
-  compare_file(report, dir, &in, &out, 1);
-}
-
 int hfs_check_rsmp(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "rsmp");
-  char path[1024];
-  struct stat info;
-  int segments = 0;
-  for (;; segments++) {
-    snprintf(path, sizeof path, "%s/seg%d", dir, segments);
-    if (stat(path, &info) != 0 || !S_ISDIR(info.st_mode)) break;
-    check_segment(&report, path);
+  rsmp_in_t in;
+  rsmp_out_t out;
+  if (load_inputs(&report, dir, &in) == 0 && run_model(&report, &in, &out) == 0) {
+    compare_file(&report, dir, &in, &out, 0);
+    compare_file(&report, dir, &in, &out, 1);
   }
-  if (segments == 0) check_segment(&report, dir);
   return hfs_report_finish(&report);
 }

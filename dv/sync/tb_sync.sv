@@ -4,6 +4,7 @@
 module tb_sync;
   import hfs_pkg::*;
   import hfs_tb_pkg::*;
+  import hfs_trk_model_pkg::*;
 
 `ifdef SYNC_TWO_ANTENNAS
   localparam hfs_cfg_t CFG = HFS_CFG_LARGE;
@@ -68,13 +69,34 @@ module tb_sync;
   // Vector files
   int                       fd_trace;
   int                       measure_seq;
-  int                       last_engine;
 
   hfs_trk_vectors           trk_files = new();
+
+  // The tracking model restarts with the unit, and the symbol index with it
+  task automatic start_trk_model();
+    if (hfs_dpi_trk_start(
+            trk_cfg.fine_enable,
+            trk_cfg.timing_enable,
+            trk_cfg.dpll_shift,
+            trk_cfg.kp_shift,
+            trk_cfg.ki_shift,
+            trk_cfg.nco_hold,
+            longint'(trk_cfg.nco_hold_freq),
+            trk_cfg.apply_offset,
+            int'(TNCO_NOMINAL),
+            trk_cfg.narrow_shift,
+            trk_cfg.narrow_after,
+            trk_cfg.drift_enable,
+            sym_index
+        ) != 0) begin
+      $fatal(1, "the tracking model does not take this configuration");
+    end
+  endtask
 
   task automatic open_vectors();
     int fd;
     trk_files.open(trk_cfg, TNCO_NOMINAL);
+    start_trk_model();
     fd = $fopen("acq_cfg.txt", "w");
     $fwrite(fd, "# settle_syms coarse_bypass coarse_d1 coarse_d2 coarse_avg wrap_dist search_eta");
     $fwrite(fd, " search_adapt_shift search_timeout confirm_count bsw fsw switch_margin");
@@ -180,36 +202,39 @@ module tb_sync;
       end
       if (peak_valid) begin
         trk_files.measurement(peak_record(measure_seq, peak));
+        check_offer(peak_record(measure_seq, peak));
         measure_seq++;
       end
       if (coarse_valid) begin
         $display("coarse measurement D=%0d wrap %0d sum %0d %0d peak at %0d", coarse.delay,
                  coarse.wrap, long_value(coarse.re), long_value(coarse.im), u_acq.best_pos);
         trk_files.measurement(coarse_record(measure_seq, coarse));
+        check_offer(coarse_record(measure_seq, coarse));
         measure_seq++;
       end
 
-      // NCO updates
+      // NCO updates, each against the tracking model as it leaves the unit
       if (cnco_valid) begin
         real residual;
-        trk_files.carrier(cnco_upd);
+        check_update(0, cnco_upd.apply_at, long_value(cnco_upd.freq), 0, sym_index);
         residual = stimulus.cfo - real'($signed(cnco_upd.freq)) * HALF_RATE / PHASE_TURN;
         $display("carrier update at %0d: residual %.2f Hz", cnco_upd.apply_at, residual);
         if (acq_status.state == HFS_ACQ_LOCKED) residual_hz.push_back(residual);
         cnco_updates++;
       end
       if (tnco_valid) begin
-        trk_files.timing(tnco_upd);
+        check_update(1, tnco_upd.apply_at, longint'(tnco_upd.rate), long_value(
+                     TNCO_W'(tnco_upd.phase_step)), sym_index);
       end
       if (coarse_done) begin
         $display("coarse result angle %0d apply %0d skipped %0d", $signed(coarse_result.angle),
                  coarse_result.apply_at, coarse_result.skipped);
       end
       if (deadline_miss) begin
-        trk_files.miss(measure_seq - 1, (last_engine == 6) ? 0 : 1, sym_index);
+        check_miss(sym_index);
         miss_count++;
       end
-      last_engine = int'(u_trk.engine);
+      if (report_lost) check_lost(sym_index);
     end
   end
 
@@ -266,7 +291,6 @@ module tb_sync;
     cnco_updates       = 0;
     miss_count         = 0;
     last_state         = HFS_ACQ_SETTLE;
-    last_engine        = 0;
     sym_index          = 0;
     accumulate         = 0;
     lock_losses        = 0;
@@ -389,6 +413,7 @@ module tb_sync;
     index_base += sym_index;
     sym_index  = 0;
     reset_done = 1;
+    start_trk_model();
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -420,7 +445,15 @@ module tb_sync;
              1e6 * real'(trk_status.sco) / real'(TNCO_NOMINAL), stimulus.sco);
     tally.check(!corr_overrun, "correlator ring never overrun");
     tally.check(ncos.late_updates == 0, "no NCO update arrived after its symbol");
-    tally.expected = 2;
+    begin
+      int missing;
+      missing = hfs_dpi_trk_finish();
+      $display("tracking updates equal to the model: %0d, skips %0d", updates_checked,
+               skips_checked);
+      tally.check(missing == 0, $sformatf(
+                  "every update of the tracking model came out (%0d missing)", missing));
+    end
+    tally.expected = 3;
 
     if (mode == "acquire") begin
       tally.check(locked_events >= 3, "locked with at least three frame events");

@@ -4,6 +4,7 @@
 module tb_trk;
   import hfs_pkg::*;
   import hfs_tb_pkg::*;
+  import hfs_trk_model_pkg::*;
 
   localparam hfs_cfg_t CFG = HFS_CFG_SMALL;
   localparam logic [TNCO_W-1:0] TNCO_NOMINAL = 32'd2158843244;
@@ -17,6 +18,7 @@ module tb_trk;
   localparam int unsigned ALIAS_RUN_SLACK = 2000;
   localparam int unsigned LATE_ALIAS_END = 200;
   localparam real AMPLITUDE = 1048576.0;
+  localparam int FIRST_SYMBOL = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -51,33 +53,29 @@ module tb_trk;
     end
   end
 
-  // Vector files for the checker
-  hfs_trk_vectors                 trk_files = new();
-  int                             fd_sym;
-  int                             seq;
-
-  // Measurements of one frame are written once report_lost has had its say
-  string                          offered           [$];
-  int                             lost_seen;
-  int                             lost_expected;
-  int                             coarse_answers;
-  int                             misses;
-  logic           [SYM_IDX_W-1:0] carrier_at;
+  // Counts, and every update against the model as it leaves the unit
+  int                   seq;
+  int                   lost_seen;
+  int                   lost_expected;
+  int                   coarse_answers;
+  logic [SYM_IDX_W-1:0] carrier_at;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (sym_valid) $fdisplay(fd_sym, "%0d", sym_meta.idx);
       if (cnco_valid) begin
-        trk_files.carrier(cnco_upd);
+        check_update(0, cnco_upd.apply_at, long_value(cnco_upd.freq), 0, int'(latest));
         carrier_at <= cnco_upd.apply_at;
       end
-      if (tnco_valid) trk_files.timing(tnco_upd);
-      if (deadline_miss) begin
-        $display("deadline miss at symbol %0d", latest);
-        misses++;
+      if (tnco_valid) begin
+        check_update(1, tnco_upd.apply_at, longint'(tnco_upd.rate), long_value(
+                     TNCO_W'(tnco_upd.phase_step)), int'(latest));
       end
+      if (deadline_miss) $fatal(1, "deadline miss at symbol %0d, every update is in time", latest);
       if (coarse_done) coarse_answers++;
-      if (report_lost) lost_seen++;
+      if (report_lost) begin
+        lost_seen++;
+        check_lost(int'(latest));
+      end
     end
   end
 
@@ -143,18 +141,21 @@ module tb_trk;
     return c;
   endfunction
 
+  task automatic offer(string record);
+    check_offer(record);
+    seq++;
+  endtask
+
   task automatic offer_peak(hfs_peak_t p);
     peak_valid <= 1'b1;
     peak       <= p;
-    offered.push_back(peak_record(seq, p));
-    seq++;
+    offer(peak_record(seq, p));
   endtask
 
   task automatic offer_coarse(hfs_coarse_meas_t c);
     coarse_valid <= 1'b1;
     coarse       <= c;
-    offered.push_back(coarse_record(seq, c));
-    seq++;
+    offer(coarse_record(seq, c));
   endtask
 
   // The frame-to-frame phase of a locked head, offered until the unit takes it
@@ -173,15 +174,14 @@ module tb_trk;
     @(posedge clk);
     while (!drift_ready) @(posedge clk);
     drift_valid <= 1'b0;
-    offered.push_back($sformatf(
-                      "%0d 4 %0d 1 %0d 0 0 0 0 0 0 %0d %0d 0 0 0 0 0 0 0 0 0 0 0 0 0 0",
-                      seq,
-                      FIRST_POS + frame * FRAME_SYMS + WINDOW_END,
-                      FIRST_POS + frame * FRAME_SYMS + 150,
-                      re,
-                      im
-                      ));
-    seq++;
+    offer($sformatf(
+          "%0d 4 %0d 1 %0d 0 0 0 0 0 0 %0d %0d 0 0 0 0 0 0 0 0 0 0 0 0 0 0",
+          seq,
+          FIRST_POS + frame * FRAME_SYMS + WINDOW_END,
+          FIRST_POS + frame * FRAME_SYMS + 150,
+          re,
+          im
+          ));
   endtask
 
   task automatic settle_offers();
@@ -193,11 +193,6 @@ module tb_trk;
 
   task automatic wait_symbol(int index);
     while (int'(latest) < index) @(posedge clk);
-  endtask
-
-  task automatic write_offers();
-    foreach (offered[i]) trk_files.measurement(offered[i]);
-    offered.delete();
   endtask
 
   task automatic wait_idle();
@@ -227,22 +222,33 @@ module tb_trk;
     lost_seen             = 0;
     lost_expected         = 0;
     coarse_answers        = 0;
-    misses                = 0;
     carrier               = 0.0;
 
-    trk_files.open(trk_cfg, TNCO_NOMINAL);
-    fd_sym = $fopen("sym.txt", "w");
-    $fdisplay(fd_sym, "# idx");
+    if (hfs_dpi_trk_start(
+            trk_cfg.fine_enable,
+            trk_cfg.timing_enable,
+            trk_cfg.dpll_shift,
+            trk_cfg.kp_shift,
+            trk_cfg.ki_shift,
+            trk_cfg.nco_hold,
+            longint'(trk_cfg.nco_hold_freq),
+            trk_cfg.apply_offset,
+            int'(TNCO_NOMINAL),
+            trk_cfg.narrow_shift,
+            trk_cfg.narrow_after,
+            trk_cfg.drift_enable,
+            FIRST_SYMBOL
+        ) != 0) begin
+      $fatal(1, "the model does not take this configuration");
+    end
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
     for (int frame = 0; frame < FRAMES; frame++) begin
       real tau;
-      int  lost_before;
       wait_symbol(FIRST_POS + frame * FRAME_SYMS + REPORT_DELAY);
       @(posedge clk);
-      lost_before = lost_seen;
       carrier += 0.25;
       tau = (frame == 0) ? 0.45 : 0.02 * frame - 0.05;
       case (frame)
@@ -325,22 +331,19 @@ module tb_trk;
       endcase
       settle_offers();
       if (frame >= 6) offer_drift(frame, 0.02 * frame);
-
-      // A lost measurement is the newest one offered, and it leaves no record
-      for (int k = lost_before; k < lost_seen; k++) begin
-        void'(offered.pop_back());
-        seq--;
-      end
-      write_offers();
       wait_idle();
     end
 
     repeat (100) @(posedge clk);
-    trk_files.close();
-    $fclose(fd_sym);
 
-    $display("tb_trk: %0d measurements, %0d lost", seq, lost_seen);
-    tally.check(misses == 0, "no deadline miss");
+    $display("tb_trk: %0d measurements, %0d lost, %0d updates equal to the model", seq, lost_seen,
+             updates_checked);
+    begin
+      int missing;
+      missing = hfs_dpi_trk_finish();
+      tally.check(missing == 0, $sformatf(
+                  "every update of the model came out (%0d missing)", missing));
+    end
     tally.check(lost_seen == lost_expected, $sformatf(
                 "%0d measurements lost, %0d expected", lost_seen, lost_expected));
     tally.check(coarse_answers == 2, $sformatf("%0d coarse answers, 2 expected", coarse_answers));

@@ -1,4 +1,6 @@
-# Correlator, acquisition and tracking on generated frames
+# Correlator, acquisition and tracking on generated frames. Every tracking update is checked
+# against the model over DPI as it leaves the unit, and the correlator and acquisition checkers
+# read the recorded vectors after the run.
 comma := ,
 TRK_SOURCES := rtl/hfs_trk_pkg.sv rtl/hfs_trk_intake.sv rtl/hfs_trk_carrier.sv \
   rtl/hfs_trk_timing.sv rtl/hfs_trk.sv
@@ -6,7 +8,7 @@ SYNC_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
   rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \
   rtl/hfs_acq.sv rtl/hfs_acq_alias.sv rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv \
-  rtl/hfs_acq_search.sv $(TRK_SOURCES) dv/sync/tb_sync.sv
+  rtl/hfs_acq_search.sv $(TRK_SOURCES) dv/sync/hfs_trk_model_pkg.sv dv/sync/tb_sync.sv $(HFS_DPI)
 SYNC_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234
 SYNC_GEN_BASE := $(SYNC_GEN_COMMON) --taps 29
 SYNC_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
@@ -15,9 +17,8 @@ SYNC_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 sync_gen = mkdir -p $(BUILD)/$(1)/gen && $(BUILD)/model/hfs_gen --out $(BUILD)/$(1)/gen \
   $(SYNC_GEN_BASE) $(2)
 
-# The three checkers on the vectors of test $(1)
-sync_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && \
-  $(BUILD)/model/hfs_check trk $(BUILD)/$(1) && $(BUILD)/model/hfs_check acq $(BUILD)/$(1)
+# The correlator and acquisition checkers on the vectors of test $(1)
+sync_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_check acq $(BUILD)/$(1)
 
 $(eval $(call hfs_sim_test,corr_vectors,tb_sync,$(SYNC_SOURCES),,+mode=acquire +frames=12,\
   $(call sync_gen,corr_vectors,--frames 13 --seed 21 --snr 20 --cfo 0 --sco 50),\
@@ -93,8 +94,7 @@ $(eval $(call hfs_sim_test,acq_alias_0db,tb_sync,$(SYNC_SOURCES),,\
   $(call sync_checks,acq_alias_0db),$(SYNC_TOOLS)))
 
 $(eval $(call hfs_sim_test,trk_deadline,tb_sync,$(SYNC_SOURCES),,+mode=deadline +frames=6,\
-  $(call sync_gen,trk_deadline,--frames 7 --seed 28 --snr 20 --cfo 50000),\
-  $(BUILD)/model/hfs_check trk $(BUILD)/trk_deadline,$(SYNC_TOOLS)))
+  $(call sync_gen,trk_deadline,--frames 7 --seed 28 --snr 20 --cfo 50000),,$(SYNC_TOOLS)))
 
 $(eval $(call hfs_sim_test,trk_dpll,tb_sync,$(SYNC_SOURCES),,+mode=dpll +frames=30,\
   $(call sync_gen,trk_dpll,--frames 31 --seed 29 --snr 20 --cfo 150),\
@@ -106,9 +106,10 @@ $(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK
   +dir=.,dv/sync/ted_prepare.sh $(BUILD)/model $(BUILD)/trk_ted,$(BUILD)/model/hfs_check ted $(BUILD)/trk_ted,\
   $(SYNC_TOOLS)))
 
-# Measurements back to back, behind a coarse measurement and in the same cycle, and one lost
-$(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) dv/sync/tb_trk.sv,,,,\
-  $(BUILD)/model/hfs_check trk $(BUILD)/trk_hold,$(SYNC_TOOLS)))
+# Measurements back to back, behind a coarse measurement and in the same cycle, and one lost,
+# with every update checked against the model over DPI as it leaves the unit
+$(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) \
+  dv/sync/hfs_trk_model_pkg.sv dv/sync/tb_trk.sv $(HFS_DPI),,,,,))
 
 # The DPLL run with the carrier loop narrowed after four settled updates, and with a
 # narrowing shift whose sum with dpll_shift (1) passes 31, so the shift clips at 31
@@ -121,3 +122,6 @@ $(eval $(call hfs_sim_test,trk_dpll_narrow_clip,tb_sync,$(SYNC_SOURCES),,\
   +mode=dpll +frames=30 +narrow_shift=31 +narrow_after=4,\
   $(call sync_gen,trk_dpll_narrow_clip,--frames 31 --seed 29 --snr 20 --cfo 150),\
   $(call sync_checks,trk_dpll_narrow_clip),$(SYNC_TOOLS)))
+
+HFS_DPI_MODELS += $(sort $(foreach test,corr_vectors corr_vectors_two trk_hold,\
+  $(BUILD)/sim/$(SIM_MODEL_$(test))))
