@@ -137,6 +137,17 @@ $(eval $(call channel_echo_case,top_echo_fh945_450,285,945,450,25))
 $(eval $(call channel_echo_case,top_echo_fh945_600,286,945,600,25))
 $(eval $(call channel_echo_case,top_echo_fh945_900,287,945,900,25))
 
+# Two -6 and -9 dB echoes past L - m in one run, each published by the scan and carried by a far
+# slot of its own: FH420 at 250 and 350 (seed 288) and FH945 at 600 and 850 (seed 289)
+$(eval $(call hfs_joined_test,top_echo_two_far,$(TOP_BUILD),\
+  $(TOP_EVAL) channel $(BUILD)/top_echo_two_far echo 8 288 289))
+$(call echo_parts,top_echo_two_far,288,--phases const --frames 22 --snr 25 \
+  $(call channel_profile,two_far_420),+frames=8 +max_frames=22 +scan=1 \
+  +far_delays=250:350,echo_sweep)
+$(call echo_parts,top_echo_two_far,289,--phases const --frames 22 --snr 25 \
+  $(call channel_profile,two_far_945),+frames=8 +max_frames=25 +scan=1 \
+  +far_delays=600:850,echo_sweep)
+
 # Span warning: none over fifty frames of the static three paths, and a path past the clean
 # span flagged by the second locked head. The clean run may leave one false lock by the alias
 # rule, so its carrier check counts the heads of the last lock only.
@@ -177,5 +188,5 @@ $(eval $(call hfs_cmd_test,model_fading,ls $(MODEL_TOOLS),\
 
 CHANNEL_TESTS := top_multipath top_fading top_prepath_fade top_switch top_fade_all top_echo_guard \
   top_echo_guard_long top_echo_beyond model_fading top_mer_long top_prepath_strong top_span_clean top_span_beyond \
-  $(CHANNEL_ECHO_TESTS)
+  top_echo_two_far $(CHANNEL_ECHO_TESTS)
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(CHANNEL_TESTS))): $(MODEL_TOOLS)

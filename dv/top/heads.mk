@@ -154,6 +154,15 @@ $(eval $(call hfs_cmd_test,top_alias_limit,$(TOP_BUILD),\
     +reacq_limit=3 +max_frames=56) && \
   cd $(CURDIR) && $(TOP_EVAL) relock top_alias_limit $(BUILD)/top_alias_limit gen))
 
+# A lock one frame rate off, left by the alias rule while the drift reports carry the carrier
+# loop, so that the exit's move and a drift update reach the carrier NCO together. The head
+# shift of 155 gives b = 100, so every alias reading takes the early side.
+$(eval $(call hfs_cmd_test,top_alias_drift,$(TOP_BUILD),\
+  $(call top_run,top_alias_drift,$(BUILD)/top_alias_drift,--head 420 --phases const --shift 155 \
+    --frames 34 --seed 54 --snr 20 --cfo 20000,+test=alias_drift +seed=54 +cfo_hz=20000 \
+    +max_frames=34 +cnco_log) && \
+  cd $(CURDIR) && $(TOP_EVAL) relock top_alias_drift $(BUILD)/top_alias_drift gen))
+
 HEADS_TESTS := top_rotating top_fh945 top_table_one top_table_wrap top_table_ambiguous \
-  top_mode_change top_false_lock top_alias_twice top_alias_limit
+  top_mode_change top_false_lock top_alias_twice top_alias_limit top_alias_drift
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(HEADS_TESTS))): $(MODEL_TOOLS)

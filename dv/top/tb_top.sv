@@ -974,7 +974,7 @@ module tb_top;
   initial begin
     wait (scenario_started);
     if (test_name == "rotating" || test_name == "mode_change" || test_name == "false_lock" ||
-        test_name == "alias_twice" || test_name == "alias_limit") begin
+        test_name == "alias_twice" || test_name == "alias_limit" || test_name == "alias_drift") begin
       heads_scenario(scenario_figure);
       scenario_finished = 1'b1;
     end
@@ -1191,7 +1191,7 @@ module tb_top;
             real'(cycle - reset_cycle) / FRAME_CYCLES
         );
       end
-      "rotating", "mode_change", "false_lock", "alias_twice", "alias_limit", "reset_values", "registers", "frontend", "moves",
+      "rotating", "mode_change", "false_lock", "alias_twice", "alias_limit", "alias_drift", "reset_values", "registers", "frontend", "moves",
           "snapshot", "channel_flag", "multipath", "fading", "echo_guard", "prepath_fade",
           "switch", "fade_all", "echo_beyond", "echo_sweep", "mer_long", "prepath_strong",
           "span_clean", "span_beyond", "commit_states", "relock", "stall_commit", "break_states": begin

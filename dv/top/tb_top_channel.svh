@@ -144,6 +144,36 @@ task automatic channel_check_held(input string when);
                "%0d drops and %0d index gaps %s", drops, frame_gaps, when));
 endtask
 
+// Every delay named by +far_delays (colon-separated) published by the scan within one symbol
+task automatic channel_check_far();
+  string text;
+  int    wanted [4];
+  int    count;
+  int    start;
+  logic  found;
+  if (!$value$plusargs("far_delays=%s", text)) return;
+  count = 0;
+  start = 0;
+  for (int i = 0; i <= text.len() && count < 4; i++)
+  if (i == text.len() || text[i] == ":") begin
+    wanted[count] = text.substr(start, i - 1).atoi();
+    count++;
+    start = i + 1;
+  end
+  score::check(count >= 1 && start == text.len() + 1, {"unreadable far delays ", text});
+  $display("TOP: at most %0d far paths published at once, delays %0d %0d %0d %0d", far_most,
+           far_delay[0], far_delay[1], far_delay[2], far_delay[3]);
+  score::check(far_most == count, $sformatf(
+               "%0d far paths published at once, %0d wanted", far_most, count));
+  for (int k = 0; k < count; k++) begin
+    found = 1'b0;
+    foreach (far_delay[j])
+      if (far_delay[j] >= 0 && far_delay[j] - wanted[k] <= 1 && wanted[k] - far_delay[j] <= 1)
+        found = 1'b1;
+    score::check(found, $sformatf("far path at %0d never published", wanted[k]));
+  end
+endtask
+
 // Wider search windows, the long-echo scan and the alias check, committed before lock
 task automatic channel_configure();
   int          backward;
@@ -207,6 +237,7 @@ task automatic channel_test(output string figure);
       if (test_name == "echo_guard" || test_name == "echo_sweep")
         score::check(channel_flags[CHANNEL_SPAN_WARN],
                      "span warning never raised past the clean span");
+      if (test_name == "echo_sweep") channel_check_far();
       if (test_name == "span_clean")
         score::check(!channel_flags[CHANNEL_SPAN_WARN], $sformatf(
                      "span warning raised at locked head %0d with every path inside the clean span",

@@ -3,6 +3,8 @@
 localparam logic [15:0] HFS_TABLE_STATUS_OFFSET = 16'h0010;
 localparam logic [15:0] HFS_ACQ_ALIAS_OFFSET = 16'h026C;
 localparam logic [15:0] HFS_TRK_HOLD_FREQ_OFFSET = 16'h02C4;
+localparam logic [15:0] HFS_TRK_NARROW_OFFSET = 16'h02CC;
+localparam logic [15:0] HFS_ACQ_ALIAS_EXIT_OFFSET = 16'h0278;
 localparam logic [15:0] HFS_ACQ_MER_OFFSET = 16'h0270;
 localparam logic [15:0] HFS_MER_OFFSET = 16'h0868;
 localparam logic [15:0] HFS_ACQ_IDENT_OFFSET = 16'h0274;
@@ -570,6 +572,123 @@ task automatic heads_false_lock(output string figure);
   );
 endtask
 
+// A lock one frame rate off with the drift reports carrying the carrier loop, left by the alias
+// rule. With the head shifted so that its alias windows take the early side, the CIR pass of the
+// exit head is done before its alias reading, so that head's drift update waits in the carrier
+// NCO when the closing alias report comes. The probe at the tracking unit sorts the updates.
+task automatic heads_alias_drift(output string figure);
+  real           cfo_hz;
+  real           residual;
+  real           moved;
+  real           square_sum;
+  real           rms;
+  logic   [31:0] value;
+  logic   [31:0] deadlines;
+  int            narrow_shift;
+  int            alias_exit;
+  int            heads;
+  int            heads_seen;
+  int            exits;
+  int            locks;
+  longint        limit;
+  real           exit_frame;
+  if (!$value$plusargs("cfo_hz=%f", cfo_hz)) cfo_hz = 0.0;
+  if (!$value$plusargs("narrow_shift=%d", narrow_shift)) narrow_shift = 0;
+  if (!$value$plusargs("alias_exit=%d", alias_exit)) alias_exit = 6;
+  stream_broken = 1'b1;
+  limit         = longint'(max_frames) * FRAME_CYCLES;
+  reg_write(HFS_IRQ_ENABLE_OFFSET, 32'h3FFF | HFS_IRQ_FALSE_LOCK);
+  reg_write(HFS_TRK_NARROW_OFFSET, 32'(narrow_shift) | 32'(4 << 8) | 32'(1 << 16));
+
+  // The tracking unit ignores drift reports under the hold, so the rule waits long enough for
+  // the reports after the release to form a pair
+  reg_write(HFS_ACQ_ALIAS_EXIT_OFFSET, alias_exit);
+
+  locks = lock_count;
+  heads_hold_alias(cfo_hz, "hold commit");
+  while (lock_count == locks && cycle - core_reset_cycle <= limit) serve(4096);
+  score::check(lock_count == locks + 1 && was_locked, "no lock with the NCO held");
+  reg_read(HFS_TRK_CFO_OFFSET, value);
+  residual = heads_residual_hz(cfo_hz, value);
+  $display("TOP: held lock at cycle %0d, residual %.1f Hz", cycle, residual);
+  score::check(residual < -FRAME_RATE_HZ + 200.0 && residual > -FRAME_RATE_HZ - 200.0, $sformatf(
+               "held lock %.1f Hz off, not one frame rate", residual));
+
+  // Released while locked, so the drift reports drive the word until the alias rule drops it
+  exits = lock_exits;
+  heads_release_hold("release commit");
+  while (lock_exits == exits && cycle - core_reset_cycle <= limit) serve(4096);
+  score::check(lock_exits == exits + 1, "the alias lock was never left");
+  exit_frame = real'(cycle - core_reset_cycle) / FRAME_CYCLES;
+  score::check(acq_state[2:0] == 3'(HFS_ACQ_SEARCH), $sformatf(
+               "state %0d after the alias exit below the re-acquisition limit, SEARCH wanted",
+               acq_state[2:0]));
+  reg_read(HFS_IRQ_STATUS_OFFSET, value);
+  score::check((value & HFS_IRQ_FALSE_LOCK) != 0, $sformatf(
+               "IRQ_STATUS 0x%08h without FALSE_LOCK after the alias exit", value));
+  reg_write(HFS_IRQ_STATUS_OFFSET, HFS_IRQ_FALSE_LOCK);
+  serve(2048);
+  reg_read(HFS_TRK_CFO_OFFSET, value);
+  moved = heads_residual_hz(cfo_hz, value);
+  reg_read(HFS_DEADLINE_COUNT_OFFSET, deadlines);
+  $display("TOP: alias exit at frame %.2f, word %.1f Hz off after the move, %0d deadlines missed",
+           exit_frame, moved, deadlines);
+  score::check(moved < FRAME_RATE_HZ / 4 && moved > -FRAME_RATE_HZ / 4, $sformatf(
+               "carrier word %.1f Hz off after the alias exit, not moved by the frame rate", moved));
+
+  heads_relock(cfo_hz, limit, "the alias lock", 1'b0);
+  heads_mark(4);
+
+  // Residual of the first 16 locked heads of the relock, which must hold to the end
+  exits      = lock_exits;
+  heads      = 0;
+  square_sum = 0.0;
+  heads_seen = int'(locked_events);
+  while (heads < 16 && cycle - core_reset_cycle <= limit) begin
+    serve(4096);
+    if (int'(locked_events) != heads_seen && was_locked) begin
+      heads_seen = int'(locked_events);
+      reg_read(HFS_TRK_CFO_OFFSET, value);
+      residual = heads_residual_hz(cfo_hz, value);
+      square_sum += residual * residual;
+      heads++;
+    end
+  end
+  rms = heads > 0 ? $sqrt(square_sum / heads) : 0.0;
+  score::check(heads == 16, $sformatf("%0d locked heads after the relock, 16 wanted", heads));
+  score::check(lock_exits == exits, "the relock was left");
+  score::check(rms <= 3.0, $sformatf(
+               "relock %.3f Hz RMS off over %0d locked heads (limit 3)", rms, heads));
+
+  // The exit's move must have met a drift update, and the NCO holds one update at a time
+  $display("TOP: %0d alias moves, %0d drift updates, %0d reports met a waiting update of the other kind, %0d updates reached the NCO while another waited",
+           cnco_moves, cnco_drifts, cnco_collisions, cnco_overwrites);
+  $display("TOP: closest move and drift update %0d cycles (%0d symbols) apart", cnco_gap_cycles,
+           cnco_gap_symbols);
+  score::check(cnco_moves >= 1 && cnco_drifts >= 1, $sformatf(
+               "%0d alias moves and %0d drift updates", cnco_moves, cnco_drifts));
+  score::check(cnco_collisions >= 1, $sformatf(
+               "no closing alias report met a waiting drift update, nor the reverse (closest updates %0d cycles apart)",
+               cnco_gap_cycles));
+  score::check(cnco_overwrites == 0, $sformatf(
+               "%0d carrier updates reached the NCO before the one ahead of them applied",
+               cnco_overwrites));
+  figure = $sformatf(
+      {
+        "top_alias_drift: alias exit at frame %.2f, word %.1f Hz off after the move, ",
+        "%0d move and drift meetings, %0d NCO overwrites, closest %0d cycles, ",
+        "relock %.3f Hz RMS over %0d heads (limit 3)"
+      },
+      exit_frame,
+      moved,
+      cnco_collisions,
+      cnco_overwrites,
+      cnco_gap_cycles,
+      rms,
+      heads
+  );
+endtask
+
 task automatic heads_scenario(output string figure);
   heads_marks_file = $fopen("top_marks.txt", "w");
   $fwrite(heads_marks_file, "# kind cycle\n");
@@ -580,6 +699,7 @@ task automatic heads_scenario(output string figure);
     "mode_change": heads_mode_change(figure);
     "false_lock": heads_false_lock(figure);
     "alias_twice", "alias_limit": heads_alias_rounds(figure);
+    "alias_drift": heads_alias_drift(figure);
     default: score::check(1'b0, {"unknown test ", test_name});
   endcase
   $fclose(heads_marks_file);

@@ -76,6 +76,26 @@ bind hfs_trk top_report_probe report_probe (
     .report_lost(report_lost)
 );
 
+bind hfs_trk top_cnco_probe cnco_probe (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg        (cfg),
+    .sym_valid  (sym_valid),
+    .sym_meta   (sym_meta),
+    .peak_valid (peak_valid),
+    .peak       (peak),
+    .drift_taken(drift_valid && drift_ready),
+    .drift      (drift),
+    .cnco_valid (cnco_valid),
+    .cnco_upd   (cnco_upd)
+);
+
+bind hfs_chest top_far_probe far_probe (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .far_paths(far_paths)
+);
+
 // Unit vectors for the chain comparison (with +chain)
 bind hfs_fe top_fe_probe fe_vectors (
     .clk        (clk),

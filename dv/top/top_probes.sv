@@ -1982,3 +1982,203 @@ module top_report_probe (
   end
 
 endmodule
+
+// Carrier updates at the tracking unit's output, each sorted as a drift update, a frame-rate
+// alias move or another kind. It counts the closing alias reports and drift reports that reach
+// the tracking unit while an update of the other kind waits in the carrier NCO, and every
+// update that reaches the NCO before the one ahead of it has applied (logged with +cnco_log).
+module top_cnco_probe
+  import hfs_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input hfs_trk_cfg_t  cfg,
+    input logic          sym_valid,
+    input hfs_sym_meta_t sym_meta,
+    input logic          peak_valid,
+    input hfs_peak_t     peak,
+    input logic          drift_taken,
+    input hfs_drift_t    drift,
+    input logic          cnco_valid,
+    input hfs_cnco_upd_t cnco_upd
+);
+
+  localparam int DRIFT_KEPT = 4;
+
+  logic                                   enabled;
+  int                                     file;
+  longint unsigned                        cycle;
+  logic                   [SYM_IDX_W-1:0] latest;
+  logic                                   have_update;
+  top_tb_pkg::cnco_kind_e                 pending_kind;
+  logic                   [SYM_IDX_W-1:0] pending_apply;
+  logic                   [   CNCO_W-1:0] word;
+  logic                                   alias_open;
+  int                                     frame_len;
+  logic                   [SYM_IDX_W-1:0] drift_apply   [DRIFT_KEPT];
+  logic                                   drift_apply_ok[DRIFT_KEPT];
+  int                                     drift_next;
+  longint unsigned                        drift_cycle;
+  logic                   [SYM_IDX_W-1:0] drift_symbol;
+  longint unsigned                        move_cycle;
+  logic                   [SYM_IDX_W-1:0] move_symbol;
+
+  initial begin
+    enabled = $test$plusargs("cnco_log");
+    if (enabled)
+      file = top_probe_pkg::open_log(
+          "top_cnco.txt", "# cycle latest apply_at freq kind waiting waiting_kind waiting_apply"
+      );
+    cycle = 0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic logic waiting(input top_tb_pkg::cnco_kind_e kind);
+    return have_update && pending_kind == kind && $signed(pending_apply - latest) > 0;
+  endfunction
+
+  function automatic top_tb_pkg::cnco_kind_e sort_update();
+    logic signed [CNCO_W-1:0] change;
+    longint                   size;
+    for (int k = 0; k < DRIFT_KEPT; k++)
+    if (drift_apply_ok[k] && drift_apply[k] == cnco_upd.apply_at) begin
+      drift_apply_ok[k] = 1'b0;
+      return top_tb_pkg::CNCO_DRIFT;
+    end
+    change = cnco_upd.freq - word;
+    size   = change < 0 ? -longint'(change) : longint'(change);
+    if (alias_open && frame_len > 0 && size >= (longint'(1) << 30) / frame_len) begin
+      alias_open = 1'b0;
+      return top_tb_pkg::CNCO_MOVE;
+    end
+    return top_tb_pkg::CNCO_OTHER;
+  endfunction
+
+  // Closest move and drift update, the later one against the earlier
+  task automatic measure_gap(input top_tb_pkg::cnco_kind_e kind);
+    longint unsigned cycles;
+    int              symbols;
+    if (kind == top_tb_pkg::CNCO_DRIFT && move_cycle != 0) begin
+      cycles  = cycle - move_cycle;
+      symbols = int'(latest - move_symbol);
+    end else if (kind == top_tb_pkg::CNCO_MOVE && drift_cycle != 0) begin
+      cycles  = cycle - drift_cycle;
+      symbols = int'(latest - drift_symbol);
+    end else begin
+      return;
+    end
+    if (top_tb_pkg::cnco_gap_cycles < 0 || longint'(cycles) < top_tb_pkg::cnco_gap_cycles) begin
+      top_tb_pkg::cnco_gap_cycles  = longint'(cycles);
+      top_tb_pkg::cnco_gap_symbols = symbols;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    top_tb_pkg::cnco_kind_e              kind;
+    logic                                overwrite;
+    logic signed            [CNCO_W-1:0] freq;
+    if (!rst_n) begin
+      have_update = 1'b0;
+      alias_open  = 1'b0;
+      frame_len   = 0;
+      word        = '0;
+      drift_next  = 0;
+      drift_cycle = 0;
+      move_cycle  = 0;
+      for (int k = 0; k < DRIFT_KEPT; k++) drift_apply_ok[k] = 1'b0;
+    end else begin
+      if (sym_valid) latest = sym_meta.idx;
+
+      // Reports that find an update of the other kind waiting
+      if (drift_taken && drift.locked) begin
+        drift_apply[drift_next]    = drift.last_idx + SYM_IDX_W'(cfg.apply_offset);
+        drift_apply_ok[drift_next] = 1'b1;
+        drift_next                 = (drift_next + 1) % DRIFT_KEPT;
+        if (waiting(top_tb_pkg::CNCO_MOVE)) begin
+          top_tb_pkg::cnco_collisions++;
+          $display(
+              "TOP-CNCO: drift report at cycle %0d (symbol %0d) while the move for symbol %0d waits",
+              cycle, latest, pending_apply);
+        end
+      end
+      if (peak_valid && peak.alias_pair && peak.alias_last) begin
+        alias_open = 1'b1;
+        frame_len  = int'(peak.frame_len);
+        if (waiting(top_tb_pkg::CNCO_DRIFT)) begin
+          top_tb_pkg::cnco_collisions++;
+          $display(
+              "TOP-CNCO: closing alias report at cycle %0d (symbol %0d) while the drift update for symbol %0d waits",
+              cycle, latest, pending_apply);
+        end
+      end
+
+      if (cnco_valid) begin
+        kind      = sort_update();
+        overwrite = have_update && $signed(pending_apply - latest) > 0;
+        freq      = cnco_upd.freq;
+        if (kind == top_tb_pkg::CNCO_DRIFT) top_tb_pkg::cnco_drifts++;
+        if (kind == top_tb_pkg::CNCO_MOVE) top_tb_pkg::cnco_moves++;
+        measure_gap(kind);
+        if (kind == top_tb_pkg::CNCO_DRIFT) begin
+          drift_cycle  = cycle;
+          drift_symbol = latest;
+        end
+        if (kind == top_tb_pkg::CNCO_MOVE) begin
+          move_cycle  = cycle;
+          move_symbol = latest;
+        end
+        if (overwrite) begin
+          top_tb_pkg::cnco_overwrites++;
+          $display(
+              "TOP-CNCO: %s update for symbol %0d at cycle %0d (symbol %0d) while the %s update for symbol %0d waits",
+              kind.name(), cnco_upd.apply_at, cycle, latest, pending_kind.name(), pending_apply);
+        end
+        if (enabled)
+          $fwrite(
+              file,
+              "%0d %0d %0d %0d %0d %0d %0d %0d\n",
+              cycle,
+              latest,
+              cnco_upd.apply_at,
+              freq,
+              kind,
+              overwrite,
+              pending_kind,
+              pending_apply
+          );
+        have_update   = 1'b1;
+        pending_kind  = kind;
+        pending_apply = cnco_upd.apply_at;
+        word          = cnco_upd.freq;
+      end
+    end
+  end
+
+  final if (enabled) $fclose(file);
+
+endmodule
+
+// True delays that the long-echo scan publishes, as the channel estimate takes them
+module top_far_probe
+  import hfs_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input hfs_echo_far_t far_paths
+);
+
+  always @(posedge clk) begin
+    int count;
+    if (rst_n) begin
+      count = 0;
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) if (far_paths.valid[j]) count++;
+      if (count > top_tb_pkg::far_most) begin
+        top_tb_pkg::far_most = count;
+        for (int j = 0; j < ECHO_FAR_SLOTS; j++)
+        top_tb_pkg::far_delay[j] = far_paths.valid[j] ? int'(far_paths.delay[j]) : -1;
+      end
+    end
+  end
+
+endmodule

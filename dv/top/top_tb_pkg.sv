@@ -66,6 +66,25 @@ package top_tb_pkg;
   int unsigned coarse_results = 0;
   int unsigned coarse_skips = 0;
 
+  // Carrier updates by kind, reports that met an update of the other kind waiting in the NCO,
+  // updates that reached the NCO while another one waited there, and the closest pair of an
+  // alias move and a drift update
+  typedef enum int {
+    CNCO_OTHER = 0,
+    CNCO_DRIFT = 1,
+    CNCO_MOVE  = 2
+  } cnco_kind_e;
+  int unsigned cnco_drifts = 0;
+  int unsigned cnco_moves = 0;
+  int unsigned cnco_collisions = 0;
+  int unsigned cnco_overwrites = 0;
+  longint cnco_gap_cycles = -1;
+  int cnco_gap_symbols = 0;
+
+  // Most far paths published at once by the long-echo scan, and their delays
+  int far_most = 0;
+  int far_delay[4] = '{-1, -1, -1, -1};
+
   // Check tally. Its method is compiled once, where a module task would be copied into every
   // caller of the testbench's main thread.
   class score;
