@@ -678,7 +678,10 @@ The testbench in ``dv/sync`` runs ``hfs_corr``, ``hfs_acq`` and ``hfs_trk``
 together on symbol streams from the model's generator (FH420 with
 ``pn_taps = 0x1D`` unless noted, 20 dB SNR, one antenna unless noted). A
 behavioural NCO in the testbench applies every update of ``hfs_trk`` to the
-stream, so both loops are closed.
+stream, so both loops are closed. Every test also compares each update of
+``hfs_trk`` with the bit-true model over DPI (see the tracking section), and
+the correlator and acquisition checkers read the recorded vectors after the
+run.
 
 ================== ================================== =======================================
 test               stimulus                           checks
@@ -704,7 +707,7 @@ acq_alias_0db      200 kHz, 50 ppm, 0 dB,             the alias correction bring
                    ``alias_heads = 4``                loop back into the fine range
 trk_deadline       ``apply_offset = 0``               every update skipped, sticky error
 trk_dpll           150 Hz, coarse bypassed            at most 3 Hz RMS over 16 locked
-                                                      frames, loop vectors (checker)
+                                                      frames
 ================== ================================== =======================================
 
 A first path that fades for 40 frames and returns while a later path at +100

@@ -23,8 +23,10 @@ file               content
 ``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, double
                    MMSE equalizer, MER, and the reader of test-vector files
 ``hfs_bittrue.c``  bit-true CORDIC, FFT, reciprocal, equalizer, CSI and MER
-                   estimate, with their self-tests
+                   estimate with their self-tests, and the front end, resampler
+                   and tracking loops as step models
 ``check_*.c``      one checker per unit, each reading that unit's vector files
+``hfs_dpi_*.c``    DPI calls of the unit testbenches on the bit-true functions
 ``hfs_ref.c``      the double-precision chain from samples to equalized carriers
 ``hfs_model.h``    shared types and constants, and the ranked partner list of the
                    long-echo scan that the acquisition checker and ``hfs_ref.c``
@@ -55,7 +57,7 @@ unit        files read                                              what is comp
                                                                     and ``last``
 ``cordic``  ``cordic_vectors.txt``                                  every output
 ``rsmp``    ``rsmp_cfg``, ``rsmp_coef``, ``rsmp_in``, ``rsmp_upd``, every half and
-            ``rsmp_half``, ``rsmp_sym`` (per ``segN/``)             symbol record
+            ``rsmp_half``, ``rsmp_sym``                             symbol record
 ``fft``     ``fft_vectors.txt``, ``fft_jobs.txt``                   every word and
                                                                     exponent
 ``corr``    ``cfg``, ``sym``, ``corr_req``, ``corr_rsp``            every beat

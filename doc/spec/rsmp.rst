@@ -344,10 +344,23 @@ the share, at least 45 dB.
 Test vectors
 ------------
 
-The testbench writes one set of these files per segment of a run, segment
-``N`` into ``segN/`` of its run directory, and a core reset starts a new
-segment. Each file starts with a line beginning with ``#`` that names the fields, and then
-holds one record per line of whitespace-separated decimal integers.
+The unit testbench checks the unit against the bit-true model over DPI while
+it runs. It gives the model the configuration at every core reset, every pop
+as it is taken (the words of all antennas and the break bit) and every update
+that the unit must take, and asks it for each half sample as its beat leaves
+the unit. The values of every antenna and, on an on-time beat, the break mark
+of the symbol must be equal. The first difference stops the run with the
+half-sample index, the value seen and the model's value. An update that the
+testbench sends after its ``apply_at`` is not given to the model, because the
+unit must drop it. The model refuses an update that would replace a pending
+one or that arrives after it has computed the half sample the update applies
+to.
+
+The top-level testbench with ``+probe`` records the traffic of the unit in
+``rsmp/`` of its run directory, and ``hfs_check rsmp`` runs the same model on
+it after the run. Each file starts with a line beginning with ``#`` that names
+the fields, and then holds one record per line of whitespace-separated decimal
+integers.
 
 ``rsmp_cfg.txt`` holds one record: ``antennas tnco_nominal fir_taps``.
 
@@ -357,12 +370,12 @@ of ``fir_coef[d]``.
 ``rsmp_in.txt`` holds one record per popped sample and antenna, in pop order:
 ``i antenna re im brk``.
 
-``rsmp_upd.txt`` holds one record per update as the testbench sent it:
+``rsmp_upd.txt`` holds one record per update as the unit received it:
 ``kind apply_at value step late``. ``kind`` is 0 for a timing update (value is
 the rate, step the signed phase step) and 1 for a carrier update (value is
-the frequency as a signed number, step is 0). ``late`` is 1 for an update the
-testbench sent well after its ``apply_at`` had passed, which the design must
-drop. Records are in the order they were sent.
+the frequency as a signed number, step is 0). ``late`` is 1 for an update
+whose symbol had already left the unit when it arrived, which the design must
+drop. Records are in the order of arrival.
 
 ``rsmp_half.txt`` holds one record per half beat and antenna:
 ``h antenna re im on_time``.

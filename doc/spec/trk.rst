@@ -228,6 +228,32 @@ lock in the acquisition section), which can come well after ``last_idx``.
 With the move skipped, the word would stay a frame rate off and code search
 would relock on the same alias.
 
+The carrier NCO holds one pending update, so the move must not reach it
+while the previous carrier update still waits there (see the update rules of
+the resampler). In lock this happens when the drift update of a head has
+gone out before the head's closing alias report arrives, because a drift
+update applies more than 1,000 symbols after its CIR window. A move that
+finds the latest carrier update still waiting (``A_c - n > 0``, signed) is
+therefore kept back in ``hfs_trk`` until symbol ``A_c`` has left the unit,
+and it then goes out for the later of ``a`` and ``A_c + 1 + UPD_LEAD_SYMS``,
+with ``a`` the index above. ``W``, and with it ``status.cfo``, takes the
+move when it is decided. The word that goes out contains the waiting update,
+which therefore applies at its own index, and the fine offset counts the
+word it set as ``W_b``. In ``make test-top_alias_drift``, for example, the
+drift update of the exit head waits for symbol 36066 when the move for
+symbol 35252 is decided at symbol 35222, so the move goes out for symbol
+36071. A coarse correction or the hold value issued while a move is kept
+back replaces it, because its word already contains the move.
+
+The reverse order needs no rule of its own. A drift or peak report that
+arrives while a move waits, kept back or in the NCO, always fails the
+freshness test below, because its ``pos`` lies before ``n`` and the move
+applies after ``n``. It yields no carrier update, and it becomes the
+previous report as usual. Both orders are checked in simulation, where an
+alias move or an update of a fine or drift measurement that leaves the unit
+before the symbol ``apply_at`` of the previous carrier update has left is an
+error.
+
 Timing error. The error comes from the complex values at the reference lag
 and half a symbol either side of it (``value``, ``value_early`` and
 ``value_late`` of the report, the last two being the correlator's
@@ -452,7 +478,8 @@ symbol index ``n``: the update is issued when
 otherwise, in which case ``deadline_miss`` pulses, ``deadline_error`` is set,
 and the word (``W``, or ``I`` and the step) keeps its old value. A coarse
 result reports the skip to ``hfs_acq``. A frame-rate alias move is never
-skipped and applies at ``n + 1 + UPD_LEAD_SYMS`` instead (Frame-rate alias).
+skipped and applies at ``n + 1 + UPD_LEAD_SYMS`` instead, or later when it
+is kept back behind a waiting update (Frame-rate alias).
 A report yields the carrier update first and then the timing update, each
 checked on its own. Because both
 loops change only the frequency word, the rate and small phase steps, the
@@ -474,7 +501,22 @@ core reset, so both sides start from a zero word and the nominal rate.
 Test vectors
 ------------
 
-The testbench writes ``trk_cfg.txt`` with one record of the loop
+``tb_trk`` and ``tb_sync`` check every update against the bit-true model over
+DPI while they run. Each measurement that reaches the unit goes to the model
+as a ``trk_in.txt`` record (below), in the order the engine takes them. The
+model reads a record only when it needs the next update, so a report that
+``report_lost`` then drops is taken back unread. Every carrier and timing
+update must be the model's next one, with the same kind, index, word and
+step. An alias move may instead apply later than its own index, at no more
+than ``n + 1 + UPD_LEAD_SYMS`` with ``n`` the latest symbol index sent to the
+unit. A ``deadline_miss`` pulse takes the model's next update, which must not
+be an alias move and must fail the deadline test at that ``n``. The first
+wrong update stops the run, and at the end every update that the model
+expects must have come out. A core reset starts the model again, and while
+``nco_hold`` is set it expects the hold value alone.
+
+The top-level testbench with ``+probe`` writes, in ``trk/`` of its run
+directory, ``trk_cfg.txt`` with one record of the loop
 configuration: ``fine_enable timing_enable dpll_shift kp_shift ki_shift
 nco_hold nco_hold_freq apply_offset tnco_nominal narrow_shift narrow_after
 ``drift_enable`` (the hold frequency signed, the nominal rate unsigned). A
@@ -494,13 +536,18 @@ and ``drift_ready``, with ``locked`` in ``pair`` and ``re`` and ``im`` in
 or coarse measurement is recorded first, because the engine takes it first.
 ``cnco.txt`` holds
 ``apply_at freq`` per carrier update (``freq`` signed), where a late alias
-move carries ``n + 1 + UPD_LEAD_SYMS`` and has no skip record. ``tnco.txt``
+move carries ``n + 1 + UPD_LEAD_SYMS`` and has no skip record, and a move
+that was kept back carries the index it went out for. ``tnco.txt``
 holds ``apply_at rate phase_step`` per timing update, and ``trk_miss.txt`` holds
 ``seq kind n`` per skipped update, ``kind`` being 0 for a carrier update and
 1 for a timing update and ``n`` the latest symbol index when it was skipped.
-``sym.txt`` gives the symbol indices seen. A checker replays
-the measurements and compares every update and skip. It is run as
-``hfs_check trk <dir>``.
+``sym.txt`` gives the symbol indices seen. ``hfs_check trk <dir>`` replays the
+measurements and compares every update and skip. The files do not say when
+the engine finished, so the checker takes any index for an alias move from
+``last_idx + apply_offset`` on, but never one before
+``A_c + 1 + UPD_LEAD_SYMS`` of the carrier update ahead of it. ``tb_sync`` writes
+``trk_cfg.txt`` and ``trk_in.txt`` as well, which the acquisition checker
+reads.
 
 ``make test-trk_hold`` (testbench ``dv/sync/tb_trk.sv``) drives ``hfs_trk``
 alone with ten heads, one per frame. Around them it sends a peak report
@@ -511,10 +558,9 @@ consecutive cycles, of which the third must be lost. That loss leaves an
 alias check open, and a later head adds a run of nine alias reports without
 ``pair`` to it, so ``M`` reaches 10. The head after that sends a closing
 alias report whose apply index has already passed, and the testbench checks
-that its move is made later than that index. The testbench records
-every measurement that was not lost and fails unless exactly one
-``report_lost`` pulse and two coarse answers were seen. The checker then
-replays the records as above. The last four heads are followed by drift
+that its move is made later than that index. The testbench checks every
+update over DPI as above and fails unless exactly one ``report_lost`` pulse
+and two coarse answers were seen. The last four heads are followed by drift
 reports, which take the carrier loop over from the peak pairs until it
 narrows, and the last head reads zero on-time power, so its timing error is
 forced to 0.

@@ -22,4 +22,3 @@ $(eval $(call hfs_cmd_test,fft_model_numpy,$(MAKE) --no-print-directory $(BUILD)
 
 FFT_MODELS := $(BUILD)/sim/$(SIM_MODEL_fft_sqnr)
 HFS_DPI_MODELS += $(FFT_MODELS)
-$(addsuffix /status,$(FFT_MODELS)): $(HFS_DPI)
