@@ -75,6 +75,18 @@ $(eval $(call hfs_cmd_test,top_bittrue_echo_large,$(call top_build_on,large_chai
 
 $(BUILD)/results/top_bittrue_echo_large.res: $(MODEL_TOOLS)
 
+# FH945 with two echoes past L - m, seed 289 of top_echo_two_far, so that both far slots reach the
+# channel estimate while every unit is compared
+CHAIN_TWO_FAR_STIMULUS := --phases const --frames 22 --seed 289 --snr 25 \
+  $(shell grep -v '^\#' dv/tests/cases/channel/two_far_945.txt)
+CHAIN_TWO_FAR_PLUSARGS := +test=echo_guard +seed=289 +frames=8 +max_frames=25 +scan=1
+
+$(eval $(call hfs_cmd_test,top_bittrue_two_far,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_two_far,$(CHAIN_TWO_FAR_STIMULUS),\
+    $(CHAIN_TWO_FAR_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue_two_far.res: $(MODEL_TOOLS)
+
 # The busiest shared resource of the running chain at FH945 with a -6 dB echo at 800, two antennas,
 # 64 taps and the long-echo scan: busy cycles of the correlator, the FFT, the job units and every
 # RAM port in each window from one locked head to the next, against the 213,333-cycle frame
