@@ -429,7 +429,15 @@ module hfs_pnr
   always_ff @(posedge clk) begin
     data_lane    <= {data_lane[JOB_RD_LAT-2:0], read_lane};
     data_partner <= {data_partner[JOB_RD_LAT-2:0], read_partner};
-    if (data_valid[JOB_RD_LAT-1]) begin
+  end
+
+  // Both words are reset. The end pass never reads a partner, yet the netlist
+  // of finish lets an unloaded partner word through into the write data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_word     <= '0;
+      partner_word <= '0;
+    end else if (data_valid[JOB_RD_LAT-1]) begin
       if (data_partner[JOB_RD_LAT-1]) begin
         partner_word[data_lane[JOB_RD_LAT-1]] <= hfs_cplx_t'(mem_rdata);
       end else begin
@@ -514,9 +522,13 @@ module hfs_pnr
   end
 
   // The first tap of a block starts its sum afresh, in the cycle the sum of
-  // the block before is taken for rounding
-  always_ff @(posedge clk) begin
-    if (add_valid) begin
+  // the block before is taken for rounding. The sums are reset all the same,
+  // because the netlist feeds an unknown sum bit back into its own next value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (add_valid) begin
       for (int l = 0; l < LANES; l++) begin
         acc_t base_re;
         acc_t base_im;
