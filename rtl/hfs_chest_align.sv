@@ -98,4 +98,29 @@ module hfs_chest_align
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic signed [Z_W:0] z_next_re;
+  logic signed [Z_W:0] z_next_im;
+  logic        [ 31:0] w_word;
+
+  assign z_next_re = (Z_W + 1)'(z_re) + (Z_W + 1)'(phase_sum_re >>> 10);
+  assign z_next_im = (Z_W + 1)'(z_im) + (Z_W + 1)'(phase_sum_im >>> 10);
+  assign w_word    = {w_re, w_im};
+
+  a_z_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   active && second && summing && !clear
+                   |-> z_next_re[Z_W] == z_next_re[Z_W-1] && z_next_im[Z_W] == z_next_im[Z_W-1]);
+
+  a_norm_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) norm_start |-> !active);
+
+  // The average and the far slots read w once phase_valid is set
+  a_phasor_held :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_valid |=> !phase_valid || $stable(
+      w_word
+  ));
+`endif
+
 endmodule

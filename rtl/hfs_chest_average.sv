@@ -84,4 +84,29 @@ module hfs_chest_average
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  function automatic logic between(input tap_t value, input tap_t bound_a, input tap_t bound_b);
+    return (value >= bound_a && value <= bound_b) || (value >= bound_b && value <= bound_a);
+  endfunction
+
+  logic step_in_range;
+
+  assign step_in_range = between(
+      combined_re, rotated_hold_re, fresh_re_3
+  ) && between(
+      combined_im, rotated_hold_im, fresh_im_3
+  );
+
+  a_slot_known :
+  assert property (@(posedge clk) active |-> slot != 2'd3);
+
+  // The step moves the rotated average towards the raw value and never past it. The
+  // antecedent starts on the third slot, so the registers before reset are never read.
+  a_step_between :
+  assert property (@(posedge clk)
+                   active && slot == 2'd2 ##1 active && slot == 2'd0 && !restart
+                   |=> step_in_range);
+`endif
+
 endmodule

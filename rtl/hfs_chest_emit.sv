@@ -91,4 +91,23 @@ module hfs_chest_emit
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  a_first_index_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tap_valid) |-> tap_index == '0);
+
+  a_index_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tap_valid && !tap_last
+                   |=> tap_valid && tap_index == $past(
+      tap_index
+  ) + 1'b1);
+
+  a_index_below_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid |-> COUNT_W'(tap_index) < kept);
+
+  a_done_follows_last :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid && tap_last |=> done_valid);
+`endif
+
 endmodule

@@ -116,4 +116,61 @@ module hfs_chest_floor
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic        [ 7:0] raw_count;
+  logic        [ 7:0] average_count;
+  logic        [ 7:0] expected_count;
+  logic signed [15:0] lowest         [2][2];
+  logic signed [15:0] highest        [2][2];
+  logic        [ 3:0] means_inside;
+
+  // Sample counts and ranges, indexed by sample_raw and then by part
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      raw_count     <= '0;
+      average_count <= '0;
+      lowest        <= '{default: 16'sh7fff};
+      highest       <= '{default: 16'sh8000};
+    end else if (sample) begin
+      if (sample_raw) begin
+        raw_count <= raw_count + 8'd1;
+      end else begin
+        average_count <= average_count + 8'd1;
+      end
+      if (sample_re < lowest[sample_raw][0]) lowest[sample_raw][0] <= sample_re;
+      if (sample_im < lowest[sample_raw][1]) lowest[sample_raw][1] <= sample_im;
+      if (sample_re > highest[sample_raw][0]) highest[sample_raw][0] <= sample_re;
+      if (sample_im > highest[sample_raw][1]) highest[sample_raw][1] <= sample_im;
+    end
+  end
+
+  function automatic logic in_range(input logic signed [15:0] value, input logic signed [15:0] low,
+                                    input logic signed [15:0] high);
+    return value >= low && value <= high;
+  endfunction
+
+  assign expected_count  = enable ? 8'd1 << shift : 8'd0;
+  assign means_inside[0] = in_range(raw_mu_re, lowest[1][0], highest[1][0]);
+  assign means_inside[1] = in_range(raw_mu_im, lowest[1][1], highest[1][1]);
+  assign means_inside[2] = in_range(mean_re, lowest[0][0], highest[0][0]);
+  assign means_inside[3] = in_range(mean_im, lowest[0][1], highest[0][1]);
+
+  // Each check starts on the first compute cycle, which always follows a clear
+  a_steps_in_order :
+  assert property (@(posedge clk)
+                   !compute ##1 compute
+                   |-> step == 2'd0 ##1 compute && step == 2'd1 ##1 compute && step == 2'd2
+                   ##1 compute && step == 2'd3);
+
+  a_lag_count :
+  assert property (@(posedge clk)
+                   !compute ##1 compute
+                   |-> raw_count == expected_count && average_count == expected_count);
+
+  // Each mean lies between the smallest and the largest of its K values
+  a_mean_inside :
+  assert property (@(posedge clk) !compute ##1 compute && enable |=> &means_inside);
+`endif
+
 endmodule

@@ -30,4 +30,18 @@ module hfs_chest_gain
 
   assign gain = ((PN_LEN_W + 1)'(index) > ambles) ? table_gain : UNITY;
 
+`ifndef SYNTHESIS
+  // Assertions
+  // The unit has no clock, so these are deferred immediate assertions. They hold for lags of
+  // the window (index below L), where the table covers k from (L + 1) / 2 to L - 1.
+  always_comb begin
+    if (index < (nine ? PN_LEN_W'(511) : PN_LEN_W'(255))) begin
+      a_chips_in_table :
+      assert final ((PN_LEN_W + 1)'(index) <= ambles
+                    || chips <= (nine ? PN_LEN_W'(510) : PN_LEN_W'(254)));
+      a_gain_below_two : assert final (gain >= UNITY && gain <= 2 * UNITY);
+    end
+  end
+`endif
+
 endmodule

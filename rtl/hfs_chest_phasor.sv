@@ -94,4 +94,27 @@ module hfs_chest_phasor
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic signed [63:0] w_power;
+  logic               unit_magnitude;
+
+  assign w_power        = (64'(w_re) * 64'(w_re) + 64'(w_im) * 64'(w_im)) >>> 14;
+  assign unit_magnitude = w_power >= 64'sd16368 && w_power <= 64'sd16400;
+
+  a_start_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !running);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> count <= 5'(LAST));
+
+  a_phase_follows_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   running && count >= 5'd2 |-> phase == 2'(count - 5'd2));
+
+  // Six iterations leave |w|^2 within a few LSB of 1.0 (16384 in Q2.14)
+  a_unit_magnitude :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(running) |-> unit_magnitude);
+`endif
+
 endmodule

@@ -24,4 +24,23 @@ module hfs_chest_scale
   assign tap_re = scale(beat_re, degree_nine);
   assign tap_im = scale(beat_im, degree_nine);
 
+`ifndef SYNTHESIS
+  // Assertions
+  // A tap is the nearest step of 2^(d - 2) to its beat unless clipped, and clips only outward
+  function automatic logic nearest(input logic signed [CORR_ACC_W-1:0] beat, input tap_t value,
+                                   input logic long_sequence);
+    longint half;
+    longint error;
+    half  = long_sequence ? 64 : 32;
+    error = longint'(beat) - (longint'(value) <<< (long_sequence ? 7 : 6));
+    return (value == tap_t'(TAP_MAX) || error < half)
+        && (value == tap_t'(TAP_MIN) || error >= -half);
+  endfunction
+
+  always_comb begin
+    a_nearest_re : assert final (nearest(beat_re, tap_re, degree_nine));
+    a_nearest_im : assert final (nearest(beat_im, tap_im, degree_nine));
+  end
+`endif
+
 endmodule

@@ -136,4 +136,40 @@ module hfs_chest_select
       .entry_index(entry_index)
   );
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic                offered_any;
+  logic [PN_LEN_W-1:0] offered_index;
+  logic                in_pass;
+  logic [        73:0] pass_constants;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_any   <= 1'b0;
+      offered_index <= '0;
+    end else if (setup) begin
+      offered_any <= 1'b0;
+    end else if (select_offer) begin
+      offered_any   <= 1'b1;
+      offered_index <= select_index_4;
+    end
+  end
+
+  assign in_pass        = select_read_valid || select_diff_valid || select_square_valid;
+  assign pass_constants = {threshold, mean_re, mean_im, span_index};
+
+  a_offers_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select_offer && offered_any |-> select_index_4 > offered_index);
+
+  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_image
+    a_image_not_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     select_offer && image_valid[j] |-> image_index[j] != select_index_4);
+  end
+
+  a_threshold_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pass |-> $stable(pass_constants));
+`endif
+
 endmodule

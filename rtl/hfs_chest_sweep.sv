@@ -33,4 +33,18 @@ module hfs_chest_sweep #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  a_slot_within_last :
+  assert property (@(posedge clk) disable iff (!rst_n) slot <= slot_last);
+
+  a_step_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) advance && wrap && !clear |-> step != '1);
+
+  a_held_without_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && !advance |=> $stable(
+      {step, slot}
+  ));
+`endif
+
 endmodule

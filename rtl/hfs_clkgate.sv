@@ -19,4 +19,20 @@ module hfs_clkgate (
 
   assign clk_gated = clk && enable_latched;
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic enable_at_rise;
+
+  always_ff @(posedge clk) begin
+    enable_at_rise <= enable_latched;
+  end
+
+  // A latch value that moves in the high phase would cut or stretch the gated pulse
+  a_latch_holds_high :
+  assert property (@(negedge clk) enable_latched == enable_at_rise);
+
+  a_test_enable_passes :
+  assert property (@(posedge clk) test_enable |-> enable_latched);
+`endif
+
 endmodule

@@ -73,4 +73,26 @@ module hfs_eq_recip (
 
   assign r = r_next[STEPS-1];
 
+`ifndef SYNTHESIS
+  // Assertions
+  function automatic logic within_two_lsb(input logic [15:0] divisor, input logic [15:0] result);
+    longint error;
+    error = longint'(result) * longint'(divisor) - 64'sd2147483648;
+    return error <= 2 * longint'(divisor) && error >= -2 * longint'(divisor);
+  endfunction
+
+  logic seed_close;
+
+  // The seed is 1/q at the middle of its interval, so q r0 lies within 2^15 / 129 of 1.0
+  assign seed_close = p_prod[0] >= 16'd32512 && p_prod[0] <= 16'd33024;
+
+  // Without a reset or a valid, each check looks back from a cycle that the pipeline has
+  // filled, and only at inputs in [2^15, 2^16)
+  a_seed_close :
+  assert property (@(posedge clk) 1'b1 |-> ##2 !$past(q[15], 2) || seed_close);
+
+  a_within_two_lsb :
+  assert property (@(posedge clk) 1'b1 |-> ##7 !$past(q[15], 7) || within_two_lsb($past(q, 7), r));
+`endif
+
 endmodule

@@ -55,4 +55,28 @@ module hfs_fe_dc
   assign out.re = cleaned[0];
   assign out.im = cleaned[1];
 
+`ifndef SYNTHESIS
+  // Assertions
+  for (genvar c = 0; c < 2; c++) begin : g_check
+    logic signed [  ACC_W:0] acc_next;
+    logic signed [ACC_W-1:0] acc_shifted;
+    logic signed [ DIFF_W:0] diff_wide;
+
+    assign acc_next    = (ACC_W + 1)'(g_component[c].acc) + (ACC_W + 1)'(g_component[c].diff_q);
+    assign acc_shifted = g_component[c].acc >>> dc_shift;
+    assign diff_wide   = (DIFF_W + 1)'(sample[c]) - (DIFF_W + 1)'(acc_shifted);
+
+    a_accumulator_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dc_shift != '0 |-> acc_next[ACC_W] == acc_next[ACC_W-1]);
+
+    // The 15-bit difference holds the estimate and the unclipped error whole
+    a_difference_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dc_shift != '0
+                     |-> acc_shifted == ACC_W'(g_component[c].estimate)
+                     && diff_wide[DIFF_W] == diff_wide[DIFF_W-1]);
+  end
+`endif
+
 endmodule

@@ -28,4 +28,24 @@ module hfs_fft_bound
     bound <= FFT_BOUND_W'(larger) + FFT_BOUND_W'(smaller >> 1);
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  function automatic longint power(input hfs_cplx_t value);
+    return longint'(value.re) * longint'(value.re) + longint'(value.im) * longint'(value.im);
+  endfunction
+
+  longint above_square;
+  longint bound_square;
+
+  assign above_square = (longint'(bound) + 1) * (longint'(bound) + 1);
+  assign bound_square = longint'(bound) * longint'(bound);
+
+  // The headroom rule needs |z| < v + 1, and v stays within 1 dB of |z|
+  a_covers_magnitude :
+  assert property (@(posedge clk) 1'b1 |-> ##3 power($past(z, 3)) < above_square);
+
+  a_tight :
+  assert property (@(posedge clk) 1'b1 |-> ##3 4 * bound_square <= 5 * power($past(z, 3)));
+`endif
+
 endmodule
