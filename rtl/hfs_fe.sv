@@ -18,6 +18,7 @@ module hfs_fe
     input  logic           core_clk,
     input  logic           core_rst_n,
     input  hfs_fe_cfg_t    cfg,
+    input  logic           iq_hold,
     output hfs_fe_status_t status,
     output logic           fifo_rvalid,
     input  logic           fifo_rready,
@@ -84,6 +85,22 @@ module hfs_fe
     end
   end
 
+  // IQ hold from the core's frame timing. It changes a few times per frame,
+  // far slower than either clock, so a plain synchronizer is enough. It resets
+  // to held, as the core does while it has no frame timing.
+  logic iq_hold_adc;
+
+  hfs_sync #(
+      .WIDTH      (1),
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_hold_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (iq_hold),
+      .q    (iq_hold_adc)
+  );
+
   // DC removal, AGC and IQ correction
   hfs_adc_t        dc_free;
   hfs_adc_t        corrected;
@@ -116,6 +133,7 @@ module hfs_fe
       .rst_n        (rst_n),
       .in           (dc_free),
       .iq_enable    (cfg_adc.iq_enable),
+      .hold         (iq_hold_adc),
       .iq_step_shift(cfg_adc.iq_step_shift),
       .out          (corrected)
   );

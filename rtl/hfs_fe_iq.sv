@@ -1,8 +1,10 @@
 // Blind LMS IQ imbalance correction, z = y + w conj(y).
 //
 // The complex weight w adapts so that the mean of z^2 goes to zero, which is
-// where a proper signal has no image left. Each stage holds one multiply or one
-// add, so the update from sample n first reaches the products of sample n+6.
+// where a proper signal has no image left. The update from sample n first reaches
+// the products of sample n+6, and while hold is high the weight keeps its value,
+// which keeps the real BPSK frame heads out of the average. After its first 16,384
+// updates the loop steps four times slower.
 module hfs_fe_iq
   import hfs_pkg::*;
 (
@@ -10,6 +12,7 @@ module hfs_fe_iq
     input  logic           rst_n,
     input  hfs_adc_t       in,
     input  logic           iq_enable,
+    input  logic           hold,
     input  logic     [3:0] iq_step_shift,
     output hfs_adc_t       out
 );
@@ -22,6 +25,7 @@ module hfs_fe_iq
   localparam int unsigned SQUARE_W = 2 * ADC_W;
   localparam int unsigned GRAD_W = SQUARE_W + 1;
   localparam int unsigned UPDATE_W = WACC_W + 1;
+  localparam int unsigned SETTLE_W = 14;
 
   function automatic logic signed [ADC_W-1:0] sat_adc(logic signed [SUM_W-1:0] value);
     logic signed [ADC_W-1:0] result;
@@ -134,12 +138,33 @@ module hfs_fe_iq
     end
   end
 
+  // Step shift: the programmed one while the loop pulls in, two more once it has settled. On a
+  // DTMB body the weight follows each frame's own data, and the slower step averages that out.
+  logic [SETTLE_W:0] update_count;
+  logic              settled;
+  logic [       4:0] step_slow;
+  logic [       3:0] step_shift;
+
+  assign settled    = update_count[SETTLE_W];
+  assign step_slow  = 5'(iq_step_shift) + 5'd2;
+  assign step_shift = !settled ? iq_step_shift : (step_slow > 5'd15) ? 4'd15 : step_slow[3:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_count <= '0;
+    end else if (!iq_enable) begin
+      update_count <= '0;
+    end else if (!hold && !settled) begin
+      update_count <= update_count + 1'b1;
+    end
+  end
+
   // Weight update
   logic signed [UPDATE_W-1:0] update_re;
   logic signed [UPDATE_W-1:0] update_im;
 
-  assign update_re = UPDATE_W'(weight_re_acc) - ((UPDATE_W'(grad_re) <<< 3) >>> iq_step_shift);
-  assign update_im = UPDATE_W'(weight_im_acc) - ((UPDATE_W'(grad_im) <<< 3) >>> iq_step_shift);
+  assign update_re = UPDATE_W'(weight_re_acc) - ((UPDATE_W'(grad_re) <<< 3) >>> step_shift);
+  assign update_im = UPDATE_W'(weight_im_acc) - ((UPDATE_W'(grad_im) <<< 3) >>> step_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +173,7 @@ module hfs_fe_iq
     end else if (!iq_enable) begin
       weight_re_acc <= '0;
       weight_im_acc <= '0;
-    end else begin
+    end else if (!hold) begin
       weight_re_acc <= clamp_acc(update_re);
       weight_im_acc <= clamp_acc(update_im);
     end

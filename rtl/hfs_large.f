@@ -42,6 +42,7 @@ rtl/hfs_eq_seed_rom.sv
 rtl/hfs_fe.sv
 rtl/hfs_fe_agc.sv
 rtl/hfs_fe_dc.sv
+rtl/hfs_fe_hold.sv
 rtl/hfs_fe_iq.sv
 rtl/hfs_fft.sv
 rtl/hfs_fft_bound.sv

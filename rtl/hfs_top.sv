@@ -64,6 +64,7 @@ module hfs_top
   hfs_fifo_word_t  [ANTENNAS-1:0] fifo_rdata;
   logic            [ANTENNAS-1:0] fifo_overflow;
   logic            [ANTENNAS-1:0] fifo_flush;
+  logic                           iq_hold;
 
   for (genvar a = 0; a < ANTENNAS; a++) begin : g_fe
     hfs_fe u_fe (
@@ -74,6 +75,7 @@ module hfs_top
         .core_clk     (clk_core),
         .core_rst_n   (core_rst_n),
         .cfg          (cfg.fe),
+        .iq_hold      (iq_hold),
         .status       (fe_status[a]),
         .fifo_rvalid  (fifo_rvalid[a]),
         .fifo_rready  (fifo_rready[a]),
@@ -264,6 +266,19 @@ module hfs_top
       .deadline_miss (trk_deadline_miss),
       .deadline_error(trk_deadline_error),
       .report_lost   (trk_report_lost)
+  );
+
+  // IQ loop hold over the frame heads
+  hfs_fe_hold u_fe_hold (
+      .clk        (clk_core),
+      .rst_n      (core_rst_n),
+      .sym_valid  (sym_valid),
+      .sym_meta   (sym_meta),
+      .frame_valid(frame_valid),
+      .frame_event(frame_event),
+      .lock_gained(lock_gained),
+      .lock_lost  (lock_lost),
+      .iq_hold    (iq_hold)
   );
 
   // Channel estimation

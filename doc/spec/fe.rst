@@ -7,7 +7,9 @@ measures the power for the AGC loop that drives the tuner's gain word,
 corrects IQ gain and phase imbalance with a blind LMS loop, and writes the
 result into an asynchronous FIFO that the core reads. The configuration
 comes from the core through a handshake synchronizer inside the unit, and
-the status goes back the same way.
+the status goes back the same way. The IQ loop is held while a frame head
+passes, by a level that ``hfs_fe_hold`` builds in the core domain from the
+frame timing.
 
 Ports
 -----
@@ -21,6 +23,7 @@ agc_gain      out   adc    ``AGC_W`` bits, gain word to the tuner
 core_clk      in    core   core clock
 core_rst_n    in    core   core reset, synchronized
 cfg           in    core   ``hfs_fe_cfg_t``, the active configuration
+iq_hold       in    core   hold of the IQ weight update, from ``hfs_fe_hold``
 status        out   core   ``hfs_fe_status_t``, refreshed every few cycles
 fifo_rvalid   out   core   a FIFO word is available
 fifo_rready   in    core   pop the word
@@ -186,16 +189,29 @@ The blind LMS update drives ``E[z^2]`` to zero, which holds for a proper
 signal without imbalance. With ``gr = zr^2 - zi^2`` and ``gi = 2 zr zi`` of
 sample n, at the end of cycle n+6
 
-``Wr = clamp32(Wr - ((8 gr) >> iq_step_shift))`` and likewise ``Wi`` with
-``gi``
+``Wr = clamp32(Wr - ((8 gr) >> s))`` and likewise ``Wi`` with ``gi``
 
-where ``clamp32`` clips to the signed 32-bit range. If ``iq_enable`` is low
-in cycle n+6, ``Wr`` and ``Wi`` are set to 0 instead (in every cycle with
-``iq_enable`` low). The update from sample n therefore first affects sample
-n+6. With the signal on a target of 4096
-the normalized step is about ``2^-(8 + iq_step_shift)``. For example
-``iq_step_shift = 6`` converges in about 100,000 samples (3.3 ms), and a
-larger shift trades speed for a smaller residual.
+where ``clamp32`` clips to the signed 32-bit range and ``s`` is the step
+shift of that cycle (below). If ``iq_enable`` is low in cycle n+6, ``Wr`` and
+``Wi`` are set to 0 instead (in every cycle with ``iq_enable`` low). If the
+hold ``h`` is high in cycle n+6 and ``iq_enable`` is high, ``Wr`` and ``Wi``
+keep their values. ``h`` is ``iq_hold`` after a two-flop synchronizer
+(``hfs_sync``) in the ADC domain, which resets to 1. The update from sample n
+therefore first affects sample n+6.
+
+The loop counts its updates, that is the cycles with ``iq_enable`` high and
+``h`` low, in a counter ``U`` that is cleared in every cycle with
+``iq_enable`` low and stops at 16,384. The step shift is ``s = iq_step_shift``
+while ``U < 16,384`` and ``s = min(iq_step_shift + 2, 15)`` from then on, with
+``U`` taken before the count of the same cycle. With the signal on a target of
+4096 the normalized step is about ``2^-(8 + s)``. For example
+``iq_step_shift = 6`` pulls most of a 3% and 3 degree imbalance in over its
+first 16,384 updates (about one DTMB frame), and the loop then goes on at
+shift 8. We slow the loop down because on a DTMB body the weight follows each
+frame's own data. The 3,780 carriers of one body have a sample second moment
+about 36 dB below their power, so at shift 6 the weight wanders by about
+0.01 and costs about 0.2 dB of MER at 25 dB SNR, while at shift 8 it averages
+over about four frames.
 
 FIFO
 ~~~~
@@ -206,18 +222,114 @@ with 16 entries, ``data_t = hfs_adc_t`` and its break mark as
 ``fifo_rdata.brk``. At the nominal clocks the core pops a word within a few
 core cycles, so the FIFO fills only when the core stops reading.
 
+Hold over the frame heads
+-------------------------
+
+The LMS loop assumes a proper signal, for which ``E[z^2]`` is zero once the
+image is gone. The DTMB body is proper, but the frame head is a real BPSK
+sequence, so its own ``E[z^2]`` is the head power turned by twice the
+carrier phase. Without a carrier offset that term stands still, pulls the
+weight away from the imbalance and writes an image of the signal into every
+body sample. On a clean FH420 signal at 25 dB this costs 5.4 dB of MER. With
+a carrier offset the term turns and averages out. We therefore hold the
+weight update while a head, with a margin, passes the IQ stage. The loop
+stays blind, since it still needs no training signal.
+
+``hfs_fe_hold`` builds the hold level ``iq_hold`` in the core domain, one
+instance for all antennas, from the frame events of ``hfs_acq`` and the
+symbol stream.
+
+============= ===== ===================================================
+port          dir   meaning
+============= ===== ===================================================
+clk, rst_n    in    core clock and reset
+sym_valid     in    symbol beat
+sym_meta      in    ``hfs_sym_meta_t``, index and break mark of the beat
+frame_valid   in    frame event
+frame_event   in    ``hfs_frame_event_t``, only ``t0`` and ``mode`` are used
+lock_gained   in    pulse, ``hfs_acq`` entered the locked state
+lock_lost     in    pulse, ``hfs_acq`` left it
+iq_hold       out   hold level to every ``hfs_fe``, 1 after reset
+============= ===== ===================================================
+
+The IQ stage works ahead of the symbol counter. When symbol ``s`` leaves
+``hfs_rsmp``, the sample that the IQ loop updates on belongs to symbol
+``s + D``, and ``D`` is about 36: 32 symbols of matched-filter delay, the
+anti-alias filter, the interpolator window and the pipelines on both sides
+of the FIFO. Every word waiting in the FIFO or the resampler's ring adds a
+quarter of a symbol, so ``D`` can grow by up to 8 symbols while both are
+full. The window is therefore placed that far ahead of the head.
+
+The rule is written in symbol indices. The unit keeps ``t0`` and
+``G = pre_len + L + post_len`` of the latest frame event, and with
+``F = G + 3780`` and the beat of symbol ``s`` it forms
+
+``p = (s - t0 + 52) mod 2^32``
+
+and holds for that beat if ``p < G + 24`` or ``F <= p < F + G + 24``.
+The first range covers the head that the event announced, and the second
+covers the next head, which must be held before its own event arrives one
+symbol ahead of it. ``iq_hold`` changes in the second cycle after the beat.
+For example, with an event at ``t0 = 26211`` at FH420, ``iq_hold`` is high
+after the beats of symbols 26159 to 26602 and 30359 to 30802. At the IQ
+stage that is the head from 13 to 17 symbols before its first symbol to 4 to
+8 symbols after its last, depending on the fill. The window is 24 symbols
+longer than the head, so the loop is held for 10.6% of the samples at FH420
+and 20.5% at FH945.
+
+``iq_hold`` is also high from reset until ``lock_gained``, because before the
+lock we cannot tell a head from a body. The first frame event after a lock
+comes about one frame after ``lock_gained``, and we do not want to lose that
+frame. The hold is therefore low for the first 3,000 symbol beats after
+``lock_gained`` and high again from then until the first frame event. The lock
+is declared within the confirmed head or shortly after it, and the next head
+reaches the IQ stage about 3,750 symbols later at either head length (in
+``top_mer_iq`` the gap is 3,757 symbols), so the run ends well before it.
+``lock_lost``, or a beat with ``brk`` set, sets the hold again until the next
+lock. A frame event that arrives between two beats is used from the next
+beat on.
+
+We hold the loop before the lock because that gives the better first locked
+frames. With the update running before the lock, as it did before the hold
+existed, a clean signal without carrier offset reaches the lock with the
+head's bias in the weight and takes several frames to lose it. The table
+gives the MER loss against the double model over the first 8 delivered
+frames of the ``top_mer_iq`` stimulus, with and without the imbalance of
+``top_mer_iq_imbalance``, for the steps of the design:
+
+================================================== ============ =============
+variant                                            no imbalance 3%, 3 degrees
+================================================== ============ =============
+running before the lock, shift 6 throughout        0.711 dB     0.697 dB
+held until the first frame event, shift 6          0.255 dB     0.281 dB
+as above, shift 8 after 16,384 updates             0.180 dB     0.162 dB
+held until the lock, then free until the first     0.305 dB     0.124 dB
+event, shift 8 after 16,384 updates
+held until the lock, free for 3,000 symbols, shift 0.102 dB     0.112 dB
+8 after 16,384 updates (the design)
+================================================== ============ =============
+
+The fourth row shows why the run after the lock must end before the next
+head: the unheld start of the first announced head kicks the weight by
+about 0.01 at shift 6, and the slow step takes several frames to remove it.
+Without the IQ correction the same stimulus loses 0.050 dB. The first two
+rows were measured with the window 4 symbols earlier at both ends.
+
 Resets
 ------
 
 An ADC reset alone clears the whole ADC side: the DC, AGC and IQ loops, the
 saturation count and the block counter, and the gain word returns to 2048.
+The synchronized hold ``h`` is 1 until the synchronizer passes the core's
+``iq_hold`` again, two ADC cycles after the reset.
 The FIFO flushes, ``fifo_flush`` pulses once in the core domain when the
 read side runs again, and the first sample written afterwards carries the
 break mark. Status from before the reset stays in the core domain until the
 first new status word arrives.
 
 A core reset alone clears the status register and the core-side pulses and
-flushes the FIFO. The ADC side keeps running its loops, discards its samples
+flushes the FIFO. ``hfs_fe_hold`` returns to its reset state, so the IQ loop
+is held until the next lock. The ADC side keeps running its loops, discards its samples
 until the flush handshake completes after the core leaves reset, and then
 writes the next sample with the break mark.
 
@@ -241,6 +353,15 @@ AGC, tracking                  at most 2 changes of the gain word over 32
                                blocks of a steady level
 IQ imbalance 3 %, 3 degrees    image rejection at least 45 dB after 400,000
                                samples with ``iq_step_shift = 6``
+IQ imbalance with real BPSK    image rejection at least 45 dB after 400,000
+heads in 10 % of the samples   samples with the heads held, and below 35 dB
+                               without the hold (``fe_iq_hold``)
+IQ hold at the top level       every head after the first locked event held
+                               from at least 7 symbols before its first
+                               symbol to 7 after its last (``top_mer_iq``)
+IQ correction on, no carrier   MER at most 0.25 dB below the double model of
+offset, no imbalance or 3 %    the clean stimulus over 8 frames
+and 3 degrees                  (``top_mer_iq``, ``top_mer_iq_imbalance``)
 ============================== ==============================================
 
 In ``fe_agc`` the gain word stays within 10 codes of the ideal over the 64
@@ -262,7 +383,9 @@ and the model restarts from the reset state. With ``+dump`` the testbench
 also writes the same records to ``fe_vectors.txt`` in its run directory,
 whitespace-separated decimal integers after a first line starting with ``#``
 that names the fields, and ``hfs_check fe`` checks such a file after a run,
-as it checks the one the top-level probe writes.
+as it checks the one the top-level probe writes. The hold is read inside the
+unit like the configuration, because its edge in the ADC domain depends on
+the synchronizer. Everything else the model computes itself.
 
 =============== ===========================================================
 field           meaning
@@ -277,6 +400,7 @@ agc_settle
 agc_init
 iq_enable
 iq_step
+iq_hold         ``h``, the synchronized hold in force in cycle n
 gain            ``agc_gain`` in cycle n
 out_re, out_im  FIFO write word in cycle n, which is ``z(n-4)``
 written         1 if that word was written into the FIFO

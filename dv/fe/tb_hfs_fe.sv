@@ -22,6 +22,7 @@ module tb_hfs_fe;
     input  int agc_init,
     input  int iq_enable,
     input  int iq_step,
+    input  int iq_hold,
     output int gain,
     output int fill,
     output int out_re,
@@ -53,6 +54,7 @@ module tb_hfs_fe;
   hfs_adc_t                   adc = '0;
   logic           [AGC_W-1:0] agc_gain;
   hfs_fe_cfg_t                cfg;
+  logic                       iq_hold = 1'b0;
   hfs_fe_status_t             status;
   logic                       fifo_rvalid;
   logic                       fifo_rready = 1'b0;
@@ -70,6 +72,7 @@ module tb_hfs_fe;
       .core_clk     (core_clk),
       .core_rst_n   (core_rst_n),
       .cfg          (cfg),
+      .iq_hold      (iq_hold),
       .status       (status),
       .fifo_rvalid  (fifo_rvalid),
       .fifo_rready  (fifo_rready),
@@ -124,6 +127,15 @@ module tb_hfs_fe;
   longint  sample_seq = 0;
   longint  clipped_since_reset = 0;
 
+  // Frame heads: a real BPSK stretch at the start of every frame, and the hold over each head
+  // with a margin either side
+  bit      heads_on = 1'b0;
+  bit      hold_heads = 1'b0;
+  longint  frame_samples = 16890;
+  longint  head_samples = 1690;
+  longint  hold_margin = 32;
+  real     head_amp = 760.0;
+
   function automatic int quantize(real value, output bit clip);
     int q;
     q    = $rtoi(value + ((value < 0.0) ? -0.5 : 0.5));
@@ -153,6 +165,9 @@ module tb_hfs_fe;
     int  qr;
     int  qi;
     phase = 2.0 * PI * tone_freq * real'(sample_seq);
+    if (hold_heads) begin
+      iq_hold = (sample_seq + hold_margin) % frame_samples < head_samples + 2 * hold_margin;
+    end
     case (signal_kind)
       SIG_TONE: begin
         sr = tone_amp * $cos(phase);
@@ -173,6 +188,10 @@ module tb_hfs_fe;
         si = 0.0;
       end
     endcase
+    if (heads_on && sample_seq % frame_samples < head_samples) begin
+      sr = ($urandom_range(0, 1) == 1) ? head_amp : -head_amp;
+      si = 0.0;
+    end
     scale = 10.0 ** (((real'(agc_gain) - 2048.0) / 64.0 + level_db) / 20.0);
     sr    = sr * scale;
     si    = si * scale;
@@ -202,6 +221,7 @@ module tb_hfs_fe;
   bit     dump = 1'b0;
   bit     bittrue = 1'b0;
   longint model_cycles = 0;
+  longint held_cycles = 0;
   int     vector_file;
   longint seq_at_edge       [$];
   real    out_re;
@@ -222,6 +242,7 @@ module tb_hfs_fe;
       n                   = 0;
       clipped_since_reset = 0;
     end else if (dut.valid_pipe[0]) begin
+      if (dut.iq_hold_adc && dut.cfg_adc.iq_enable) held_cycles++;
       if (bittrue) check_cycle();
       if (dump) begin
         logic signed [ADC_W-1:0] in_re;
@@ -232,12 +253,12 @@ module tb_hfs_fe;
         in_im   = dut.adc_q.im;
         word_re = dut.corrected.re;
         word_im = dut.corrected.im;
-        $fdisplay(vector_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", n,
-                  int'(in_re), int'(in_im), dut.cfg_adc.dc_shift, dut.cfg_adc.agc_enable,
+        $fdisplay(vector_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  n, int'(in_re), int'(in_im), dut.cfg_adc.dc_shift, dut.cfg_adc.agc_enable,
                   dut.cfg_adc.agc_target, dut.cfg_adc.agc_attack_shift,
                   dut.cfg_adc.agc_settle_shift, dut.cfg_adc.agc_init, dut.cfg_adc.iq_enable,
-                  dut.cfg_adc.iq_step_shift, agc_gain, int'(word_re), int'(word_im),
-                  dut.u_fifo.push);
+                  dut.cfg_adc.iq_step_shift, dut.iq_hold_adc, agc_gain, int'(word_re),
+                  int'(word_im), dut.u_fifo.push);
       end
       n++;
     end
@@ -287,6 +308,7 @@ module tb_hfs_fe;
         int'(dut.cfg_adc.agc_init),
         int'(dut.cfg_adc.iq_enable),
         int'(dut.cfg_adc.iq_step_shift),
+        int'(dut.iq_hold_adc),
         gain,
         fill,
         model_re,
@@ -539,6 +561,63 @@ module tb_hfs_fe;
     expected_checks += 2;
   endtask
 
+  // Heads of real BPSK in 10 % of the samples pull the weight away from the imbalance, unless
+  // the hold keeps them out of the update. The first run has no hold and must show the pull, so
+  // that the second run's rejection proves the hold. The heads go on while the rejection is
+  // measured, because the loop would otherwise pull the weight back within the measurement.
+  task automatic run_iq_hold();
+    real                irr_free;
+    real                irr_held;
+    logic signed [31:0] weight_re;
+    logic signed [31:0] weight_im;
+    longint             start;
+    int                 moves;
+    cfg          = cfg_default();
+    cfg.dc_shift = 4'd10;
+    signal_kind  = SIG_TWO_TONES;
+    tone_freq    = 0.0917;
+    iq_gain      = 1.03;
+    iq_phase_deg = 3.0;
+    heads_on     = 1'b1;
+    wait_samples(5000);
+    cfg.iq_enable     = 1'b1;
+    cfg.iq_step_shift = 4'd6;
+    wait_samples(400000);
+    measure_irr(irr_free);
+
+    // Weights cleared, then the same run with the hold
+    cfg.iq_enable = 1'b0;
+    wait_samples(100);
+    heads_on      = 1'b1;
+    hold_heads    = 1'b1;
+    cfg.iq_enable = 1'b1;
+    wait_samples(400000);
+
+    // No weight change inside a held stretch, away from its edges
+    while ((sample_seq + hold_margin) % frame_samples != 8) @(negedge clk);
+    #1ps;
+    weight_re = dut.u_iq.weight_re_acc;
+    weight_im = dut.u_iq.weight_im_acc;
+    start     = n;
+    moves     = 0;
+    while (n < start + head_samples) begin
+      @(negedge clk);
+      #1ps;
+      if (dut.u_iq.weight_re_acc != weight_re || dut.u_iq.weight_im_acc != weight_im) moves++;
+    end
+    measure_irr(irr_held);
+    heads_on   = 1'b0;
+    hold_heads = 1'b0;
+    iq_hold    = 1'b0;
+    $display("image rejection with real heads in 10 %% of the samples: %.1f dB free, %.1f dB held",
+             irr_free, irr_held);
+    $display("%0d weight changes inside a held head", moves);
+    check(irr_free < 35.0, "heads pull the free-running loop off the imbalance");
+    check(irr_held >= 45.0, "image rejection with the heads held out");
+    check(moves == 0, "weight steady while held");
+    expected_checks += 3;
+  endtask
+
   // Counting pattern through the transparent path, across resets of each side
   longint last_seq;
   bit     seq_started;
@@ -710,13 +789,27 @@ module tb_hfs_fe;
     dc_im             = -25.0;
     iq_gain           = 1.05;
     iq_phase_deg      = -4.0;
-    wait_samples(12000);
+    wait_samples(6000);
+    iq_hold = 1'b1;
+    wait_samples(1500);
+    iq_hold = 1'b0;
+    wait_samples(4500);
     cfg.agc_target = 16'd2500;
     cfg.dc_shift   = 4'd9;
     wait_samples(6000);
+
+    // Short frames with their heads held, as the core's frame timing does it
     level_db          = 24.0;
     cfg.iq_step_shift = 4'd1;
+    frame_samples     = 2000;
+    head_samples      = 300;
+    hold_margin       = 16;
+    heads_on          = 1'b1;
+    hold_heads        = 1'b1;
     wait_samples(6000);
+    heads_on       = 1'b0;
+    hold_heads     = 1'b0;
+    iq_hold        = 1'b0;
     cfg.agc_enable = 1'b0;
     cfg.agc_init   = 12'd700;
     cfg.iq_enable  = 1'b0;
@@ -737,8 +830,15 @@ module tb_hfs_fe;
     dc_im    = 0.0;
     wait_samples(8000);
     check(agc_gain == 12'd4095, "gain word clamped at its top");
-    check(n >= 50000, "bit-true run length");
-    expected_checks += 2;
+
+    // Past the loop's first 16,384 updates, with a step shift whose slower step clips at 15
+    level_db          = 0.0;
+    cfg.iq_step_shift = 4'd14;
+    wait_samples(12000);
+    check(n >= 60000, "bit-true run length");
+    check(dut.u_iq.settled, "IQ loop past its pull-in");
+    check(held_cycles >= 2000, $sformatf("%0d cycles with the IQ loop held", held_cycles));
+    expected_checks += 4;
   endtask
 
   initial begin
@@ -755,7 +855,7 @@ module tb_hfs_fe;
     if (dump) begin
       vector_file = $fopen("fe_vectors.txt", "w");
       $fdisplay(vector_file, "# n adc_re adc_im dc_shift agc_enable agc_target agc_attack %s",
-                "agc_settle agc_init iq_enable iq_step gain out_re out_im written");
+                "agc_settle agc_init iq_enable iq_step iq_hold gain out_re out_im written");
     end
     cfg = cfg_default();
     #200ns;
@@ -776,6 +876,7 @@ module tb_hfs_fe;
         run_agc(-20.0, 0, 8);
       end
       "iq": run_iq();
+      "iq_hold": run_iq_hold();
       "power": run_power();
       "reset": run_reset();
       default: run_bittrue();

@@ -13,6 +13,9 @@ $(eval $(call hfs_sim_test,fe_agc,tb_hfs_fe,$(FE_TB),,+scenario=agc +bittrue,,,)
 # Image rejection before and after the LMS loop, 3 % and 3 degrees of imbalance
 $(eval $(call hfs_sim_test,fe_iq,tb_hfs_fe,$(FE_TB),,+scenario=iq +bittrue,,,))
 
+# Real BPSK heads in 10 % of the samples, first with the loop free, then with the heads held
+$(eval $(call hfs_sim_test,fe_iq_hold,tb_hfs_fe,$(FE_TB),,+scenario=iq_hold +bittrue,,,))
+
 # Block power of constant inputs up to both rails at -2048, DC removal off
 $(eval $(call hfs_sim_test,fe_power,tb_hfs_fe,$(FE_TB),,+scenario=power +bittrue,,,))
 

@@ -2,7 +2,7 @@
 #include "hfs_bittrue.h"
 #include "hfs_check.h"
 
-#define FIELDS 16
+#define FIELDS 17
 
 enum {
   F_N,
@@ -16,6 +16,7 @@ enum {
   F_AGC_INIT,
   F_IQ_ENABLE,
   F_IQ_STEP,
+  F_IQ_HOLD,
   F_GAIN,
   F_OUT_RE,
   F_OUT_IM,
@@ -29,7 +30,7 @@ int hfs_check_fe(const char *dir) {
   int f[FIELDS];
   if (hfs_load(&report, &vec, dir, "fe_vectors.txt",
                "n adc_re adc_im dc_shift agc_enable agc_target agc_attack agc_settle agc_init "
-               "iq_enable iq_step gain out_re out_im written",
+               "iq_enable iq_step iq_hold gain out_re out_im written",
                f))
     return hfs_report_finish(&report);
   if (vec.records == 0) hfs_error(&report, "fe_vectors.txt holds no cycle");
@@ -57,6 +58,7 @@ int hfs_check_fe(const char *dir) {
         .agc_init = (int)hfs_vec_at(&vec, r, f[F_AGC_INIT]),
         .iq_enable = (int)hfs_vec_at(&vec, r, f[F_IQ_ENABLE]),
         .iq_step = (int)hfs_vec_at(&vec, r, f[F_IQ_STEP]),
+        .iq_hold = (int)hfs_vec_at(&vec, r, f[F_IQ_HOLD]),
     };
     hfs_bt_fe_out_t want;
     hfs_bt_fe_step(&fe, &cfg, (int32_t)hfs_vec_at(&vec, r, f[F_ADC_RE]),

@@ -29,11 +29,11 @@ int hfs_check_top_fe(const char *dir) {
   hfs_report_t report;
   hfs_report_init(&report, "top_fe");
   hfs_vec_t adc, pop;
-  int af[12], pf[4];
+  int af[13], pf[4];
   if (hfs_load(&report, &adc, dir, "fe_adc.txt",
                "n adc_re adc_im gain_before dc_shift_before agc_enable_before agc_target_before "
                "agc_attack_before agc_settle_before agc_init_before iq_enable_before "
-               "iq_step_before",
+               "iq_step_before iq_hold_before",
                af) ||
       hfs_load(&report, &pop, dir, "fe_pop.txt", "p re im brk", pf))
     return hfs_report_finish(&report);
@@ -85,12 +85,12 @@ int hfs_check_top_fe(const char *dir) {
     return hfs_report_finish(&report);
   }
   fprintf(out, "# n adc_re adc_im dc_shift agc_enable agc_target agc_attack agc_settle agc_init "
-               "iq_enable iq_step gain out_re out_im written\n");
+               "iq_enable iq_step iq_hold gain out_re out_im written\n");
   for (long n = 0; n < cycles; n++) {
     long r = start + n;
     fprintf(out, "%ld", n);
     for (int f = 1; f < 3; f++) fprintf(out, " %lld", (long long)hfs_vec_at(&adc, r, af[f]));
-    for (int f = 4; f < 12; f++) fprintf(out, " %lld", (long long)hfs_vec_at(&adc, r + 1, af[f]));
+    for (int f = 4; f < 13; f++) fprintf(out, " %lld", (long long)hfs_vec_at(&adc, r + 1, af[f]));
     fprintf(out, " %lld", (long long)hfs_vec_at(&adc, r + 1, af[3]));
     long word = n - FE_PIPE - first;
     if (word >= 0)

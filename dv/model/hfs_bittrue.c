@@ -807,15 +807,23 @@ void hfs_bt_fe_step(hfs_bt_fe_t *fe, const hfs_bt_fe_cfg_t *cfg, int32_t adc_re,
   }
   fe->target[slot] = cfg->agc_target;
 
-  // IQ weights
+  // IQ weights, kept as they are in a cycle with the hold in force. The step shift grows by two
+  // after the first 16,384 updates.
   int64_t wr_next = fe->wr, wi_next = fe->wi;
-  if (n >= 6 && cfg->iq_enable) {
+  int step = cfg->iq_step;
+  if (fe->iq_updates >= HFS_BT_FE_IQ_SETTLE) step = step + 2 > 15 ? 15 : step + 2;
+  if (n >= 6 && cfg->iq_enable && !cfg->iq_hold) {
     int s6 = (int)((n - 6) % history);
     int64_t zr = fe->z[s6][0], zi = fe->z[s6][1];
-    wr_next = hfs_sat(fe->wr - ((8 * (zr * zr - zi * zi)) >> cfg->iq_step), 32);
-    wi_next = hfs_sat(fe->wi - ((8 * (2 * zr * zi)) >> cfg->iq_step), 32);
+    wr_next = hfs_sat(fe->wr - ((8 * (zr * zr - zi * zi)) >> step), 32);
+    wi_next = hfs_sat(fe->wi - ((8 * (2 * zr * zi)) >> step), 32);
   }
-  if (!cfg->iq_enable) wr_next = wi_next = 0;
+  if (!cfg->iq_enable) {
+    wr_next = wi_next = 0;
+    fe->iq_updates = 0;
+  } else if (!cfg->iq_hold && fe->iq_updates < HFS_BT_FE_IQ_SETTLE) {
+    fe->iq_updates++;
+  }
   fe->w[slot][0] = wr_next >> 16;
   fe->w[slot][1] = wi_next >> 16;
 

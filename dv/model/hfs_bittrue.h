@@ -104,9 +104,11 @@ int hfs_bt_mer_value(const hfs_bt_mer_t *mer);
 
 // Front end, one ADC cycle at a time from the release of its reset
 #define HFS_BT_FE_HISTORY 8
+#define HFS_BT_FE_IQ_SETTLE 16384
 
 typedef struct {
   int dc_shift, agc_enable, agc_target, agc_attack, agc_settle, agc_init, iq_enable, iq_step;
+  int iq_hold;  // synchronized hold in force in the cycle
 } hfs_bt_fe_cfg_t;
 
 typedef struct {
@@ -115,6 +117,7 @@ typedef struct {
   int64_t block_sum, block_power;
   int64_t gain;
   int64_t wr, wi;
+  long iq_updates;
   int64_t y[HFS_BT_FE_HISTORY][2], w[HFS_BT_FE_HISTORY][2], z[HFS_BT_FE_HISTORY][2];
   int64_t target[HFS_BT_FE_HISTORY];
   int64_t step_pending;

@@ -2,7 +2,7 @@
 
 FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= $(NPROC)
-SYNTH_UNITS ?= hfs_fe hfs_rsmp hfs_corr hfs_acq hfs_trk hfs_chest hfs_pnr hfs_fft hfs_eq \
+SYNTH_UNITS ?= hfs_fe hfs_fe_hold hfs_rsmp hfs_corr hfs_acq hfs_trk hfs_chest hfs_pnr hfs_fft hfs_eq \
   hfs_sched hfs_regs hfs_top
 HFS_BUILD ?= large
 SYNTH_DIR := $(BUILD)/synth$(if $(filter small,$(HFS_BUILD)),-small)

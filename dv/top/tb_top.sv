@@ -182,6 +182,34 @@ module tb_top;
     end
   end
 
+  // Hold of the IQ loop of antenna 0 against the stimulus sample it keeps out of the update,
+  // logged at every change (+iq_hold_log). The update in the cycle before edge e is that of the
+  // sample taken at edge e - 7. The last record repeats the state at the end of the run.
+  int     iq_hold_file = 0;
+  longint iq_hold_taken         [8];
+  longint iq_hold_edge = 0;
+  logic   iq_hold_logged = 1'b0;
+
+  always @(posedge clk_adc) begin
+    logic held;
+    if (iq_hold_file != 0) begin
+      held = dut.g_fe[0].u_fe.iq_hold_adc;
+      if (iq_hold_edge >= 7 && held != iq_hold_logged) begin
+        $fwrite(iq_hold_file, "%0d %0d\n", iq_hold_taken[(iq_hold_edge-7)%8], held);
+        iq_hold_logged = held;
+      end
+      iq_hold_taken[iq_hold_edge%8] = stim_samples - 1;
+      iq_hold_edge++;
+    end
+  end
+
+  final begin
+    if (iq_hold_file != 0) begin
+      $fwrite(iq_hold_file, "%0d %0d\n", iq_hold_taken[(iq_hold_edge-1)%8], iq_hold_logged);
+      $fclose(iq_hold_file);
+    end
+  end
+
   // Samples with a component on a rail, as the front end takes them
   always @(posedge clk_adc or negedge rst_adc_n) begin
     if (!rst_adc_n) begin
@@ -1111,6 +1139,10 @@ module tb_top;
     polls_file        = $fopen("top_polls.txt", "w");
     moves_file        = $fopen("top_moves.txt", "w");
     cfo_file          = $fopen("top_cfo.txt", "w");
+    if ($test$plusargs("iq_hold_log")) begin
+      iq_hold_file = $fopen("top_iq_hold.txt", "w");
+      $fwrite(iq_hold_file, "# sample held\n");
+    end
     $fwrite(frames_file, "# frame phase exponent first_cycle last_cycle gap\n");
     $fwrite(carriers_file, "# frame k i q csi exponent\n");
     $fwrite(polls_file, "# cycle state cfo drops move_level\n");

@@ -106,6 +106,7 @@ bind hfs_fe top_fe_probe fe_vectors (
     .core_rst_n (core_rst_n),
     .cfg        (cfg),
     .cfg_adc    (cfg_adc),
+    .iq_hold_adc(iq_hold_adc),
     .fifo_rvalid(fifo_rvalid),
     .fifo_rready(fifo_rready),
     .fifo_rdata (fifo_rdata)

@@ -1522,6 +1522,75 @@ static int eval_overflow(const char *run, int antennas) {
   return verdict(ok && dropped[0] > 0 && counted >= least && counted <= most, "top_overflow");
 }
 
+// IQ hold against the generated heads. The loop is held from the start until the lock, runs
+// for a while after it, and is held over every head from then on. Every head before the end of
+// the run must be held from `margin` symbols before its first symbol to `margin` symbols after
+// its last, in one stretch, and the edges are reported for the heads after the release.
+static int eval_iq_hold(const char *run, double margin, int heads_min) {
+  char gen[1024];
+  hfs_vec_t log;
+  hfs_params_t params;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&log, run, "top_iq_hold.txt") || hfs_params_read(gen, &params) != 0)
+    return verdict(0, "top_iq_hold: missing files");
+  int fs = hfs_vec_field(&log, "sample"), fh = hfs_vec_field(&log, "held");
+  if (fs < 0 || fh < 0 || log.records < 2) return verdict(0, "top_iq_hold: no hold logged");
+  if (strcmp(params.rate, "adc") != 0) return verdict(0, "top_iq_hold: stimulus not at the ADC rate");
+
+  // Held stretches, and the release at the lock
+  long held_samples = 0, release = -1;
+  for (long r = 0; r + 1 < log.records; r++) {
+    long a = (long)hfs_vec_at(&log, r, fs), b = (long)hfs_vec_at(&log, r + 1, fs);
+    if (!hfs_vec_at(&log, r, fh) && release < 0) release = a;
+    if (hfs_vec_at(&log, r, fh) && release >= 0) held_samples += b - a;
+  }
+  long end_sample = (long)hfs_vec_at(&log, log.records - 1, fs);
+  if (hfs_vec_at(&log, 0, fh) != 1 || release < 0)
+    return verdict(0, "top_iq_hold: the loop was not held from the start and then released");
+
+  // Symbol time of stimulus sample m
+  double step = 1.0 / (HFS_ADC_RATE / HFS_SYMBOL_RATE * (1.0 + params.sco_ppm * 1e-6));
+  double frame_len = params.head_len + HFS_BODY_LEN;
+  int checked = 0, missed = 0;
+  double lead_min = 1e9, lag_min = 1e9;
+  for (int k = 0; k < params.frames; k++) {
+    double head_start = params.lead + k * frame_len, head_end = head_start + params.head_len;
+    long lo = (long)ceil((head_start - margin - params.timing) / step);
+    long hi = (long)floor((head_end - 1 + margin - params.timing) / step);
+    if (hi >= end_sample) break;
+    if (lo < 0) continue;
+    long rise = -1, fall = -1;
+    for (long r = 0; r + 1 < log.records; r++) {
+      long a = (long)hfs_vec_at(&log, r, fs), b = (long)hfs_vec_at(&log, r + 1, fs);
+      if (hfs_vec_at(&log, r, fh) && a <= lo && lo < b) {
+        rise = a;
+        fall = b;
+      }
+    }
+    checked++;
+    if (rise < 0 || fall <= hi) {
+      missed++;
+      printf("top_iq_hold: head %d (symbols %.0f to %.0f) not held from sample %ld to %ld\n", k,
+             head_start, head_end - 1, lo, hi);
+      continue;
+    }
+    if (lo <= release) continue;
+    double lead = head_start - (params.timing + rise * step);
+    double lag = params.timing + (fall - 1) * step - (head_end - 1);
+    if (lead < lead_min) lead_min = lead;
+    if (lag < lag_min) lag_min = lag;
+  }
+  printf("top_iq_hold: released at sample %ld, %d heads checked, %d not held, %.1f%% of the "
+         "samples held after the release\n",
+         release, checked, missed, 100.0 * held_samples / (end_sample - release));
+  if (lead_min < 1e9)
+    printf("top_iq_hold: heads after the release held from %.2f symbols before to %.2f after "
+           "(margin %.1f)\n",
+           lead_min, lag_min, margin);
+  hfs_vec_free(&log);
+  return verdict(checked >= heads_min && missed == 0 && lead_min < 1e9, "top_iq_hold");
+}
+
 int main(int argc, char **argv) {
   if (argc >= 4 && strcmp(argv[1], "mer") == 0) return eval_mer(argv[2], atoi(argv[3]));
   if (argc >= 4 && strcmp(argv[1], "cfo") == 0) return eval_cfo(argv[2], atoi(argv[3]));
@@ -1546,10 +1615,13 @@ int main(int argc, char **argv) {
   if (argc >= 3 && strcmp(argv[1], "reset") == 0) return eval_reset(argv[2]);
   if (argc >= 4 && strcmp(argv[1], "overflow") == 0)
     return eval_overflow(argv[2], atoi(argv[3]));
+  if (argc >= 5 && strcmp(argv[1], "iqhold") == 0)
+    return eval_iq_hold(argv[2], atof(argv[3]), atoi(argv[4]));
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
                   "       channel DIR mer|every|echo|echolong|prepath|switch|span|none N SEED...\n"
-                  "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n");
+                  "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n"
+                  "       iqhold RUN MARGIN HEADS\n");
   return 2;
 }

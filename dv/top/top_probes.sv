@@ -1458,6 +1458,7 @@ module top_fe_probe
     input logic                       core_rst_n,
     input hfs_fe_cfg_t                cfg,
     input hfs_fe_cfg_t                cfg_adc,
+    input logic                       iq_hold_adc,
     input logic                       fifo_rvalid,
     input logic                       fifo_rready,
     input hfs_fifo_word_t             fifo_rdata
@@ -1491,7 +1492,7 @@ module top_fe_probe
       header = {
         "# n adc_re adc_im gain_before dc_shift_before agc_enable_before",
         " agc_target_before agc_attack_before agc_settle_before agc_init_before",
-        " iq_enable_before iq_step_before"
+        " iq_enable_before iq_step_before iq_hold_before"
       };
       adc_file = top_probe_pkg::open_log({"fe", antenna, "/fe_adc.txt"}, header);
       pop_file = top_probe_pkg::open_log({"fe", antenna, "/fe_pop.txt"}, "# p re im brk");
@@ -1510,10 +1511,10 @@ module top_fe_probe
     end else if (enabled) begin
       part_re = adc.re;
       part_im = adc.im;
-      $fwrite(adc_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", n, part_re, part_im,
-              agc_gain, cfg_adc.dc_shift, cfg_adc.agc_enable, cfg_adc.agc_target,
+      $fwrite(adc_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", n, part_re,
+              part_im, agc_gain, cfg_adc.dc_shift, cfg_adc.agc_enable, cfg_adc.agc_target,
               cfg_adc.agc_attack_shift, cfg_adc.agc_settle_shift, cfg_adc.agc_init,
-              cfg_adc.iq_enable, cfg_adc.iq_step_shift);
+              cfg_adc.iq_enable, cfg_adc.iq_step_shift, iq_hold_adc);
       n++;
     end
   end
