@@ -153,25 +153,29 @@ was read. The runs were started at commits from 6a95aa8 to a04e233, and
 synthesized again, because neither its own files nor the shared package have
 changed since 4e1eb9f. Its netlist of 4e1eb9f was timed again with ``make
 sta-hfs_fft``. In the small build it was synthesized again and gives the same
-figures. No endpoint has negative slack or is left unconstrained in any row.
+figures. The ``hfs_fe`` and ``hfs_fe_hold`` rows of the large build are of the
+RTL of 2ded22e, which adds the hold of the IQ loop over the frame heads, and
+the small build's ``hfs_fe`` row is still that of 6a95aa8. No endpoint has
+negative slack or is left unconstrained in any row.
 
 The large build:
 
-========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
-unit      RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops    macros
-========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
-hfs_fe    6a95aa8 17,469  2,270      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
-hfs_rsmp  6a95aa8 161,130 21,524     672.4    873.0    30.8    33.2    23 (6,128 bits)  none
-hfs_corr  6a95aa8 176,380 35,205     771.3    1434.9   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
-hfs_acq   6a95aa8 69,485  9,547      486.3    800.5    32.2    33.2    15 (2,548 bits)  none
-hfs_trk   6a95aa8 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
-hfs_chest 6a95aa8 212,917 33,650     670.4    1027.4   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
-hfs_pnr   6a95aa8 34,615  4,072      707.4    1297.5   30.8    34.7    none             none
-hfs_fft   4e1eb9f 64,217  9,138      968.5    1518.3   30.8    62.7    none             none
-hfs_eq    6a95aa8 60,825  7,712      630.3    1256.3   30.8    34.7    none             none
-hfs_sched 6a95aa8 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
-hfs_regs  6a95aa8 71,708  11,988     494.1    1195.9   2.1     44.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
-========= ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
+=========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
+unit        RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops    macros
+=========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
+hfs_fe      2ded22e 17,492  2,268      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
+hfs_fe_hold 2ded22e 1,006   149        1255.4   1554.8   37.4    33.2    none             none
+hfs_rsmp    6a95aa8 161,130 21,524     672.4    873.0    30.8    33.2    23 (6,128 bits)  none
+hfs_corr    6a95aa8 176,380 35,205     771.3    1434.9   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
+hfs_acq     6a95aa8 69,485  9,547      486.3    800.5    32.2    33.2    15 (2,548 bits)  none
+hfs_trk     6a95aa8 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
+hfs_chest   6a95aa8 212,917 33,650     670.4    1027.4   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
+hfs_pnr     6a95aa8 34,615  4,072      707.4    1297.5   30.8    34.7    none             none
+hfs_fft     4e1eb9f 64,217  9,138      968.5    1518.3   30.8    62.7    none             none
+hfs_eq      6a95aa8 60,825  7,712      630.3    1256.3   30.8    34.7    none             none
+hfs_sched   6a95aa8 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
+hfs_regs    6a95aa8 71,708  11,988     494.1    1195.9   2.1     44.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
+=========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
 
 The small build:
 
@@ -251,9 +255,9 @@ hfs_chest small 13.3 ``g_lane[0].u_lane.bank``      ``g_lane[0].u_lane.u_average
 ========= ===== ==== ============================== ========================================================
 
 They are left to the hold repair of the layout. Every endpoint of a clock
-domain crossing in ``hfs_fe`` (135 endpoints) falls into one of the three
-kinds above: 20 synchronizer chains, 90 handshake registers and 25 FIFO read
-bits.
+domain crossing in ``hfs_fe`` (136 endpoints since 2ded22e) falls into one of
+the three kinds above: 21 synchronizer chains, 90 handshake registers and 25
+FIFO read bits.
 
 Whole-block timing
 ------------------

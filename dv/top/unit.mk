@@ -71,18 +71,22 @@ $(eval $(call hfs_cmd_test,top_mer,$(TOP_BUILD),\
   $(TOP_EVAL) mer $(BUILD)/top_mer 8))
 
 # The stimulus of top_mer with the blind IQ correction on, first with no imbalance to correct and
-# then with 3 % and 3 degrees, both against the double model of the clean stimulus. The hold of
-# the loop must cover every head after the first locked one with its margin.
-top_mer_iq_on = $(call top_run,$(1),$(BUILD)/$(1),$(TOP_AWGN) --frames 22 --seed 23 --snr 25,\
-    +test=mer +seed=23 +frames=8 +max_frames=22 +iq_enable=1 +iq_hold_log $(2)) && \
+# then with 3 % and 3 degrees, both against the double model of the clean stimulus, and the
+# imbalance once more on seed 29. The hold of the loop must cover every head with its margin.
+top_mer_iq_on = $(call top_run,$(1),$(BUILD)/$(1),$(TOP_AWGN) --frames 22 --seed $(3) --snr 25,\
+    +test=mer +seed=$(3) +frames=8 +max_frames=22 +iq_enable=1 +iq_hold_log $(2)) && \
   cd $(CURDIR) && $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/gen --margin 20 --taps 32 --threshold 8 \
     --avg-shift 0 --first-frame 1 >$(BUILD)/$(1)/ref.txt && \
   $(TOP_EVAL) iqhold $(BUILD)/$(1) $(TOP_IQ_HOLD_MARGIN) 12 && $(TOP_EVAL) mer $(BUILD)/$(1) 8
 TOP_IQ_HOLD_MARGIN := 7
 
-$(eval $(call hfs_cmd_test,top_mer_iq,$(TOP_BUILD),$(call top_mer_iq_on,top_mer_iq,)))
+TOP_IQ_IMBALANCE := +iq_gain_db=0.257 +iq_phase_deg=3
+
+$(eval $(call hfs_cmd_test,top_mer_iq,$(TOP_BUILD),$(call top_mer_iq_on,top_mer_iq,,23)))
 $(eval $(call hfs_cmd_test,top_mer_iq_imbalance,$(TOP_BUILD),\
-  $(call top_mer_iq_on,top_mer_iq_imbalance,+iq_gain_db=0.257 +iq_phase_deg=3)))
+  $(call top_mer_iq_on,top_mer_iq_imbalance,$(TOP_IQ_IMBALANCE),23)))
+$(eval $(call hfs_cmd_test,top_mer_iq_imbalance_s29,$(TOP_BUILD),\
+  $(call top_mer_iq_on,top_mer_iq_imbalance_s29,$(TOP_IQ_IMBALANCE),29)))
 
 $(eval $(call hfs_cmd_test,top_cfo,$(TOP_BUILD),\
   $(call top_run,top_cfo,$(BUILD)/top_cfo,$(TOP_AWGN) --frames 30 --seed 24 --snr 20 \
@@ -120,7 +124,8 @@ $(eval $(call hfs_cmd_test,top_reset_core,$(TOP_BUILD),\
 # The parent make builds the model tools first, so the serialized build above finds them current
 TOP_TESTS := top_smoke top_mer top_cfo top_acq top_stall top_reset_adc top_reset_core
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(MODEL_TOOLS)
-$(BUILD)/results/top_mer_iq.res $(BUILD)/results/top_mer_iq_imbalance.res: $(MODEL_TOOLS)
+$(addprefix $(BUILD)/results/,$(addsuffix .res,top_mer_iq top_mer_iq_imbalance \
+  top_mer_iq_imbalance_s29)): $(MODEL_TOOLS)
 
 # Further top-level test groups, each in its own file beside this one
 include $(sort $(filter-out dv/top/unit.mk,$(wildcard dv/top/*.mk)))
