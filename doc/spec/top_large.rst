@@ -218,23 +218,21 @@ target                    measured                                              
 ``top_irq_span``          ``SPAN_WARN`` raised within 3 locked frames and cleared    pass
 ``top_irq_long_echo``     ``LONG_ECHO`` raised within 3 locked frames and cleared    pass
 ``top_frontend``          gain word within 10.4 and 10.7 codes of the ideal over     pass
-                          the 64 blocks after each 20 dB step; MER 19.236 dB with
-                          the impairments against 19.262 dB without over the same
+                          the 64 blocks after each 20 dB step; MER 24.517 dB with
+                          the impairments against 24.523 dB without over the same
                           8 frames
-``top_frontend_large``    MER 19.941 dB with the impairments against 19.936 dB       pass
+``top_frontend_large``    MER 27.290 dB with the impairments against 27.298 dB       pass
                           without over the same 8 frames
 ========================= ========================================================== =======
 
-The MER of both ``top_frontend`` runs is about 5.4 dB below ``top_mer`` at the
-same 25 dB SNR (19.24 against 24.64 dB). Both runs have the IQ correction on
-and an AGC settle shift of 3, which ``top_mer`` does not. ``top_mer_iq`` runs
-the stimulus of ``top_mer`` with the IQ correction alone and loses 5.405 dB,
-so the correction is the cause. Its LMS drives ``E[z^2]`` to zero, which
-holds for a proper signal, but the BPSK frame head is real, so with no
-carrier offset the weight settles on an image of the head's own second
-moment. A carrier offset turns that moment at twice its rate and averages
-it out. The fix is to hold the update during the heads, which needs the
-frame timing in the ADC domain.
+Both ``top_frontend`` runs have the IQ correction on and an AGC settle shift
+of 3, which ``top_mer`` does not, and their MER is close to that of
+``top_mer`` at the same 25 dB SNR (24.52 against 24.64 dB). Before the IQ
+loop was held over the frame heads, both runs lost about 5.4 dB to the real
+BPSK head, which pulls the weight off when there is no carrier offset, and
+the comparison of two runs with the correction on could not show it.
+``top_mer_iq`` and ``top_mer_iq_imbalance`` measure the correction alone
+against the double model, as the front-end section describes.
 
 Two checks of ``top_registers`` used to fail in the testbench.
 ``DROP_COUNT`` was compared two frames after the stall, before the gap of the

@@ -26,6 +26,13 @@ $(eval $(call hfs_cmd_test,top_bittrue,$(call top_build_on,small_chain),\
 
 $(BUILD)/results/top_bittrue.res: $(MODEL_TOOLS)
 
+# The same run with the blind IQ correction on, so the front end's hold over the heads, recorded
+# per ADC cycle, reaches the bit-true model with the frame timing of a real lock
+$(eval $(call hfs_cmd_test,top_bittrue_iq,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_iq,$(CHAIN_STIMULUS),$(CHAIN_PLUSARGS) +iq_enable=1)))
+
+$(BUILD)/results/top_bittrue_iq.res: $(MODEL_TOOLS)
+
 # Every tracking update skipped (apply offset 0) on a stimulus without offsets, with the coarse
 # stages bypassed since their corrections would be skipped too, and the alias check on, so each
 # locked head's tracking report skips its updates while its alias report waits behind it. The
