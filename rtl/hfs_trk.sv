@@ -121,6 +121,7 @@ module hfs_trk
   logic             [    TRK_ALIAS_K_W-1:0] alias_multiple;
   logic signed      [   TRK_FINE_NUM_W-1:0] fine_num;
   logic signed      [           CNCO_W-1:0] carrier_word;
+  logic                                     move_held;
 
   // Timing loop outputs
   logic                                     timing_run;
@@ -210,6 +211,7 @@ module hfs_trk
       .angle           (angle),
       .signed_quotient (signed_quotient),
       .apply_at        (apply_at),
+      .latest          (latest),
       .soonest         (soonest),
       .in_time         (in_time),
       .fine_ok         (fine_ok),
@@ -223,6 +225,7 @@ module hfs_trk
       .fine_num        (fine_num),
       .cnco_valid      (cnco_valid),
       .cnco_upd        (cnco_upd),
+      .move_held       (move_held),
       .carrier_word    (carrier_word)
   );
 
@@ -523,7 +526,8 @@ module hfs_trk
         end
 
         // A late alias move is issued at the soonest index instead of being skipped, because
-        // without it the relock lands on the same alias
+        // without it the relock lands on the same alias. A move behind a waiting carrier update
+        // is kept back in the carrier loop.
         ENG_ALIAS_APPLY: begin
           engine <= ENG_IDLE;
         end
@@ -597,7 +601,8 @@ module hfs_trk
 
   a_alias_move_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (engine == ENG_ALIAS_APPLY) && (alias_multiple != '0) |=> cnco_valid && !deadline_miss)
+      (engine == ENG_ALIAS_APPLY) && (alias_multiple != '0) |=>
+      (cnco_valid || move_held) && !deadline_miss)
   else $error("hfs_trk dropped an alias move");
 
   a_divisor_nonzero :

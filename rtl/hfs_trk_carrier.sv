@@ -3,7 +3,8 @@
 // The engine of hfs_trk vectors and divides, and this module keeps what the carrier loop needs
 // between reports: the kept peak and drift report that start the next pair, where the latest
 // update applies, the old word's share of a pair, and the settling and narrowing counts that
-// pick the DPLL shift. It also issues the held word while nco_hold is set.
+// pick the DPLL shift. It also issues the held word while nco_hold is set, and keeps back an alias
+// move that finds the previous carrier update still waiting in the NCO until that one has applied.
 module hfs_trk_carrier
   import hfs_pkg::*;
   import hfs_trk_pkg::*;
@@ -30,6 +31,7 @@ module hfs_trk_carrier
     input  logic signed     [          ANGLE_W-1:0] angle,
     input  logic signed     [     TRK_DIVIDEND_W:0] signed_quotient,
     input  logic            [        SYM_IDX_W-1:0] apply_at,
+    input  logic            [        SYM_IDX_W-1:0] latest,
     input  logic            [        SYM_IDX_W-1:0] soonest,
     input  logic                                    in_time,
     output logic                                    fine_ok,
@@ -43,6 +45,7 @@ module hfs_trk_carrier
     output logic signed     [   TRK_FINE_NUM_W-1:0] fine_num,
     output logic                                    cnco_valid,
     output hfs_cnco_upd_t                           cnco_upd,
+    output logic                                    move_held,
     output logic signed     [           CNCO_W-1:0] carrier_word
 );
 
@@ -103,9 +106,32 @@ module hfs_trk_carrier
       && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh
       && ((work == WORK_DRIFT) ? (have_drift && cfg.drift_enable) : (have_prev && !drift_active));
 
+  // Alias move behind a waiting update. Both tests are registered off the engine path and settle
+  // during the divides before the move. A waiting test that lags a new symbol index by a cycle
+  // keeps the move back for one cycle only, and the move keeps the same index.
+  logic                 carrier_waiting;
+  logic [SYM_IDX_W-1:0] wait_at;
+  logic                 wait_later;
+  logic [SYM_IDX_W-1:0] held_after;
+  logic                 held_free;
   logic [SYM_IDX_W-1:0] alias_apply_at;
+  logic [SYM_IDX_W-1:0] move_at;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_waiting <= 1'b0;
+      wait_at         <= '0;
+      wait_later      <= 1'b0;
+    end else begin
+      carrier_waiting <= carrier_applied && ($signed(carrier_applied_at - latest) > 0);
+      wait_at         <= carrier_applied_at + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
+      wait_later      <= $signed(wait_at - apply_at) > 0;
+    end
+  end
+
+  assign held_free = $signed(latest - held_after) >= 0;
   assign alias_apply_at = in_time ? apply_at : soonest;
+  assign move_at = !carrier_waiting ? alias_apply_at : wait_later ? wait_at : apply_at;
   assign alias_step = negative_alias ? -CNCO_W'(alias_multiple * quotient[CNCO_W-1:0])
       : CNCO_W'(alias_multiple * quotient[CNCO_W-1:0]);
 
@@ -155,6 +181,8 @@ module hfs_trk_carrier
       fine_wide_left     <= WIDE_W'(WIDE_FINE_REPORTS);
       settled_updates    <= '0;
       negative_alias     <= 1'b0;
+      move_held          <= 1'b0;
+      held_after         <= '0;
       alias_x            <= '0;
       alias_y            <= '0;
       alias_span         <= '0;
@@ -169,11 +197,18 @@ module hfs_trk_carrier
     end else begin
       cnco_valid <= 1'b0;
 
+      // Kept-back alias move, its fields already in cnco_upd
+      if (move_held && held_free && !cfg.nco_hold) begin
+        cnco_valid <= 1'b1;
+        move_held  <= 1'b0;
+      end
+
       // Held carrier word
       if (!cfg.nco_hold) begin
         hold_sent <= 1'b0;
       end else if (sym_valid && !hold_sent && (engine == ENG_IDLE)) begin
         hold_sent          <= 1'b1;
+        move_held          <= 1'b0;
         carrier_before     <= carrier_word;
         carrier_word       <= cfg.nco_hold_freq;
         cnco_valid         <= 1'b1;
@@ -251,6 +286,7 @@ module hfs_trk_carrier
 
         ENG_CARRIER: begin
           if (in_time) begin
+            move_held          <= 1'b0;
             carrier_before     <= carrier_word;
             carrier_word       <= carrier_word + carrier_step;
             cnco_valid         <= 1'b1;
@@ -283,11 +319,13 @@ module hfs_trk_carrier
           if (alias_multiple != '0) begin
             carrier_before     <= carrier_word;
             carrier_word       <= carrier_word + alias_step;
-            cnco_valid         <= 1'b1;
+            cnco_valid         <= !carrier_waiting;
+            move_held          <= carrier_waiting;
+            held_after         <= carrier_applied_at;
             cnco_upd.freq      <= carrier_word + alias_step;
-            cnco_upd.apply_at  <= alias_apply_at;
+            cnco_upd.apply_at  <= move_at;
             carrier_applied    <= 1'b1;
-            carrier_applied_at <= alias_apply_at;
+            carrier_applied_at <= move_at;
           end
         end
 
@@ -313,6 +351,7 @@ module hfs_trk_carrier
       // Clear the alias sums under the hold, because the report that would restart them can
       // be ignored while it is set
       if (cfg.nco_hold) begin
+        move_held     <= 1'b0;
         alias_x       <= '0;
         alias_y       <= '0;
         alias_span    <= '0;
@@ -338,6 +377,10 @@ module hfs_trk_carrier
   endfunction
 
 `ifndef SYNTHESIS
+  logic word_issued;
+
+  assign word_issued = cnco_valid || move_held;
+
   a_update_marked :
   assert property (@(posedge clk) disable iff (!rst_n)
       cnco_valid |-> carrier_applied && (carrier_applied_at == cnco_upd.apply_at)
@@ -345,8 +388,49 @@ module hfs_trk_carrier
   else $error("hfs_trk_carrier issued a word it does not hold");
 
   a_word_on_update :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(carrier_word) |-> cnco_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(carrier_word) |-> word_issued)
   else $error("hfs_trk_carrier word moved without an update");
+
+  // Index of the latest update issued, kept apart from the loop state
+  logic                        issued_any;
+  logic        [SYM_IDX_W-1:0] issued_at;
+  logic        [SYM_IDX_W-1:0] latest_before;
+  logic                        move_out;
+  logic                        measured_out;
+  logic                        previous_left;
+  logic                        held_lead_ok;
+  logic signed [SYM_IDX_W-1:0] held_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_any <= 1'b0;
+      issued_at  <= '0;
+    end else if (cnco_valid) begin
+      issued_any <= 1'b1;
+      issued_at  <= cnco_upd.apply_at;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    latest_before <= latest;
+    move_out <= ((engine == ENG_ALIAS_APPLY) && (alias_multiple != '0) && !carrier_waiting)
+        || (move_held && held_free && !cfg.nco_hold);
+    measured_out <= (engine == ENG_CARRIER) && in_time && measure_carrier;
+  end
+
+  assign previous_left = !issued_any || ($signed(issued_at - latest_before) <= 0);
+  assign held_lead     = cnco_upd.apply_at - held_after - 1'b1;
+  assign held_lead_ok  = held_lead >= $signed(SYM_IDX_W'(UPD_LEAD_SYMS));
+
+  // A move or a measured update goes out only once the update ahead of it has left the unit
+  a_one_update_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnco_valid && (move_out || measured_out) |-> previous_left)
+  else $error("hfs_trk_carrier issued an update while the one ahead of it waits");
+
+  a_held_move_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) move_held |-> held_lead_ok)
+  else $error("hfs_trk_carrier kept back a move for an index it cannot meet");
 `endif
 
 endmodule

@@ -507,10 +507,13 @@ as a ``trk_in.txt`` record (below), in the order the engine takes them. The
 model reads a record only when it needs the next update, so a report that
 ``report_lost`` then drops is taken back unread. Every carrier and timing
 update must be the model's next one, with the same kind, index, word and
-step. An alias move may instead apply later than its own index, at no more
-than ``n + 1 + UPD_LEAD_SYMS`` with ``n`` the latest symbol index sent to the
-unit. A ``deadline_miss`` pulse takes the model's next update, which must not
-be an alias move and must fail the deadline test at that ``n``. The first
+step. An alias move instead takes the index that the Frame-rate alias
+subsection gives for the symbol index at which the unit decided it. The
+testbench knows that index only as the latest symbol index ``n`` it has sent,
+which can run up to two symbols ahead, so any index of a move decided at
+``n - 2`` to ``n`` is taken.
+A ``deadline_miss`` pulse takes the model's next update, which must not be an
+alias move and must fail the deadline test at that ``n``. The first
 wrong update stops the run, and at the end every update that the model
 expects must have come out. A core reset starts the model again, and while
 ``nco_hold`` is set it expects the hold value alone.
@@ -564,3 +567,15 @@ and two coarse answers were seen. The last four heads are followed by drift
 reports, which take the carrier loop over from the peak pairs until it
 narrows, and the last head reads zero on-time power, so its timing error is
 forced to 0.
+
+``make test-trk_alias_wait`` (testbench ``dv/sync/tb_trk_wait.sv``) drives
+``hfs_trk`` alone with eight locked heads and their drift reports, and meets
+both orders. In one head the drift update is out and waiting when a closing
+alias report arrives whose own index has passed, so the move must go out
+for ``A_c + 1 + UPD_LEAD_SYMS`` once the drift update has applied. In the
+next head the move goes out first, for an index 800 symbols past the head,
+and the drift report that follows must yield no carrier update. In a third
+head the move asks for an index after the waiting drift update, so it keeps
+its own index, and a second drift report comes while it is kept back. The
+testbench checks every update over DPI, the expected index of each move, and
+that no carrier update leaves the unit while the one ahead of it waits.

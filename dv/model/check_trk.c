@@ -59,9 +59,10 @@ static int take_update(streams_t *s, int64_t seq, int kind, uint32_t apply_at, i
 
 // An alias move is never skipped. One that would miss its deadline applies at the soonest index
 // the deadline test allows, which depends on when the engine finished, so the files cannot give
-// it and any apply_at from the reported one on is taken.
-static int take_alias(streams_t *s, int64_t seq, uint32_t apply_at, int64_t value,
-                      uint32_t *applied) {
+// it. Any apply_at from the reported one on is taken, but never one that the previous carrier
+// update (at previous) would still be waiting for.
+static int take_alias(streams_t *s, int64_t seq, uint32_t apply_at, int64_t previous,
+                      int64_t value, uint32_t *applied) {
   s->report->compared++;
   long m = s->miss_row;
   if (m < s->miss->records && hfs_vec_at(s->miss, m, s->mf[0]) == seq &&
@@ -80,6 +81,10 @@ static int take_alias(streams_t *s, int64_t seq, uint32_t apply_at, int64_t valu
   uint32_t at = (uint32_t)hfs_vec_at(s->cnco, row, s->cf[0]);
   if ((int32_t)(at - apply_at) < 0)
     hfs_mismatch(s->report, row, "cnco.txt apply_at of an alias move (at least)", apply_at, at);
+  uint32_t after = (uint32_t)previous + 1 + LEAD_SYMS;
+  if (previous >= 0 && (int32_t)(at - after) < 0)
+    hfs_mismatch(s->report, row, "cnco.txt apply_at of an alias move behind an update (at least)",
+                 after, at);
   if (hfs_vec_at(s->cnco, row, s->cf[1]) != value)
     hfs_mismatch(s->report, row, "cnco.txt freq", value, hfs_vec_at(s->cnco, row, s->cf[1]));
   *applied = at;
@@ -154,7 +159,7 @@ int hfs_check_trk(const char *dir) {
       const hfs_bt_trk_upd_t *u = &updates[k];
       uint32_t applied = u->apply_at;
       int taken = u->source == HFS_BT_TRK_ALIAS
-                      ? take_alias(&s, u->seq, u->apply_at, u->value, &applied)
+                      ? take_alias(&s, u->seq, u->apply_at, trk.carrier_at, u->value, &applied)
                       : take_update(&s, u->seq, u->kind, u->apply_at, u->value, u->step);
       if (taken == 1) hfs_bt_trk_commit(&trk, u, applied);
     }

@@ -616,6 +616,18 @@ void hfs_bt_trk_commit(hfs_bt_trk_t *trk, const hfs_bt_trk_upd_t *update, uint32
     trk->drift_started = 1;
 }
 
+// Index of an alias move asked for symbol asked, decided with n the latest symbol index. A move
+// that finds the latest carrier update still waiting goes out once that one has left the unit,
+// so it applies no sooner than HFS_BT_TRK_LEAD_SYMS + 1 symbols after it, and a late move
+// applies at the soonest index the deadline test allows.
+uint32_t hfs_bt_trk_move_at(const hfs_bt_trk_t *trk, uint32_t asked, uint32_t n) {
+  uint32_t after = n;
+  if (trk->carrier_at >= 0 && (int32_t)((uint32_t)trk->carrier_at - n) > 0)
+    after = (uint32_t)trk->carrier_at;
+  uint32_t soonest = after + 1 + HFS_BT_TRK_LEAD_SYMS;
+  return (int32_t)(asked - soonest) >= 0 ? asked : soonest;
+}
+
 // Equalizer
 static int lzc(uint64_t v, int width) {
   int n = 0;

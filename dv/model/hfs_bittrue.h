@@ -180,6 +180,7 @@ void hfs_bt_trk_reset(hfs_bt_trk_t *trk, const hfs_bt_trk_cfg_t *cfg);
 int hfs_bt_trk_measure(hfs_bt_trk_t *trk, const int64_t *record, hfs_bt_trk_upd_t *updates,
                        const char **error);
 void hfs_bt_trk_commit(hfs_bt_trk_t *trk, const hfs_bt_trk_upd_t *update, uint32_t applied_at);
+uint32_t hfs_bt_trk_move_at(const hfs_bt_trk_t *trk, uint32_t asked, uint32_t n);
 
 void hfs_bittrue_selftest(hfs_expect_fn expect);
 

@@ -99,9 +99,11 @@ static int next_expected(void) {
   return 1;
 }
 
-// An update the unit issued, with n the latest symbol index seen. Returns 0 when it is the
-// expected one, 1 with the expected values when it is not, and -1 when none is expected. An
-// alias move may come later than asked, at no more than n + 1 + HFS_BT_TRK_LEAD_SYMS.
+// An update the unit issued, with n the latest symbol index sent to it. Returns 0 when it is
+// the expected one, 1 with the expected values when it is not, and -1 when none is expected.
+// The index of an alias move depends on the symbol at which the unit decided it, and the
+// testbench index can run up to two symbols ahead of that, so any index that a move decided
+// at n - 2 to n would take is accepted.
 int hfs_dpi_trk_update(int kind, int apply_at, long long value, long long step, int n,
                        int *want_kind, int *want_apply_at, long long *want_value,
                        long long *want_step) {
@@ -113,10 +115,12 @@ int hfs_dpi_trk_update(int kind, int apply_at, long long value, long long step, 
   *want_step = want->step;
 
   int at_ok = (uint32_t)apply_at == want->apply_at;
-  if (want->source == HFS_BT_TRK_ALIAS && !at_ok) {
-    uint32_t soonest = (uint32_t)n + 1 + HFS_BT_TRK_LEAD_SYMS;
-    at_ok = (int32_t)((uint32_t)apply_at - want->apply_at) > 0 &&
-            (int32_t)((uint32_t)apply_at - soonest) <= 0;
+  if (want->source == HFS_BT_TRK_ALIAS) {
+    uint32_t earliest = hfs_bt_trk_move_at(&loops, want->apply_at, (uint32_t)n - 2);
+    uint32_t latest = hfs_bt_trk_move_at(&loops, want->apply_at, (uint32_t)n);
+    *want_apply_at = (int)earliest;
+    at_ok = (int32_t)((uint32_t)apply_at - earliest) >= 0 &&
+            (int32_t)(latest - (uint32_t)apply_at) >= 0;
   }
   if (kind != want->kind || !at_ok || value != want->value ||
       (kind == HFS_BT_TRK_TIMING && step != want->step))

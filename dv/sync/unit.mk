@@ -111,6 +111,11 @@ $(eval $(call hfs_sim_test,trk_ted,tb_ted,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK
 $(eval $(call hfs_sim_test,trk_hold,tb_trk,rtl/hfs_pkg.sv rtl/hfs_cordic.sv $(TRK_SOURCES) \
   dv/sync/hfs_trk_model_pkg.sv dv/sync/tb_trk.sv $(HFS_DPI),,,,,))
 
+# Alias moves that meet a waiting drift update, one asking for an index before it and one after
+# it, and drift reports that come while a move waits in the NCO or is kept back
+$(eval $(call hfs_sim_test,trk_alias_wait,tb_trk_wait,rtl/hfs_pkg.sv rtl/hfs_cordic.sv \
+  $(TRK_SOURCES) dv/sync/hfs_trk_model_pkg.sv dv/sync/tb_trk_wait.sv $(HFS_DPI),,,,,))
+
 # The DPLL run with the carrier loop narrowed after four settled updates, and with a
 # narrowing shift whose sum with dpll_shift (1) passes 31, so the shift clips at 31
 $(eval $(call hfs_sim_test,trk_dpll_narrow,tb_sync,$(SYNC_SOURCES),,\
@@ -123,5 +128,5 @@ $(eval $(call hfs_sim_test,trk_dpll_narrow_clip,tb_sync,$(SYNC_SOURCES),,\
   $(call sync_gen,trk_dpll_narrow_clip,--frames 31 --seed 29 --snr 20 --cfo 150),\
   $(call sync_checks,trk_dpll_narrow_clip),$(SYNC_TOOLS)))
 
-HFS_DPI_MODELS += $(sort $(foreach test,corr_vectors corr_vectors_two trk_hold,\
+HFS_DPI_MODELS += $(sort $(foreach test,corr_vectors corr_vectors_two trk_hold trk_alias_wait,\
   $(BUILD)/sim/$(SIM_MODEL_$(test))))
