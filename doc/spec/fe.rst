@@ -192,12 +192,12 @@ sample n, at the end of cycle n+6
 ``Wr = clamp32(Wr - ((8 gr) >> s))`` and likewise ``Wi`` with ``gi``
 
 where ``clamp32`` clips to the signed 32-bit range and ``s`` is the step
-shift of that cycle (below). If ``iq_enable`` is low in cycle n+6, ``Wr`` and
-``Wi`` are set to 0 instead (in every cycle with ``iq_enable`` low). If the
-hold ``h`` is high in cycle n+6 and ``iq_enable`` is high, ``Wr`` and ``Wi``
-keep their values. ``h`` is ``iq_hold`` after a two-flop synchronizer
-(``hfs_sync``) in the ADC domain, which resets to 1. The update from sample n
-therefore first affects sample n+6.
+shift of that cycle (below). The update from sample n therefore first
+affects sample n+6. If ``iq_enable`` is low in cycle n+6, ``Wr`` and ``Wi``
+are set to 0 instead (in every cycle with ``iq_enable`` low). If the hold
+``h`` is high in cycle n+6 and ``iq_enable`` is high, ``Wr`` and ``Wi`` keep
+their values. ``h`` is ``iq_hold`` after a two-flop synchronizer
+(``hfs_sync``, output ``iq_hold_adc``) in the ADC domain, which resets to 1.
 
 The loop counts its updates, that is the cycles with ``iq_enable`` high and
 ``h`` low, in a counter ``U`` that is cleared in every cycle with
@@ -271,11 +271,14 @@ The first range covers the head that the event announced, and the second
 covers the next head, which must be held before its own event arrives one
 symbol ahead of it. ``iq_hold`` changes in the second cycle after the beat.
 For example, with an event at ``t0 = 26211`` at FH420, ``iq_hold`` is high
-after the beats of symbols 26159 to 26602 and 30359 to 30802. At the IQ
-stage that is the head from 13 to 17 symbols before its first symbol to 4 to
-8 symbols after its last, depending on the fill. The window is 24 symbols
-longer than the head, so the loop is held for 10.6% of the samples at FH420
-and 20.5% at FH945.
+after the beats of symbols 26159 to 26602 and 30359 to 30802. With the FIFO
+nearly empty, as in normal operation, the IQ stage then holds from 16.8
+symbols before the first symbol of each head to 7.8 symbols after its last
+(measured in ``top_mer_iq``), and every symbol of extra fill moves both edges
+one symbol later. The margin is therefore at least 7 symbols on both sides
+for up to 8 symbols of fill, and ``top_eval iqhold`` checks these 7 symbols
+against the generated heads. The window is 24 symbols longer than the head,
+so the loop is held for 10.6% of the samples at FH420 and 20.5% at FH945.
 
 ``iq_hold`` is also high from reset until ``lock_gained``, because before the
 lock we cannot tell a head from a body. The first frame event after a lock
@@ -302,14 +305,13 @@ variant                                            no imbalance 3%, 3 degrees
 ================================================== ============ =============
 running before the lock, shift 6 throughout        0.711 dB     0.697 dB
 held until the first frame event, shift 6          0.255 dB     0.281 dB
-as above, shift 8 after 16,384 updates             0.180 dB     0.162 dB
-held until the lock, then free until the first     0.305 dB     0.124 dB
-event, shift 8 after 16,384 updates
-held until the lock, free for 3,000 symbols, shift 0.102 dB     0.112 dB
-8 after 16,384 updates (the design)
+held until the first frame event, settled step     0.180 dB     0.162 dB
+free from the lock to the first event, settled     0.305 dB     0.124 dB
+free for 3,000 symbols after the lock (the design) 0.102 dB     0.112 dB
 ================================================== ============ =============
 
-The fourth row shows why the run after the lock must end before the next
+The settled step is shift 8 after 16,384 updates, and the last two rows hold
+the loop until the lock. The fourth row shows why the run after the lock must end before the next
 head: the unheld start of the first announced head kicks the weight by
 about 0.01 at shift 6, and the slow step takes several frames to remove it.
 Without the IQ correction the same stimulus loses 0.050 dB. The first two
@@ -347,7 +349,8 @@ ADC clock, as it is at 384 and 30.4 MHz.
 Performance
 -----------
 
-The front end must meet these figures, which the ``fe_`` tests measure.
+The front end must meet these figures, which the ``fe_`` tests and the
+top-level tests named in the table measure.
 
 ============================== ==============================================
 case                           requirement
@@ -360,15 +363,18 @@ AGC, tracking                  at most 2 changes of the gain word over 32
                                blocks of a steady level
 IQ imbalance 3 %, 3 degrees    image rejection at least 45 dB after 400,000
                                samples with ``iq_step_shift = 6``
-IQ imbalance with real BPSK    image rejection at least 45 dB after 400,000
-heads in 10 % of the samples   samples with the heads held, and below 35 dB
-                               without the hold (``fe_iq_hold``)
-IQ hold at the top level       every head after the first locked event held
-                               from at least 7 symbols before its first
-                               symbol to 7 after its last (``top_mer_iq``)
-IQ correction on, no carrier   MER at most 0.25 dB below the double model of
-offset, no imbalance or 3 %    the clean stimulus over 8 frames
-and 3 degrees                  (``top_mer_iq``, ``top_mer_iq_imbalance``, and
+IQ imbalance and real heads    3 % and 3 degrees with real BPSK heads in 10 %
+                               of the samples: image rejection at least 45 dB
+                               after 400,000 samples with the heads held, and
+                               below 35 dB without the hold (``fe_iq_hold``)
+IQ hold at the top level       every head held from at least 7 symbols before
+                               its first symbol to 7 after its last
+                               (``top_mer_iq``)
+IQ correction, no offset       MER at most 0.25 dB below the double model of
+                               the clean stimulus over 8 frames, with no
+                               carrier offset and with no imbalance
+                               (``top_mer_iq``) or 3 % and 3 degrees
+                               (``top_mer_iq_imbalance``, and
                                ``top_mer_iq_imbalance_s29`` on seed 29)
 ============================== ==============================================
 
@@ -392,8 +398,9 @@ also writes the same records to ``fe_vectors.txt`` in its run directory,
 whitespace-separated decimal integers after a first line starting with ``#``
 that names the fields, and ``hfs_check fe`` checks such a file after a run,
 as it checks the one the top-level probe writes. The hold is read inside the
-unit like the configuration, because its edge in the ADC domain depends on
-the synchronizer. Everything else the model computes itself.
+unit (``iq_hold_adc``) like the configuration, because its edge in the ADC
+domain depends on the synchronizer. Everything else the model computes
+itself.
 
 =============== ===========================================================
 field           meaning
