@@ -148,6 +148,18 @@ $(call echo_parts,top_echo_two_far,289,--phases const --frames 22 --snr 25 \
   $(call channel_profile,two_far_945),+frames=8 +max_frames=25 +scan=1 \
   +far_delays=600:850,echo_sweep)
 
+# The same delays with both echoes at -6 dB. At -9 dB the second echo sits at the scan's path
+# threshold (path_thr 32 is -9.03 dB), so it drops out of the published delays on some heads;
+# here both stay well above it. FH420 is seed 290 and FH945 seed 291.
+$(eval $(call hfs_joined_test,top_echo_two_far_strong,$(TOP_BUILD),\
+  $(TOP_EVAL) channel $(BUILD)/top_echo_two_far_strong echo 8 290 291))
+$(call echo_parts,top_echo_two_far_strong,290,--phases const --frames 22 --snr 25 \
+  $(call channel_profile,two_far_strong_420),+frames=8 +max_frames=22 +scan=1 \
+  +far_delays=250:350,echo_sweep)
+$(call echo_parts,top_echo_two_far_strong,291,--phases const --frames 22 --snr 25 \
+  $(call channel_profile,two_far_strong_945),+frames=8 +max_frames=25 +scan=1 \
+  +far_delays=600:850,echo_sweep)
+
 # Span warning: none over fifty frames of the static three paths, and a path past the clean
 # span flagged by the second locked head. The clean run may leave one false lock by the alias
 # rule, so its carrier check counts the heads of the last lock only.
@@ -188,5 +200,5 @@ $(eval $(call hfs_cmd_test,model_fading,ls $(MODEL_TOOLS),\
 
 CHANNEL_TESTS := top_multipath top_fading top_prepath_fade top_switch top_fade_all top_echo_guard \
   top_echo_guard_long top_echo_beyond model_fading top_mer_long top_prepath_strong top_span_clean top_span_beyond \
-  top_echo_two_far $(CHANNEL_ECHO_TESTS)
+  top_echo_two_far top_echo_two_far_strong $(CHANNEL_ECHO_TESTS)
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(CHANNEL_TESTS))): $(MODEL_TOOLS)
