@@ -70,11 +70,27 @@ $(eval $(call hfs_gate_test,sched,hfs_sched,large,$$(SCHED_SOURCES),,\
 $(eval $(call hfs_gate_test,trk,hfs_trk,large,$$(SYNC_SOURCES),+define+SYNC_TWO_ANTENNAS,\
   +mode=acquire +frames=12,$$(call sync_gen,gate/trk,--frames 13 --seed 31 --snr 20 \
   --cfo 20000 --sco 50 --antennas 2),\
-  tb_sync.u_trk,clk,rst_n,200000000,$(BUILD)/model/hfs_gen))
+  tb_sync.u_trk,clk,rst_n,200000000,$(BUILD)/model/hfs_gen $$(HFS_DPI)))
 
 # PN removal of FH420 heads with a pre-echo, the first 30,000 cycles
 $(eval $(call hfs_gate_test,pnr,hfs_pnr,large,$$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=8,,,\
   tb_pnr.dut,clk,rst_n,60000000))
+
+# Resampler, two antennas with bunched FIFO timing, the first 10,000 cycles. Its testbench
+# period of 2,604 counts in the 1 ns unit of the trace, so the stretch is 26 ms long.
+$(eval $(call hfs_gate_test,rsmp,hfs_rsmp,large,$$(RSMP_SOURCES),-GANTENNAS=2,+scenario=reset,,\
+  hfs_rsmp_tb.u_dut,clk,rst_n,26040000000,$$(HFS_DPI)))
+
+# Correlator on the generated frames of the tracking check, the first 25,000 cycles, which
+# hold its first responses
+$(eval $(call hfs_gate_test,corr,hfs_corr,large,$$(SYNC_SOURCES),+define+SYNC_TWO_ANTENNAS,\
+  +mode=acquire +frames=12,$$(call sync_gen,gate/corr,--frames 13 --seed 31 --snr 20 \
+  --cfo 20000 --sco 50 --antennas 2),\
+  tb_sync.u_corr,clk,rst_n,50000000,$(BUILD)/model/hfs_gen $$(HFS_DPI)))
+
+# FFT, the first of the back-to-back transforms and its response, the first 25,000 cycles
+$(eval $(call hfs_gate_test,fft,hfs_fft,large,$$(FFT_TB),,+scenario=job +bittrue,,\
+  tb_hfs_fft.dut,clk,rst_n,250000000,$$(HFS_DPI)))
 
 # Register block, reader tables against consumers that hold their index, the first 20,000
 # cycles
