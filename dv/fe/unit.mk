@@ -31,4 +31,3 @@ $(eval $(call hfs_sim_test,fe_reset_jitter,tb_hfs_fe,$(FE_TB),+define+HFS_SYNC_J
 
 FE_MODELS := $(sort $(foreach test,fe_bittrue fe_reset_jitter,$(BUILD)/sim/$(SIM_MODEL_$(test))))
 HFS_DPI_MODELS += $(FE_MODELS)
-$(addsuffix /status,$(FE_MODELS)): $(HFS_DPI)
