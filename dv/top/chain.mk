@@ -94,6 +94,17 @@ $(eval $(call hfs_cmd_test,top_bittrue_two_far,$(call top_build_on,small_chain),
 
 $(BUILD)/results/top_bittrue_two_far.res: $(MODEL_TOOLS)
 
+# FH420 with two -6 dB echoes past L - m, seed 290 of top_echo_two_far_strong
+CHAIN_TWO_FAR_420_STIMULUS := --phases const --frames 22 --seed 290 --snr 25 \
+  $(shell grep -v '^\#' dv/tests/cases/channel/two_far_strong_420.txt)
+CHAIN_TWO_FAR_420_PLUSARGS := +test=echo_guard +seed=290 +frames=8 +max_frames=22 +scan=1
+
+$(eval $(call hfs_cmd_test,top_bittrue_two_far_420,$(call top_build_on,small_chain),\
+  $(call chain_test,small_chain,$(BUILD)/top_bittrue_two_far_420,$(CHAIN_TWO_FAR_420_STIMULUS),\
+    $(CHAIN_TWO_FAR_420_PLUSARGS))))
+
+$(BUILD)/results/top_bittrue_two_far_420.res: $(MODEL_TOOLS)
+
 # The busiest shared resource of the running chain at FH945 with a -6 dB echo at 800, two antennas,
 # 64 taps and the long-echo scan: busy cycles of the correlator, the FFT, the job units and every
 # RAM port in each window from one locked head to the next, against the 213,333-cycle frame
