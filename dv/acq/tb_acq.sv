@@ -7,7 +7,7 @@ module tb_acq;
 
   localparam hfs_cfg_t CFG = HFS_CFG_SMALL;
   localparam int unsigned ANT = CFG.antennas;
-  localparam int unsigned MAX_SAMPLES = 240000;
+  localparam int unsigned MAX_SAMPLES = 1200000;
   localparam longint unsigned TNCO_NOMINAL = 64'd2158843244;
   localparam int unsigned MER_GOOD = 6000;
   localparam int unsigned MER_BAD = 400;
@@ -29,12 +29,24 @@ module tb_acq;
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
     end
     trk_cfg = loop_trk_cfg();
-    if (mode == "alias_twice" || mode == "alias_limit") begin
+    if (mode == "alias_twice" || mode == "alias_limit" || mode == "mer_bypass"
+        || mode == "mer_saturate" || mode == "alias_below") begin
       acq_cfg.coarse_bypass = 1'b1;
       trk_cfg.nco_hold      = 1'b1;
       trk_cfg.nco_hold_freq = alias_word();
     end
+    if (mode == "alias_below") trk_cfg.nco_hold_freq = CNCO_W'(2 * carrier_word() - alias_word());
+    if (mode == "mer_saturate") acq_cfg.mer_floor = MER_W'(MER_FLOOR);
+    if (mode == "coarse_hold") begin
+      trk_cfg.nco_hold      = 1'b1;
+      trk_cfg.nco_hold_freq = carrier_word();
+    end
   endtask
+
+  // Carrier word of the stimulus offset
+  function automatic logic [CNCO_W-1:0] carrier_word();
+    return CNCO_W'(longint'(stimulus.cfo * PHASE_TURN / HALF_RATE));
+  endfunction
 
   // Carrier word one frame rate above the stimulus offset
   function automatic logic [CNCO_W-1:0] alias_word();
@@ -135,6 +147,7 @@ module tb_acq;
   int             commit_at;
   hfs_acq_state_e commit_state;
   int             frame_len;
+  int             mer_low_reports;
   int             mer_pending         [$];
   real            mer_residual        [$];
   real            worst_carrier;
@@ -243,7 +256,7 @@ module tb_acq;
 
   always @(posedge clk) begin
     real moved;
-    if (rst_n && (mode == "alias_twice" || mode == "alias_limit")) begin
+    if (rst_n && (mode == "alias_twice" || mode == "alias_limit" || mode == "alias_below")) begin
       moved = cnco_valid ? update_residual(cnco_upd) : 1e9;
       if (lock_gained && trk_cfg.nco_hold) begin
         trk_cfg.nco_hold      <= 1'b0;
@@ -263,6 +276,79 @@ module tb_acq;
     end
   end
 
+  // A lock on the alias dropped by the MER rule with the coarse stages bypassed. The carrier
+  // is held one frame rate off until the first lock, and the bypass stays on until the first
+  // drop, so that drop must go to code search. The loops keep the alias word, so the next
+  // lock sits there too, and its drop goes to coarse stage 1, which measures afresh.
+  hfs_acq_state_e bypass_exit_state;
+  bit             bypass_exit_due;
+
+  always @(posedge clk) begin
+    if (rst_n && mode == "mer_bypass") begin
+      if (lock_gained && trk_cfg.nco_hold) begin
+        trk_cfg.nco_hold <= 1'b0;
+        $display("symbol %0d: carrier hold released in lock", sym_index);
+      end
+      if (false_lock && acq_cfg.coarse_bypass) begin
+        bypass_exit_due = 1'b1;
+        acq_cfg.coarse_bypass <= 1'b0;
+      end else if (bypass_exit_due && acq_status.state != HFS_ACQ_LOCKED) begin
+        bypass_exit_due   = 1'b0;
+        bypass_exit_state = acq_status.state;
+      end
+    end
+  end
+
+  // A lock on the alias kept for mer_rule_after MER reports below the floor with the MER rule
+  // off, then the rule turned on with mer_frames = 3. The reports were below the floor all
+  // along, so the lock must be dropped within three more reports.
+  int mer_rule_after;
+  int mer_rule_on_at;
+  int events_at_rule;
+  int false_at_rule;
+  int drop_events;
+
+  always @(posedge clk) begin
+    if (rst_n && mode == "mer_saturate") begin
+      if (lock_gained && trk_cfg.nco_hold) begin
+        trk_cfg.nco_hold      <= 1'b0;
+        acq_cfg.coarse_bypass <= 1'b0;
+        $display("symbol %0d: carrier hold released in lock", sym_index);
+      end
+      if (mer_rule_on_at < 0 && mer_low_reports >= mer_rule_after) begin
+        mer_rule_on_at = sym_index;
+        events_at_rule = events.size();
+        false_at_rule  = false_locks;
+        acq_cfg.mer_frames <= 8'd3;
+        $display("symbol %0d: MER rule on after %0d low reports", sym_index, mer_low_reports);
+      end
+      if (false_lock && mer_rule_on_at >= 0 && drop_events < 0) begin
+        drop_events = events.size() - events_at_rule;
+      end
+    end
+  end
+
+  // Coarse stage 1 runs while the carrier NCO is held at the stimulus offset. Each coarse
+  // measurement must be answered as skipped and the stage must run again, so the hold is
+  // released after three of them.
+  int coarse_held;
+  int coarse_held_used;
+  int coarse2_under_hold;
+
+  always @(posedge clk) begin
+    if (rst_n && mode == "coarse_hold") begin
+      if (trk_cfg.nco_hold && acq_status.state == HFS_ACQ_COARSE2) coarse2_under_hold++;
+      if (coarse_done && trk_cfg.nco_hold) begin
+        coarse_held++;
+        if (!coarse_result.skipped || coarse_result.angle != '0) coarse_held_used++;
+        if (coarse_held == 3) begin
+          trk_cfg.nco_hold <= 1'b0;
+          $display("symbol %0d: carrier hold released", sym_index);
+        end
+      end
+    end
+  end
+
   // The equalizer stand-in reports the MER of frame k when the event of frame k+2
   // arrives: good while the carrier residual is inside the fine range, else bad.
   always @(posedge clk) begin
@@ -273,6 +359,7 @@ module tb_acq;
       mer_valid <= 1'b1;
       mer_frame <= 16'(mer_pending.pop_front());
       mer       <= (residual < 900.0 && residual > -900.0) ? 16'(MER_GOOD) : 16'(MER_BAD);
+      if (!(residual < 900.0 && residual > -900.0)) mer_low_reports++;
     end
     if (rst_n && lock_lost) begin
       mer_pending.delete();
@@ -352,6 +439,16 @@ module tb_acq;
     relock_at           = -1;
     holds_left          = 1;
     hold_due            = 1'b0;
+    bypass_exit_state   = HFS_ACQ_SETTLE;
+    mer_low_reports     = 0;
+    mer_rule_on_at      = -1;
+    events_at_rule      = 0;
+    false_at_rule       = 0;
+    drop_events         = -1;
+    coarse_held         = 0;
+    coarse_held_used    = 0;
+    coarse2_under_hold  = 0;
+    bypass_exit_due     = 1'b0;
 
     foreach (moves[from, to]) moves[from][to] = 0;
 
@@ -360,6 +457,7 @@ module tb_acq;
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     if (!$value$plusargs("frames=%d", max_frames)) max_frames = 20;
     if (!$value$plusargs("commit_at=%d", commit_at)) commit_at = -1;
+    if (!$value$plusargs("mer_rule_after=%d", mer_rule_after)) mer_rule_after = 260;
     stimulus.read(gen_dir);
     build_slip_map();
     set_config();
@@ -530,6 +628,15 @@ module tb_acq;
       tally.check(relocked_events >= 8 && bad_after_relock == 0,
                   "the last lock held eight frame events inside the fine range");
       tally.expected += 6;
+    end else if (mode == "alias_below") begin
+      tally.check(false_locks == 2 && lock_losses == 2, "both locks on the alias were left once");
+      tally.check(exit_residual.size() == 2 && exit_residual[0] > 900.0 && exit_residual[1] > 900.0,
+                  "each dropped lock sat a frame rate below the offset");
+      tally.check(state_entries[HFS_ACQ_LOCKED] == 3, "locked three times");
+      tally.check(state_entries[HFS_ACQ_COARSE1] == 0, "every relock came from code search");
+      tally.check(relocked_events >= 8 && bad_after_relock == 0,
+                  "the last lock held eight frame events inside the fine range");
+      tally.expected += 5;
     end else if (mode == "alias_limit") begin
       int last_lock_events;
       last_lock_events = 0;
@@ -546,6 +653,35 @@ module tb_acq;
       tally.check(last_lock_events >= 8 && bad_after_relock == 0,
                   "the lock after the coarse stages held eight frame events inside the fine range");
       tally.expected += 5;
+    end else if (mode == "mer_bypass") begin
+      tally.check(false_seen >= 1, "the first lock sat a frame-rate alias away");
+      tally.check(false_locks >= 2, "both locks on the alias were dropped by the MER rule");
+      tally.check(bypass_exit_state == HFS_ACQ_SEARCH,
+                  "the drop with the coarse stages bypassed went to code search");
+      tally.check(moves[HFS_ACQ_LOCKED][HFS_ACQ_COARSE1] >= 1,
+                  "the drop without the bypass went to coarse stage 1");
+      tally.check(bad_after_relock == 0 && relocked_events >= 3,
+                  "locked inside the fine range after the coarse stages");
+      tally.expected += 5;
+    end else if (mode == "mer_saturate") begin
+      tally.check(
+          mer_rule_on_at >= 0 && false_at_rule == 0, $sformatf(
+          "the alias lock held through %0d low MER reports with the rule off", mer_rule_after));
+      tally.check(
+          drop_events >= 0 && drop_events <= 5, $sformatf(
+          "with the rule on the lock was dropped within 5 frame events (after %0d)", drop_events));
+      tally.expected += 2;
+    end else if (mode == "coarse_hold") begin
+      tally.check(coarse_held == 3 && coarse_held_used == 0, $sformatf(
+                  "%0d coarse measurements under the hold, %0d of them not answered as skipped",
+                  coarse_held,
+                  coarse_held_used
+                  ));
+      tally.check(coarse2_under_hold == 0 && state_entries[HFS_ACQ_COARSE1] == 1,
+                  "coarse stage 1 ran again after each skipped correction");
+      tally.check(state_entries[HFS_ACQ_COARSE2] == 1, "coarse stage 2 followed the release");
+      tally.check(lock_losses == 0 && locked_events >= 5, "locked after the release and held");
+      tally.expected += 4;
     end else if (mode == "alias") begin
       tally.check(locked_events >= 12, "locked for at least twelve frame events");
       tally.check(lock_losses == 0 && false_locks == 0, "the lock held");

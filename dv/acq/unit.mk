@@ -125,3 +125,55 @@ $(eval $(call hfs_sim_test,acq_rotate_near,tb_acq,$(ACQ_SOURCES),,\
   $(call acq_gen,acq_rotate_near,--frames 21 --seed 51 --cfo 200000 \
     --phase-file dv/tests/cases/acq_phases_fh420_near4.txt),\
   $(call acq_checks,acq_rotate_near),$(ACQ_TOOLS)))
+
+# The carrier held one frame rate off with the coarse stages bypassed, the alias rule off and
+# the MER rule on: the first drop must go to code search, and the second, with the bypass
+# cleared, to coarse stage 1.
+$(eval $(call hfs_sim_test,acq_mer_bypass,tb_acq,$(ACQ_SOURCES),,\
+  +mode=mer_bypass +frames=40 +alias_heads=0 +mer_frames=3,\
+  $(call acq_gen,acq_mer_bypass,--frames 41 --seed 57 --cfo 20000 --phases const),\
+  $(call acq_checks,acq_mer_bypass),$(ACQ_TOOLS)))
+
+# The carrier NCO held at the stimulus offset in coarse stage 1: each coarse measurement is
+# answered as skipped and the stage runs again, until the hold is released after the third.
+$(eval $(call hfs_sim_test,acq_coarse_hold,tb_acq,$(ACQ_SOURCES),,\
+  +mode=coarse_hold +frames=24 +alias_heads=2,\
+  $(call acq_gen,acq_coarse_hold,--frames 25 --seed 56 --cfo 200000 --phases const),\
+  $(call acq_checks,acq_coarse_hold),$(ACQ_TOOLS)))
+
+# A lock one frame rate off kept with both false-lock rules off for 40 MER reports below the
+# floor, then the MER rule turned on with mer_frames = 3: the lock must drop within a few
+# frame events, because every report of the lock was below the floor. acq_mer_saturate does
+# the same after 260 reports, past the 255 at which the count of low reports stops.
+$(eval $(call hfs_sim_test,acq_mer_rule_on,tb_acq,$(ACQ_SOURCES),,\
+  +mode=mer_saturate +mer_rule_after=40 +frames=65 +alias_heads=0,\
+  $(call acq_gen,acq_mer_rule_on,--frames 66 --seed 57 --cfo 20000 --phases const),\
+  $(call acq_checks,acq_mer_rule_on),$(ACQ_TOOLS)))
+
+$(eval $(call hfs_sim_test,acq_mer_saturate,tb_acq,$(ACQ_SOURCES),,\
+  +mode=mer_saturate +frames=285 +alias_heads=0,\
+  $(call acq_gen,acq_mer_saturate,--frames 286 --seed 57 --cfo 20000 --phases const),\
+  $(call acq_checks,acq_mer_saturate),$(ACQ_TOOLS)))
+
+# Rotating heads faded out for most of a frame during code search: the search windows in the
+# fade close without a peak and break the pairing, and the search pairs again after it
+$(eval $(call hfs_sim_test,acq_rotate_fade,tb_acq,$(ACQ_SOURCES),,\
+  +mode=rotate +frames=20 +alias_heads=2 +alias_exit=4,\
+  $(call acq_gen,acq_rotate_fade,--frames 21 --seed 51 --cfo 200000 --phases rotate --phase-count 8 \
+    --schedule all=2.5:0/2.52:-60/3.4:-60/3.42:0),\
+  $(call acq_checks,acq_rotate_fade),$(ACQ_TOOLS)))
+
+# Heads of 20 + 255 + 20 chips: one table entry leaves both alias sides under 32 chips, so the
+# alias check skips that head and measures the others
+$(eval $(call hfs_sim_test,acq_alias_short,tb_acq,$(ACQ_SOURCES),,\
+  +mode=rotate +frames=20 +alias_heads=4 +alias_exit=4,\
+  $(call acq_gen,acq_alias_short,--frames 21 --seed 58 --cfo 50000 --pre 20 --post 20 \
+    --phase-file dv/tests/cases/acq_phases_pre20_short4.txt),\
+  $(call acq_checks,acq_alias_short),$(ACQ_TOOLS)))
+
+# The two alias locks of acq_alias_twice with the carrier held one frame rate below the offset:
+# each exit moves the word up by the frame rate
+$(eval $(call hfs_sim_test,acq_alias_below,tb_acq,$(ACQ_SOURCES),,\
+  +mode=alias_below +frames=40 +alias_heads=0 +alias_exit=4 +reacq_limit=3,\
+  $(call acq_gen,acq_alias_below,--frames 41 --seed 57 --cfo 20000 --phases const),\
+  $(call acq_checks,acq_alias_below),$(ACQ_TOOLS)))

@@ -11,13 +11,13 @@ module tb_echo;
   localparam hfs_cfg_t CFG = HFS_CFG_SMALL;
 `endif
   localparam int unsigned ANT = CFG.antennas;
-  localparam int unsigned MAX_SAMPLES = 40000;
+  localparam int unsigned MAX_SAMPLES = 110000;
   localparam int unsigned SYM_PERIOD = 51;
   localparam int unsigned HEAD_LEAD = 64;
   localparam int unsigned MARGIN = 20;
   localparam int unsigned TRACK_BEFORE = 8;
   localparam int unsigned TRACK_AFTER = 24;
-  localparam int unsigned MAX_REQUESTS = 256;
+  localparam int unsigned MAX_REQUESTS = 1024;
   localparam int unsigned SCAN_BUDGET = 21400;
 
   // Clock and reset
@@ -38,6 +38,7 @@ module tb_echo;
   int                               head_len;
 
   task automatic set_config();
+    int value;
     acq_cfg               = '0;
     acq_cfg.mode.degree   = PN_DEG_W'(stimulus.degree);
     acq_cfg.mode.pre_len  = AMBLE_W'(stimulus.pre);
@@ -50,8 +51,9 @@ module tb_echo;
     acq_cfg.fsw           = HEAD_LEN_W'(TRACK_AFTER);
     acq_cfg.path_thr      = 32;
     acq_cfg.scan_enable   = 1'b1;
-    seq_len               = stimulus.seq_len();
-    head_len              = stimulus.pre + seq_len + stimulus.post;
+    if ($value$plusargs("path_thr=%d", value)) acq_cfg.path_thr = 8'(value);
+    seq_len  = stimulus.seq_len();
+    head_len = stimulus.pre + seq_len + stimulus.post;
   endtask
 
   // Devices under test
@@ -68,6 +70,9 @@ module tb_echo;
   logic                         corr_overrun;
   logic                         head_valid;
   logic          [ENERGY_W-1:0] path_level;
+  // The acquisition unit's main-path level is an average over heads. A scale of 2 stands for
+  // an average twice the present head's power, which fails the main path on every scan.
+  int                           level_scale;
   logic                         scan_valid;
   logic                         scan_ready;
   logic signed   [   LAG_W-1:0] scan_lag_first;
@@ -344,7 +349,7 @@ module tb_echo;
         end
       end
       if ((corr_rsp.pass == HFS_PASS_TRACK) && (corr_rsp.lag == 0) && !rsp_taken) begin
-        path_level <= ENERGY_W'(beat_power());
+        path_level <= ENERGY_W'(level_scale * beat_power());
       end
       if ((corr_rsp.pass == HFS_PASS_CIR) && corr_rsp.last) begin
         $fdisplay(fd_head, "%0d %0d %0d %0d", head_index, head_t0, path_level, acq_cfg.scan_enable);
@@ -365,6 +370,7 @@ module tb_echo;
 
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     if (!$value$plusargs("disable_at=%d", disable_at)) disable_at = -1;
+    if (!$value$plusargs("level_scale=%d", level_scale)) level_scale = 1;
     stimulus.read(gen_dir);
     head_state = PN_MAX_DEG'(stimulus.table_state[0]);
     set_config();

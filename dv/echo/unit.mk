@@ -75,3 +75,26 @@ $(eval $(call hfs_sim_test,echo_fh420_strong,tb_echo,$(ECHO_SOURCES),,\
   +expect_long=1,\
   $(call echo_gen,echo_fh420_strong,--taps 29 --frames 4 --seed 70 --paths 0:0:0$(comma)500:3:25),\
   $(call echo_checks,echo_fh420_strong),$(ECHO_TOOLS)))
+
+# Twenty-four frames: the far slot is measured on more than fifteen heads, so its count holds
+# at 15 and the average keeps its shift of 4
+$(eval $(call hfs_sim_test,echo_fh420_many,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=250 +expect_span=1 +expect_noise=1,\
+  $(call echo_gen,echo_fh420_many,--taps 29 --frames 24 --seed 61 --paths 0:0:0$(comma)250:-6:40),\
+  $(call echo_checks,echo_fh420_many),$(ECHO_TOOLS)))
+
+# Three echoes between L - m and G: the scan publishes three far paths, each measured on every
+# scanned head, and the estimate sends three far taps per head
+$(eval $(call hfs_sim_test,echo_fh420_three,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=250 +expect_span=1,\
+  $(call echo_gen,echo_fh420_three,--taps 29 --frames 8 --seed 71 \
+    --paths 0:0:0$(comma)250:-6:40$(comma)320:-8:-30$(comma)400:-10:70),\
+  $(call echo_checks,echo_fh420_three),$(ECHO_TOOLS)))
+
+# A strong echo past G with the main-path level at twice the head's power and a path threshold
+# of 255: the main path fails on every scan, so the first path the scan finds is the echo in
+# the third rank, and it alone is no long echo
+$(eval $(call hfs_sim_test,echo_fh420_third_first,tb_echo,$(ECHO_SOURCES),,\
+  +level_scale=2 +path_thr=255,\
+  $(call echo_gen,echo_fh420_third_first,--taps 29 --frames 4 --seed 70 --paths 0:0:0$(comma)500:3:25),\
+  $(call echo_checks,echo_fh420_third_first),$(ECHO_TOOLS)))

@@ -402,6 +402,34 @@ module tb_eq;
     issue_job(job, noise_var, $sqrt(real'(N) / MEAN_POWER[constellation]), 1'b0, wait_cycles);
   endtask
 
+  // A frame without noise whose every output lands on a 4QAM grid point: the channel word is
+  // 4096 on every carrier and antenna, and the received word the channel times one of the four
+  // points, so the MER estimate sees no error at all.
+  task automatic run_clean_job(input int job);
+    int noise_var   [ANTENNAS];
+    int wait_cycles;
+
+    constellation = 0;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      ey[a]        = 0;
+      eh[a]        = 0;
+      noise_var[a] = 1;
+    end
+    for (int k = 0; k < N; k++) begin
+      logic [15:0] yr;
+      logic [15:0] yi;
+      yr = $urandom_range(1, 0) ? 16'sd4096 : -16'sd4096;
+      yi = $urandom_range(1, 0) ? 16'sd4096 : -16'sd4096;
+      for (int a = 0; a < ANTENNAS; a++) begin
+        y_buffer[a][k] = {yi, yr};
+        h_buffer[a][k] = {16'sd0, 16'sd4096};
+      end
+    end
+    // A grid of 127.75 / 128 rounds to a grid_step of exactly 128
+    issue_job(job, noise_var, 127.75 / 128.0, 1'b0, wait_cycles);
+    tally.check(int'(rsp.mer) == 65535, $sformatf("error-free frame reads MER %0d", int'(rsp.mer)));
+  endtask
+
   // One job: build the channel, the carriers and the transforms, run and check
   task automatic run_job(input int job, input real snr_db0, input real snr_db1, input bit multipath,
                          input bit at_once = 1'b0, input int shape = 2, input bit corners = 1'b0);
@@ -654,6 +682,11 @@ module tb_eq;
       tally.check(zero_at_large_shift > 0, "a zero numerator at an output shift of 16");
       if (ANTENNAS == 2) tally.check(far_antenna_clipped > 0, "an antenna shift clipped at 63");
       tally.expected = CORNER_JOBS * 4 + 7 + ((ANTENNAS == 2) ? 1 : 0);
+    end else if ($test$plusargs("clean")) begin
+      run_clean_job(0);
+      tally.check(out_gap_errors == 0, "one carrier per cycle, in order, 3780 in a row");
+      tally.check(responses == 1, "one response");
+      tally.expected = 4 + 1 + 3;
     end else if ($test$plusargs("scale")) begin
       saturated = 0;
       run_scale_job(0, 30);

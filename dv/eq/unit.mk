@@ -2,7 +2,8 @@
 EQ_RTL := rtl/hfs_pkg.sv rtl/hfs_eq_seed_rom.sv rtl/hfs_eq_recip.sv rtl/hfs_eq_mer.sv rtl/hfs_eq.sv
 
 EQ_TB := $(EQ_RTL) dv/eq/tb_eq.sv $(HFS_DPI)
-EQ_TESTS := eq_small eq_large eq_scale eq_scale_large eq_corners eq_corners_large
+EQ_TESTS := eq_small eq_large eq_scale eq_scale_large eq_corners eq_corners_large eq_clean \
+  eq_clean_large
 
 $(eval $(call hfs_sim_test,eq_small,tb_eq,$(EQ_TB),-GANTENNAS=1,,,,))
 $(eval $(call hfs_sim_test,eq_large,tb_eq,$(EQ_TB),-GANTENNAS=2,,,,))
@@ -15,6 +16,10 @@ $(eval $(call hfs_sim_test,eq_scale_large,tb_eq,$(EQ_TB),-GANTENNAS=2,+scale,,,)
 # at large output shifts and, on two antennas, exponents more than 63 apart
 $(eval $(call hfs_sim_test,eq_corners,tb_eq,$(EQ_TB),-GANTENNAS=1,+corners,,,))
 $(eval $(call hfs_sim_test,eq_corners_large,tb_eq,$(EQ_TB),-GANTENNAS=2,+corners,,,))
+
+# A noise-free frame whose outputs all sit on the grid: no error, so the MER reads its top value
+$(eval $(call hfs_sim_test,eq_clean,tb_eq,$(EQ_TB),-GANTENNAS=1,+clean,,,))
+$(eval $(call hfs_sim_test,eq_clean_large,tb_eq,$(EQ_TB),-GANTENNAS=2,+clean,,,))
 
 $(eval $(call hfs_sim_test,eq_recip,tb_eq_recip,rtl/hfs_eq_seed_rom.sv rtl/hfs_eq_recip.sv \
   dv/eq/tb_eq_recip.sv,,,,,))

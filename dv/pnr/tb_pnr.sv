@@ -21,6 +21,9 @@ module tb_pnr;
   parameter int MARGIN = 20;
   // An echo inside the guard but past L - m
   parameter int FAR_DELAY = (DEGREE == 8) ? 300 : 800;
+  // The unit gets the channel taps times this gain. A gain far from 1 makes the subtraction
+  // overshoot, so the results land on both rails of the 16-bit output.
+  parameter int TAP_GAIN = 1;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 2000.0;
   localparam int BUDGET = (DEGREE == 8) ? 16000 : 33000;
@@ -248,8 +251,8 @@ module tb_pnr;
         taps[h][t] = '0;
         if (t < PATHS) begin
           taps[h][t].pos      = LAG_W'(delay[t]);
-          taps[h][t].value.re = CIR_W'(round_int(4.0 * AMPLITUDE * gain_re[t]));
-          taps[h][t].value.im = CIR_W'(round_int(4.0 * AMPLITUDE * gain_im[t]));
+          taps[h][t].value.re = CIR_W'(TAP_GAIN * round_int(4.0 * AMPLITUDE * gain_re[t]));
+          taps[h][t].value.im = CIR_W'(TAP_GAIN * round_int(4.0 * AMPLITUDE * gain_im[t]));
         end else if (FULL) begin
           // One-LSB taps that the channel does not hold, on lags of their own
           taps[h][t].pos      = LAG_W'(26 + t);
@@ -326,7 +329,19 @@ module tb_pnr;
     $display(
         "job %0d: %0d cycles, %0d store accesses, body against the cyclic convolution %.1f dB (SNR %.0f dB)",
         job, cycles, accesses, 10.0 * $log10(ref_power / err), snr_db);
-    if (FULL) begin
+    if (TAP_GAIN != 1) begin
+      int high;
+      int low;
+      high = 0;
+      low  = 0;
+      for (int r = 0; r < N + reach; r++) begin
+        hfs_cplx_t word;
+        word = hfs_cplx_t'(store[r]);
+        if (word.re == 16'sh7fff || word.im == 16'sh7fff) high++;
+        if (word.re == 16'sh8000 || word.im == 16'sh8000) low++;
+      end
+      check(high > 0 && low > 0, $sformatf("results on both rails (%0d high, %0d low)", high, low));
+    end else if (FULL) begin
       // The one-LSB taps leave about 57 dB of error of their own
       check(10.0 * $log10(ref_power / err) > 50.0, "body with the extra taps cyclic to 50 dB");
     end else if (snr_db > 90.0) begin

@@ -35,3 +35,8 @@ $(eval $(call hfs_sim_test,pnr_fh420_margin63,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv
 $(eval $(call hfs_sim_test,pnr_fh945_margin54,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,\
   -GTAPS=64 -GDEGREE=9 -GFULL=1 -GFAR_DELAY=945 -GMARGIN=54,,,\
   $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh945_margin54,$(BUILD)/model/hfs_check))
+
+# Taps twelve times too large and of the wrong sign: the subtraction overshoots, and the
+# results clip at both rails of the output
+$(eval $(call hfs_sim_test,pnr_fh420_clip,tb_pnr,$(PNR_RTL) dv/pnr/tb_pnr.sv,-GTAPS=64 -GDEGREE=8 -GTAP_GAIN=-12,,,\
+  $(BUILD)/model/hfs_check pnr $(BUILD)/pnr_fh420_clip,$(BUILD)/model/hfs_check))

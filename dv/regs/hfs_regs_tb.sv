@@ -1273,6 +1273,10 @@ module hfs_regs_tb
     c        = make_case(9, 9'h021, 9'h1FF, 8);
     c.shifts = '{0, 64, 128, 192, 256, 320, 384, 448};
     cases.push_back(c);
+    // Differences 10, 20, 215 and 10: the ambiguous run wraps from the last entry to the first
+    c        = make_case(8, 9'h01D, 9'h001, 4);
+    c.shifts = '{0, 10, 30, 245};
+    cases.push_back(c);
 
     // Polynomials that are not primitive
     c = make_case(8, 9'h01B, 9'h001, 4);
