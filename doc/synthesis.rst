@@ -154,7 +154,7 @@ synthesized again, because neither its own files nor the shared package have
 changed since 4e1eb9f. Its netlist of 4e1eb9f was timed again with ``make
 sta-hfs_fft``. In the small build it was synthesized again and gives the same
 figures. The ``hfs_fe`` and ``hfs_fe_hold`` rows of the large build are of the
-RTL of 2ded22e, which adds the hold of the IQ loop over the frame heads, and
+RTL of 5efb6ba, which adds the hold of the IQ loop over the frame heads, and
 the small build's ``hfs_fe`` row is still that of 6a95aa8. No endpoint has
 negative slack or is left unconstrained in any row.
 
@@ -163,14 +163,14 @@ The large build:
 =========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
 unit        RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops    macros
 =========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
-hfs_fe      2ded22e 17,492  2,268      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
-hfs_fe_hold 2ded22e 1,006   149        1255.4   1554.8   37.4    33.2    none             none
+hfs_fe      5efb6ba 17,492  2,268      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
+hfs_fe_hold 5efb6ba 1,006   149        1255.4   1554.8   37.4    33.2    none             none
 hfs_rsmp    6a95aa8 161,130 21,524     672.4    873.0    30.8    33.2    23 (6,128 bits)  none
 hfs_corr    6a95aa8 176,380 35,205     771.3    1434.9   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
 hfs_acq     6a95aa8 69,485  9,547      486.3    800.5    32.2    33.2    15 (2,548 bits)  none
 hfs_trk     6a95aa8 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
 hfs_chest   6a95aa8 212,917 33,650     670.4    1027.4   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
-hfs_pnr     6a95aa8 34,615  4,072      707.4    1297.5   30.8    34.7    none             none
+hfs_pnr     a2ef11b 35,165  4,126      823.9    1345.5   30.8    34.7    none             none
 hfs_fft     4e1eb9f 64,217  9,138      968.5    1518.3   30.8    62.7    none             none
 hfs_eq      6a95aa8 60,825  7,712      630.3    1256.3   30.8    34.7    none             none
 hfs_sched   6a95aa8 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
@@ -188,7 +188,7 @@ hfs_corr  6a95aa8 101,198 19,199     914.3    1432.4   2.1     2.1     11 (6,945
 hfs_acq   6a95aa8 55,295  7,578      461.4    800.7    32.2    33.2    15 (2,034 bits) none
 hfs_trk   6a95aa8 41,041  5,690      491.0    1283.0   30.8    33.2    3 (2,560 bits)  none
 hfs_chest 6a95aa8 100,434 15,992     775.0    1013.3   13.3    33.2    2 (960 bits)    1 x fakeram7_2048x39
-hfs_pnr   6a95aa8 35,387  4,141      739.0    1303.8   30.8    34.7    none            none
+hfs_pnr   a2ef11b 34,955  4,105      710.2    1295.9   30.8    34.7    none            none
 hfs_fft   6a95aa8 64,217  9,138      968.5    1518.3   30.8    62.7    none            none
 hfs_eq    6a95aa8 44,359  5,614      671.8    1270.3   30.8    34.7    none            none
 hfs_sched 6a95aa8 23,425  41,645     1121.7   1374.4   2.1     2.1     1 (296 bits)    4 x fakeram7_2048x39, 42 x fakeram7_256x32, 30 x fakeram7_128x64, 1 x fakeregfile_128x64
@@ -207,7 +207,7 @@ hfs_corr  u_lanes.lane_energy[1][127]                      u_lanes.shadow_energy
 hfs_acq   cfg[235]                                         u_lock.peak[517]           cfg[234]                                           u_lock.peak[517]
 hfs_trk   peak_q[446]                                      dividend[35]               peak_q[444]                                        dividend[36]
 hfs_chest g_lane[0].u_lane.u_select.u_topn.entry_valid[63] cir_done[8]                g_lane[0].u_lane.u_select.u_topn.entry_valid[31]   cir_done[6]
-hfs_pnr   write_lane[0]                                    mem[10]                    write_base[1]                                      mem[17]
+hfs_pnr   write_lane[0]                                    mem[37]                    block_row[4]                                       mem[0]
 hfs_fft   u_kernel7.s17_3[31]                              u_kernel7.p8_4[34]         u_kernel7.s17_3[31]                                u_kernel7.p8_4[34]
 hfs_eq    cfg[4]                                           u_mer.level_value[73]      cfg[4]                                             u_mer.level_value[74]
 hfs_sched u_taps.u_taps.g_macro.rrow_q[0]                  tap_rd_data[0]             u_taps.u_taps macro, rdata_out[36]                 tap_rd_data[46]
@@ -255,7 +255,7 @@ hfs_chest small 13.3 ``g_lane[0].u_lane.bank``      ``g_lane[0].u_lane.u_average
 ========= ===== ==== ============================== ========================================================
 
 They are left to the hold repair of the layout. Every endpoint of a clock
-domain crossing in ``hfs_fe`` (136 endpoints since 2ded22e) falls into one of
+domain crossing in ``hfs_fe`` (136 endpoints since 5efb6ba) falls into one of
 the three kinds above: 21 synchronizer chains, 90 handshake registers and 25
 FIFO read bits.
 
@@ -513,28 +513,43 @@ configuration and constraints, at 384 MHz for the core clock and 30.4 MHz for
 the ADC side of ``hfs_fe``. ``make pnr-<part>`` does the same for a sub-unit
 of ``SYNTH_PARTS``. ``dv/synth/pnr_sta.tcl`` then times the routed unit with
 its extracted parasitics and propagated clocks at both corners, reports the
-hold paths that end on a macro pin apart, reports the insertion delay of each
-clock tree, counts signal nets without a routed wire and reports the power at
-each corner. ``dv/synth/pnr_summary.py`` collects these with the router's DRC
-count and the final area and utilization into ``pnr_summary.txt``. The target
-fails on negative slack at either corner, a DRC violation, an unrouted net or
-an unconstrained endpoint. The timing script reads the slack back from its
-own reports, because ``find_timing_paths`` crashes openroad on a routed
-design with parasitics.
+insertion delay of each clock tree, counts signal nets without a routed wire
+and reports the power at each corner. It also reports one hold path for every
+macro input pin that has one (``hold_macro_wc.rpt`` and ``_bc``), apart from
+the general hold list. ``dv/synth/pnr_summary.py`` collects these with the
+router's DRC count and the final area and utilization into
+``pnr_summary.txt``, where the macro pins are grouped by macro and pin bus,
+each group with its pin count and its worst path. ``make pnr`` and ``make
+pnr-<unit>`` fail on negative slack at either corner, a DRC violation, an
+unrouted net or an unconstrained endpoint. The timing script reads the slack
+back from its own reports, because ``find_timing_paths`` crashes openroad on
+a routed design with parasitics.
 
 ``make pnr-sta-<unit>`` runs the same timing step again on a unit that is
 already routed, with a copy of the current constraint file in place of the
 one the flow wrote, and prints the summary of that unit. It is meant for a
 constraint change, and it leaves the layout as it is.
 
+``make pnr-grt-sta-<unit>`` times a unit whose detailed routing did not end.
+The flow keeps only the guides of the global routes, which give no
+parasitics, so the step routes the saved design (``5_1_grt.odb``) globally
+again with the flow's settings and times it with the parasitics estimated
+from those routes. Its reports and ``grt_summary.txt`` land in the unit's
+``grt`` folder, and the target fails on negative slack only. Its figures
+are estimates and no layout result.
+
 The flow keeps its defaults except for the core utilization (40%), the
-placement density (0.60), a macro halo of 2 um and the search distance of
-detailed placement. The macro placer packs RAM tiles with only their halos
-between them, and the 4 um channels that leaves hold no standard-cell row.
-A buffer that the resizer drops inside a tile array must therefore move to
-the edge of the array, which can be farther than the 27 um (500 sites, 100
-rows) that detailed placement searches by default, so the configuration
-raises the limit to 110 um in both directions.
+placement density (0.60), the macro halo and the search distance of detailed
+placement. The macro placer packs RAM tiles with only their halos between
+them. With the default halo of 2 um the channels are 4 um wide, and since the
+rows are cut 2 um from every macro, they hold no standard-cell row. A buffer
+that the resizer drops inside a tile array must then move to the edge of the
+array, which can be farther than the 27 um (500 sites, 100 rows) that
+detailed placement searches by default, so the configuration raises the
+limit to 110 um in both directions. ``hfs_sched`` has 124 tiles, and for it
+the halo is 3 um and the rows are cut 1 um from a macro. Its channels are
+then 6 um wide with a 4 um band of rows. A 4 um halo would have given the
+tiles and their halos three quarters of the die at 40% utilization.
 
 Port timing after the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,20 +562,23 @@ corner, and only the skew of the tree is left between them. Take the output
 with no logic between. At BC the reference pin is clocked at 133.9 ps, so
 the neighbor captures there, and the output flop launches at about the same
 time from the same tree. Timed again by ``make pnr-sta-hfs_trk``, its hold
-slack is 73.3 ps. Against the earlier
-virtual clock, whose fixed 250 ps could not follow a tree of 124 to 153 ps,
-the same path failed by 42.9 ps.
+slack is 73.3 ps. Against the earlier virtual clock, whose fixed 250 ps could
+not follow a tree of 124 to 153 ps, the same path failed by 42.9 ps.
 
 The trees of the routed units, as ``pnr_summary.txt`` lists them (insertion
-delay at the register pins, shortest to longest):
+delay at the register and macro clock pins, shortest to longest):
 
-================ ======= ============== ==============
-unit             RTL     WC (ps)        BC (ps)
-================ ======= ============== ==============
-``hfs_trk``      2c66ec1 207.2 to 243.0 123.9 to 152.7
-``hfs_acq_lock`` 6a95aa8 147.1 to 187.0 82.6 to 106.3
-``hfs_acq_echo`` 6a95aa8 150.7 to 185.4 84.2 to 105.5
-================ ======= ============== ==============
+=================== ======= ============== ==============
+unit                RTL     WC (ps)        BC (ps)
+=================== ======= ============== ==============
+``hfs_trk``         2c66ec1 207.2 to 243.0 123.9 to 152.7
+``hfs_acq_lock``    6a95aa8 147.1 to 187.0 82.6 to 106.3
+``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
+``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
+``hfs_regs_snap``   6a95aa8 157.1 to 182.0 87.3 to 105.8
+``hfs_fft_kernel5`` 6a95aa8 152.6 to 191.4 82.8 to 111.9
+``hfs_fft_kernel7`` 6a95aa8 172.0 to 208.8 101.1 to 131.0
+=================== ======= ============== ==============
 
 The ASAP7 fast corner runs a tree at about 0.6 of its slow delay, and a
 small sub-unit has a short tree, which is why no single latency figure
@@ -574,24 +592,27 @@ Results
 ~~~~~~~
 
 Slack is in ps and power in mW. Every row was measured by ``make
-pnr-<unit>`` (the sub-units by ``make pnr-<part>``), except ``hfs_trk``, whose routed layout was timed again by
-``make pnr-sta-hfs_trk`` under the current constraints:
+pnr-<unit>`` (the sub-units by ``make pnr-<part>``), except ``hfs_trk``,
+whose routed layout was timed again by ``make pnr-sta-hfs_trk`` under the
+current constraints. Cell area leaves out the macros:
 
-================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
-unit             RTL     setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
-                                                                               (um2)                  WC    BC
-================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
-``hfs_fe``       c2dc4a7 1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
-``hfs_pnr``      600052e 279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
-``hfs_trk``      2c66ec1 70.0     1,250.1  57.4    22.6    0   0        45,982 6,028      42.5%       18.50 30.90
-``hfs_acq_lock`` 6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
-``hfs_acq_echo`` 6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
-================ ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+=================== ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
+                                                                                  (um2)                  WC    BC
+=================== ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
+``hfs_fe``          c2dc4a7 1,072.4  1,464.0  29.2    23.1    0   0        19,139 2,360      41.9%       1.28  2.10
+``hfs_pnr``         600052e 279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
+``hfs_trk``         2c66ec1 70.0     1,250.1  57.4    22.6    0   0        45,982 6,028      42.5%       18.50 30.90
+``hfs_acq_lock``    6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
+``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
+``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
+``hfs_regs_snap``   6a95aa8 142.0    590.0    48.1    37.5    0   0        16,587 2,319      41.1%       2.29  3.61
+``hfs_fft_kernel5`` 6a95aa8 817.0    1,355.2  16.0    17.7    0   0        14,973 2,155      41.6%       18.10 30.20
+``hfs_fft_kernel7`` 6a95aa8 831.0    1,373.4  26.2    22.6    0   0        29,597 4,183      41.2%       50.70 85.00
+=================== ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
 
-None of these units has a macro, so no hold path into a macro pin has been
-timed after routing, and no unit has an unconstrained endpoint. The hold
-paths of 2.0 to 2.1 ps into the macro pins of ``hfs_corr``, ``hfs_sched`` and
-``hfs_regs`` before placement are still open.
+No unit has an unconstrained endpoint. ``hfs_sched_taps`` is the only routed
+unit with macros, and its macro pins are described under Hold at macro pins.
 
 The ``hfs_fe`` and ``hfs_pnr`` rows are older layouts, of older RTL (c2dc4a7
 and 600052e) and of the first constraints, which timed every core port
@@ -644,6 +665,171 @@ output ``rsp_taken`` and so has 40% of the cycle. The worst hold path at BC
 is a register pair of ``u_metric`` (``path_test[35]`` to
 ``path_test3[35]``).
 
+``hfs_sched_taps`` (RTL of 6a95aa8, ``make pnr-hfs_sched_taps``) is the tap
+store of ``hfs_sched`` on its own, laid out for its macro pins (see Hold at
+macro pins). Its floorplan held 2,113 instances, among them four
+fakeregfile_128x64 tiles (1,123.6 um2), on a die of 61.1 um square with 510
+pins, and added 590 TIEHI and 68 TIELO cells. The hold repair found nothing
+to fix after the clock tree or after global routing. Detailed routing went
+from 690 violations after its first pass to none after the fourth, and the
+whole run took about 6 minutes. The worst setup path at WC runs from the
+input ``shift[0]`` straight to the output ``rd_data[45]`` and so has 40% of
+the cycle. The worst hold path at BC ends on a macro pin, and the worst at WC
+is the removal check of ``rst_n`` at ``head_frame[31]``. The four tiles take
+95% of the power at WC and 92% at BC.
+
+``hfs_regs_snap`` (RTL of 6a95aa8, ``make pnr-hfs_regs_snap``) is its first
+layout. Its floorplan held 16,236 instances on a die of 77.3 um square with
+173 pins, and added 27 TIEHI cells. The hold repair found nothing to fix
+after the clock tree or after global routing. Detailed routing went from
+3,516 violations after its first pass to none after the fifth, and the run
+took 21 minutes. The worst setup path at WC runs from the input
+``rd_index[0]`` straight to the output ``rd_tap[21]`` and so has 40% of the
+cycle. It kept 644.4 ps before placement and keeps 142.0 ps here, mostly
+because the read index now reaches the read multiplexer through a tree of
+five buffers, which takes 570 ps. The worst hold path at BC is a flop that
+holds its own value (``armed``), and the worst at WC is the removal check of
+``rst_n`` at ``target[5]``.
+
+``hfs_fft_kernel5`` (RTL of 6a95aa8, ``make pnr-hfs_fft_kernel5``) is its
+first layout. Its floorplan held 14,160 instances on a die of 74.1 um square
+with 434 pins, and added 7 TIEHI cells. The hold repair found nothing to fix
+after the clock tree or after global routing. Detailed routing went from
+2,330 violations after its first pass to none after the fourth, and the run
+took 15 minutes. The worst setup path at WC runs from the input ``u[95]``
+into ``s4_1[46]``. The worst hold path at BC is a register pair of the
+pipeline (``s4_1[0]`` to ``s4_2[0]``), and the worst at WC runs from the
+input ``u[11]`` into ``x0_1[11]``.
+
+``hfs_fft_kernel7`` (RTL of 6a95aa8, ``make pnr-hfs_fft_kernel7``) is its
+first layout. Its floorplan held 28,434 instances on a die of 102.9 um square
+with 606 pins, and added 8 TIEHI and 4 TIELO cells. The hold repair fixed two
+endpoints with one buffer after the clock tree and found nothing after global
+routing. Detailed routing went from 5,282 violations after its first pass to
+none after the fifth and took 16 of the 25 minutes of the run. The worst
+setup path at WC runs from the input ``u[57]`` into ``s2_1[45]``. The worst
+hold path at BC is a register pair of the pipeline (``x0_3[30]`` to
+``x0_4[30]``), and the worst at WC runs from the input ``in_valid`` into
+``valid_pipe[0]``.
+
+Hold at macro pins
+~~~~~~~~~~~~~~~~~~
+
+Before placement the tightest hold paths of ``hfs_corr``, ``hfs_sched`` and
+``hfs_regs`` end on a macro pin that a port or a flop drives with no logic
+between, and keep 2.0 to 2.1 ps against the macro's 50 ps hold time (see
+Results before placement). We laid out the tap store of ``hfs_sched`` on its
+own (``hfs_sched_taps``, listed in ``SYNTH_PARTS``) to see the first of these
+after routing. Its port ``tap`` is the port of ``hfs_sched`` with no logic
+between, so the path from ``tap[48]`` to pin ``waddr_in[0]`` of its tiles and
+the port budget behind it are those of the unit. ``make
+synth-hfs_sched_taps`` gives 2,113 cells and 1,373.6 um2 with 4 x
+fakeregfile_128x64, setup slacks of 547.8 ps (WC) and 809.3 ps (BC), and
+2.1 ps of hold at both corners on that path.
+
+After routing (``make pnr-hfs_sched_taps``), every macro pin of
+``hfs_sched_taps`` meets hold by at least 15.7 ps at BC and 70.1 ps at WC,
+and no hold buffer was needed. Of its 584 macro input pins, 252 are reached
+by a timed path. The rest are the clock pins and the write-mask and unused
+write-data pins, which are tied. The table groups the pins of the four tiles
+by bus, and a tile is named by its row (``g_row[2]`` stands for
+``u_taps.g_macro.g_row[2].g_col[0].g_128x64.u_ram``):
+
+============ ==== ======= ======= =============================================
+pin bus      pins hold BC hold WC worst path at BC
+============ ==== ======= ======= =============================================
+``raddr_in`` 28   15.7    88.0    flop ``read_row[2]`` to ``g_row[0]``
+                                  ``raddr_in[2]``
+``ren_in``   4    31.5    131.1   flop ``read_row[7]`` to ``g_row[2]``
+                                  ``ren_in``
+``wdata_in`` 188  31.9    70.1    port ``tap[42]`` to ``g_row[2]``
+                                  ``wdata_in[41]``
+``waddr_in`` 28   38.8    84.4    port ``tap[52]`` to ``g_row[2]``
+                                  ``waddr_in[4]``
+``wen_in``   4    42.1    96.9    port ``tap[56]`` to ``g_row[2]``
+                                  ``wen_in``
+============ ==== ======= ======= =============================================
+
+The path from ``tap[48]`` to ``waddr_in[0]`` keeps 43.9 to 94.5 ps at BC and
+94.0 to 194.4 ps at WC over the four tiles. On ``g_row[2]`` at BC, where it
+is tightest, the flow's input buffer on ``tap[48]`` (a BUFx2) and the wire
+behind it add 40.9 ps. The tree adds almost nothing, because the reference
+pin is clocked at 69.0 ps and the write clock of the tile at 68.2 ps. The
+tightest pin after routing is a read address, which the flop ``read_row[2]``
+drives through one inverter. Its 15.7 ps at BC is the flop's clock-to-output
+delay (39.8 ps) and the inverter and wire (19.5 ps) less the 50 ps hold time,
+with 6.5 ps of skew in its favor. This is the kind of path that ends on the
+reader tables of ``hfs_regs``, where a flop drives the macro pin.
+
+The same paths in the whole ``hfs_sched`` face a much longer tree. Its third
+attempt (see Attempts) got through global routing before its detailed routing
+was killed for lack of memory, and ``make pnr-grt-sta-hfs_sched`` times that design on its
+global routes, with estimated parasitics. These figures are no layout result
+and will move by a few ps once the nets are routed. The tree runs from 334.4
+to 506.2 ps at BC and from 504.3 to 700.9 ps at WC. After the clock tree the
+hold repair found 984 failing endpoints, the worst at -142.4 ps on the write
+enable of a tile of ``u_bufs.g_store_ant[0].g_store_slot[1].u_store``, and
+fixed them with 2,193 hold buffers, and it added 20 more after global routing.
+On the global routes all 5,520 timed macro pins meet hold, by at least 1.9 ps
+at BC and 164.4 ps at WC. By RAM wrapper, with the tiles named by their row
+as above (slack in ps):
+
+================================================= ===== ===== ======= ======= ====================================================
+RAM wrapper                                       tiles pins  hold BC hold WC worst path at BC
+================================================= ===== ===== ======= ======= ====================================================
+``u_bufs.g_chan[1].u_chan``                       2     90    1.9     165.8   ``u_bufs.chan_req_q[50]`` to ``g_row[1]``
+                                                                              ``wd_in[3]``
+``u_bufs.g_store_ant[1].g_store_slot[0].u_store`` 21    882   12.1    172.9   ``u_bufs.store_req_q[100]`` to ``g_row[7]``
+                                                                              ``wd_in[6]``
+``u_taps.u_taps``                                 4     252   20.8    164.4   ``u_taps.read_row[0]`` to ``g_row[2]``
+                                                                              ``raddr_in[0]``
+``u_bufs.u_scratch``                              2     90    29.0    179.3   ``u_bufs.scratch_req_q[28]`` to ``g_row[0]``
+                                                                              ``wd_in[28]``
+``u_bufs.u_out``                                  30    1,470 42.6    174.3   ``u_bufs.out_req_q[48]`` to ``g_row[20]``
+                                                                              ``ce_in``
+``u_bufs.g_chan[0].u_chan``                       2     90    46.2    223.0   ``u_bufs.chan_req_q[38]`` to ``g_row[1]``
+                                                                              ``addr_in[6]``
+``u_bufs.g_store_ant[0].g_store_slot[1].u_store`` 21    882   54.5    256.8   ``u_bufs.store_req_q[64]`` to ``g_row[20]``
+                                                                              ``wd_in[17]``
+``u_bufs.g_store_ant[0].g_store_slot[0].u_store`` 21    882   57.9    225.1   ``u_bufs.store_req_q[29]`` to ``g_row[12]``
+                                                                              ``wd_in[29]``
+``u_bufs.g_store_ant[1].g_store_slot[1].u_store`` 21    882   80.8    254.9   ``u_bufs.store_req_q[171]`` to ``g_row[6]``
+                                                                              ``wd_in[30]``
+================================================= ===== ===== ======= ======= ====================================================
+
+Every worst path starts in a flop. The tightest, at 1.9 ps, runs from
+``u_bufs.chan_req_q[50]`` through three hold buffers to the channel buffer,
+whose tile is clocked 59.8 ps after that flop. The path from ``tap[48]`` to
+``waddr_in[0]`` needed eight hold buffers in the whole unit, because the tile
+of row 0 is clocked 67.2 ps after the reference pin, and it keeps 98.0 to
+211.5 ps at BC and 307.8 to 500.5 ps at WC over the four tiles. The repair
+aims at a margin of zero, so the 1.9 ps at BC may not survive detailed
+routing.
+
+The macro-pin paths below have not been timed after detailed routing. The
+hold column is their slack before placement:
+
+============= ================================================================ ===============
+unit          path                                                             hold (ps)
+============= ================================================================ ===============
+``hfs_corr``  port ``sym[0]`` to ``g_ring[0].u_ring``, pin ``wd_in[0]``, and    2.1
+              every other pin of the sample-ring macros
+``hfs_regs``  ``u_commit.lookup_state_q[8]`` to ``u_commit.u_acq_table``,       2.1 (small 2.0)
+              pin ``wd_in[17]``, and every other pin of the six reader-table
+              macros
+``hfs_chest`` ``g_lane[1].u_lane.bank`` to ``g_lane[1].u_lane.u_average``,      13.3
+              pin ``addr_in[9]``, and every other macro pin of both lanes
+``hfs_sched`` port ``tap[48]`` to ``u_taps.u_taps``, pin ``waddr_in[0]``, and   2.1
+              every other macro pin of the unit, so far timed on global
+              routes only (above)
+============= ================================================================ ===============
+
+The sample rings of ``hfs_corr`` sit in the rest of the unit beside
+``hfs_corr_lanes``, and that rest has not been synthesized on its own. The macros of
+``hfs_chest`` sit in ``hfs_chest_lane`` (94,448 cells), more than twice what
+this machine can lay out, and those of ``hfs_regs`` in ``hfs_regs_commit``
+(41,444 cells), which has not been laid out.
+
 Attempts
 ~~~~~~~~
 
@@ -652,26 +838,33 @@ commit of its RTL and the step where it ended. The rows of 6a95aa8 ran under
 the reference pin, the rows of 2c66ec1 under the virtual clock and the
 earlier ones under the first constraints:
 
-================ ======= ============================== ====================== ==========================================
-unit             RTL     make target                    ended in               result
-================ ======= ============================== ====================== ==========================================
-``hfs_sched``    600052e ``pnr-hfs_sched``              detailed placement     a BUFx16f inside a RAM tile array not placed
-``hfs_sched``    88fa367 ``pnr-hfs_sched``              clock tree             clock buffer ``clkbuf_leaf_16_clk`` not
-                                                                               placed
-``hfs_trk``      88fa367 ``pnr-hfs_trk``                clock tree             hold repair stopped at the buffer limit,
-                                                                               2,940 endpoints, worst -277.5 ps
-``hfs_trk``      2c66ec1 ``pnr-hfs_trk``                final report           routed, 0 DRC, hold at BC -42.9 ps at 280
-                                                                               output endpoints, every check met when
-                                                                               timed again (Results)
-``hfs_acq_peak`` 2c66ec1 ``pnr-hfs_acq_peak``           global routing         337 overflows left
-``hfs_acq_peak`` 2c66ec1 ``pnr-hfs_acq_peak``           clock tree             hold repair stopped at the buffer limit,
-                         ``CORE_UTILIZATION=20``                               -50.1 ps left
-``hfs_acq_lock`` 2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
-``hfs_acq_lock`` 6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
-``hfs_acq_echo`` 6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
-``hfs_acq_peak`` 6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
-                                                                               after the first pass, no hold repair needed
-================ ======= ============================== ====================== ==========================================
+=================== ======= ============================== ====================== ==========================================
+unit                RTL     make target                    ended in               result
+=================== ======= ============================== ====================== ==========================================
+``hfs_sched``       600052e ``pnr-hfs_sched``              detailed placement     a BUFx16f inside a RAM tile array not placed
+``hfs_sched``       88fa367 ``pnr-hfs_sched``              clock tree             clock buffer ``clkbuf_leaf_16_clk`` not
+                                                                                  placed
+``hfs_trk``         88fa367 ``pnr-hfs_trk``                clock tree             hold repair stopped at the buffer limit,
+                                                                                  2,940 endpoints, worst -277.5 ps
+``hfs_trk``         2c66ec1 ``pnr-hfs_trk``                final report           routed, 0 DRC, hold at BC -42.9 ps at 280
+                                                                                  output endpoints, every check met when
+                                                                                  timed again (Results)
+``hfs_acq_peak``    2c66ec1 ``pnr-hfs_acq_peak``           global routing         337 overflows left
+``hfs_acq_peak``    2c66ec1 ``pnr-hfs_acq_peak``           clock tree             hold repair stopped at the buffer limit,
+                            ``CORE_UTILIZATION=20``                               -50.1 ps left
+``hfs_acq_lock``    2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
+``hfs_acq_lock``    6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
+``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
+``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
+                                                                                  after the first pass, no hold repair needed
+``hfs_sched_taps``  6a95aa8 ``pnr-hfs_sched_taps``         final report           routed, every check met (Results)
+``hfs_sched``       6a95aa8 ``pnr-hfs_sched``              detailed routing       killed for lack of memory (about 21 GB)
+                                                                                  at 40% of the first pass, timed on global
+                                                                                  routes by ``pnr-grt-sta-hfs_sched``
+``hfs_regs_snap``   6a95aa8 ``pnr-hfs_regs_snap``          final report           routed, every check met (Results)
+``hfs_fft_kernel5`` 6a95aa8 ``pnr-hfs_fft_kernel5``        final report           routed, every check met (Results)
+``hfs_fft_kernel7`` 6a95aa8 ``pnr-hfs_fft_kernel7``        final report           routed, every check met (Results)
+=================== ======= ============================== ====================== ==========================================
 
 Two more runs on 2c66ec1 are left out of the table. The first runs of
 ``make pnr-hfs_trk`` and ``make pnr-hfs_acq_peak`` had a virtual clock that
@@ -679,7 +872,7 @@ carried its 250 ps as network latency, which clock tree synthesis drops when
 it marks every clock propagated. Both were stopped (in synthesis and in
 global routing) and run again with the latency as source latency.
 
-``hfs_sched`` failed twice in placement. The first attempt ran with the
+The first two attempts at ``hfs_sched`` failed in placement. The first ran with the
 default search of detailed placement and stopped after 38 minutes, because a
 BUFx16f that repair_design had inserted on a four-pin net lay inside a block
 of 68 fakeram7_128x64 tiles of ``u_bufs.u_out`` (112 um by 329 um) with no
@@ -701,10 +894,40 @@ The clock tree step legalizes its own buffers with a second call of detailed
 placement, which takes no arguments from the configuration and searches only
 the default 27 um, so the run stopped there after 1 hour 53 minutes. Both
 failures come from the packing of the RAM tiles with channels that hold no
-row. ``hfs_sched`` is a miss after two attempts, and its best figure is the
-second attempt, which placed every cell. A third attempt should widen the
-macro halo, so that the channels between tiles hold standard-cell rows,
-rather than widen the search again. It has not been run.
+row, which is why the third attempt widened the halo rather than the search.
+
+The third attempt (RTL of 6a95aa8, ``make pnr-hfs_sched``) ran with the
+3 um halo and the rows cut 1 um from a macro. The macro placer kept 118 of
+the 124 tiles exactly 6 um from their nearest neighbor, so every channel held
+rows, and the run passed both steps where the earlier attempts had stopped:
+
+=================== ===========================================================
+step                result
+=================== ===========================================================
+floorplan           28,831 instances and 3,354 tie cells, 124 macros, die
+                    406.8 um square with 3,140 pins, 40% utilization
+macro placement     4 minutes
+global placement    6 minutes
+repair_design       873 buffers inserted in 494 nets
+detailed placement  every cell placed, none moved more than 11.8 um,
+                    2 minutes
+clock tree          built in 2 minutes, hold repair of 984 endpoints (worst
+                    -142.4 ps) with 2,193 buffers
+global routing      no overflow, hold repair of 18 endpoints (worst -19.0 ps)
+                    with 20 buffers, 6 minutes
+detailed routing    killed by the kernel for lack of memory after 17 minutes,
+                    at 40% of the first pass (3,395 violations)
+=================== ===========================================================
+
+The router held about 21 GB of the 24 GB of this machine when it was
+killed. The run took 24 minutes up to detailed routing, with four threads
+on an otherwise busy machine. The wider halo thus fixes the placement of
+``hfs_sched``, and what is left is the memory of its router. ``hfs_sched``
+is a miss after three attempts. Its best figure is the third attempt, which
+is placed, has its clock tree and hold repair, and meets setup and hold on
+its global routes (see Hold at macro pins). A fourth attempt needs a
+machine with more free memory, and it can resume from the saved global
+route rather than start over.
 
 The first ``hfs_trk`` attempt failed in the hold repair after the clock tree,
 which found 2,940 endpoints with hold violations (worst -277.5 ps, at
@@ -750,10 +973,11 @@ had left 337. Detailed routing left 1,361 violations after its first pass,
 and the run was stopped in the second pass because it could not end in the
 time that was left. It did not fail, and its routing is not finished.
 
-``hfs_fft_kernel5``, ``hfs_regs_snap`` and ``hfs_fft_kernel7`` have not been
-laid out. At the rate of the two sub-unit layouts above on the loaded
-machine, none of them could have ended in the time that was left. A third
-attempt at ``hfs_trk`` or ``hfs_sched`` has not been run either.
+``hfs_regs_snap``, ``hfs_fft_kernel5`` and ``hfs_fft_kernel7`` were laid out
+for the first time, one after the other once the third attempt at
+``hfs_sched`` had stopped, and each met every check at its first attempt. A
+third attempt at ``hfs_trk`` has not been run, and the other sub-units and
+the remainders have not been laid out.
 
 Gate-level reset check
 ----------------------
@@ -781,7 +1005,10 @@ before the check. Every netlist here is of the large build. The rows of
 tests as they stood from 1c59594 to 2f75590 (for ``gate-eq`` and ``gate-fe``
 the testbenches that call the model over DPI). The ``gate-trk`` row is of
 4e1eb9f, netlist and test, and the RTL of the tracking unit has not changed
-since. Cycles counts the checked clock edges:
+since. ``gate-pnr`` ran on a netlist of a2ef11b (``make synth-hfs_pnr``).
+``gate-rsmp``, ``gate-corr`` and ``gate-fft`` ran with the unit tests of this
+round on the netlists of the tables above, and the RTL of these units has not
+changed since. Cycles counts the checked clock edges:
 
 ========== ======= ========================================== ====== ===========================================================
 test       RTL     stimulus                                   cycles result
@@ -790,8 +1017,11 @@ gate-fe    6a95aa8 ``fe_bittrue``, first 40 us                16,270 pass
 gate-sched 6a95aa8 ``sched_own``, first 100 us                9,995  pass
 gate-trk   4e1eb9f ``corr_vectors_two``, first 200 us         99,995 pass
 gate-eq    6a95aa8 ``eq_large``, first 60 us                  29,995 pass
-gate-pnr   6a95aa8 ``pnr_fh420``, whole test (23 us)          11,284 fail, 5 cycles with unknown bits on ``mem``, none different
+gate-pnr   a2ef11b ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-regs  6a95aa8 ``regs_table_enables``, whole test (18 us) 9,015  pass
+gate-rsmp  6a95aa8 ``rsmp_reset``, first 10,000 cycles        9,995  fail, unknown bits on ``half_iq`` and ``sym_iq`` in every cycle, none different
+gate-corr  6a95aa8 ``corr_vectors_two``, first 50 us          24,995 fail, unknown bits on ``rsp`` (20,400 cycles) and ``rsp_value`` (21,642), none different
+gate-fft   4e1eb9f ``fft_job``, first 250 us                  24,996 fail, 5 cycles with unknown bits on ``scratch_req``, none different
 ========== ======= ========================================== ====== ===========================================================
 
 The check found flops without reset that reach an output in four units. The
@@ -811,22 +1041,50 @@ bits that chose the sign of a zero term. Since 4b4e665 the job fields and the
 response that reach the outputs are reset and a lane without a hit reads no
 chip, and ``gate-pnr`` passed on the netlist of that commit.
 
-On 6a95aa8 ``gate-pnr`` fails again, with 5 cycles of unknown bits on ``mem``
-and no known value that differs from the RTL. The first is a write at 3.60 us
-whose word should read 0x6ec50079f590 and reads 0x6ec50079XXX0, where X marks
-a hex digit with unknown bits. A dump of the netlist shows the cause one stage
-earlier. At the finish of about 3.57 us ``own_word`` and the rounded sums are
-known, but ``partner_word`` has not been loaded yet, and 7 bits of the re word
-of lane 2 come out of ``finish`` unknown into ``result``. Two RTL runs with
-different seeds give the same 8,141 values on ``mem``, so the RTL output does
-not depend on the unloaded partner word, and only the netlist lets its unknown
-bits through the fold term or the saturation compare of ``finish``. The only
-change in ``hfs_pnr.sv`` since 4b4e665 is the single-return form of
-``finish`` (6505c7c), which is the likely reason why the netlist now differs. We would
-fix it by resetting ``partner_word`` and ``own_word`` with the other job
-state, or by clearing them when a job starts, so that the fold term never
-sees an unloaded word. The RTL was frozen in this round, so the fix has not
-been made.
+On 6a95aa8 ``gate-pnr`` failed again, with 5 cycles of unknown bits on
+``mem`` and no known value that differed from the RTL. The first was a write
+about 0.9 us into the test whose word should read 0x6ec50079f590 and read
+0x6ec50079XXX0, where X marks a hex digit with unknown bits. A dump of the
+netlist showed ``own_word`` and the rounded sums known at the finish before
+it, but ``partner_word`` not yet loaded, and 7 bits of the re word of lane 2
+came out of ``finish`` unknown.
+Two RTL runs with different seeds give the same 8,141 values on ``mem``, so
+the RTL output does not depend on the unloaded word. The end pass never reads
+a partner, and only the netlist lets its unknown bits through the fold term or
+the saturation compare. ``own_word`` and ``partner_word`` are now reset with
+the other job state.
+
+With that change alone the check still failed, with 3 cycles of unknown bits
+in the re word on ``mem``. This time bit 19 of the lane 3 sum ``acc_re`` stayed
+unknown from power-on, although the first tap of every block starts the sum
+afresh. The netlist builds the next value of that bit from the flop and from
+its own inverse, which gives 0 in silicon but stays unknown in simulation, so
+the sum never left the unknown state. ``acc_re`` and ``acc_im`` are now reset
+too. Neither change alters a value that the unit writes, and the PN-removal
+unit tests and the top-level bit-true tests give the same results as before.
+With both changes ``gate-pnr`` passes.
+
+``hfs_rsmp``, ``hfs_corr`` and ``hfs_fft`` were checked for the first time in
+this round, and all three fail without a known value that differs from the
+RTL. In ``hfs_rsmp`` the re word of antenna 0 is unknown on ``half_iq`` and
+``sym_iq`` in every checked cycle. The cause is the one found in ``hfs_pnr``.
+Bit 73 of the matched filter sums ``u_mf.acc_q`` (bit 35 of one sum of
+antenna 0) has no reset, and the netlist builds its next value from the flop
+and from its own inverse, so the first product of a sample never clears it in
+simulation. In ``hfs_corr`` the response registers ``rsp`` and
+``rsp_value`` of ``u_lanes`` have no reset and are unknown from reset to the
+first response, about 20,400 cycles in. Worse, 23 of the 96 response beats
+in the stretch carry unknown bits in ``rsp_value`` while ``rsp_valid`` is high.
+They come from the lane sums ``lane_sum`` and ``half_sum``, which have no
+reset either and still hold unknown bits when the first correlations are
+emitted, although every lane starts its sum afresh. The netlist feeds each of
+these flops back into its own next value along two paths, one of them
+inverted, as in ``hfs_pnr``. We have not traced this to the gate that keeps
+the unknown, so the same cause is likely but not shown. In ``hfs_fft`` the
+write data of ``scratch_req`` is taken from the output register of
+``u_scale``, which has no reset, and it is unknown for 5 cycles after reset
+while the enable is low. The RTL of these three units was not changed in this
+round, so the failures stand as known issues.
 
 What was not run
 ----------------

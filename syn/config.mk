@@ -53,6 +53,17 @@ export MACRO_PLACE_HALO = 2 2
 # limit here is in um.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {110 110}
 
+# The clock tree step legalizes its buffers with the default search, so a
+# wider search alone did not place hfs_sched. Its halo is widened to 3 um and
+# its rows are cut 1 um from a macro instead of 2 um, which leaves a 4 um band
+# of rows in every channel. At a 4 um halo the tiles and their halos would
+# take three quarters of the die at 40% utilization.
+ifeq ($(UNIT),hfs_sched)
+export MACRO_PLACE_HALO = 3 3
+export MACRO_ROWS_HALO_X = 1
+export MACRO_ROWS_HALO_Y = 1
+endif
+
 # Top-level logic alone, with the units as black boxes (make synth-hfs_top)
 HFS_BLACKBOX_UNITS ?=
 ifneq ($(strip $(HFS_BLACKBOX_UNITS)),)

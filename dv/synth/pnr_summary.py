@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup_wc", "setup_bc", "hold_wc", "hold_bc")
+MACRO_PIN = re.compile(r"^\s.*?[v^]\s+(\S+/\S+)\s+\(fake\w+\)", re.MULTILINE)
 
 
 def flow_dir(root, unit, kind):
@@ -55,9 +56,35 @@ def read_macro_hold(folder, corner):
     slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", text, re.MULTILINE)
     start = re.search(r"^Startpoint: (\S+)", text, re.MULTILINE)
     end = re.search(r"^Endpoint: (\S+)", text, re.MULTILINE)
+    pins = MACRO_PIN.findall(text.split("data arrival time")[0])
     if not slack or not start or not end:
         raise ValueError(f"{path}: no hold path")
-    return f"{slack.group(1)} ps, {start.group(1)} -> {end.group(1)}"
+    return f"{slack.group(1)} ps, {start.group(1)} -> {pins[-1] if pins else end.group(1)}"
+
+
+def read_macro_groups(folder, corner):
+    """Pin count and worst hold path of each macro pin bus, worst first."""
+    text = (folder / f"hold_macro_{corner}.rpt").read_text()
+    if text.startswith("No macro input pins."):
+        return []
+    groups = {}
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.MULTILINE)[1:]:
+        start = re.match(r"Startpoint: (\S+)", block).group(1)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block, re.MULTILINE)
+        pins = MACRO_PIN.findall(block.split("data arrival time")[0])
+        if not slack or not pins:
+            raise ValueError(f"hold_macro_{corner}.rpt: unparsed path from {start}")
+        pin = pins[-1]
+        key = re.sub(r"\[\d+\]$", "", pin)
+        value = float(slack.group(1))
+        count, worst = groups.get(key, (0, None))
+        if worst is None or value < worst[0]:
+            worst = (value, start, pin)
+        groups[key] = (count + 1, worst)
+    return [
+        f"{key} {count} pins, worst {worst[0]:.1f} ps from {worst[1]} to {worst[2]}"
+        for key, (count, worst) in sorted(groups.items(), key=lambda item: item[1][1][0])
+    ]
 
 
 def read_metric(path, key):
@@ -115,15 +142,63 @@ def unit_result(root, unit):
     fields["unconstrained"] = read_unconstrained(root / unit / "check_setup.rpt")
     for corner in ("wc", "bc"):
         fields[f"macro_hold_{corner}"] = read_macro_hold(root / unit, corner)
+        fields[f"macro_groups_{corner}"] = read_macro_groups(root / unit, corner)
         fields[f"latency_{corner}"] = read_latency(root / unit / f"clock_latency_{corner}.rpt")
     return fields
 
 
+def global_route_summary(folder):
+    """Timing of a unit on its global routes, for a layout whose routing did not end."""
+    fields = read_fields(folder / "pnr_timing.txt")
+    if fields.get("stage") != "grt":
+        raise ValueError(f"{folder}: not timed on global routes")
+    lines = [
+        f"{fields['unit']} timed on its global routes, with estimated parasitics and",
+        "propagated clocks. This is no layout result: detailed routing did not end.",
+        "",
+    ]
+    failures = []
+    for check in CHECKS:
+        result = read_check(folder, check)
+        slack = result[f"{check}_slack"]
+        if slack == "none":
+            failures.append(f"no constrained {check} path")
+            continue
+        lines.append(
+            f"{check:<9} {slack:>8} ps, {result[check + '_violations']} failing endpoints, "
+            f"worst {result[check + '_start']} -> {result[check + '_end']}"
+        )
+        if float(slack) < 0:
+            failures.append(f"{check} slack {slack} ps")
+    lines.append("")
+    for corner in ("wc", "bc"):
+        lines.append(f"tree {corner.upper()}  {read_latency(folder / f'clock_latency_{corner}.rpt')}")
+    lines += ["", "Worst hold at a macro input pin:"]
+    for corner in ("wc", "bc"):
+        lines.append(f"{corner.upper()}  {read_macro_hold(folder, corner)}")
+    lines += ["", "Hold at the macro input pins by macro and pin bus, worst first:"]
+    for corner in ("wc", "bc"):
+        lines += [f"{corner.upper()}  {group}" for group in read_macro_groups(folder, corner)]
+    lines += ["", *(["Failures:", *failures] if failures else ["Every check met."]), ""]
+    summary = "\n".join(lines)
+    (folder / "grt_summary.txt").write_text(summary)
+    print(summary)
+    return len(failures) == 0
+
+
 def main():
+    if sys.argv[1] == "--global-route":
+        try:
+            passed = global_route_summary(Path(sys.argv[2]))
+        except (OSError, ValueError) as error:
+            print(f"make pnr-grt-sta: {error}", file=sys.stderr)
+            sys.exit(1)
+        sys.exit(0 if passed else 1)
     root = Path(sys.argv[1])
     units = sys.argv[2:]
     rows = []
     macro_rows = []
+    macro_group_rows = []
     latency_rows = []
     failures = []
     header = (
@@ -155,6 +230,8 @@ def main():
             failures.append(f"{unit}: {fields['unconstrained']} unconstrained endpoints")
         for corner in ("wc", "bc"):
             macro_rows.append(f"{unit:<14} {corner.upper()}  {fields['macro_hold_' + corner]}")
+            for group in fields["macro_groups_" + corner]:
+                macro_group_rows.append(f"{unit:<14} {corner.upper()}  {group}")
             latency_rows.append(f"{unit:<14} {corner.upper()}  {fields['latency_' + corner]}")
         rows.append(
             f"{unit:<14} {fields['setup_wc_slack']:>9} {fields['setup_bc_slack']:>9} "
@@ -175,6 +252,9 @@ def main():
         "",
         "Worst hold at a macro input pin:",
         *macro_rows,
+        "",
+        "Hold at the macro input pins by macro and pin bus, worst first:",
+        *(macro_group_rows or ["none"]),
         "",
         "Clock insertion delay at the register pins, shortest to longest:",
         *latency_rows,

@@ -17,8 +17,10 @@ unit_netlist = $(abspath $(SYNTH_DIR))/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 # Sub-units of the units too large to lay out whole. Each is synthesized as its
 # own top (make synth-hfs_corr_lanes) and takes the build's configuration,
 # except hfs_chest_lane, whose tap count defaults to that of the large build.
+# hfs_sched_taps is no such split. Its tap port drives macro pins as in
+# hfs_sched, and it is laid out for that hold path.
 SYNTH_PARTS ?= hfs_rsmp_mf hfs_corr_lanes hfs_chest_lane hfs_regs_commit hfs_regs_snap \
-  hfs_fft_kernel7 hfs_fft_kernel5 hfs_acq_echo hfs_acq_lock hfs_acq_peak
+  hfs_fft_kernel7 hfs_fft_kernel5 hfs_acq_echo hfs_acq_lock hfs_acq_peak hfs_sched_taps
 SYNTH_TARGETS := $(sort $(filter-out hfs_top,$(SYNTH_UNITS)) $(SYNTH_PARTS))
 
 # Remainder of a unit with its sub-units as black boxes (make synth-hfs_acq-rest).
@@ -121,7 +123,7 @@ PNR_UNITS ?= hfs_fe hfs_pnr hfs_trk hfs_sched
 PNR_DIR := $(BUILD)/pnr$(if $(filter small,$(HFS_BUILD)),-small)
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(SYNTH_PARTS)) \
-  $(addprefix pnr-sta-,$(PNR_UNITS) $(SYNTH_PARTS))
+  $(addprefix pnr-sta-,$(PNR_UNITS) $(SYNTH_PARTS)) $(addprefix pnr-grt-sta-,$(PNR_UNITS) $(SYNTH_PARTS))
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -144,6 +146,7 @@ pnr-$(1):
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) RUN_SCRIPT=$(abspath dv/synth/pnr_sta.tcl) run \
 	  >$(PNR_DIR)/$(1)/pnr_sta.log 2>&1 || \
 	  { echo "pnr $(1): timing failed, see $(PNR_DIR)/$(1)/pnr_sta.log"; exit 1; }
+	@$(PYTHON) dv/synth/pnr_summary.py $(PNR_DIR) $(1)
 endef
 
 # Timing of a routed unit again, with the current constraint file in place of
@@ -160,5 +163,21 @@ pnr-sta-$(1):
 	@$(PYTHON) dv/synth/pnr_summary.py $(PNR_DIR) $(1)
 endef
 
+# Timing of a layout whose detailed routing did not end, on its global routes
+# (make pnr-grt-sta-hfs_sched). The reports land in the grt folder of the unit,
+# and the target fails on negative slack only, because nothing is routed yet.
+define hfs_pnr_grt_sta
+pnr-grt-sta-$(1):
+	@test -f $(abspath $(PNR_DIR))/$(1)/results/asap7/$(1)/base/5_1_grt.odb || \
+	  { echo "pnr $(1): no global route, run make pnr-$(1) first"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$(1)/grt
+	@HFS_PNR_DIR=$(abspath $(PNR_DIR)/$(1)/grt) HFS_PNR_STAGE=grt $(SYNTH_FLOW) UNIT=$(1) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$(1)) RUN_SCRIPT=$(abspath dv/synth/pnr_sta.tcl) run \
+	  >$(PNR_DIR)/$(1)/grt/pnr_sta.log 2>&1 || \
+	  { echo "pnr $(1): timing failed, see $(PNR_DIR)/$(1)/grt/pnr_sta.log"; exit 1; }
+	@$(PYTHON) dv/synth/pnr_summary.py --global-route $(PNR_DIR)/$(1)/grt
+endef
+
 $(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_unit,$(unit))))
 $(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_sta,$(unit))))
+$(foreach unit,$(sort $(PNR_UNITS) $(SYNTH_PARTS)),$(eval $(call hfs_pnr_grt_sta,$(unit))))
