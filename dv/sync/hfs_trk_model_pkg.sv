@@ -93,6 +93,28 @@ package hfs_trk_model_pkg;
     skips_checked++;
   endfunction
 
+  // The model restarts with the unit, at symbol first_symbol
+  function automatic void start_model(hfs_pkg::hfs_trk_cfg_t cfg, longint unsigned nominal,
+                                      int first_symbol);
+    if (hfs_dpi_trk_start(
+            cfg.fine_enable,
+            cfg.timing_enable,
+            cfg.dpll_shift,
+            cfg.kp_shift,
+            cfg.ki_shift,
+            cfg.nco_hold,
+            longint'(cfg.nco_hold_freq),
+            cfg.apply_offset,
+            int'(nominal),
+            cfg.narrow_shift,
+            cfg.narrow_after,
+            cfg.drift_enable,
+            first_symbol
+        ) != 0) begin
+      $fatal(1, "the tracking model does not take this configuration");
+    end
+  endfunction
+
   function automatic void check_offer(string record);
     if (hfs_dpi_trk_offer(record) != 0) $fatal(1, "measurement refused by the model: %s", record);
   endfunction

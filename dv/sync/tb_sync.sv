@@ -74,23 +74,7 @@ module tb_sync;
 
   // The tracking model restarts with the unit, and the symbol index with it
   task automatic start_trk_model();
-    if (hfs_dpi_trk_start(
-            trk_cfg.fine_enable,
-            trk_cfg.timing_enable,
-            trk_cfg.dpll_shift,
-            trk_cfg.kp_shift,
-            trk_cfg.ki_shift,
-            trk_cfg.nco_hold,
-            longint'(trk_cfg.nco_hold_freq),
-            trk_cfg.apply_offset,
-            int'(TNCO_NOMINAL),
-            trk_cfg.narrow_shift,
-            trk_cfg.narrow_after,
-            trk_cfg.drift_enable,
-            sym_index
-        ) != 0) begin
-      $fatal(1, "the tracking model does not take this configuration");
-    end
+    start_model(trk_cfg, TNCO_NOMINAL, sym_index);
   endtask
 
   task automatic open_vectors();
