@@ -179,4 +179,36 @@ module hfs_fe_iq
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic                     was_held;
+  logic signed [WACC_W-1:0] held_re;
+  logic signed [WACC_W-1:0] held_im;
+  logic        [SETTLE_W:0] held_count;
+
+  always_ff @(posedge clk) begin
+    was_held   <= iq_enable && hold;
+    held_re    <= weight_re_acc;
+    held_im    <= weight_im_acc;
+    held_count <= update_count;
+  end
+
+  a_weight_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_held && iq_enable |-> weight_re_acc == held_re && weight_im_acc == held_im);
+
+  a_count_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_held && iq_enable |-> update_count == held_count);
+
+  a_step_not_faster :
+  assert property (@(posedge clk) disable iff (!rst_n) step_shift >= iq_step_shift);
+
+  // The weight stays well inside the accumulator, so the clamp never acts
+  a_update_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iq_enable && !hold |->
+      update_re[UPDATE_W-1] == update_re[WACC_W-1] && update_im[UPDATE_W-1] == update_im[WACC_W-1]);
+`endif
+
 endmodule

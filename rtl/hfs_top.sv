@@ -558,4 +558,24 @@ module hfs_top
       .slip_rsp   (slip_rsp)
   );
 
+`ifndef SYNTHESIS
+  // Assertions
+  logic               stalled;
+  logic [AXIS_DW-1:0] stalled_data;
+  logic [AXIS_UW-1:0] stalled_user;
+  logic               stalled_last;
+
+  always_ff @(posedge clk_core) begin
+    stalled      <= m_axis_tvalid && !m_axis_tready;
+    stalled_data <= m_axis_tdata;
+    stalled_user <= m_axis_tuser;
+    stalled_last <= m_axis_tlast;
+  end
+
+  a_stream_held :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      stalled |-> m_axis_tvalid && m_axis_tdata == stalled_data && m_axis_tuser == stalled_user &&
+      m_axis_tlast == stalled_last);
+`endif
+
 endmodule
