@@ -738,3 +738,34 @@ Accuracy, head phases, channels and the large build
      - The job fields and the response are reset, and a lane reads its chip
        only when it has a hit.
      - gate-pnr, pnr_fh420
+   * - DR-86
+     - With the blind IQ correction on and no carrier offset, the weight
+       settled on an image of the frame head's own second moment, because
+       the BPSK head is real and so not proper. A clean FH420 signal lost
+       5.4 dB of MER.
+     - serious
+     - The update is held from reset until lock and, once locked, over every
+       frame head with at least 7 symbols of margin either side, by a level
+       that the core builds from the frame events and the ADC side takes
+       through a synchronizer. After its first 16,384 updates the loop steps
+       at a quarter of the rate.
+     - top_mer_iq, top_mer_iq_imbalance, fe_iq_hold, fe_bittrue,
+       top_bittrue_iq
+   * - DR-87
+     - A closing alias report that arrived while the head's drift update was
+       still waiting in the carrier NCO sent its move at once, so the NCO
+       replaced the waiting update against its one-update rule.
+     - moderate
+     - The move is held until the waiting update has applied and then goes
+       out for the soonest index after it, with a word that includes the
+       waiting update. A drift report that meets a waiting move yields no
+       update.
+     - top_alias_drift, trk_alias_wait
+   * - DR-88
+     - The PN-removal netlist still let the lane and partner words and the
+       tap sums reach the memory write data unknown, because those words had
+       no reset and a tap sum bit fed back into itself through its own
+       inverse.
+     - minor
+     - The lane and partner words and the tap sums are reset.
+     - gate-pnr

@@ -18,25 +18,29 @@ Running
 None of these targets runs in CI, and none is needed by ``make lint test
 elab mutants``.
 
-===================== ===================================================================
-target                what it does
-===================== ===================================================================
-``synth``             every unit, then the whole block, and the summary table
-``synth-<unit>``      one unit, for example ``make synth-hfs_fft``
-``synth-<part>``      one sub-unit of ``SYNTH_PARTS`` as its own top, for example
-                      ``make synth-hfs_corr_lanes``
-``synth-<unit>-rest`` the rest of a unit with its sub-units as black boxes, timed over
-                      the sub-unit netlists, for example ``make synth-hfs_acq-rest``
-``synth-hfs_top``     the top's own logic and the timing of the whole block
-``sta-<name>``        the timing run alone, again, over a netlist already in the build
-                      folder (after a change of the constraint file)
-``synth-summary``     the summary of the runs already in the build folder
-``pnr``               layout of every unit in ``PNR_UNITS``, then the layout table
-``pnr-<unit>``        layout of one unit or sub-unit
-``pnr-summary``       the layout table of the runs already in the build folder
-``gate``              the gate-level reset check of every unit in the list below
-``gate-<name>``       one of them (``fe``, ``trk``, ``eq``, ``sched``, ``pnr``, ``regs``)
-===================== ===================================================================
+====================== ===================================================================
+target                 what it does
+====================== ===================================================================
+``synth``              every unit, then the whole block, and the summary table
+``synth-<unit>``       one unit, for example ``make synth-hfs_fft``
+``synth-<part>``       one sub-unit of ``SYNTH_PARTS`` as its own top, for example
+                       ``make synth-hfs_corr_lanes``
+``synth-<unit>-rest``  the rest of a unit with its sub-units as black boxes, timed over
+                       the sub-unit netlists, for example ``make synth-hfs_acq-rest``
+``synth-hfs_top``      the top's own logic and the timing of the whole block
+``sta-<name>``         the timing run alone, again, over a netlist already in the build
+                       folder (after a change of the constraint file)
+``synth-summary``      the summary of the runs already in the build folder
+``pnr``                layout of every unit in ``PNR_UNITS``, then the layout table
+``pnr-<unit>``         layout of one unit or sub-unit
+``pnr-summary``        the layout table of the runs already in the build folder
+``pnr-sta-<unit>``     timing of a routed unit again with the current constraint file
+``pnr-grt-sta-<unit>`` timing of a unit whose detailed routing did not end, on its
+                       global routes (estimates only)
+``gate``               the gate-level reset check of every unit in the list below
+``gate-<name>``        one of them (``fe``, ``trk``, ``eq``, ``sched``, ``pnr``, ``regs``,
+                       ``rsmp``, ``corr``, ``fft``)
+====================== ===================================================================
 
 ``HFS_BUILD`` picks the build (``large`` unless set), and the runs land in
 ``$(BUILD)/synth``, ``$(BUILD)/pnr`` and ``$(BUILD)/gate`` (``synth-small``
@@ -1089,16 +1093,21 @@ round, so the failures stand as known issues.
 What was not run
 ----------------
 
-Five units and sub-units have been laid out to the end with every check met.
+Nine units and sub-units have been laid out to the end with every check met.
 ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e) and of the
 first port constraints, ``hfs_trk`` is of 2c66ec1 and meets every check when
-timed again under the present constraints, and ``hfs_acq_lock`` and
-``hfs_acq_echo`` are of 6a95aa8. ``hfs_sched`` and ``hfs_acq_peak`` are misses
-after two attempts each. ``hfs_fft_kernel5``, ``hfs_fft_kernel7``,
-``hfs_regs_snap`` and the other sub-units have not been laid out, and no unit
-of the small build has been laid out. No routed unit has a macro, so the hold
-paths of 2.0 to 2.1 ps into macro pins before placement (``hfs_corr``,
-``hfs_sched`` and ``hfs_regs``) have not been seen after routing.
+timed again under the present constraints, and ``hfs_acq_lock``,
+``hfs_acq_echo``, ``hfs_sched_taps``, ``hfs_regs_snap``, ``hfs_fft_kernel5``
+and ``hfs_fft_kernel7`` are of 6a95aa8. ``hfs_sched`` is a miss after three
+attempts, the last of which was placed and stopped in detailed routing for
+lack of memory, and ``hfs_acq_peak`` has not been routed to the end in three
+attempts. The other sub-units and the remainders have not been laid out, and
+no unit of the small build has been laid out. Of the hold paths of 2.0 to
+2.1 ps into macro pins before placement, only that of the tap store of
+``hfs_sched`` has been timed after routing, in the tap store laid out on its
+own. The whole ``hfs_sched`` has been timed on its global routes only, and
+the paths of ``hfs_corr`` and ``hfs_regs`` have not been timed after
+placement.
 
 Every unit of both builds was synthesized again on 6a95aa8 except ``hfs_fft``
 of the large build, whose netlist of 4e1eb9f has the same RTL and was only

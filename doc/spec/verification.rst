@@ -377,7 +377,7 @@ The front end is the only unit whose checker file cannot be written at its
 ports alone. Its probe records ``fe0/fe_adc.txt``, one record per ADC edge
 from the release of ``rst_n`` with the ADC port, ``agc_gain`` and the
 configuration in force (the ``cfg_adc`` probe point of the front-end
-section), and ``fe0/fe_pop.txt`` (``p re im brk``, one record per word the
+section) with the synchronized IQ hold (``iq_hold_before``), and ``fe0/fe_pop.txt`` (``p re im brk``, one record per word the
 core popped). ``hfs_check top_fe`` joins them into ``fe_vectors.txt``. The
 gain and the configuration of cycle n are the values seen on edge n + 1, and
 the FIFO words are the words popped, in order. The flush after the ADC reset
@@ -568,6 +568,14 @@ target                  stimulus                                    pass figure
 ``top_alias_limit``     FH420, seed 53, 20 dB, 20 kHz,              three alias locks left, the
                         re-acquisition limit 3                      third exit to coarse stage 1,
                                                                     final lock within 3 Hz RMS
+``top_alias_drift``     FH420, one entry of shift 155, seed 54,     a closing alias report meets
+                        20 dB, 20 kHz, drift reports on, alias      a waiting drift update, no
+                        exit after 6                                carrier update reaches the
+                                                                    NCO before the one ahead of
+                                                                    it applied, relock within
+                                                                    3 Hz RMS over 16 locked
+                                                                    heads, every frame after the
+                                                                    relock matched
 ======================= =========================================== =============================
 
 After the first commit the rotating, table and mode-change tests set
@@ -789,6 +797,14 @@ target                  stimulus                               pass figure
                         and 410 (seeds 281 to 284)
 ``top_echo_fh945_D``    FH945, one -6 dB echo at D = 450, 600  as ``top_echo_fh420_D``
                         and 900 (seeds 285 to 287)
+``top_echo_two_far``    two echoes past L - m, -6 dB and -9    as ``top_echo_guard``, both
+                        dB, at 250 and 350 (FH420, seed 288)   delays published by the scan
+                        and 600 and 850 (FH945, seed 289);     within one symbol
+                        ``top_echo_two_far_strong`` has both
+                        at -6 dB (seeds 290 and 291)
+``top_bittrue_two_far`` the FH945 stimulus of                  0 mismatches in every unit
+                        ``top_echo_two_far`` (seed 289),       and connection
+                        probes on
 ``top_span_clean``      ``three_path``, seed 301, 50 frames,   span warning never raised, at
                         alias check off                        most one exit from lock, by the
                                                                false-lock rule, and the last
@@ -1143,34 +1159,45 @@ Unit tests, proofs, coverage and gate level
 The unit pages describe their own testbenches. The unit tests below cover
 behaviour that the top-level runs above depend on.
 
-Three unit testbenches call the bit-true model over DPI while they run. ``tb_eq``
+Six unit testbenches call the bit-true model over DPI while they run. ``tb_eq``
 passes each job to ``hfs_dpi_eq_job`` when it issues it, with the values on the
 unit's ports, and compares the word and CSI of every carrier as it leaves the
 unit and the MER of the response. ``tb_hfs_fft`` with ``+bittrue`` (``fft_job``
 and ``fft_bittrue``) passes the operand buffer to ``hfs_dpi_fft_job`` when a
 transform is accepted, and compares every point and the block exponent at the
 response. Every test of ``tb_hfs_fe`` runs with ``+bittrue`` and passes each
-ADC cycle (sample, configuration in force and cycle number) to
+ADC cycle (sample, configuration in force, IQ hold and cycle number) to
 ``hfs_dpi_fe_cycle``, which gives the expected gain word and FIFO word of that
-cycle. The first wrong carrier, point or sample stops the run with its index. Because the model is C99 with complex types, it is compiled with the
-model compiler into an archive that the Verilator model links.
+cycle. ``hfs_rsmp_tb`` passes every pop and every update that the unit must
+take to the resampler model as the unit takes them, and compares every half
+sample and symbol break mark as it leaves the unit. ``tb_trk`` and ``tb_sync``
+pass every measurement to the tracking model as the unit takes it, and compare
+every carrier and timing update and every deadline skip as it leaves the unit.
+The first wrong value stops the run with its index, the value seen and the
+model's value. Because the model is C99 with complex types, it is compiled
+with the model compiler into an archive that the Verilator model links.
 
 Every other testbench records its traffic in files, and the model's programs
 compare them after the run. ``hfs_check`` reads the files of the leaf,
-correlator, acquisition, synchronization, echo, channel-estimation,
-PN-removal, resampler, scheduler and register tests. ``top_eval``
-and ``hfs_ref`` read those of the top-level tests, and ``top_bittrue`` also
-runs ``hfs_check`` on the traffic of every unit in the chain. The NumPy checks
-of ``fft_sqnr`` and ``fft_job`` read the recorded transforms after the run too,
-because NumPy is the independent implementation.
+correlator, acquisition, echo, channel-estimation, PN-removal, scheduler and
+register tests, and the correlator and acquisition files of the
+synchronization tests. ``top_eval`` and ``hfs_ref`` read those of the
+top-level tests, and ``top_bittrue`` also runs ``hfs_check`` on the traffic of
+every unit in the chain, the resampler and the tracking loops included. The
+NumPy checks of ``fft_sqnr`` and ``fft_job`` read the recorded transforms after
+the run too, because NumPy is the independent implementation.
 
 ======================== ============================================= ================================
 target                   stimulus                                      pass figure
 ======================== ============================================= ================================
-``trk_hold``             ``hfs_trk`` alone, nine heads, measurements   every update and skip equal to
-                         back to back, behind a coarse measurement     the trk checker, exactly one
-                         and in the same cycle, the last three heads   ``report_lost`` pulse
-                         with drift reports
+``trk_hold``             ``hfs_trk`` alone, nine heads, measurements   every update equal to the
+                         back to back, behind a coarse measurement     bit-true model over DPI,
+                         and in the same cycle, the last three heads   exactly one ``report_lost``
+                         with drift reports                            pulse
+``trk_alias_wait``       ``hfs_trk`` alone, eight locked heads, an     every update equal to the
+                         alias move meeting a waiting drift update     bit-true model over DPI, the
+                         and a drift report meeting a waiting move     move held until the waiting
+                                                                       update has applied
 ``acq_alias_exit``       seed 44, 200 kHz, lock one frame rate off,    the lock dropped by the alias
                          MER rule off, ``alias_exit`` = 4              exit rule where the acq checker
                                                                        places it

@@ -73,7 +73,9 @@ and come from one RTL tree through the configuration struct.
   detector and a dB-linear 12-bit gain word, ADC
   saturation count, blind LMS IQ gain and phase correction, and a gray-pointer
   FIFO into the core that is flushed by a reset of either side and marks the
-  stream break.
+  stream break. The IQ loop is held until lock and then over every frame
+  head, by a level that the core builds from the frame events, because the
+  real BPSK head would pull the weight off.
 - Resampler: lockstep FIFO reads, an 11-tap half-band anti-alias filter at the
   input rate, cubic Farrow interpolator from 30.4 to 15.12 MS/s under one
   timing NCO, one 32-bit carrier NCO with CORDIC derotation per antenna, a
@@ -168,9 +170,10 @@ and come from one RTL tree through the configuration struct.
 Every unit has a self-checking testbench that runs from random initial state
 with assertions on. Bit-true comparisons use the C reference model in
 `dv/model/`, written from the specification, and NumPy checks the FFT. The
-equalizer, FFT and front-end unit testbenches call the model over DPI and
-stop at the first wrong value; the other testbenches record their traffic,
-and the model's programs compare it after the run. The
+equalizer, FFT, front-end, resampler, tracking and synchronization
+testbenches call the model over DPI and stop at the first wrong value. The
+other testbenches record their traffic, and the model's programs compare it
+after the run. The
 top-level testbench in `dv/top/` builds one Verilator model per build and
 drives it with tuner and ADC models per antenna, an APB driver and a stream
 sink with random backpressure. `top_bittrue` compares every unit of the
@@ -215,18 +218,20 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.152 and 0.505 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.822 and 1.363 dB (5.054 and 5.710 dB before the circular-tap gain and the far slots kept through a discard) | `make test-top_echo_guard` |
 | The same at 300 over 24 delivered frames | as above | 0.117 dB, noise variance up to 4.42 times on 3 frames (fail); against the true channel 1.822 dB over frames 1 to 8 and 0.988 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
 | The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.140, 0.229, 0.231, -0.057; 0.122, 0.188, 0.339 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.69 to 3.13 times elsewhere and 81 to 194 times at 410 (fail); against the true channel 0.309, 0.952, 2.475, 13.201; 0.161, 2.949, 2.342 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
+| Two echoes past the clean span in one run, FH420 at 250 and 350, FH945 at 600 and 850 symbols | as above, both delays published | both published within one symbol; at -6 and -9 dB 0.016 and 0.418 dB, noise variance up to 33.51 and 31.14 times the true one, the -9 dB echo at the scan's path threshold and published on some heads only (fail); both at -6 dB 0.395 and 0.219 dB, noise variance up to 7.42 and 2.53 times (fail); against the true channel 10.469, 10.709, 2.689 and 1.294 dB | `make test-top_echo_two_far`, `make test-top_echo_two_far_strong` |
 | All paths fading together | lock held through a 15 dB common fade and a three-head fade, and after an eight-head fade the first valid frame within 12 frames of the signal's return | lock held (worst locked residual 55.5 Hz), first valid frame 5.90 frames after the return (both seeds) | `make test-top_fade_all` |
 | Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.051 Hz (worst 5.766 Hz); 1.688 Hz on the large build; 2.314 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
 | Lock one frame rate (1,800 Hz) off | dropped, relock right | dropped at frame 6.39 by the alias exit rule, the held carrier moved by the frame rate read (0.0 Hz off after the drop), worst residual 0.9 Hz after the relock from code search | `make test-top_false_lock` |
 | Two locks one frame rate off in a row | each left, final lock within 3 Hz | both left by code search (re-acquisition limit 3), final lock 0.422 Hz RMS; unit level: both left after 3 locked events, third lock within 1.3 Hz | `make test-top_alias_twice`, `make test-acq_alias_twice` |
 | Three locks one frame rate off, re-acquisition limit 3 | every exit moves the carrier word by the frame rate, the third exit goes to the first coarse stage, final lock within 3 Hz | word 2.1, -1.6 and -1.1 Hz off after the exits, states SEARCH, SEARCH, COARSE1, final lock 0.947 Hz RMS | `make test-top_alias_limit`, `make test-acq_alias_limit` |
-| Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, the drift reports of the channel estimate, 57 connections and the frame-store and equalizer buffers, on both builds; with a -6 dB echo at 300 symbols no mismatch on both builds (the scan's delivery hold included); with every tracking update skipped, 19 skips of 17 measurements logged against their own reports; on rotating FH945 heads (seed 240 of the rotating test) no mismatch | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo`, `make test-top_bittrue_echo_large`, `make test-top_bittrue_skips`, `make test-top_bittrue_rotating` |
+| A closing alias report that meets a drift update still waiting in the carrier NCO | no carrier update reaches the NCO before the one ahead of it has applied, relock within 3 Hz RMS, every frame after it right | the move held until symbol 36066 (it left at 35222 before the fix) and sent for 36071, no update early, word 0.1 Hz off after the exit, relock 0.781 Hz RMS over 16 locked heads, 14 frames after the relock right; unit level: both orders, every update equal to the model | `make test-top_alias_drift`, `make test-trk_alias_wait` |
+| Every unit bit-true on the running chain | no mismatch | no mismatch over 11 checkers, the drift reports of the channel estimate, 57 connections and the frame-store and equalizer buffers, on both builds; with a -6 dB echo at 300 symbols no mismatch on both builds (the scan's delivery hold included); with every tracking update skipped, 19 skips of 17 measurements logged against their own reports; on rotating FH945 heads (seed 240 of the rotating test) no mismatch; with two echoes past the clean span (FH945 at 600 and 850, FH420 at 250 and 350) and with the IQ correction on, no mismatch | `make test-top_bittrue`, `make test-top_bittrue_large`, `make test-top_bittrue_echo`, `make test-top_bittrue_echo_large`, `make test-top_bittrue_skips`, `make test-top_bittrue_rotating`, `make test-top_bittrue_two_far`, `make test-top_bittrue_two_far_420`, `make test-top_bittrue_iq` |
 | Busiest shared resource per frame, FH945, 64 taps, echo at 800, two antennas | within 213,333 cycles | the FFT, 91,268 cycles (42.8%, against about 43% expected for four transforms) | `make test-top_occupancy_fh945` |
 | Frame budget at the worst legal setting: FH945, large build, 64 taps in both heads, echo at G, margin 54 (the bound), long-echo scan on | every shared resource and the store reuse within the frame, PN removal within its 33,000-cycle share | longest PN-removal job 32,978 cycles, FFT 91,268 cycles per frame, least store-reuse slack 46,110 cycles | `make test-top_occupancy_worst`, `make test-top_occupancy_worst_scan` |
 | PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
 | PN removal, 64 taps in both heads, echo at G, largest margin within the bound | within the mode's share (16,000 at FH420, 33,000 at FH945) | 15,941 cycles at FH420 margin 63, 32,978 at FH945 margin 54; margins 165 and 76, which the register block now refuses, take 19,269 and 33,746 (listed) | `make test-pnr_fh420_margin63`, `make test-pnr_fh945_margin54`, `make test-pnr_fh420_worst`, `make test-pnr_fh945_worst` |
 | Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 111 frames wrong; FH945 20 of 20, none of 120 frames wrong (seed 240 at 9.325 frames) | `make test-top_rotating` |
-| The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | FH420 39 of 40 (seed 427 at 12.003 frames), none of 231 frames wrong; FH945 40 of 40, none of 237 frames wrong; run before the tracking fix of the alias sums and not run again | `make test-top_rotating_long` |
+| The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | FH420 39 of 40 (seed 427 at 12.003 frames), none of 231 frames wrong; FH945 40 of 40, none of 237 frames wrong; run on the RTL of 6a95aa8, before the held alias move and the IQ hold of this release | `make test-top_rotating_long` |
 | Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
 | Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; every locked frame's timing error within 0.1 symbol, MER loss 0.099, 0.102 and 0.113 dB | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
@@ -238,8 +243,9 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | A table commit while locked, then a commit of other fields | lock, drops and index gaps unchanged over the second commit | 19 of 19 frames right with their phases, lock held | `make test-top_table_quiet` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
-| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 19.236 against 19.262 dB (19.941 against 19.936 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
-| MER with the IQ correction on and no imbalance, stimulus of `top_mer` | at most 0.25 dB below the double model | 5.405 dB (19.281 against 24.686 dB) against 0.050 dB with the correction off (fail) | `make test-top_mer_iq`, `make test-top_mer` |
+| Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
+| MER with the IQ correction on, stimulus of `top_mer`, no imbalance and 3% with 3 degrees | at most 0.25 dB below the double model | 0.102 dB (24.584 against 24.686 dB) without imbalance, 0.112 dB with it; 0.354 dB with it on seed 29 (fail) | `make test-top_mer_iq`, `make test-top_mer_iq_imbalance`, `make test-top_mer_iq_imbalance_s29` |
+| IQ loop held over the frame heads | weight kept over every head with at least 7 symbols of margin either side | held over every generated head with the margin, 26.0 dB image rejection with the loop free against 53.6 dB held on real BPSK heads, every unit bit-true with the correction on | `make test-top_mer_iq`, `make test-fe_iq_hold`, `make test-top_bittrue_iq` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Stream invariant | exactly 3,780 carriers per frame, consecutive frame indices, nothing lost or duplicated under backpressure | checked by the stream sink in every top-level run at 70% TREADY; 64,260 streamed carriers of 17 frames equal to the equalizer's words | every top-level test, `make test-top_stall` |
 | Boundary invariant | while locked, at most one sample per frame, every move logged | largest step between locked heads and the move log checked in every top-level run; 8 early moves, all logged, in `top_switch` | every top-level test, `make test-top_irq_moves`, `make test-top_switch` |
@@ -260,12 +266,12 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build: core 441.8 ps setup at WC, 1,195.9 ps at BC, hold 2.1 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build: core 461.3 ps setup at WC, 1,177.3 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained, every crossing of a known kind (749 large, 375 small); on the RTL of this release | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
 | Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_trk` 441.8 ps (large) and `hfs_regs` 461.3 ps (small), every unit of both builds on the RTL of this release | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
-| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | this release, core ports timed from a reference pin: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, same tracking RTL, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched` and `hfs_acq_peak` misses after two attempts; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-hfs_acq_peak` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) setup 449.4 ps (WC), hold 15.7 ps (BC), 3,761 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | on netlists of this release `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass, and `hfs_trk` (99,995) on a netlist of the same tracking RTL; `hfs_pnr` fails with unknown bits on `mem` in 5 cycles, none different (listed) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
 | CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 22 min 47 s for `.ci/run` of 8f26381 on the otherwise idle machine (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 10,369 processor seconds of user time). The run of ebca6d0, the same tree but for documents, took 38 min 27 s with synthesis, layout and coverage runs beside it for its first 27 minutes | `.ci/run` |
-| Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests run on coverage models of the RTL of this release (the testbenches of 6a95aa8 and the new tests); 24 points open without a reason and 89 of 93 covergroup bins hit, the other four listed with reasons, so the table fails | `make coverage-run`, `make coverage-report` |
+| Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
 ## Release status
@@ -276,14 +282,14 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; the IQ correction costs 5.4 dB on every frame without a carrier offset; a drift update that meets an alias move in the carrier NCO has not been run |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
+| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; with the MER rule off long enough for its low-report count to saturate, the rule never drops a false lock after it is turned on; the long-echo scan stops after a head that publishes three far paths |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_sched_taps`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq` and `hfs_trk` pass on this release (`make gate-fe`, `-sched`, `-regs`, `-eq`, `-trk`); `hfs_pnr` fails (unknown write data from a word without reset); `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` not run (not met) |
 | full-size design synthesized and timed | met on this release, both builds (`make synth-hfs_top`) |
-| coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches, but 24 points without a reason, so `make coverage` fails; not in `.ci/run` (not met) |
-| testbench calls the reference model over DPI | the equalizer, FFT and front-end unit testbenches do; the other testbenches record files that the model checks after the run (not met) |
-| assertions at the end of each module | not met by 15 hand-written modules, `hfs_top` among them |
+| coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches on the RTL of 6a95aa8, but 6 points without a test or a reason and the merged table not run again, so `make coverage` fails; not in `.ci/run` (not met) |
+| testbench calls the reference model over DPI | the equalizer, FFT, front-end, resampler, tracking and synchronization testbenches do; the leaf, acquisition, echo, channel-estimate, PN-removal, scheduler and register testbenches, the correlator and acquisition traffic of the synchronization tests and the top-level testbench record files that the model checks after the run (not met) |
+| assertions in each module | every hand-written module has them |
 | proofs | all six unbounded (`make formal`) |
 | planted faults | see the table above (`make mutants`) |
 
@@ -383,14 +389,36 @@ Failing tests, kept in the suite and listed with their figures in
   2), and the true-channel loss is 14.387 dB (figure only). The RTL follows
   the model, and the estimate with two echoes, one past the clean span, is
   the weak part.
-- `top_mer_iq`: the stimulus of `top_mer` (FH420, AWGN, 25 dB, no carrier
-  offset, no IQ imbalance) with the blind IQ correction on: MER 19.281 dB
-  against 24.686 dB from the double model, a loss of 5.405 dB over 8 frames
-  (limit 0.25 dB). The LMS drives `E[z^2]` to zero, but the BPSK frame head
-  is real and so not proper, and the weight settles on an image of the
-  head's own second moment. With the correction off the same stimulus loses
-  0.050 dB (`top_mer`), and `top_frontend` compares two runs that both have
-  it on.
+- `top_mer_iq_imbalance_s29`: the stimulus of `top_mer_iq_imbalance` (3%
+  and 3 degrees, IQ correction on) on seed 29 loses 0.354 dB against the
+  double model (limit 0.25 dB), because the loop pulls in only after the lock
+  and the first three delivered frames (23.87, 24.03 and 24.19 dB) still
+  carry part of the image. A longer pull-in or a three-step settle trades
+  this seed against the others, and none of the settings tried passes all
+  four runs of seeds 23 and 29 with and without the imbalance.
+- `top_echo_two_far`: two echoes past L - m, at -6 and -9 dB (FH420 at 250
+  and 350, FH945 at 600 and 850): MER 0.016 and 0.418 dB below the double
+  model with the long-echo path, the first delivered FH945 frame 3.43 dB
+  below it, and the noise variance up to 33.51 and 31.14 times the true one
+  (limit 2). The -9 dB echo sits at the scan's path threshold (-9.03 dB), so
+  it is published on some heads only and its far slot restarts each time it
+  returns. Both seeds are bit-true on every unit, so the estimate is the
+  weak part.
+- `top_echo_two_far_strong`: the same delays with both echoes at -6 dB, both
+  published on every head: 0.395 dB (FH420, seed 290) and 0.219 dB (FH945,
+  seed 291) below the double model, the noise variance up to 7.42 and 2.53
+  times the true one; seed 290 is bit-true on every unit, so the loss lies
+  between the fixed-point and the double estimate.
+- `acq_mer_saturate`: with the MER rule off for 260 low reports of a false
+  lock and then on with three frames, the lock is never dropped, because the
+  count of low reports holds at 255 and the 8-bit compare of the count plus
+  one against the limit wraps to zero (`acq_mer_rule_on`, the same after 40
+  reports, passes).
+- `echo_fh420_three`: with far echoes at 250, 320 and 400 the scan publishes
+  all three and measures them on the next head, and then asks nothing on
+  heads 3 to 7. The state that waits for the last rank's one-cycle chunk end
+  probably misses it while its third measurement request is still waiting
+  (not traced). Two far paths scan every head.
 
 Missed targets and sign-off work not done:
 
@@ -414,24 +442,20 @@ Missed targets and sign-off work not done:
   loss comes from the carrier word that the full-gain updates leave when the
   loop narrows.
 - Coverage. Every unit reaches 90% of its blocks and branches with every test
-  run on coverage models, but 24 points have neither a test nor a reason, so
-  `make coverage` fails. Tests for them have not been written: a false lock
-  with the coarse stages bypassed, the saturating alias-run and MER counters,
-  three far taps in `hfs_chest`, a stale-data overrun in the correlator, an
-  error-free frame in the MER estimate, the output clips of the PN removal,
-  the positive clip of the carrier change and the negative clip of the
-  channel load, a coarse measurement while the carrier NCO is held, an IQ
-  weight clamp (not decided whether the design can reach it) and edge cases
-  of head identification and the long-echo scan. Four covergroup bins stay
-  empty, each listed with its reason in `dv/coverage/missed_bins.txt`. A
-  coverage model runs about twice as slowly as a plain one, so `make
-  coverage` does not run in `.ci/run`; the top-level tests can be measured a
-  few at a time with `make coverage-run COVER_TESTS=...` and merged with
-  `make coverage-report`.
-- The blind IQ correction costs 5.4 dB of MER on a clean signal with no
-  carrier offset (`top_mer_iq`). It drives `E[z^2]` to zero, which holds for
-  a proper signal, but the BPSK frame head is real. The update has to be held
-  during the heads, which needs the frame timing in the ADC domain.
+  run on coverage models of the RTL of 6a95aa8. Of the 24 points that had
+  neither a test nor a reason, 13 are now reached by new unit tests, each
+  shown by its own coverage run (two of them, `acq_mer_saturate` and
+  `echo_fh420_three`, fail and are listed above), 5 have reasons in
+  `dv/coverage/uncovered.txt`, and 6 stay open: a stale-data overrun in the
+  correlator, one clip of the carrier change, one clip of the residual noise
+  estimate, two edge cases of head identification and an earliest path on
+  the last beat of the tracking window. The merged measurement has not been
+  run again with the new tests and the RTL of this release, so `make
+  coverage` still fails. Four covergroup bins stay empty, each listed with
+  its reason in `dv/coverage/missed_bins.txt`. A coverage model runs about
+  twice as slowly as a plain one, so `make coverage` does not run in
+  `.ci/run`; the top-level tests can be measured a few at a time with `make
+  coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
 - `make gate-pnr` fails on the netlist of this release: in 5 cycles the write
   data of `mem` carries unknown bits, and no known value differs from the
@@ -441,20 +465,17 @@ Missed targets and sign-off work not done:
   `hfs_rsmp`, `hfs_corr`, `hfs_acq`, `hfs_chest` and `hfs_fft` have no
   gate-level check.
 - `make pnr` for most units (see Layout state below). No unit of the small
-  build has been laid out, and no routed unit has a macro, so the post-route
-  hold of the 2.0 to 2.1 ps paths into macro pins in `hfs_corr`, `hfs_sched`
-  and `hfs_regs` is not seen.
-- Only the equalizer, FFT and front-end unit testbenches call the reference
-  model over DPI. The other unit testbenches and the top-level testbench
-  write their traffic to files, and `hfs_check`, `hfs_ref` and `top_eval`
-  compare after the run.
-- Fifteen hand-written modules carry no assertion: `hfs_top`,
-  `hfs_chest_align`, `hfs_chest_average`, `hfs_chest_emit`,
-  `hfs_chest_floor`, `hfs_chest_gain`, `hfs_chest_phasor`,
-  `hfs_chest_scale`, `hfs_chest_select`, `hfs_chest_sweep`, `hfs_clkgate`,
-  `hfs_eq_recip`, `hfs_fe_dc`, `hfs_fe_iq` and `hfs_fft_bound`.
-- The long-echo scan and the far slots are tested with one path beyond
-  L - m. No RTL test has two to four.
+  build has been laid out. Of the 2.0 to 2.1 ps hold paths into macro pins,
+  only the tap store of `hfs_sched` has been routed (`hfs_sched_taps`,
+  15.7 ps or more after routing at BC); the whole `hfs_sched` has been timed
+  on global routes only (1.9 ps at BC, an estimate), and `hfs_corr` and
+  `hfs_regs` not after placement.
+- Only the equalizer, FFT, front-end, resampler, tracking and
+  synchronization unit testbenches call the reference model over DPI. The
+  other unit testbenches and the top-level testbench write their traffic to
+  files, and `hfs_check`, `hfs_ref` and `top_eval` compare after the run.
+- The long-echo scan is tested with two far paths at the top level and three
+  at the unit level (`echo_fh420_three`, failing); four were not run.
 - Planted fault M42 survives and is listed: the lane it adds past the last
   one indexes past every lane array, so `make lint` and slang reject the
   mutated tree and the test build drops its writes.
@@ -462,20 +483,27 @@ Missed targets and sign-off work not done:
 Layout state. The core ports are timed from the clock arrival at one of the
 unit's own flops (a reference pin), so that a port path follows the unit's
 tree at each corner as a neighboring unit on the same tree would. The port
-budgets are unchanged. Routed with every check met: `hfs_acq_lock` (this
-release, `make pnr-hfs_acq_lock`) and `hfs_trk` (its second layout, of the
-tracking RTL of this release, timed again with `make pnr-sta-hfs_trk`),
-and `hfs_fe` and `hfs_pnr` on older RTL and the earlier port constraints.
-`hfs_sched` failed twice, in placement and in the clock-tree step (RAM tiles
-packed with channels that hold no row) and `hfs_acq_peak` twice in hold repair under the earlier port
-constraints, both listed as misses after two attempts. `hfs_acq_echo` was laid
-out for the first time and met every check (`make pnr-hfs_acq_echo`), and
-neither of the two acquisition sub-units needed hold repair. A third attempt
-at `hfs_acq_peak` under the new port model passed global routing without
-overflow and was stopped in detailed routing (1,361 violations after the
-first pass) for lack of time.
-`hfs_fft_kernel5`, `hfs_regs_snap`, `hfs_fft_kernel7` and the rest of
-`hfs_acq` have not been laid out.
+budgets are unchanged. Routed with every check met: `hfs_acq_lock` (RTL of
+6a95aa8, `make pnr-hfs_acq_lock`) and `hfs_trk` (its second layout, of the
+tracking RTL of 2c66ec1 before the held alias move, timed again with `make
+pnr-sta-hfs_trk`), and `hfs_fe` and `hfs_pnr` on older RTL and the earlier
+port constraints.
+`hfs_sched` failed twice in placement (RAM tiles packed with channels that
+hold no row). Its third attempt, with a 3 um macro halo and rows cut 1 um
+from a macro, was placed and got its clock tree and hold repair, and was then
+killed for lack of memory (about 21 GB) in detailed routing. Timed on its
+global routes (`make pnr-grt-sta-hfs_sched`, an estimate) it meets setup and
+hold, with 1.9 ps at BC at a macro pin. The tap store of `hfs_sched` was laid
+out on its own (`make pnr-hfs_sched_taps`), and after routing every macro pin
+meets hold by 15.7 ps or more at BC without a hold buffer. `hfs_acq_peak`
+failed twice in hold repair under the earlier port constraints. `hfs_acq_echo`
+was laid out for the first time and met every check (`make pnr-hfs_acq_echo`),
+and neither of the two acquisition sub-units needed hold repair. A third
+attempt at `hfs_acq_peak` under the new port model passed global routing
+without overflow and was stopped in detailed routing (1,361 violations after
+the first pass) for lack of time. `hfs_regs_snap`, `hfs_fft_kernel5` and
+`hfs_fft_kernel7` were laid out for the first time and met every check. The
+rest of `hfs_acq` has not been laid out.
 `hfs_eq`, `hfs_acq`, `hfs_regs`, `hfs_fft`, `hfs_chest`, `hfs_corr` and
 `hfs_rsmp` are above the size this machine lays out; their sub-units are
 synthesized (see the synthesis notes), and the lane bank, the matched filter
@@ -495,9 +523,21 @@ Weaknesses found and left:
 - With the alias check off (`ACQ_ALIAS` 0) and the alias exit rule on, a
   lock one frame rate off delivers one frame before the rule leaves it
   (frames 0, 3 and 6 of `top_alias_limit`, before its check window).
-- With the drift reports on and the alias rule on, a pending drift update
-  could meet an alias move in the carrier NCO, where the NCO's no-overwrite
-  assertion would fire. Found by reasoning, not by a test.
+- The hold value and the coarse corrections can still reach the carrier NCO
+  while another update waits there (`trk_hold` issues a wrap step behind a
+  waiting fine update, which that testbench cannot see because it has no
+  NCO), and a second closing alias report within about 1,000 symbols would
+  replace a held move (its word still carries the first). Neither case was
+  built at the top level.
+- The DPI check of the tracking testbenches matches the unit's updates in
+  record order across both kinds, so a held alias move that leaves after
+  the timing update of a later report would be reported as a kind mismatch.
+  No test reaches it, and the file checker of the top level keeps the kinds
+  apart.
+- In `hfs_fe_dc` the assertion `a_difference_fits` fires if `DC_SHIFT` is
+  lowered while the loop holds an estimate, because the scaled accumulator
+  then no longer fits the 15-bit difference. No test lowers it at run time,
+  and the front-end specification does not say what the loop does then.
 - `DEADLINE_COUNT` steps by one at the second and third alias exits of
   `top_alias_limit`, although the tracking unit reports no missed deadline
   there; the count comes from another source of the deadline error (the
@@ -543,8 +583,9 @@ Weaknesses found and left:
   antenna arrives. The two antennas drop the same samples, but their pulses
   cross separate synchronizers and can land a cycle apart, so in the large
   build the count lies between the dropped samples and twice that number.
-- `top_rotating_long` (40 seeds per head mode, outside `make test`) has not
-  been run on this release.
+- `top_rotating_long` (40 seeds per head mode, outside `make test`) was run
+  on the RTL of 6a95aa8, before the held alias move and the IQ hold, and not
+  again.
 - `top_acq` logs the lock time per seed but not the time of each
   acquisition stage.
 - In `top_relock` (small build) the relock at the re-acquisition limit takes
