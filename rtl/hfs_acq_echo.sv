@@ -84,6 +84,7 @@ module hfs_acq_echo
   logic        [         LAG_W-1:0]            near_lags;
   logic                                        head_taken;
   logic                                        chunk_end;
+  logic                                        chunk_done;
   logic                                        cycle_end;
   logic                                        restart;
 
@@ -116,6 +117,7 @@ module hfs_acq_echo
       cir_seen          <= 1'b0;
       outstanding       <= '0;
       ranks_left        <= '0;
+      chunk_done        <= 1'b0;
       measure_left      <= '0;
       measure_delay     <= '0;
       cycle_mode        <= '0;
@@ -134,6 +136,7 @@ module hfs_acq_echo
       cir_seen     <= 1'b0;
       outstanding  <= '0;
       ranks_left   <= '0;
+      chunk_done   <= 1'b0;
       measure_left <= '0;
     end else begin
       if (restart) begin
@@ -190,7 +193,7 @@ module hfs_acq_echo
           end
         end
         SCAN_WAIT: begin
-          if (chunk_end) begin
+          if (chunk_end || chunk_done) begin
             state <= SCAN_IDLE;
             chunk <= !cycle_end && cfg.scan_enable;
           end
@@ -199,6 +202,14 @@ module hfs_acq_echo
           state <= SCAN_IDLE;
         end
       endcase
+
+      // The last rank can end while a measurement request still waits to be taken, so the
+      // end of the chunk is held until SCAN_WAIT sees it
+      if (head_taken) begin
+        chunk_done <= 1'b0;
+      end else if (chunk_end) begin
+        chunk_done <= 1'b1;
+      end
 
       // The scan's beats follow the head's CIR pass, which is issued first
       if (rsp_valid && (rsp.pass == HFS_PASS_CIR) && rsp.last && (state != SCAN_IDLE)) begin

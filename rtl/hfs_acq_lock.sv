@@ -150,7 +150,7 @@ module hfs_acq_lock
 
   assign mer_counts = mer_valid_q && mer_recent_q && (state == HFS_ACQ_LOCKED);
   assign false_lock_hit = (mer_counts && mer_low && (mer_limit != '0)
-      && (mer_low_count + 1'b1 >= mer_limit)) || alias_exit_hit;
+      && ({1'b0, mer_low_count} + 9'd1 >= {1'b0, mer_limit})) || alias_exit_hit;
 
   // Head start predicted from a paired search window
   logic signed [ PN_LEN_W+1:0] peak_offset;
