@@ -128,8 +128,14 @@ module hfs_corr_lanes
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (in_valid) begin
+    // Every lane starts its sums afresh, yet they are reset all the same, because
+    // the netlist feeds each sum bit back into itself and keeps an unknown bit.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_sum[k]    <= '{default: '0};
+        half_sum[k]    <= '{default: '0};
+        lane_energy[k] <= '0;
+      end else if (in_valid) begin
         lane_sum[k]    <= lane_next[k];
         half_sum[k]    <= half_next[k];
         lane_energy[k] <= lane_energy_next[k];
@@ -190,8 +196,11 @@ module hfs_corr_lanes
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (emitting) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp       <= '0;
+      rsp_value <= '0;
+    end else if (emitting) begin
       rsp       <= '0;
       rsp.pass  <= shadow_pass;
       rsp.lag   <= shadow_lag + LAG_W'(emit_index);

@@ -427,7 +427,7 @@ module hfs_fft
     write_req.en    = write_tag_2.valid;
     write_req.we    = write_tag_2.valid;
     write_req.addr  = write_tag_2.addr;
-    write_req.wdata = write_data;
+    write_req.wdata = write_tag_2.valid ? write_data : '0;
   end
 
   assign operand_req = reads_operand ? read_req : write_req;

@@ -356,8 +356,10 @@ module hfs_rsmp
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (filter_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_iq <= '0;
+    end else if (filter_valid) begin
       half_iq <= filter_iq;
     end
   end

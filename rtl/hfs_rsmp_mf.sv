@@ -191,8 +191,14 @@ module hfs_rsmp_mf
           pair_q      <= PAIR_W'(front_q) + (centre_q[lane] ? '0 : PAIR_W'(back_q));
           coef_pair_q <= coef_q[lane];
           product_q   <= pair_q * coef_pair_q;
+        end
 
-          if (stage_valid_q[2]) begin
+        // The first tap restarts every sum, yet the sums are reset all the same,
+        // because the netlist feeds an unknown sum bit back into its own next value.
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            acc_q[lane][antenna][part] <= '0;
+          end else if (stage_valid_q[2]) begin
             acc_q[lane][antenna][part] <= stage_first_q[2] ? ACC_W'(product_q) :
                 acc_q[lane][antenna][part] + ACC_W'(product_q);
           end
