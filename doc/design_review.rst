@@ -769,3 +769,17 @@ Accuracy, head phases, channels and the large build
      - minor
      - The lane and partner words and the tap sums are reset.
      - gate-pnr
+   * - DR-89
+     - The MER false-lock rule compared its low-report count plus one in the
+       count's own 8 bits, so a count saturated at 255 read as zero, and a
+       rule turned on after 255 low reports never dropped the lock.
+     - moderate
+     - The compare is made in 9 bits.
+     - acq_mer_saturate, acq_mer_rule_on
+   * - DR-90
+     - The long-echo scan left its wait state only on the one-cycle end of
+       the last rank's chunk. With three far measurements that pulse came
+       while the third request still waited, and the scan stopped for good.
+     - serious
+     - The chunk end is held until the head is taken.
+     - echo_fh420_three, echo_fh420_many

@@ -153,14 +153,19 @@ is the standard-cell and macro area. Every row was measured by ``make
 synth-<unit>`` (with ``HFS_BUILD=small`` for the small build) and timed with
 the constraint file described above. The RTL column names the commit whose RTL
 was read. The runs were started at commits from 6a95aa8 to a04e233, and
-``rtl/`` is the same in all of them. In the large build ``hfs_fft`` was not
-synthesized again, because neither its own files nor the shared package have
-changed since 4e1eb9f. Its netlist of 4e1eb9f was timed again with ``make
-sta-hfs_fft``. In the small build it was synthesized again and gives the same
-figures. The ``hfs_fe`` and ``hfs_fe_hold`` rows of the large build are of the
-RTL of 5efb6ba, which adds the hold of the IQ loop over the frame heads, and
-the small build's ``hfs_fe`` row is still that of 6a95aa8. No endpoint has
-negative slack or is left unconstrained in any row.
+``rtl/`` is the same in all of them. The ``hfs_rsmp``, ``hfs_corr`` and
+``hfs_fft`` rows of the large build are of the RTL of a2afdad, which
+resets the flops that the gate-level check found unknown (see Gate-level reset
+check). Their small-build rows are still of 6a95aa8 and were not run again.
+With the new resets ``hfs_corr`` counts 9 RAMs in flops (4,546 bits) against
+12 (12,546 bits) before. The ``hfs_fe`` and ``hfs_fe_hold`` rows of the large
+build are of the RTL of 5efb6ba, which adds the hold of the IQ loop over the
+frame heads, and the small build's ``hfs_fe`` row is still that of 6a95aa8.
+The ``hfs_trk`` rows of both builds are of c41a832, which holds an alias move
+behind a waiting carrier update, and the large build's ``hfs_acq`` row is of
+8f12e86, which fixes the MER count compare and the end of the long-echo scan
+(the small build's row is still that of 6a95aa8).
+No endpoint has negative slack or is left unconstrained in any row.
 
 The large build:
 
@@ -169,13 +174,13 @@ unit        RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in
 =========== ======= ======= ========== ======== ======== ======= ======= ================ ========================================================================================
 hfs_fe      5efb6ba 17,492  2,268      1364.4   1604.3   30.8    67.2    1 (400 bits)     none
 hfs_fe_hold 5efb6ba 1,006   149        1255.4   1554.8   37.4    33.2    none             none
-hfs_rsmp    6a95aa8 161,130 21,524     672.4    873.0    30.8    33.2    23 (6,128 bits)  none
-hfs_corr    6a95aa8 176,380 35,205     771.3    1434.9   2.1     2.1     12 (12,546 bits) 4 x fakeram7_2048x39
-hfs_acq     6a95aa8 69,485  9,547      486.3    800.5    32.2    33.2    15 (2,548 bits)  none
-hfs_trk     6a95aa8 41,102  5,692      441.8    1281.3   30.8    33.2    3 (2,560 bits)   none
+hfs_rsmp    a2afdad 162,205 21,642     684.3    873.0    30.8    33.2    23 (6,128 bits)  none
+hfs_corr    a2afdad 169,370 34,899     781.2    1434.8   2.1     2.1     9 (4,546 bits)   4 x fakeram7_2048x39
+hfs_acq     8f12e86 69,878  9,580      449.0    809.5    32.2    33.2    15 (2,548 bits)  none
+hfs_trk     c41a832 42,565  5,865      545.0    1307.2   28.3    33.2    3 (2,560 bits)   none
 hfs_chest   6a95aa8 212,917 33,650     670.4    1027.4   13.3    33.2    4 (1,920 bits)   2 x fakeram7_2048x39
 hfs_pnr     a2ef11b 35,165  4,126      823.9    1345.5   30.8    34.7    none             none
-hfs_fft     4e1eb9f 64,217  9,138      968.5    1518.3   30.8    62.7    none             none
+hfs_fft     a2afdad 64,943  9,222      1033.9   1493.2   30.8    62.7    none             none
 hfs_eq      6a95aa8 60,825  7,712      630.3    1256.3   30.8    34.7    none             none
 hfs_sched   6a95aa8 28,831  64,195     1065.2   1376.9   2.1     2.1     1 (296 bits)     6 x fakeram7_2048x39, 84 x fakeram7_256x32, 30 x fakeram7_128x64, 4 x fakeregfile_128x64
 hfs_regs    6a95aa8 71,708  11,988     494.1    1195.9   2.1     44.6    3 (7,248 bits)   4 x fakeram7_256x32, 2 x fakeregfile_128x64
@@ -190,7 +195,7 @@ hfs_fe    6a95aa8 17,469  2,270      1364.4   1604.3   30.8    67.2    1 (400 bi
 hfs_rsmp  6a95aa8 87,091  11,628     766.4    933.7    30.8    33.2    14 (3,312 bits) none
 hfs_corr  6a95aa8 101,198 19,199     914.3    1432.4   2.1     2.1     11 (6,945 bits) 2 x fakeram7_2048x39
 hfs_acq   6a95aa8 55,295  7,578      461.4    800.7    32.2    33.2    15 (2,034 bits) none
-hfs_trk   6a95aa8 41,041  5,690      491.0    1283.0   30.8    33.2    3 (2,560 bits)  none
+hfs_trk   c41a832 42,386  5,837      471.2    1307.2   30.8    33.2    3 (2,560 bits)  none
 hfs_chest 6a95aa8 100,434 15,992     775.0    1013.3   13.3    33.2    2 (960 bits)    1 x fakeram7_2048x39
 hfs_pnr   a2ef11b 34,955  4,105      710.2    1295.9   30.8    34.7    none            none
 hfs_fft   6a95aa8 64,217  9,138      968.5    1518.3   30.8    62.7    none            none
@@ -206,13 +211,13 @@ cell suffix):
 unit      startpoint, large                                endpoint, large            startpoint, small                                  endpoint, small
 ========= ================================================ ========================== ================================================== ==========================
 hfs_fe    u_fifo.rbin[1]                                   fifo_rdata[24]             u_fifo.rbin[1]                                     fifo_rdata[24]
-hfs_rsmp  u_mf.acc_q[342]                                  u_mf.acc_q[377]            u_mf.g_lane[2].g_antenna[0].g_part[1].product_q[1] u_mf.acc_q[226]
-hfs_corr  u_lanes.lane_energy[1][127]                      u_lanes.shadow_energy[545] lane_energy[0]                                     u_lanes.shadow_energy[963]
-hfs_acq   cfg[235]                                         u_lock.peak[517]           cfg[234]                                           u_lock.peak[517]
-hfs_trk   peak_q[446]                                      dividend[35]               peak_q[444]                                        dividend[36]
+hfs_rsmp  fifo_rvalid[1]                                   fifo_rready[0]             u_mf.g_lane[2].g_antenna[0].g_part[1].product_q[1] u_mf.acc_q[226]
+hfs_corr  u_lanes.lane_energy[85]                          u_lanes.lane_energy[125]   lane_energy[0]                                     u_lanes.shadow_energy[963]
+hfs_acq   cfg[234]                                         u_lock.peak[549]           cfg[234]                                           u_lock.peak[517]
+hfs_trk   peak_q[442]                                      dividend[35]               peak_q[439]                                        dividend[29]
 hfs_chest g_lane[0].u_lane.u_select.u_topn.entry_valid[63] cir_done[8]                g_lane[0].u_lane.u_select.u_topn.entry_valid[31]   cir_done[6]
 hfs_pnr   write_lane[0]                                    mem[37]                    block_row[4]                                       mem[0]
-hfs_fft   u_kernel7.s17_3[31]                              u_kernel7.p8_4[34]         u_kernel7.s17_3[31]                                u_kernel7.p8_4[34]
+hfs_fft   u_kernel7.s17_3[31]                              u_kernel7.p8_4[35]         u_kernel7.s17_3[31]                                u_kernel7.p8_4[34]
 hfs_eq    cfg[4]                                           u_mer.level_value[73]      cfg[4]                                             u_mer.level_value[74]
 hfs_sched u_taps.u_taps.g_macro.rrow_q[0]                  tap_rd_data[0]             u_taps.u_taps macro, rdata_out[36]                 tap_rd_data[46]
 hfs_regs  paddr[11]                                        u_commit.nonzero_q[506]    paddr[3]                                           shadow_q[409]
@@ -286,24 +291,27 @@ of that, and the rest is the timing run. The units themselves took from about
 ``hfs_fft`` took 43 minutes on 4e1eb9f against 9 minutes for the small one
 here.
 
-Both builds were timed over the unit netlists of the tables above, so every
-figure below is of the RTL of 6a95aa8 (``make synth-hfs_top`` and ``make
-synth-hfs_top HFS_BUILD=small``):
+The large build was timed over the unit netlists of the tables above, so its
+figures are of the RTL of a2afdad (``make synth-hfs_top``). The small build
+was timed over its netlists of c41a832 (``make synth-hfs_top
+HFS_BUILD=small``), whose ``hfs_rsmp``, ``hfs_corr``, ``hfs_acq`` and
+``hfs_fft`` are still those of 6a95aa8, before the resets and the two
+acquisition fixes of this release:
 
 ======================= ====================================== =====================================
 figure                  large build                            small build
 ======================= ====================================== =====================================
-cells                   956,178                                636,111
-area                    207,265 um2                            133,950 um2
+cells                   954,503                                638,097
+area                    207,573 um2                            134,212 um2
 macros                  12 x fakeram7_2048x39,                 7 x fakeram7_2048x39,
                         88 x fakeram7_256x32,                  46 x fakeram7_256x32,
                         30 x fakeram7_128x64,                  30 x fakeram7_128x64,
                         6 x fakeregfile_128x64                 3 x fakeregfile_128x64
-setup slack WC, BC      441.8 ps, 1,195.9 ps                   461.3 ps, 1,177.3 ps
+setup slack WC, BC      494.1 ps, 1,195.9 ps                   461.3 ps, 1,177.3 ps
 hold slack BC, WC       2.1 ps, 55.9 ps                        2.0 ps, 55.8 ps
 failing endpoints       0                                      0
 unconstrained endpoints 0                                      0
-clock domain crossings  749 (40 sync, 180 handshake, 529 fifo) 375 (20 sync, 90 handshake, 265 fifo)
+clock domain crossings  751 (42 sync, 180 handshake, 529 fifo) 376 (21 sync, 90 handshake, 265 fifo)
 unexpected crossings    0                                      0
 ======================= ====================================== =====================================
 
@@ -313,19 +321,22 @@ with both clocks):
 ===== ======== ======== ======== ======= =======
 build clock    setup WC setup BC hold BC hold WC
 ===== ======== ======== ======== ======= =======
-large clk_core 441.8    1195.9   2.1     55.9
+large clk_core 494.1    1195.9   2.1     55.9
 large clk_adc  2439.7   2530.9   30.8    67.2
 small clk_core 461.3    1177.3   2.0     55.8
 small clk_adc  2439.7   2530.9   30.8    67.2
 ===== ======== ======== ======== ======= =======
 
-The worst core path of the large build is the one inside ``hfs_trk`` from
-``u_trk/peak_q`` into ``u_trk/dividend``, and that of the small build is the
-APB address path of ``hfs_regs`` from ``paddr[3]`` into
-``u_regs/shadow_q[409]``. Both are the paths of the units alone with the same
-slack, so every path between units keeps at least 441.8 ps at WC in the large
-build and 461.3 ps in the small one. The worst hold path in both builds
-is the reader-table write data of ``hfs_regs``
+The worst core path of both builds is the APB address path of ``hfs_regs``,
+from ``paddr[11]`` into ``u_regs/u_commit.nonzero_q[506]`` in the large build
+and from ``paddr[3]`` into ``u_regs/shadow_q[409]`` in the small one. Both
+are the paths of the unit alone with the same slack, so every path between
+units keeps at least 494.1 ps at WC in the large build and 461.3 ps in the
+small one. The worst port path of ``hfs_acq`` alone (449.0 ps, from ``cfg``
+into ``u_lock.peak``) keeps more in the block, where its input comes from a
+register of ``hfs_regs`` rather than from the port budget. The hold of the
+IQ loop adds one synchronizer per antenna to the crossings. The worst hold
+path in both builds is the reader-table write data of ``hfs_regs``
 (``u_regs/u_commit.lookup_state_q[8]`` into pin ``wd_in[17]`` of the
 ``u_acq_table`` macro), which is left to the hold repair of the layout. The
 worst setup path captured by ``clk_adc`` is a gray-pointer bit of the
@@ -1010,9 +1021,10 @@ tests as they stood from 1c59594 to 2f75590 (for ``gate-eq`` and ``gate-fe``
 the testbenches that call the model over DPI). The ``gate-trk`` row is of
 4e1eb9f, netlist and test, and the RTL of the tracking unit has not changed
 since. ``gate-pnr`` ran on a netlist of a2ef11b (``make synth-hfs_pnr``).
-``gate-rsmp``, ``gate-corr`` and ``gate-fft`` ran with the unit tests of this
-round on the netlists of the tables above, and the RTL of these units has not
-changed since. Cycles counts the checked clock edges:
+``gate-fft`` ran on the netlist of this release in the tables above. The
+``gate-rsmp`` and ``gate-corr`` rows are of the netlists of 6a95aa8 and were
+not run to their end on this release (see below). Cycles counts the checked
+clock edges:
 
 ========== ======= ========================================== ====== ===========================================================
 test       RTL     stimulus                                   cycles result
@@ -1025,7 +1037,8 @@ gate-pnr   a2ef11b ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-regs  6a95aa8 ``regs_table_enables``, whole test (18 us) 9,015  pass
 gate-rsmp  6a95aa8 ``rsmp_reset``, first 10,000 cycles        9,995  fail, unknown bits on ``half_iq`` and ``sym_iq`` in every cycle, none different
 gate-corr  6a95aa8 ``corr_vectors_two``, first 50 us          24,995 fail, unknown bits on ``rsp`` (20,400 cycles) and ``rsp_value`` (21,642), none different
-gate-fft   4e1eb9f ``fft_job``, first 250 us                  24,996 fail, 5 cycles with unknown bits on ``scratch_req``, none different
+gate-corr  a2afdad ``corr_vectors_two``, first 50 us          24,995 pass
+gate-fft   a2afdad ``fft_job``, first 250 us                  24,996 pass
 ========== ======= ========================================== ====== ===========================================================
 
 The check found flops without reset that reach an output in four units. The
@@ -1087,8 +1100,21 @@ inverted, as in ``hfs_pnr``. We have not traced this to the gate that keeps
 the unknown, so the same cause is likely but not shown. In ``hfs_fft`` the
 write data of ``scratch_req`` is taken from the output register of
 ``u_scale``, which has no reset, and it is unknown for 5 cycles after reset
-while the enable is low. The RTL of these three units was not changed in this
-round, so the failures stand as known issues.
+while the enable is low.
+
+Since this release the matched filter sums ``acc_q`` and the output word
+``half_iq`` of ``hfs_rsmp`` are reset, as are the lane sums, the lane energies
+and the response registers of ``hfs_corr_lanes``. The write data of
+``hfs_fft`` reads zero while the write enable is low. No value that a unit
+writes or marks valid changes, and the unit tests of the three units and the
+top-level bit-true tests (``make test-top_bittrue``, ``make
+test-top_bittrue_large``) give the same results as before. ``gate-fft`` passes.
+``half_iq`` was found by a first run with the sums reset. It had no reset
+either, so ``half_iq`` and ``sym_iq`` were unknown from reset to the first
+filter output (120 cycles) and known after that. On the netlists of a2afdad
+``gate-corr`` passes. ``gate-rsmp`` had no error in its first 5,000 cycles,
+but the run had not reached its end when these rows were written, so its row
+stands as the failure of 6a95aa8.
 
 What was not run
 ----------------
@@ -1109,9 +1135,9 @@ own. The whole ``hfs_sched`` has been timed on its global routes only, and
 the paths of ``hfs_corr`` and ``hfs_regs`` have not been timed after
 placement.
 
-Every unit of both builds was synthesized again on 6a95aa8 except ``hfs_fft``
-of the large build, whose netlist of 4e1eb9f has the same RTL and was only
-timed again. Of the sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were
+Every unit of both builds was synthesized again on 6a95aa8, and ``hfs_rsmp``,
+``hfs_corr`` and ``hfs_fft`` of the large build again on the RTL of this
+release. Of the sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were
 not synthesized again and their rows are of older RTL and the earlier
 constraint file. The other sub-units and the remainders were only timed
 again, so ``hfs_acq-rest`` is of older RTL. The remainders of ``hfs_corr``,
@@ -1121,6 +1147,7 @@ small build has been synthesized.
 The gate-level check ran in this round on the new netlists of ``hfs_fe``,
 ``hfs_sched``, ``hfs_regs``, ``hfs_pnr`` and ``hfs_eq``, and ``gate-pnr``
 fails (see Gate-level reset check). ``gate-trk`` was not run again, because
-the tracking unit has not changed since its row. ``hfs_rsmp``, ``hfs_corr``,
-``hfs_acq``, ``hfs_chest`` and ``hfs_fft`` have no gate-level check, and no
-top-level test was run on a netlist.
+the tracking unit has not changed since its row. ``gate-rsmp`` and
+``gate-corr`` were not run to their end on the netlists of this release,
+``hfs_acq`` and ``hfs_chest`` have no gate-level check, and no top-level test
+was run on a netlist.
