@@ -1036,6 +1036,7 @@ gate-eq    6a95aa8 ``eq_large``, first 60 us                  29,995 pass
 gate-pnr   a2ef11b ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-regs  6a95aa8 ``regs_table_enables``, whole test (18 us) 9,015  pass
 gate-rsmp  6a95aa8 ``rsmp_reset``, first 10,000 cycles        9,995  fail, unknown bits on ``half_iq`` and ``sym_iq`` in every cycle, none different
+gate-rsmp  a2afdad ``rsmp_reset``, first 10,000 cycles        9,995  pass
 gate-corr  6a95aa8 ``corr_vectors_two``, first 50 us          24,995 fail, unknown bits on ``rsp`` (20,400 cycles) and ``rsp_value`` (21,642), none different
 gate-corr  a2afdad ``corr_vectors_two``, first 50 us          24,995 pass
 gate-fft   a2afdad ``fft_job``, first 250 us                  24,996 pass
@@ -1112,9 +1113,7 @@ test-top_bittrue_large``) give the same results as before. ``gate-fft`` passes.
 ``half_iq`` was found by a first run with the sums reset. It had no reset
 either, so ``half_iq`` and ``sym_iq`` were unknown from reset to the first
 filter output (120 cycles) and known after that. On the netlists of a2afdad
-``gate-corr`` passes. ``gate-rsmp`` had no error in its first 5,000 cycles,
-but the run had not reached its end when these rows were written, so its row
-stands as the failure of 6a95aa8.
+``gate-rsmp``, ``gate-corr`` and ``gate-fft`` pass.
 
 What was not run
 ----------------
@@ -1135,19 +1134,23 @@ own. The whole ``hfs_sched`` has been timed on its global routes only, and
 the paths of ``hfs_corr`` and ``hfs_regs`` have not been timed after
 placement.
 
-Every unit of both builds was synthesized again on 6a95aa8, and ``hfs_rsmp``,
-``hfs_corr`` and ``hfs_fft`` of the large build again on the RTL of this
-release. Of the sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were
-not synthesized again and their rows are of older RTL and the earlier
-constraint file. The other sub-units and the remainders were only timed
-again, so ``hfs_acq-rest`` is of older RTL. The remainders of ``hfs_corr``,
+Every unit of both builds was synthesized on 6a95aa8. The units changed in
+this release were synthesized again on their new RTL for the large build
+(``hfs_fe``, ``hfs_fe_hold``, ``hfs_trk``, ``hfs_pnr``, ``hfs_acq``,
+``hfs_rsmp``, ``hfs_corr`` and ``hfs_fft``), and of these only ``hfs_trk`` and
+``hfs_pnr`` for the small one, so the small build's whole-block figures use
+the ``hfs_rsmp``, ``hfs_corr``, ``hfs_acq`` and ``hfs_fft`` netlists of
+6a95aa8. Of the sub-units, ``hfs_corr_lanes`` and ``hfs_rsmp_mf`` were not
+synthesized again and their rows are of older RTL and the earlier constraint
+file. The other sub-units and the remainders were only timed again, so
+``hfs_acq-rest`` is of older RTL. The remainders of ``hfs_corr``,
 ``hfs_rsmp`` and ``hfs_chest`` have not been measured, and no sub-unit of the
 small build has been synthesized.
 
-The gate-level check ran in this round on the new netlists of ``hfs_fe``,
-``hfs_sched``, ``hfs_regs``, ``hfs_pnr`` and ``hfs_eq``, and ``gate-pnr``
-fails (see Gate-level reset check). ``gate-trk`` was not run again, because
-the tracking unit has not changed since its row. ``gate-rsmp`` and
-``gate-corr`` were not run to their end on the netlists of this release,
+The gate-level check ran in this round on the netlists of ``hfs_fe``,
+``hfs_sched``, ``hfs_regs`` and ``hfs_eq`` of 6a95aa8, of ``hfs_pnr`` of
+a2ef11b, and for the first time on ``hfs_rsmp``, ``hfs_corr`` and
+``hfs_fft``, which failed on 6a95aa8 and pass on a2afdad (see Gate-level
+reset check). ``gate-trk`` was not run on the tracking RTL of this release.
 ``hfs_acq`` and ``hfs_chest`` have no gate-level check, and no top-level test
 was run on a netlist.

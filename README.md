@@ -267,7 +267,7 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build (RTL of a2afdad): core 494.1 ps setup at WC, 1,195.9 ps at BC, hold 2.1 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build (units' netlists of c41a832, whose `hfs_rsmp`, `hfs_corr`, `hfs_acq` and `hfs_fft` are still of 6a95aa8): core 461.3 ps setup at WC, 1,177.3 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained, every crossing of a known kind (751 large, 376 small) | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
 | Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_acq` 449.0 ps (large, RTL of 8f12e86) and `hfs_regs` 461.3 ps (small); every unit of both builds, the units changed in this release (`hfs_fe`, `hfs_fe_hold`, `hfs_trk`, `hfs_pnr`, `hfs_acq`, `hfs_rsmp`, `hfs_corr`, `hfs_fft`) synthesized again on their new RTL for the large build, and of these only `hfs_trk` and `hfs_pnr` for the small one | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
 | Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) setup 449.4 ps (WC), hold 15.7 ps (BC), 3,761 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
-| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass on netlists of 6a95aa8, `hfs_trk` (99,995) on a netlist of 4e1eb9f, `hfs_pnr` (11,284) on a2ef11b, and `hfs_corr` (24,995) and `hfs_fft` (24,996) on a2afdad after their resets; `hfs_rsmp` failed on 6a95aa8 (unknown `half_iq`) and its run on a2afdad had no error in its first 5,000 of 9,995 cycles but did not end in time | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
+| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass on netlists of 6a95aa8, `hfs_trk` (99,995) on a netlist of 4e1eb9f, `hfs_pnr` (11,284) on a2ef11b, and `hfs_rsmp` (9,995), `hfs_corr` (24,995) and `hfs_fft` (24,996) on a2afdad after their resets (all three failed on 6a95aa8 with unknown outputs, none different) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
 | CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 22 min 47 s for `.ci/run` of 8f26381 on the otherwise idle machine (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 10,369 processor seconds of user time). The run of ebca6d0, the same tree but for documents, took 38 min 27 s with synthesis, layout and coverage runs beside it for its first 27 minutes | `.ci/run` |
@@ -285,7 +285,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_sched_taps`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
-| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq`, `hfs_trk`, `hfs_pnr`, `hfs_corr` and `hfs_fft` pass; `hfs_rsmp` not run to its end on this release; `hfs_acq` and `hfs_chest` not run (not met) |
+| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq`, `hfs_trk`, `hfs_pnr`, `hfs_rsmp`, `hfs_corr` and `hfs_fft` pass; `hfs_acq` and `hfs_chest` not run (not met) |
 | full-size design synthesized and timed | met, the large build on the RTL of this release and the small one with four units' netlists of 6a95aa8 (`make synth-hfs_top`) |
 | coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches on the RTL of 6a95aa8, but 6 points without a test or a reason and the merged table not run again, so `make coverage` fails; not in `.ci/run` (not met) |
 | testbench calls the reference model over DPI | the equalizer, FFT, front-end, resampler, tracking and synchronization testbenches do; the leaf, acquisition, echo, channel-estimate, PN-removal, scheduler and register testbenches, the correlator and acquisition traffic of the synchronization tests and the top-level testbench record files that the model checks after the run (not met) |
@@ -449,9 +449,8 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
-- `make gate-rsmp` did not run to its end on this release (no error in the
-  first 5,000 of its 9,995 cycles). `hfs_acq` and `hfs_chest` have no
-  gate-level check.
+- `hfs_acq` and `hfs_chest` have no gate-level check, and the gate-level
+  rows of `hfs_trk` and of the units without a change are of older netlists.
 - `make pnr` for most units (see Layout state below). No unit of the small
   build has been laid out. Of the 2.0 to 2.1 ps hold paths into macro pins,
   only the tap store of `hfs_sched` has been routed (`hfs_sched_taps`,
