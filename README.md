@@ -195,11 +195,12 @@ runs in CI.
 ## Measured results
 
 Each figure names the make target that measured it. Unless a row says
-otherwise, the figures come from the clean-clone runs of `.ci/run` of
-2c66ec1, 532456b and ebca6d0 on this 8-core machine, each new test from the
-run that first had it. The RTL of the last two is that of this release, and
-the figures compared between the runs (`top_mer`, `top_mer_large`,
-`top_cfo`, `top_acq`, `top_fh945`) are equal.
+otherwise, the test figures come from the clean-clone run of `.ci/run` of
+a2afdad on this 8-core machine (2026-12-22), whose RTL is that of this
+release. The figures compared with the earlier runs of 2c66ec1, 532456b and
+ebca6d0 (`top_mer`, `top_mer_large`, `top_cfo`, `top_cfo_large`, `top_acq`,
+`top_fh945`, `top_reset_adc`, `top_reset_core`) are equal. Rows outside `make
+test` name their own runs.
 
 | figure | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -270,7 +271,7 @@ the figures compared between the runs (`top_mer`, `top_mer_large`,
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass on netlists of 6a95aa8, `hfs_trk` (99,995) on a netlist of 4e1eb9f, `hfs_pnr` (11,284) on a2ef11b, and `hfs_rsmp` (9,995), `hfs_corr` (24,995) and `hfs_fft` (24,996) on a2afdad after their resets (all three failed on 6a95aa8 with unknown outputs, none different) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores (2026-12-21) | about half an hour | 22 min 47 s for `.ci/run` of 8f26381 on the otherwise idle machine (lint, elaboration and the proofs beside 213 passing tests, 18 listed failures and 42 planted-fault rows; 10,369 processor seconds of user time). The run of ebca6d0, the same tree but for documents, took 38 min 27 s with synthesis, layout and coverage runs beside it for its first 27 minutes | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 33 min 22 s for `.ci/run` of a2afdad on 2026-12-22 (lint, elaboration and the proofs beside 234 passing tests, 20 listed failures and 42 planted-fault rows; 12,112 processor seconds in the test and fault jobs, 1,576 in 51 model builds, 11 GB of disk), with a gate-level simulation and a whole-block timing run beside it for its first 25 minutes, and the FIFO break-mark proof, which runs on one core beside the tests, ending last after 24 min 31 s (fail). The run of 8f26381, with 213 tests, took 22 min 47 s on the idle machine | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
@@ -449,6 +450,12 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
+- CI time: the clean-clone `.ci/run` of this release took 33 min 22 s
+  against about half an hour, with other runs beside it for most of its
+  length. The FIFO break-mark proof (`fifo_mark`, PDR, one core beside the
+  tests) ended last after 24 min 31 s, so the proofs and not the tests set
+  the length. The earlier run of 8f26381 took 22 min 47 s on the idle
+  machine.
 - `hfs_acq` and `hfs_chest` have no gate-level check, and the gate-level
   rows of `hfs_trk` and of the units without a change are of older netlists.
 - `make pnr` for most units (see Layout state below). No unit of the small
