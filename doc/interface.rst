@@ -69,11 +69,12 @@ port              ADC-domain reset alone                       core reset alone
                                                                completes after the core leaves reset
 ``agc_gain``      2048 at once, then the loop restarts from    follows the configuration, which returns to
                   the configuration in force                   its reset values (AGC loop off,
-                                                               ``agc_init`` 2048) within about 12 ADC cycles
+                                                               ``agc_init`` 2048) within at most 13 ADC cycles
 APB4              unaffected                                   ``pready`` low, no transfer completes,
                                                                registers return to their reset values
-``irq``           the FIFO flush and the loss of lock are      low, status cleared
-                  reported as events
+``irq``           the FIFO flush and the loss of lock are      low, status cleared, then the flush that
+                  reported as events                           completes after the reset is reported as an
+                                                               event
 stream            frames in flight are discarded, lock is      ``m_axis_tvalid`` low at once, a frame
                   dropped and acquisition restarts             being sent is cut without ``TLAST``, all
                                                                frames in flight are lost
@@ -189,7 +190,9 @@ frame-index order, and never interleave: after ``start`` the next 3,779 beats
 belong to the same frame, and the next ``start`` comes only after ``TLAST``.
 
 The frame index is the acquisition's count of frame events, modulo 2^16, and
-every locked head has an event. Two frames delivered one after the
+every locked head has an event. A head that is missed while the lock holds
+(fewer than ``ACQ_LOSS.COUNT`` in a row) still takes its event, so its frame
+and the frame before it are delivered with whatever the channel carried. Two frames delivered one after the
 other therefore differ in index by one plus the number of frames between them
 that were dropped (counted in ``DROP_COUNT`` and ``IRQ_STATUS.FRAME_DROP``) or
 discarded by a stream break, a head-mode change or a loss of lock. With no

@@ -250,6 +250,8 @@ def write_header(regmap, path):
         lines.append(f"#define {base}_RESET 0x{reg_reset(reg):08X}u")
         for field in reg["fields"]:
             name = f"{base}_{field['name']}"
+            if field.get("doc"):
+                lines.append(f"/* {field['name']}: {field['doc']} */")
             lines.append(f"#define {name}_SHIFT {field['bits'][1]}u")
             lines.append(f"#define {name}_MASK 0x{field['mask']:08X}u")
             if "max" in field:

@@ -19,38 +19,51 @@
 /* Commit request for the shadow set and the staging bank. */
 #define HFS_COMMIT_OFFSET 0x0008u
 #define HFS_COMMIT_RESET 0x00000000u
+/* REQUEST: Writing 1 starts a commit. Answers PSLVERR while BUSY is set. */
 #define HFS_COMMIT_REQUEST_SHIFT 0u
 #define HFS_COMMIT_REQUEST_MASK 0x00000001u
 
 /* State of the commit sequencer and the verdict of the last commit. */
 #define HFS_COMMIT_STATUS_OFFSET 0x000Cu
 #define HFS_COMMIT_STATUS_RESET 0x00000000u
+/* BUSY: A commit is in progress and the shadow set and staging bank are frozen. */
 #define HFS_COMMIT_STATUS_BUSY_SHIFT 0u
 #define HFS_COMMIT_STATUS_BUSY_MASK 0x00000001u
+/* PENDING: The commit passed its checks and waits for the frame boundary. */
 #define HFS_COMMIT_STATUS_PENDING_SHIFT 1u
 #define HFS_COMMIT_STATUS_PENDING_MASK 0x00000002u
+/* TABLES_VALID: The shift table and slip map match the active set. */
 #define HFS_COMMIT_STATUS_TABLES_VALID_SHIFT 2u
 #define HFS_COMMIT_STATUS_TABLES_VALID_MASK 0x00000004u
+/* ACTIVE_BANK: Physical bank that holds the active phase table. */
 #define HFS_COMMIT_STATUS_ACTIVE_BANK_SHIFT 3u
 #define HFS_COMMIT_STATUS_ACTIVE_BANK_MASK 0x00000008u
+/* STAGING_DIRTY: The staging bank was written since the last accepted commit. */
 #define HFS_COMMIT_STATUS_STAGING_DIRTY_SHIFT 4u
 #define HFS_COMMIT_STATUS_STAGING_DIRTY_MASK 0x00000010u
+/* REJECTED: The last commit was rejected. */
 #define HFS_COMMIT_STATUS_REJECTED_SHIFT 8u
 #define HFS_COMMIT_STATUS_REJECTED_MASK 0x00000100u
+/* ERR_LENGTH: Degree or amble lengths out of range. */
 #define HFS_COMMIT_STATUS_ERR_LENGTH_SHIFT 9u
 #define HFS_COMMIT_STATUS_ERR_LENGTH_MASK 0x00000200u
+/* ERR_POLY: The generator walk found the polynomial not primitive. */
 #define HFS_COMMIT_STATUS_ERR_POLY_SHIFT 10u
 #define HFS_COMMIT_STATUS_ERR_POLY_MASK 0x00000400u
+/* ERR_ENTRY: Base state or a table entry is zero or too wide for the degree. */
 #define HFS_COMMIT_STATUS_ERR_ENTRY_SHIFT 11u
 #define HFS_COMMIT_STATUS_ERR_ENTRY_MASK 0x00000800u
+/* ERR_COUNT: Phase count is 0 or above 256. */
 #define HFS_COMMIT_STATUS_ERR_COUNT_SHIFT 12u
 #define HFS_COMMIT_STATUS_ERR_COUNT_MASK 0x00001000u
 
 /* Properties of the active phase table, found by the last mode commit. */
 #define HFS_TABLE_STATUS_OFFSET 0x0010u
 #define HFS_TABLE_STATUS_RESET 0x00000000u
+/* AMB_RUN: Longest cyclic run of ambiguous successive differences. */
 #define HFS_TABLE_STATUS_AMB_RUN_SHIFT 0u
 #define HFS_TABLE_STATUS_AMB_RUN_MASK 0x000001FFu
+/* NO_UNIQUE: No successive difference of the table is unique. */
 #define HFS_TABLE_STATUS_NO_UNIQUE_SHIFT 16u
 #define HFS_TABLE_STATUS_NO_UNIQUE_MASK 0x00010000u
 
@@ -93,36 +106,52 @@
 /* Sticky event flags. Writing 1 clears a flag, and irq is the OR of the enabled flags. */
 #define HFS_IRQ_STATUS_OFFSET 0x0018u
 #define HFS_IRQ_STATUS_RESET 0x00000000u
+/* LOCK_GAINED: Lock gained. */
 #define HFS_IRQ_STATUS_LOCK_GAINED_SHIFT 0u
 #define HFS_IRQ_STATUS_LOCK_GAINED_MASK 0x00000001u
+/* LOCK_LOST: Lock lost. */
 #define HFS_IRQ_STATUS_LOCK_LOST_SHIFT 1u
 #define HFS_IRQ_STATUS_LOCK_LOST_MASK 0x00000002u
+/* FRAME_DONE: A frame was delivered. */
 #define HFS_IRQ_STATUS_FRAME_DONE_SHIFT 2u
 #define HFS_IRQ_STATUS_FRAME_DONE_MASK 0x00000004u
+/* FRAME_DROP: A frame was dropped. */
 #define HFS_IRQ_STATUS_FRAME_DROP_SHIFT 3u
 #define HFS_IRQ_STATUS_FRAME_DROP_MASK 0x00000008u
+/* FIFO_FLUSH: An ADC FIFO was flushed. */
 #define HFS_IRQ_STATUS_FIFO_FLUSH_SHIFT 4u
 #define HFS_IRQ_STATUS_FIFO_FLUSH_MASK 0x00000010u
+/* FIFO_OVERFLOW: An ADC FIFO overflowed. */
 #define HFS_IRQ_STATUS_FIFO_OVERFLOW_SHIFT 5u
 #define HFS_IRQ_STATUS_FIFO_OVERFLOW_MASK 0x00000020u
+/* DEADLINE_MISS: An NCO update missed its symbol. */
 #define HFS_IRQ_STATUS_DEADLINE_MISS_SHIFT 6u
 #define HFS_IRQ_STATUS_DEADLINE_MISS_MASK 0x00000040u
+/* SPAN_WARN: A path lies beyond the clean estimation span. */
 #define HFS_IRQ_STATUS_SPAN_WARN_SHIFT 7u
 #define HFS_IRQ_STATUS_SPAN_WARN_MASK 0x00000080u
+/* LONG_ECHO: A path lies beyond the head length. */
 #define HFS_IRQ_STATUS_LONG_ECHO_SHIFT 8u
 #define HFS_IRQ_STATUS_LONG_ECHO_MASK 0x00000100u
+/* BOUNDARY_MOVE: The frame boundary moved. */
 #define HFS_IRQ_STATUS_BOUNDARY_MOVE_SHIFT 9u
 #define HFS_IRQ_STATUS_BOUNDARY_MOVE_MASK 0x00000200u
+/* COMMIT_DONE: An accepted commit finished. */
 #define HFS_IRQ_STATUS_COMMIT_DONE_SHIFT 10u
 #define HFS_IRQ_STATUS_COMMIT_DONE_MASK 0x00000400u
+/* CONFIG_ERROR: A commit was rejected. */
 #define HFS_IRQ_STATUS_CONFIG_ERROR_SHIFT 11u
 #define HFS_IRQ_STATUS_CONFIG_ERROR_MASK 0x00000800u
+/* SNAP_DONE: A CIR snapshot is complete. */
 #define HFS_IRQ_STATUS_SNAP_DONE_SHIFT 12u
 #define HFS_IRQ_STATUS_SNAP_DONE_MASK 0x00001000u
+/* MOVE_LOST: The move log was full and lost its oldest entry. */
 #define HFS_IRQ_STATUS_MOVE_LOST_SHIFT 13u
 #define HFS_IRQ_STATUS_MOVE_LOST_MASK 0x00002000u
+/* FALSE_LOCK: A lock was dropped by the false-lock rule (ACQ_MER or ACQ_ALIAS_EXIT). */
 #define HFS_IRQ_STATUS_FALSE_LOCK_SHIFT 14u
 #define HFS_IRQ_STATUS_FALSE_LOCK_MASK 0x00004000u
+/* REPORT_LOST: The tracking loops dropped a peak report that arrived while they were busy. */
 #define HFS_IRQ_STATUS_REPORT_LOST_SHIFT 15u
 #define HFS_IRQ_STATUS_REPORT_LOST_MASK 0x00008000u
 
@@ -155,32 +184,42 @@
 /* CIR snapshot request and antenna select. */
 #define HFS_SNAP_CTRL_OFFSET 0x0020u
 #define HFS_SNAP_CTRL_RESET 0x00000000u
+/* REQUEST: Writing 1 arms a capture at the next frame boundary. */
 #define HFS_SNAP_CTRL_REQUEST_SHIFT 0u
 #define HFS_SNAP_CTRL_REQUEST_MASK 0x00000001u
+/* ANTENNA: Antenna whose taps are captured. */
 #define HFS_SNAP_CTRL_ANTENNA_SHIFT 4u
 #define HFS_SNAP_CTRL_ANTENNA_MASK 0x00000010u
 
 /* State of the CIR snapshot. */
 #define HFS_SNAP_STATUS_OFFSET 0x0024u
 #define HFS_SNAP_STATUS_RESET 0x00000000u
+/* ARMED: Waiting for a frame boundary. */
 #define HFS_SNAP_STATUS_ARMED_SHIFT 0u
 #define HFS_SNAP_STATUS_ARMED_MASK 0x00000001u
+/* CAPTURING: Waiting for or taking the taps of the chosen head. */
 #define HFS_SNAP_STATUS_CAPTURING_SHIFT 1u
 #define HFS_SNAP_STATUS_CAPTURING_MASK 0x00000002u
+/* DONE: The snapshot holds one complete head. */
 #define HFS_SNAP_STATUS_DONE_SHIFT 2u
 #define HFS_SNAP_STATUS_DONE_MASK 0x00000004u
+/* COUNT: Taps captured. */
 #define HFS_SNAP_STATUS_COUNT_SHIFT 4u
 #define HFS_SNAP_STATUS_COUNT_MASK 0x000007F0u
+/* FRAME: Frame index of the captured head. */
 #define HFS_SNAP_STATUS_FRAME_SHIFT 16u
 #define HFS_SNAP_STATUS_FRAME_MASK 0xFFFF0000u
 
 /* Oldest entry of the boundary-move log. A read removes the entry it returns. */
 #define HFS_MOVE_LOG_OFFSET 0x0028u
 #define HFS_MOVE_LOG_RESET 0x00000000u
+/* FRAME: Frame index of the head that moved. */
 #define HFS_MOVE_LOG_FRAME_SHIFT 0u
 #define HFS_MOVE_LOG_FRAME_MASK 0x0000FFFFu
+/* DIRECTION: 1 early, 2 late. */
 #define HFS_MOVE_LOG_DIRECTION_SHIFT 16u
 #define HFS_MOVE_LOG_DIRECTION_MASK 0x00030000u
+/* VALID: The read returned an entry. */
 #define HFS_MOVE_LOG_VALID_SHIFT 31u
 #define HFS_MOVE_LOG_VALID_MASK 0x80000000u
 
@@ -211,12 +250,14 @@
 #define HFS_FE_AGC_RESET 0x08000000u
 #define HFS_FE_AGC_TARGET_SHIFT 0u
 #define HFS_FE_AGC_TARGET_MASK 0x0000FFFFu
+/* INIT: Nominal gain after reset so that a core reset leaves the tuner at its middle code. */
 #define HFS_FE_AGC_INIT_SHIFT 16u
 #define HFS_FE_AGC_INIT_MASK 0x0FFF0000u
 
 /* Nominal timing NCO rate. */
 #define HFS_RSMP_TNCO_OFFSET 0x0140u
 #define HFS_RSMP_TNCO_RESET 0x80AD602Bu
+/* NOMINAL: Resets to 30.4 MS/s in over 15.12 MS/s out. */
 #define HFS_RSMP_TNCO_NOMINAL_SHIFT 0u
 #define HFS_RSMP_TNCO_NOMINAL_MASK 0xFFFFFFFFu
 
@@ -260,6 +301,7 @@
 #define HFS_ACQ_PHASE_RESET 0x00000001u
 #define HFS_ACQ_PHASE_COUNT_SHIFT 0u
 #define HFS_ACQ_PHASE_COUNT_MASK 0x000001FFu
+/* MARGIN: Pre-echo margin in symbols. */
 #define HFS_ACQ_PHASE_MARGIN_SHIFT 16u
 #define HFS_ACQ_PHASE_MARGIN_MASK 0x00FF0000u
 #define HFS_ACQ_PHASE_MARGIN_MAX 54u
@@ -333,6 +375,7 @@
 #define HFS_ACQ_LOSS_COUNT_MASK 0x000000FFu
 #define HFS_ACQ_LOSS_REACQ_LIMIT_SHIFT 8u
 #define HFS_ACQ_LOSS_REACQ_LIMIT_MASK 0x00000F00u
+/* SCAN_ENABLE: Long-echo scan. With the scan off, a path between the clean span and G is estimated at its circular image and its frames are not usable; only SPAN_WARN flags it. */
 #define HFS_ACQ_LOSS_SCAN_ENABLE_SHIFT 16u
 #define HFS_ACQ_LOSS_SCAN_ENABLE_MASK 0x00010000u
 
@@ -345,6 +388,7 @@
 /* False-lock rule. FRAMES locked frames in a row with an MER below THRESHOLD drop the lock (FRAMES = 0 turns the rule off). */
 #define HFS_ACQ_MER_OFFSET 0x0270u
 #define HFS_ACQ_MER_RESET 0x00000000u
+/* THRESHOLD: In the units of the MER register. */
 #define HFS_ACQ_MER_THRESHOLD_SHIFT 0u
 #define HFS_ACQ_MER_THRESHOLD_MASK 0x0000FFFFu
 #define HFS_ACQ_MER_FRAMES_SHIFT 16u
@@ -353,6 +397,7 @@
 /* Head-phase identification of rotating heads. */
 #define HFS_ACQ_IDENT_OFFSET 0x0274u
 #define HFS_ACQ_IDENT_RESET 0x00000000u
+/* RETRIES: Lookups after the first failed one before code search restarts (0 counts as 1). */
 #define HFS_ACQ_IDENT_RETRIES_SHIFT 0u
 #define HFS_ACQ_IDENT_RETRIES_MASK 0x0000000Fu
 
@@ -393,10 +438,13 @@
 /* Narrowing of the locked carrier loop and the choice of its measurement. */
 #define HFS_TRK_NARROW_OFFSET 0x02CCu
 #define HFS_TRK_NARROW_RESET 0x00000400u
+/* SHIFT: Extra right shift of the carrier update after narrowing (0 turns narrowing off). */
 #define HFS_TRK_NARROW_SHIFT_SHIFT 0u
 #define HFS_TRK_NARROW_SHIFT_MASK 0x0000001Fu
+/* AFTER: Carrier updates at the DPLL_SHIFT gain after the full-gain ones before the narrow gain applies. */
 #define HFS_TRK_NARROW_AFTER_SHIFT 8u
 #define HFS_TRK_NARROW_AFTER_MASK 0x00000F00u
+/* DRIFT: In lock the carrier loop follows the drift reports of the channel estimate instead of the peak pairs. */
 #define HFS_TRK_NARROW_DRIFT_SHIFT 16u
 #define HFS_TRK_NARROW_DRIFT_MASK 0x00010000u
 
@@ -459,10 +507,12 @@
 /* Acquisition state, head phase and main path. */
 #define HFS_ACQ_STATE_OFFSET 0x0840u
 #define HFS_ACQ_STATE_RESET 0x00000000u
+/* STATE: 0 SETTLE, 1 COARSE1, 2 COARSE2, 3 SEARCH, 4 IDENT, 5 CONFIRM, 6 LOCKED. */
 #define HFS_ACQ_STATE_STATE_SHIFT 0u
 #define HFS_ACQ_STATE_STATE_MASK 0x00000007u
 #define HFS_ACQ_STATE_PHASE_SHIFT 8u
 #define HFS_ACQ_STATE_PHASE_MASK 0x0000FF00u
+/* MAIN_PATH: Two's complement. */
 #define HFS_ACQ_STATE_MAIN_PATH_SHIFT 16u
 #define HFS_ACQ_STATE_MAIN_PATH_MASK 0x07FF0000u
 
@@ -520,7 +570,7 @@
 #define HFS_DROP_COUNT_VALUE_SHIFT 0u
 #define HFS_DROP_COUNT_VALUE_MASK 0x0000FFFFu
 
-/* ADC FIFO flushes, saturating at 65535. */
+/* ADC FIFO flushes, saturating at 65535. Every flush counts once, the one after a core reset, at power-up or of joined resets included. */
 #define HFS_FLUSH_COUNT_OFFSET 0x0888u
 #define HFS_FLUSH_COUNT_RESET 0x00000000u
 #define HFS_FLUSH_COUNT_VALUE_SHIFT 0u

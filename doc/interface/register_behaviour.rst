@@ -190,6 +190,8 @@ checks and the walk                                   boundary
 lock lost while a commit waits for its boundary       the commit takes effect at once
 W1C of a flag and a new event of it in one cycle      the flag stays set
 counter clear and a counted event in one cycle        the counter reads 1
+event with both a counter and an ``IRQ_STATUS`` flag  the counter and its flag take the event in
+                                                      the same cycle
 snapshot request and a frame event in one cycle       the event is not used, the next one picks
                                                        the head
 snapshot request while capturing                      the capture is abandoned and re-armed,

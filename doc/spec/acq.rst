@@ -261,10 +261,14 @@ lookup. The first failed lookup in code search moves the unit to IDENT,
 which runs the same sliding windows without a flush, so the next window
 pairs with the last one. Every failed lookup in IDENT counts, and after
 ``max(ident_retries, 1)`` of them the unit returns to code search (flushed,
-``ident_fail``). The others pulse ``ident_retry``. The search timeout keeps counting windows through
-IDENT, and a window whose lookup starts never times out. A table whose
-longest ambiguous run (``TABLE_STATUS.AMB_RUN``) is A needs ``ident_retries``
-of at least A to identify from any starting head.
+``ident_fail``). The first failed lookup in code search, and every failed
+lookup in IDENT but the one that ends it, pulse ``ident_retry``. The search
+timeout keeps counting windows through IDENT, and a window whose lookup
+starts never times out. A table whose longest ambiguous run
+(``TABLE_STATUS.AMB_RUN``) is A needs ``ident_retries`` of at least A to
+identify from any starting head. Refused readings and windows without a pair
+count as failed lookups too, so A retries identify only when none of those
+occur.
 
 The peak report of a window whose lookup starts waits for the lookup, and its
 ``pair`` bit is set when the lookup hits (unique or ambiguous), so ``hfs_trk``

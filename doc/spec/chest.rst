@@ -355,7 +355,9 @@ Both inputs are sampled with the ``cir_done`` beat. A
 path beyond G aliases in the circular correlation and cannot be told apart
 from a path inside the lag range, and a path near G may not reach the CIR
 window at all, so these two flags come from the linear long-echo scan (see
-the correlator section).
+the correlator section). With the scan off, a path between the clean span and
+G is estimated at its circular image and its frames are not usable. Only
+``SPAN_WARN`` flags it.
 
 Drift report
 ------------

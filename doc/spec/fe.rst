@@ -36,7 +36,10 @@ Configuration and status
 ------------------------
 
 The configuration crosses into the ADC domain continuously, so the word in
-force there follows ``cfg`` within about 12 ADC cycles. After an ADC reset
+force there follows ``cfg`` within at most 13 ADC cycles of a change, or of the
+core leaving reset. A change can wait for the transfer in flight and travel in
+the next, and each of the three handshake crossings into the ADC domain can
+take one cycle more than its two synchronizer stages. After an ADC reset
 the word in force is all zero except ``agc_init = AGC_RESET_CODE`` (2048)
 until the first word arrives. The testbench reads the word in force from
 ``cfg_adc`` inside the unit, which is updated at the end of the ADC cycle in
@@ -71,7 +74,9 @@ Arithmetic
 ----------
 
 Sample ``x(n)`` is the ``adc`` word taken at the n-th rising edge of ``clk``
-after ``rst_n`` is released (n = 0, 1, ...), and "cycle c" is the clock
+counted from the unit's first edge out of reset (n = 0, 1, ...). So ``x(0)``
+is the word of the first rising edge after the unit has left reset, the third
+rising edge of ``clk_adc`` after ``rst_adc_n`` rises. "Cycle c" is the clock
 period that starts with edge c. Every register named below is 0 after reset
 unless a reset value is given. A register update at the end of cycle c uses
 the configuration in force during cycle c. ``>>`` is an arithmetic shift

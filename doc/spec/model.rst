@@ -255,8 +255,9 @@ file              records
                   the first head chip
 ``config.txt``    ``degree taps base pre_len post_len phase_count phase_first``
 ``phases.txt``    per table entry ``index state shift``
-``fir.txt``       ``d coef``, the 129-tap SRRC for the resampler at 2 sps in Q1.15,
-                  ``round(2^15 p(d / 2) / 2)``, so that the filtered pulse peaks at 1
+``fir.txt``       ``d coef``, the 129-tap matched filter at 2 sps in Q1.15, by the
+                  ``RSMP_FIR_COEF`` recipe of the top-level verification section
+                  (Configuration)
 ``params.txt``    every setting as ``key value`` text, the carrier phase drawn and the
                   complex path gains (``path antenna index delay re im``)
 ``channel.txt``   per frame, antenna and path ``frame antenna path head_re head_im

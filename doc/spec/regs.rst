@@ -262,8 +262,8 @@ An APB access to a staging or active entry reads the bank RAM in its setup
 cycle, and a staging write then writes the whole word back in the access
 cycle with its other half and shift unchanged. The setup-cycle read has
 priority over the sequencer, which then issues its own read one cycle later.
-Each such read while a mode commit is in ENTRIES or RUNS, or in the PENDING
-cycle that applies it, lengthens BUSY by one cycle. The BUSY times given above
+Each such read while a mode commit is in ENTRIES, WRAP or RUNS, or in the
+PENDING cycle that applies it, lengthens BUSY by one cycle. The BUSY times given above
 hold when software does not read the table pages during the commit. The
 ``regs_table_reads`` test commits a four-entry table at degree 8 and reads
 the active page 20 times in the walk, which leaves BUSY at 521 cycles, and

@@ -564,11 +564,13 @@ int main(int argc, char **argv) {
           pn.phase_count, opt.phase_first);
   fclose(config);
 
-  // Matched filter at 2 sps for the resampler, unit gain at the symbol peak
+  // Matched filter at 2 sps for the resampler, unit DC gain
+  double fir_sum = 0;
+  for (int d = 0; d <= 64; d++) fir_sum += (d ? 2.0 : 1.0) * hfs_srrc_at(d / 2.0, opt.rolloff);
   FILE *fir = open_out(opt.out, "fir.txt");
   fprintf(fir, "# d coef\n");
   for (int d = 0; d <= 64; d++)
-    fprintf(fir, "%d %ld\n", d, lround(32768.0 * hfs_srrc_at(d / 2.0, opt.rolloff) / 2.0));
+    fprintf(fir, "%d %ld\n", d, (long)floor(32768.0 * hfs_srrc_at(d / 2.0, opt.rolloff) / fir_sum + 0.5));
   fclose(fir);
 
   // Channel of every frame at the head and body centres, in 1e-9 units

@@ -328,17 +328,14 @@ static int run_gen_check(const char *dir, double mer_min, double mer_max) {
     }
   }
 
-  // Matched filter energy at 2 sps
+  // Matched filter DC gain at 2 sps, within the rounding of 129 words
   hfs_vec_t fir;
   snprintf(path, sizeof path, "%s/fir.txt", dir);
   if (hfs_vec_read(&fir, path) == 0 && fir.records == 65) {
-    double energy = 0;
-    for (int d = 0; d < 65; d++) {
-      double c = (double)hfs_vec_at(&fir, d, 1) / 32768.0;
-      energy += (d ? 2.0 : 1.0) * c * c;
-    }
-    snprintf(what, sizeof what, "fir.txt energy %.5f, 0.5 for a unit pulse peak", energy);
-    expect(fabs(energy - 0.5) < 1e-3, what);
+    long dc = 0;
+    for (int d = 0; d < 65; d++) dc += (d ? 2 : 1) * (long)hfs_vec_at(&fir, d, 1);
+    snprintf(what, sizeof what, "fir.txt DC gain %ld, 32768 within 65", dc);
+    expect(labs(dc - 32768) <= 65, what);
     hfs_vec_free(&fir);
   } else {
     expect(0, "fir.txt holds 65 coefficients");
