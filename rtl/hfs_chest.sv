@@ -22,6 +22,7 @@ module hfs_chest
     // Frame events
     input logic             frame_valid,
     input hfs_frame_event_t frame_event,
+    input logic             lock_gained,
     input logic             long_echo,
     input logic             span_echo,
     input hfs_echo_far_t    far_paths,
@@ -106,6 +107,8 @@ module hfs_chest
   logic signed    [               3:0] move_next;
   logic                                discard_seen;
   logic                                discard_late;
+  logic                                lock_seen;
+  logic                                lock_late;
   logic                                complete;
   logic                                event_discard;
 
@@ -136,6 +139,8 @@ module hfs_chest
       move_used    <= '0;
       discard_seen <= 1'b0;
       discard_late <= 1'b0;
+      lock_seen    <= 1'b0;
+      lock_late    <= 1'b0;
     end else begin
       if (frame_valid) begin
         mode_latest <= frame_event.mode;
@@ -151,6 +156,18 @@ module hfs_chest
         discard_seen <= discard_late || event_discard;
       end else if (event_discard) begin
         discard_seen <= 1'b1;
+      end
+
+      // Lock starts, kept like the discards
+      if (setup) begin
+        lock_late <= lock_gained;
+      end else if (lock_gained) begin
+        lock_late <= 1'b1;
+      end
+      if (complete) begin
+        lock_seen <= lock_late || lock_gained;
+      end else if (lock_gained) begin
+        lock_seen <= 1'b1;
       end
     end
   end
@@ -172,8 +189,10 @@ module hfs_chest
   assign first_beat = cir_beat && !dropping
                     && ((state == ST_IDLE) || (state == ST_WRITE && corr_rsp.frame != frame_q));
   assign setup = first_beat;
-  // A discard restarts the average, but the old one still gives the phase for the far slots
-  assign align = have_average && (mode_latest == mode_used) && (margin == margin_used);
+  // A discard restarts the average, but the old one still gives the phase for the far slots.
+  // A new lock may sit on another path, so nothing of the old one is aligned to it.
+  assign align = have_average && (mode_latest == mode_used) && (margin == margin_used)
+      && !lock_seen;
   assign restart = !align || discard_seen;
   assign busy = (state != ST_IDLE);
 

@@ -3,7 +3,8 @@
 // Raw and averaged values of the first K off-window lags are summed as they
 // pass. Four steps then form each floor as the mean power less the power of
 // the mean, which removes the m-sequence bias, and from them the selection
-// threshold and the noise variance for the equalizer.
+// threshold and the noise variance for the equalizer. We work on K times the
+// sums, so the mean is never rounded before it is squared.
 module hfs_chest_floor
   import hfs_pkg::*;
 (
@@ -31,6 +32,7 @@ module hfs_chest_floor
 
   localparam int unsigned SP_W = 38;
   localparam int unsigned S1_W = 22;
+  localparam int unsigned D_W = 44;
 
   // Sums
   logic        [SP_W-1:0] raw_sp;
@@ -61,21 +63,40 @@ module hfs_chest_floor
     end
   end
 
-  // Floors
-  logic signed [15:0] raw_mu_re;
-  logic signed [15:0] raw_mu_im;
-  logic        [31:0] raw_mean_sq;
-  logic        [31:0] avg_mean_sq;
-  logic        [31:0] raw_floor;
-  logic        [31:0] avg_floor;
+  // Floors, F = (K Sp - |S|^2 + K^2 / 2) / K^2
+  logic [D_W-1:0] raw_sq_re;
+  logic [D_W-1:0] raw_sq_im;
+  logic [D_W-1:0] avg_sq_re;
+  logic [D_W-1:0] avg_sq_im;
+  logic [D_W-1:0] raw_power;
+  logic [D_W-1:0] avg_power;
+  logic [D_W-1:0] raw_mean_sq;
+  logic [D_W-1:0] avg_mean_sq;
+  logic [   31:0] raw_floor;
+  logic [   31:0] avg_floor;
 
-  function automatic logic [31:0] floor_of(input logic [SP_W-1:0] sp, input logic [2:0] k,
-                                           input logic [31:0] mean_sq, input logic on);
-    logic [SP_W-1:0] power;
-    logic [    31:0] result;
-    power  = sp >> k;
-    result = 32'(power - SP_W'(mean_sq));
-    if (!on || power <= SP_W'(mean_sq)) begin
+  // A floored mean sits up to 1 LSB off on a noise power of a few LSB^2 and lets noise lags
+  // through the selection, so the mean is rounded.
+  function automatic logic signed [15:0] rounded_mean(input logic signed [S1_W-1:0] sum,
+                                                      input logic [2:0] k);
+    logic signed [S1_W:0] half;
+    half = (k == '0) ? '0 : (S1_W + 1)'(1) << (k - 1);
+    return 16'(((S1_W + 1)'(sum) + half) >>> k);
+  endfunction
+
+  function automatic logic [D_W-1:0] scaled_power(input logic [SP_W-1:0] sp, input logic [2:0] k);
+    logic [D_W-1:0] half;
+    half = (k == '0) ? '0 : D_W'(1) << (2 * k - 1);
+    return (D_W'(sp) << k) + half;
+  endfunction
+
+  function automatic logic [31:0] floor_of(input logic [D_W-1:0] power, input logic [2:0] k,
+                                           input logic [D_W-1:0] mean_sq, input logic on);
+    logic [D_W-1:0] difference;
+    logic [   31:0] result;
+    difference = power - mean_sq;
+    result     = 32'(difference >> (2 * k));
+    if (!on || power <= mean_sq) begin
       result = '0;
     end
     return result;
@@ -85,18 +106,22 @@ module hfs_chest_floor
     if (compute) begin
       unique case (step)
         2'd0: begin
-          raw_mu_re <= 16'(raw_s1_re >>> shift);
-          raw_mu_im <= 16'(raw_s1_im >>> shift);
-          mean_re   <= 16'(avg_s1_re >>> shift);
-          mean_im   <= 16'(avg_s1_im >>> shift);
+          mean_re   <= rounded_mean(avg_s1_re, shift);
+          mean_im   <= rounded_mean(avg_s1_im, shift);
+          raw_sq_re <= D_W'(D_W'(raw_s1_re) * D_W'(raw_s1_re));
+          raw_sq_im <= D_W'(D_W'(raw_s1_im) * D_W'(raw_s1_im));
+          avg_sq_re <= D_W'(D_W'(avg_s1_re) * D_W'(avg_s1_re));
+          avg_sq_im <= D_W'(D_W'(avg_s1_im) * D_W'(avg_s1_im));
         end
         2'd1: begin
-          raw_mean_sq <= 32'(32'(raw_mu_re) * 32'(raw_mu_re)) + 32'(32'(raw_mu_im) * 32'(raw_mu_im));
-          avg_mean_sq <= 32'(32'(mean_re) * 32'(mean_re)) + 32'(32'(mean_im) * 32'(mean_im));
+          raw_mean_sq <= raw_sq_re + raw_sq_im;
+          avg_mean_sq <= avg_sq_re + avg_sq_im;
+          raw_power   <= scaled_power(raw_sp, shift);
+          avg_power   <= scaled_power(avg_sp, shift);
         end
         2'd2: begin
-          raw_floor <= floor_of(raw_sp, shift, raw_mean_sq, enable);
-          avg_floor <= floor_of(avg_sp, shift, avg_mean_sq, enable);
+          raw_floor <= floor_of(raw_power, shift, raw_mean_sq, enable);
+          avg_floor <= floor_of(avg_power, shift, avg_mean_sq, enable);
         end
         default: begin
           logic [39:0] scaled_floor;
@@ -123,7 +148,7 @@ module hfs_chest_floor
   logic        [ 7:0] expected_count;
   logic signed [15:0] lowest         [2][2];
   logic signed [15:0] highest        [2][2];
-  logic        [ 3:0] means_inside;
+  logic        [ 1:0] means_inside;
 
   // Sample counts and ranges, indexed by sample_raw and then by part
   always_ff @(posedge clk) begin
@@ -151,10 +176,8 @@ module hfs_chest_floor
   endfunction
 
   assign expected_count  = enable ? 8'd1 << shift : 8'd0;
-  assign means_inside[0] = in_range(raw_mu_re, lowest[1][0], highest[1][0]);
-  assign means_inside[1] = in_range(raw_mu_im, lowest[1][1], highest[1][1]);
-  assign means_inside[2] = in_range(mean_re, lowest[0][0], highest[0][0]);
-  assign means_inside[3] = in_range(mean_im, lowest[0][1], highest[0][1]);
+  assign means_inside[0] = in_range(mean_re, lowest[0][0], highest[0][0]);
+  assign means_inside[1] = in_range(mean_im, lowest[0][1], highest[0][1]);
 
   // Each check starts on the first compute cycle, which always follows a clear
   a_steps_in_order :
@@ -168,7 +191,7 @@ module hfs_chest_floor
                    !compute ##1 compute
                    |-> raw_count == expected_count && average_count == expected_count);
 
-  // Each mean lies between the smallest and the largest of its K values
+  // The mean lies between the smallest and the largest of its K values
   a_mean_inside :
   assert property (@(posedge clk) !compute ##1 compute && enable |=> &means_inside);
 `endif

@@ -687,11 +687,14 @@ module hfs_chest_lane
     end else if (done_valid && residual_used && !late_used) begin
       noise_held_valid <= 1'b1;
       noise_held       <= resid_noise;
+    end else if (done_valid && !align_used) begin
+      noise_held_valid <= 1'b0;
     end
   end
 
+  // A head that is not aligned may start a new lock, so it never takes the held value
   assign noise_var = !residual_used ? noise_var_value
-      : (late_used && noise_held_valid) ? noise_held : resid_noise;
+      : (late_used && noise_held_valid && align_used) ? noise_held : resid_noise;
   assign tap_count = kept;
   assign span_warn = span_seen;
 

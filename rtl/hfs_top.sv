@@ -299,6 +299,7 @@ module hfs_top
       .pn_taps       (cfg.acq.pn_taps),
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
+      .lock_gained   (lock_gained),
       .long_echo     (acq_long_echo),
       .span_echo     (acq_span_echo),
       .far_paths     (acq_echo_far),

@@ -27,6 +27,7 @@ port                  dir   meaning
 ``cir_req_state``     in    chip state of that request (head chip 0)
 ``frame_valid``       in    frame event pulse from ``hfs_acq``
 ``frame_event``       in    ``hfs_frame_event_t``
+``lock_gained``       in    pulse from ``hfs_acq`` on entry to the locked state
 ``long_echo``         in    long-echo flag of the scan in ``hfs_acq`` (level)
 ``span_echo``         in    span flag of the scan in ``hfs_acq`` (level)
 ``far_paths``         in    ``hfs_echo_far_t``: true delays published by the scan
@@ -83,10 +84,16 @@ average is *restarted* on this head when any of these holds:
 
 * it is the first head after reset,
 * an event with ``discard`` set arrived since the previous completed pass,
+* a lock began since the previous completed pass,
 * degree, pre_len, post_len or margin differ from the previous completed pass.
 
-A pass completes with its ``last`` beat, and only then are its moves and its
-discard used up.
+``hfs_acq`` pulses ``lock_gained`` when it enters the locked state, which it
+does once for every lock, whether it follows a loss, an alias exit, a mode
+commit or a stream break. Every CIR pass of the new lock comes after the
+pulse. A pulse in the same cycle as the first beat of a pass, or later during
+that pass, counts for the next pass, as an event does. A pass completes with
+its ``last`` beat, and only then are its moves, its discard and its lock start
+used up.
 
 The retained tap count limit is ``n_max = taps`` when ``1 <= taps <=
 CFG.cir_taps``, and ``CFG.cir_taps`` otherwise.
@@ -110,9 +117,9 @@ Phase alignment
 
 Let ``a_old(i)`` be the stored average of the previous head and
 ``i' = (i + D) mod L``, the same physical delay against the new boundary.
-A head is *aligned* when it is not the first head after reset and degree,
-pre_len, post_len and margin equal those of the previous completed pass. Every
-aligned head forms
+A head is *aligned* when it is not the first head after reset, no lock began
+since the previous completed pass, and degree, pre_len, post_len and margin
+equal those of the previous completed pass. Every aligned head forms
 
 ::
 
@@ -174,12 +181,21 @@ For a value v over those K lags (``v = x16`` for the raw floor and
 
 ::
 
-  Sp = sum (vr^2 + vi^2)                 (38-bit)
-  mu = (sum v) >>> k                     (per part, 16-bit)
-  F  = max(0, (Sp >> k) - (mur^2 + mui^2))   (32-bit, unsigned)
+  Sp = sum (vr^2 + vi^2)                  (38-bit, unsigned)
+  S  = sum v                              (per part, 22-bit)
+  D  = (Sp << k) - (Sr^2 + Si^2)          (44-bit)
+  F  = (max(0, D) + 2^(2k-1)) >> 2k       (32-bit, unsigned)
+  mu = rnd(S, k)                          (per part, 16-bit)
 
+so F is the mean power less the power of the mean, rounded half up.
 Subtracting the mean removes the m-sequence bias, which at 25 dB SNR is
-stronger than the noise on an averaged tap.
+stronger than the noise on an averaged tap. D is exact and never negative, and
+F stays below ``2^31 + 1``. F is formed from the sums, because with averaging
+the bias on a16 is about 17 LSB against a noise power of about 32 LSB^2, and
+squaring a mean rounded to an integer would move the power of the mean by as
+much as the noise. The mean mu enters only the selection below. It is rounded
+rather than floored, because a floored mean lies up to 1 LSB off, which on an
+averaged noise power of a few LSB^2 lets noise lags pass the threshold.
 
 The noise variance reported for the equalizer is the per-sample noise power
 in sample units squared, divided by 16:
@@ -247,10 +263,12 @@ Late echoes
 A head is *late* when, on its first beat, some ``far_paths.valid[j]`` is set
 with ``far_paths.delay[j] > G - m - 16``. On a late head that uses the window
 residual, the lane sends the ``noise_var`` of its last head that used the
-window residual and was not late. Only when the lane has had no such head
-since reset does it send the value computed from its own residual. The held
-value is kept through restarts of the average, and every head that uses the
-window residual and is not late replaces it. The residual pass runs on late
+window residual and was not late. When the lane has had no such head since
+reset or since its last head that was not aligned, it sends the value computed
+from its own residual. A head that is not aligned forgets the held value before
+it chooses its own, so a new lock never uses the variance of the previous one.
+A discard on an aligned head keeps the held value, and every head that uses
+the window residual and is not late replaces it. The residual pass runs on late
 heads as well, so the timing does not change.
 
 An echo that is already late on the first locked head (410 at FH420 with
@@ -472,12 +490,11 @@ On the first beat of a CIR pass, slot j is *kept* when all of these hold:
 * ``far_paths.valid[j]`` is set, the slot is valid and measured,
 * ``far_paths.delay[j]`` equals the delay of the slot.
 
-A discard does not drop a kept slot. The first delivered event of a lock
-carries the discard of the stream break at reset, and dropping the slots there
-would leave the first delivered frame with the partial circular image. A slot
-measured before a loss of lock is not carried into the next lock, because the
-scan clears its published delays on the loss and a CIR pass that finds its
-delay unpublished drops it.
+The first head of a lock is not aligned, so it keeps no slot and the slots
+measure afresh from the next head. A discard does not drop a kept slot. The
+first delivered event of a lock carries the discard of the stream break at
+reset, and dropping the slots there would leave the first delivered frame with
+the partial circular image.
 
 The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
 slot that is not kept is no longer measured. Once the phasor w of the head
@@ -538,6 +555,8 @@ field           meaning
 ``span_echo``   ``span_echo`` input
 ``valid0``      ``far_paths.valid[0]``, then ``delay0`` and the same pair for
                 slots 1 to 3
+``lock``        1 when a ``lock_gained`` pulse arrived since the previous
+                completed pass
 =============== ==============================================================
 
 ``chest_beats.txt`` has one record per CIR beat: ``seq lag re0 im0`` and,

@@ -27,6 +27,7 @@ module tb_chest;
   localparam real AMPLITUDE = 3000.0;
   localparam real SNR_DB = 20.0;
   localparam int WATCHDOG = 400000;
+  localparam int CLEAN_HEADS = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -36,6 +37,7 @@ module tb_chest;
   logic             [  MARGIN_W-1:0] margin;
   logic                              frame_valid;
   hfs_frame_event_t                  frame_event;
+  logic                              lock_gained;
   logic                              long_echo;
   logic                              span_echo;
   hfs_echo_far_t                     far_paths;
@@ -61,6 +63,7 @@ module tb_chest;
       .margin        (margin),
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
+      .lock_gained   (lock_gained),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
       .far_paths     (far_paths),
@@ -121,6 +124,9 @@ module tb_chest;
   real sigma2;
   int  long_amble;
   bit  move_clip;
+  bit  relock;
+  bit  clean_floor;
+  bit  lock_open;
 
   int  fd_pass;
   int  fd_beats;
@@ -194,6 +200,15 @@ module tb_chest;
     frame_valid = 1'b0;
   endtask
 
+  // Entry of hfs_acq into the locked state
+  task automatic send_lock();
+    @(negedge clk);
+    lock_gained = 1'b1;
+    lock_open   = 1'b1;
+    @(negedge clk);
+    lock_gained = 1'b0;
+  endtask
+
   // One CIR pass of head `frame`, with boundary offset `shift` and phase `rotation`
   task automatic send_pass(input int frame, input int shift, input real rotation, input bit record,
                            input int move_sum, input bit discard, input int beats = L);
@@ -215,7 +230,8 @@ module tb_chest;
       for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
         $fwrite(fd_pass, " %0d %0d", int'(far_paths.valid[j]), int'(far_paths.delay[j]));
       end
-      $fwrite(fd_pass, "\n");
+      $fwrite(fd_pass, " %0d\n", int'(lock_open));
+      lock_open = 1'b0;
     end
     for (int a = 0; a < ANTENNAS; a++) begin
       for (int j = 0; j < L; j++) begin
@@ -351,6 +367,26 @@ module tb_chest;
     corr_rsp.last = 1'b1;
   endtask
 
+  // Reset between heads, then a lock and the first head after it with its discard. The lock
+  // also tells the checker that the far slots and the held variance are gone.
+  task automatic restart_after_reset(input int frame);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    send_lock();
+    seq = seq + 1;
+    for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+    last_antenna = 0;
+    send_event(frame, HFS_MOVE_NONE, 1'b1, 1'b1);
+    send_pass(frame, 0, 0.0, 1'b1, 0, 1'b1);
+    wait_output();
+    for (int a = 0; a < ANTENNAS; a++) begin
+      tap_pos[a].delete();
+      tap_re[a].delete();
+      tap_im[a].delete();
+    end
+  endtask
+
   task automatic wait_output();
     int guard;
     guard = 0;
@@ -410,7 +446,9 @@ module tb_chest;
     bit  discard;
     void'($urandom(DEGREE * 100 + ANTENNAS * 10 + 3));
     if (!$value$plusargs("long_amble=%d", long_amble)) long_amble = LONG_AMBLE;
-    move_clip = $test$plusargs("move_clip");
+    move_clip   = $test$plusargs("move_clip");
+    relock      = $test$plusargs("relock");
+    clean_floor = $test$plusargs("clean_floor");
     make_sequence();
     fd_pass  = $fopen("chest_pass.txt", "w");
     fd_beats = $fopen("chest_beats.txt", "w");
@@ -422,7 +460,7 @@ module tb_chest;
     else $fdisplay(fd_far, "# seq lag re0 im0");
     $fdisplay(
         fd_pass,
-        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3");
+        "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3 lock");
     if (ANTENNAS == 2) $fdisplay(fd_beats, "# seq lag re0 im0 re1 im1");
     else $fdisplay(fd_beats, "# seq lag re0 im0");
     $fdisplay(fd_out, "# seq kind antenna index pos re im noise_var taps span_warn long_echo");
@@ -442,6 +480,8 @@ module tb_chest;
     corr_rsp       = '0;
     corr_value     = '0;
     frame_event    = '0;
+    lock_gained    = 1'b0;
+    lock_open      = 1'b0;
     long_echo      = 1'b0;
     pn_taps        = (DEGREE == 8) ? PN_MAX_DEG'(9'h1D) : PN_MAX_DEG'(9'h11);
     cir_req_valid  = 1'b0;
@@ -674,6 +714,130 @@ module tb_chest;
       end
     end
 
+    // Noise-only heads before a loss of lock, then a new lock on the same channel
+    if (relock) begin
+      real saved_gain[ PATHS+1];
+      int  first_far [ANTENNAS];
+      int  second_far[ANTENNAS];
+      real lock_error[ANTENNAS];
+      int  lock_found[ANTENNAS];
+      saved_gain         = path_gain;
+      true_part          = 0.0;
+      shift              = 0;
+      cfg.taps           = '0;
+      far_paths          = '0;
+      far_paths.valid[1] = 1'b1;
+      far_paths.delay[1] = LAG_W'(TRUE_DELAY);
+      restart_after_reset(PASSES + 20);
+      for (int k = 0; k < 11; k++) begin
+        real measure_gain;
+        if (k == 6) path_gain = '{default: 0.0};
+        if (k == 9) begin
+          path_gain = saved_gain;
+          send_lock();
+          rotation += 1.7;
+        end
+        rotation += 0.3;
+        seq = seq + 1;
+        for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+        last_antenna = 0;
+        send_event(PASSES + 21 + k, HFS_MOVE_NONE, 1'b0);
+        send_pass(PASSES + 21 + k, shift, rotation, 1'b1, 0, 1'b0);
+        wait_output();
+        for (int a = 0; a < ANTENNAS; a++) begin
+          int far_tap;
+          far_tap = -1;
+          foreach (tap_pos[a][t]) if (tap_pos[a][t] == TRUE_DELAY) far_tap = t;
+          if (k == 9) begin
+            first_far[a]  = far_tap;
+            lock_found[a] = 0;
+            lock_error[a] = 0.0;
+            begin
+              real ref_power;
+              ref_power = 0.0;
+              for (int p = 0; p < PATHS; p++) begin
+                real gr;
+                real gi;
+                int  hit;
+                gr = AMPLITUDE * path_gain[p] * $cos(path_phase[a][p] + rotation);
+                gi = AMPLITUDE * path_gain[p] * $sin(path_phase[a][p] + rotation);
+                ref_power += gr * gr + gi * gi;
+                hit = -1;
+                foreach (tap_pos[a][t]) if (tap_pos[a][t] == path_delay[p] - shift) hit = t;
+                if (hit >= 0) begin
+                  lock_found[a]++;
+                  lock_error[a] += (tap_re[a][hit] - gr) ** 2 + (tap_im[a][hit] - gi) ** 2;
+                end
+              end
+              lock_error[a] = 10.0 * $log10(ref_power / (lock_error[a] + 1e-9));
+            end
+          end
+          if (k == 10) second_far[a] = far_tap;
+          tap_pos[a].delete();
+          tap_re[a].delete();
+          tap_im[a].delete();
+        end
+        measure_gain = (k >= 6 && k < 9) ? 0.0 : TRUE_GAIN;
+        send_measure(TRUE_DELAY - shift, measure_gain, rotation, 1'b1, 1'b1);
+      end
+      for (int a = 0; a < ANTENNAS; a++) begin
+        $display("antenna %0d: first head of the new lock, %0d of %0d paths, tap error %.1f dB", a,
+                 lock_found[a], PATHS, lock_error[a]);
+        check(lock_found[a] == PATHS && lock_error[a] > 15.0,
+              "first head of a new lock within 15 dB of the channel");
+        check(first_far[a] < 0, "first head of a new lock sends no far tap of the old lock");
+        check(second_far[a] >= 0, "the far slot measured in the new lock is sent on its next head");
+      end
+    end
+
+    // One clean path with the bias and noise of an averaged a16 near 17 LSB and 32 LSB^2
+    if (clean_floor) begin
+      int warn_heads[ANTENNAS];
+      int wide_heads[ANTENNAS];
+      int most_taps [ANTENNAS];
+      true_part      = 0.0;
+      shift          = 0;
+      far_paths      = '0;
+      cfg.taps       = '0;
+      cfg.thr_factor = 8'd128;
+      path_gain      = '{0.0, 4300.0 / AMPLITUDE, 0.0, 0.0};
+      sigma2         = 4300.0 * 4300.0 / (10.0 ** (25.0 / 10.0));
+      restart_after_reset(PASSES + 40);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        warn_heads[a] = 0;
+        wide_heads[a] = 0;
+        most_taps[a]  = 0;
+      end
+      for (int k = 0; k < CLEAN_HEADS; k++) begin
+        rotation += 0.3;
+        seq = seq + 1;
+        for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+        last_antenna = 0;
+        send_event(PASSES + 41 + k, HFS_MOVE_NONE, 1'b0);
+        send_pass(PASSES + 41 + k, shift, rotation, 1'b1, 0, 1'b0);
+        wait_output();
+        for (int a = 0; a < ANTENNAS; a++) begin
+          if (k >= 4) begin
+            if (span_seen[a] != 0) warn_heads[a]++;
+            if (taps_seen[a] >= 8) wide_heads[a]++;
+            if (taps_seen[a] > most_taps[a]) most_taps[a] = taps_seen[a];
+          end
+          tap_pos[a].delete();
+          tap_re[a].delete();
+          tap_im[a].delete();
+        end
+      end
+      for (int a = 0; a < ANTENNAS; a++) begin
+        $display(
+            "antenna %0d: clean channel, %0d of %0d heads warned, %0d kept 8 taps or more, at most %0d",
+            a, warn_heads[a], CLEAN_HEADS - 4, wide_heads[a], most_taps[a]);
+        check(warn_heads[a] == 0, "no span warning on a clean channel");
+        // T is 8 times the floor, so a head meets about 0.1 noise lags above it, and 8 or more
+        // show a threshold that fell below about a third of the noise
+        check(wide_heads[a] == 0, "a clean channel keeps fewer than 8 taps on every head");
+      end
+    end
+
     check(bad_position == 0, "every tap position inside the lag range");
     check(bad_order == 0, "taps numbered in order, cir_done after them, at most N taps");
     $fclose(fd_pass);
@@ -682,7 +846,8 @@ module tb_chest;
     $fclose(fd_far);
     $fclose(fd_chips);
     if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15 +
-        (move_clip ? 2 * (1 + ANTENNAS) : 0)) begin
+        (move_clip ? 2 * (1 + ANTENNAS) : 0) + (relock ? 12 + 3 * ANTENNAS : 0) +
+        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

@@ -27,3 +27,13 @@ $(foreach amble,98 115 121,$(eval $(call hfs_sim_test,chest_amble$(amble),tb_che
 $(eval $(call hfs_sim_test,chest_move_clip,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+move_clip,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_move_clip,\
   $(BUILD)/model/hfs_check))
+
+# Noise-only heads before a loss of lock, then a new lock on the same channel
+$(eval $(call hfs_sim_test,chest_relock,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+relock,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_relock,\
+  $(BUILD)/model/hfs_check))
+
+# One clean path at 25 dB with averaging, threshold factor 128
+$(eval $(call hfs_sim_test,chest_clean_floor,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+clean_floor,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_clean_floor,\
+  $(BUILD)/model/hfs_check))

@@ -149,6 +149,7 @@ module tb_echo;
       .pn_taps       (acq_cfg.pn_taps),
       .frame_valid   (frame_valid),
       .frame_event   (frame_event),
+      .lock_gained   (1'b0),
       .long_echo     (long_echo),
       .span_echo     (span_echo),
       .far_paths     (far_paths),
@@ -291,7 +292,7 @@ module tb_echo;
         for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
           $fwrite(fd_chest_pass, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
         end
-        $fwrite(fd_chest_pass, "\n");
+        $fwrite(fd_chest_pass, " 0\n");
         $fdisplay(fd_chest_chips, "%0d %0d %0d", chest_seq, int'(acq_cfg.pn_taps),
                   int'(cir_state_taken));
       end
@@ -389,7 +390,7 @@ module tb_echo;
     $fwrite(fd_chest_pass, "# seq frame degree pre post margin avg_shift thr_factor taps move ");
     $fwrite(fd_chest_pass, "discard long_echo antennas cir_taps span_echo");
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) $fwrite(fd_chest_pass, " valid%0d delay%0d", f, f);
-    $fwrite(fd_chest_pass, "\n");
+    $fwrite(fd_chest_pass, " lock\n");
     $fwrite(fd_chest_beats, "# seq lag");
     $fwrite(fd_chest_far, "# seq lag");
     for (int a = 0; a < ANT; a++) begin

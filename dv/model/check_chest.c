@@ -13,7 +13,7 @@
 typedef struct {
   int64_t seq, frame;
   int degree, pre, post, margin, avg_shift, thr_factor, taps, move, discard, long_echo;
-  int antennas, cir_taps, span_echo;
+  int antennas, cir_taps, span_echo, lock;
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS];
   int chips_known;
   uint32_t chip_taps, chip_state;
@@ -63,11 +63,12 @@ static void noise_floor(const int64_t *vr, const int64_t *vi, int first, int cou
     sr += vr[first + j];
     si += vi[first + j];
   }
-  int64_t mr = sr >> k, mi = si >> k;
-  int64_t f = (sp >> k) - (mr * mr + mi * mi);
-  *floor = f > 0 ? f : 0;
-  *mean_r = mr;
-  *mean_i = mi;
+
+  // Mean power less the power of the unrounded mean
+  int64_t spread = (sp << k) - (sr * sr + si * si);
+  *floor = ((spread > 0 ? spread : 0) + (1ll << (2 * k - 1))) >> (2 * k);
+  *mean_r = rnd(sr, k);
+  *mean_i = rnd(si, k);
 }
 
 typedef struct {
@@ -262,6 +263,9 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     }
   }
 
+  // A new lock or mode never takes the held variance of the previous one
+  if (!aligned) st->held_valid[a] = 0;
+
   if (residual) {
     int64_t model_r[LAG_MAX] = {0}, model_i[LAG_MAX] = {0};
     for (int k = 0; k < n; k++) {
@@ -311,6 +315,8 @@ static int chest_replay(const char *dir, int drift) {
                pf))
     return hfs_report_finish(&report);
   int antennas = passes.records ? (int)hfs_vec_at(&passes, 0, pf[12]) : 1;
+  // Records without the lock field come from a unit that never saw lock_gained
+  int lock_field = hfs_vec_find(&passes, "lock");
   if (antennas < 1 || antennas > 2) {
     hfs_error(&report, "chest_pass.txt: %d antennas", antennas);
     return hfs_report_finish(&report);
@@ -375,6 +381,7 @@ static int chest_replay(const char *dir, int drift) {
       p.far_valid[j] = (int)v[15 + 2 * j];
       p.far_delay[j] = (int)v[16 + 2 * j];
     }
+    p.lock = lock_field >= 0 ? (int)hfs_vec_at(&passes, r, lock_field) : 0;
     for (long c = 0; c < chips.records; c++) {
       if (hfs_vec_at(&chips, c, cf[0]) != p.seq) continue;
       p.chips_known = 1;
@@ -419,8 +426,8 @@ static int chest_replay(const char *dir, int drift) {
       break;
     }
 
-    int aligned = st.valid && p.degree == st.degree && p.pre == st.pre && p.post == st.post &&
-                  p.margin == st.margin;
+    int aligned = st.valid && !p.lock && p.degree == st.degree && p.pre == st.pre &&
+                  p.post == st.post && p.margin == st.margin;
     int restart = !aligned || p.discard;
     // Far slots kept and sent on this head
     int n_max = (p.taps >= 1 && p.taps <= p.cir_taps) ? p.taps : p.cir_taps;

@@ -250,6 +250,7 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cir->count++;
     estimate[image[j]] = far->echo->slot[j].value[far->antenna];
   }
+  if (!far->aligned) *far->held_valid = 0;
   if ((far_count > 0 || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
     cir->noise_var = residual_noise(pn, m, opt->head_amp, r, t0, chips, estimate);
     if (!far->late) {
@@ -262,7 +263,7 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
 }
 
 // Far slots kept and sent on a head, from the delays published before it. A discard restarts
-// the average but keeps the slots, and only the first head drops them.
+// the average but keeps the slots, and only the first head of the lock drops them.
 static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, echo_t *echo,
                        head_far_t *far) {
   int kept_count = 0, late_from = hfs_head_len(pn) - opt->margin - RESID_SAMPLES;
@@ -716,13 +717,13 @@ int main(int argc, char **argv) {
     const int *head_chips = chips[f % HFS_PHASE_MAX];
     hfs_head_chips(&pn, phase, chips[f % HFS_PHASE_MAX]);
 
-    // The scan runs from the first locked head on
+    // The scan runs from the first locked head on, and the lock starts a new average
     int scanned = opt.scan && !opt.genie && f >= opt.lock_frame;
-    int restart = f == 0;
+    int restart = f == 0 || f == opt.lock_frame;
     for (int k = 0; k < opt.discards; k++) restart |= opt.discard[k] == f;
     head_far_t far[MAX_ANTENNAS];
     memset(far, 0, sizeof far);
-    if (scanned) far_select(&opt, &pn, f > 0, &echo, &far[0]);
+    if (scanned) far_select(&opt, &pn, f > opt.lock_frame, &echo, &far[0]);
     for (int a = 0; a < p.antennas; a++) {
       if (!opt.genie) {
         far[a] = far[0];

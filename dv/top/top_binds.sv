@@ -216,6 +216,7 @@ bind hfs_chest top_chest_probe #(
     .margin        (margin),
     .frame_valid   (frame_valid),
     .frame_event   (frame_event),
+    .lock_gained   (lock_gained),
     .long_echo     (long_echo),
     .span_echo     (span_echo),
     .far_paths     (far_paths),

@@ -1016,6 +1016,7 @@ module top_chest_probe
     input logic             [    MARGIN_W-1:0] margin,
     input logic                                frame_valid,
     input hfs_frame_event_t                    frame_event,
+    input logic                                lock_gained,
     input logic                                long_echo,
     input logic                                span_echo,
     input hfs_echo_far_t                       far_paths,
@@ -1056,6 +1057,8 @@ module top_chest_probe
   int                               move_late;
   logic                             discard_open;
   logic                             discard_late;
+  logic                             lock_open;
+  logic                             lock_late;
   int                               step;
   string                            header;
   hfs_cir_t                         estimate;
@@ -1083,6 +1086,7 @@ module top_chest_probe
       };
       for (int j = 0; j < ECHO_FAR_SLOTS; j++)
       header = {header, $sformatf(" valid%0d delay%0d", j, j)};
+      header    = {header, " lock"};
       pass_file = top_probe_pkg::open_log("chest/chest_pass.txt", header);
       header    = "# seq lag";
       for (int a = 0; a < A; a++) header = {header, $sformatf(" re%0d im%0d", a, a)};
@@ -1125,6 +1129,8 @@ module top_chest_probe
       move_late     = 0;
       discard_open  = 1'b0;
       discard_late  = 1'b0;
+      lock_open     = 1'b0;
+      lock_late     = 1'b0;
       mode          = '0;
       chips_state   = '0;
       drift_open    = 1'b0;
@@ -1158,6 +1164,7 @@ module top_chest_probe
           dropped      = busy;
           move_late    = 0;
           discard_late = 1'b0;
+          lock_late    = 1'b0;
           if (!dropped) begin
             $fwrite(pass_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", seq,
                     corr_rsp.frame, mode.degree, mode.pre_len, mode.post_len, margin,
@@ -1165,7 +1172,7 @@ module top_chest_probe
                     CFG.cir_taps, span_echo);
             for (int j = 0; j < ECHO_FAR_SLOTS; j++)
             $fwrite(pass_file, " %0d %0d", far_paths.valid[j], far_paths.delay[j]);
-            $fwrite(pass_file, "\n");
+            $fwrite(pass_file, " %0d\n", lock_open);
             $fwrite(chips_file, "%0d %0d %0d\n", seq, pn_taps, chips_state);
           end
         end
@@ -1175,6 +1182,7 @@ module top_chest_probe
           if (!dropped) begin
             move_open    = move_late;
             discard_open = discard_late;
+            lock_open    = lock_late;
             out_seq      = seq;
             out_frame    = pass_frame;
             seq++;
@@ -1198,6 +1206,10 @@ module top_chest_probe
         move_late                         = clip_move(move_late + step);
         discard_open                      = discard_open || frame_event.discard;
         discard_late                      = discard_late || frame_event.discard;
+      end
+      if (lock_gained) begin
+        lock_open = 1'b1;
+        lock_late = 1'b1;
       end
 
       if (tap_valid) begin
