@@ -180,8 +180,9 @@ Frames
 
 Frame k is the body that follows head k. It is delivered only when head k
 starts while the receiver is locked and the output is enabled (``OUT_CTRL``),
-after the frame-rate alias check of the present lock has measured its
-``ACQ_ALIAS.HEADS`` heads (head k is then the next head or a later one) and,
+after the frame-rate alias check of the present lock has ended, which takes
+at least ``ACQ_ALIAS.HEADS`` heads and more when they repeat few chips (head k
+is then the next head or a later one) and,
 with ``ACQ_LOSS.SCAN_ENABLE`` set, after the long-echo scan has placed the far
 paths it found, and only after head k+1 has been received, because PN removal and the channel
 estimate need both heads. Its first beat appears about 0.7 frame after the
@@ -268,8 +269,9 @@ Where requests meet
 * Two drops in one cycle are counted twice, one pulse per cycle into the drop
   counter.
 * A false lock and the frames of that lock. The alias rule reads every locked
-  head, so a lock that is off by a multiple of the frame rate ends with the
-  ``ACQ_ALIAS_EXIT.HEADS``-th head in a row that reads an alias. The MER of a
+  head, so a lock that is off by a multiple of the frame rate ends once at
+  least ``ACQ_ALIAS_EXIT.HEADS`` heads in a row have read an alias and are
+  sure (Acquisition, False lock). The MER of a
   frame is known only after its equalization, so under the MER rule the frames
   of such a lock are delivered until the ``ACQ_MER.FRAMES``-th low report in a
   row ends the lock. With ``ACQ_ALIAS.HEADS`` at 0 the frames before either

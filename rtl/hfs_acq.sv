@@ -175,10 +175,12 @@ module hfs_acq
   logic                             wrap_restart;
   logic           [PHASE_IDX_W-1:0] phase;
   logic                             frame_due;
-  logic           [            2:0] alias_left;
   logic                             alias_report;
   logic                             alias_reading;
   logic                             alias_hit;
+  logic                             alias_first;
+  logic                             alias_closing;
+  logic                             alias_check_open;
   logic                             alias_exit;
   logic                             alias_exit_hit;
   logic           [  SYM_IDX_W-1:0] alias_origin;
@@ -290,13 +292,18 @@ module hfs_acq
       .rst_n        (rst_n),
       .clear        (state_change),
       .exit_heads   (alias_exit_heads),
+      .check_heads  (cfg.alias_heads),
       .frame_len    (frame_len),
+      .seq_len      (seq_len),
       .span         (alias_early ? alias_early_span : alias_late_span),
       .head_start   (frame_due),
       .beat_valid   (alias_beat),
       .beat_value   (beat_value),
       .reading      (alias_reading),
       .reading_alias(alias_hit),
+      .reading_first(alias_first),
+      .reading_last (alias_closing),
+      .check_open   (alias_check_open),
       .exit         (alias_exit)
   );
 
@@ -703,7 +710,7 @@ module hfs_acq
       .corr_req_valid  (corr_req_valid),
       .corr_req_ready  (corr_req_ready),
       .corr_req        (corr_req),
-      .alias_left      (alias_left),
+      .alias_check_open(alias_check_open),
       .alias_report    (alias_report),
       .alias_t0        (alias_t0),
       .alias_offset    (alias_offset),
@@ -766,10 +773,11 @@ module hfs_acq
       .ident_power     (ident_power),
       .alias_beat      (alias_beat),
       .beat_value      (beat_value),
-      .alias_left      (alias_left),
       .alias_report    (alias_report),
       .alias_reading   (alias_reading),
       .alias_hit       (alias_hit),
+      .alias_first     (alias_first),
+      .alias_closing   (alias_closing),
       .alias_exit      (alias_exit),
       .scan_settled    (echo_settled),
       .alias_t0        (alias_t0),

@@ -34,6 +34,7 @@ module hfs_acq_issue
     input  logic           [PHASE_IDX_W-1:0] phase,
     input  logic           [  SYM_IDX_W-1:0] head_t0,
     input  logic           [  SYM_IDX_W-1:0] alias_origin,
+    input  logic                             alias_check_open,
     input  logic           [FRAME_IDX_W-1:0] frame,
     input  logic                             ident_tbl_active,
     input  logic           [PHASE_IDX_W-1:0] ident_tbl_index,
@@ -47,7 +48,6 @@ module hfs_acq_issue
     output logic                             corr_req_valid,
     input  logic                             corr_req_ready,
     output REQ_T                             corr_req,
-    output logic           [            2:0] alias_left,
     output logic                             alias_report,
     output logic           [  SYM_IDX_W-1:0] alias_t0,
     output logic           [     PN_LEN_W:0] alias_offset,
@@ -328,7 +328,6 @@ module hfs_acq_issue
       issue_alias_early <= 1'b0;
       issue_alias_head  <= 1'b0;
       issue_alias_late  <= 1'b0;
-      alias_left        <= '0;
       alias_report      <= 1'b0;
       issue_left        <= '0;
       issue_windows     <= '0;
@@ -352,9 +351,6 @@ module hfs_acq_issue
           issue_alias_early <= 1'b0;
         end else if (pick_head) begin
           issue_alias_head <= 1'b0;
-          if (alias_report) begin
-            alias_left <= alias_left - 1'b1;
-          end
         end else if (pick_late) begin
           issue_alias_late <= 1'b0;
         end else if (issue_cir) begin
@@ -382,8 +378,8 @@ module hfs_acq_issue
           if (frame_due) begin
             issue_track  <= 1'b1;
             issue_cir    <= 1'b1;
-            alias_report <= (alias_left != '0);
-            if ((alias_left != '0) || alias_watch) begin
+            alias_report <= alias_check_open;
+            if (alias_check_open || alias_watch) begin
               issue_alias_early <= 1'b1;
               issue_alias_head  <= 1'b1;
               issue_alias_late  <= 1'b1;
@@ -434,7 +430,6 @@ module hfs_acq_issue
           end
           HFS_ACQ_LOCKED: begin
             issue_mode   <= ISSUE_HEAD;
-            alias_left   <= cfg.alias_heads;
             alias_report <= (cfg.alias_heads != '0);
             if ((cfg.alias_heads != '0) || alias_watch) begin
               issue_alias_early <= 1'b1;

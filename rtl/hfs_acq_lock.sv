@@ -67,10 +67,11 @@ module hfs_acq_lock
     input  logic             [PEAK_POWER_W-1:0] ident_power,
     input  logic                                alias_beat,
     input  hfs_acc_t         [CFG.antennas-1:0] beat_value,
-    input  logic             [             2:0] alias_left,
     input  logic                                alias_report,
     input  logic                                alias_reading,
     input  logic                                alias_hit,
+    input  logic                                alias_first,
+    input  logic                                alias_closing,
     input  logic                                alias_exit,
     input  logic                                scan_settled,
     input  logic             [   SYM_IDX_W-1:0] alias_t0,
@@ -440,6 +441,8 @@ module hfs_acq_lock
   // by the multiple of the frame rate that was read, and the lock ends with that report.
   // For an early pair the exit therefore waits up to about a head length.
   logic                     reading_seen;
+  logic                     first_held;
+  logic                     closing_held;
   logic                     run_held;
   logic                     run_reported;
   logic                     exit_held;
@@ -452,16 +455,22 @@ module hfs_acq_lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reading_seen <= 1'b0;
+      first_held   <= 1'b0;
+      closing_held <= 1'b0;
       run_held     <= 1'b0;
       exit_held    <= 1'b0;
       run_reported <= 1'b0;
     end else if (state_change) begin
       reading_seen <= 1'b0;
+      first_held   <= 1'b0;
+      closing_held <= 1'b0;
       run_held     <= 1'b0;
       exit_held    <= 1'b0;
       run_reported <= 1'b0;
     end else if (frame_due || alias_send) begin
       reading_seen <= 1'b0;
+      first_held   <= 1'b0;
+      closing_held <= 1'b0;
       run_held     <= 1'b0;
       exit_held    <= 1'b0;
       if (alias_send && !alias_wait) begin
@@ -470,6 +479,8 @@ module hfs_acq_lock
     end else begin
       if (alias_reading) begin
         reading_seen <= 1'b1;
+        first_held   <= alias_first;
+        closing_held <= alias_closing;
         run_held     <= alias_hit && (cfg.alias_exit != '0) && !alias_wait;
         if (!alias_hit) begin
           run_reported <= 1'b0;
@@ -546,7 +557,7 @@ module hfs_acq_lock
           end else if (alias_send) begin
             alias_wait <= 1'b0;
             send_alias_report();
-            if (alias_wait && (alias_left == '0)) begin
+            if (alias_wait && closing_held) begin
               alias_done <= 1'b1;
             end
           end
@@ -590,8 +601,8 @@ module hfs_acq_lock
     peak_valid      <= 1'b1;
     peak            <= '0;
     peak.alias_pair <= 1'b1;
-    peak.alias_last <= exit_held || (alias_wait && (alias_left == '0));
-    peak.pair       <= alias_wait ? (alias_left == cfg.alias_heads - 1'b1) : !run_reported;
+    peak.alias_last <= exit_held || (alias_wait && closing_held);
+    peak.pair       <= alias_wait ? first_held : !run_reported;
     peak.frame_len  <= frame_len;
     peak.head_len   <= alias_early ? alias_early_span : alias_late_span;
     peak.pos        <= alias_t0;

@@ -379,7 +379,7 @@
 #define HFS_ACQ_LOSS_SCAN_ENABLE_SHIFT 16u
 #define HFS_ACQ_LOSS_SCAN_ENABLE_MASK 0x00010000u
 
-/* Number of locked heads measured by the frame-rate alias check (0 turns it off). No frame of a lock is delivered before the check has measured them. */
+/* Least number of locked heads measured by the frame-rate alias check (0 turns it off). The check goes on until its heads are sure by the rule of the acquisition section, which takes at most 15 heads, and no frame of a lock is delivered before it has ended. */
 #define HFS_ACQ_ALIAS_OFFSET 0x026Cu
 #define HFS_ACQ_ALIAS_RESET 0x00000000u
 #define HFS_ACQ_ALIAS_HEADS_SHIFT 0u
@@ -401,7 +401,7 @@
 #define HFS_ACQ_IDENT_RETRIES_SHIFT 0u
 #define HFS_ACQ_IDENT_RETRIES_MASK 0x0000000Fu
 
-/* False-lock rule on the frame-rate alias. HEADS locked heads in a row whose alias windows read an offset beyond half the frame rate drop the lock (HEADS = 0 turns the rule off). The windows are measured on every locked head while the rule is on, whatever ACQ_ALIAS holds. */
+/* False-lock rule on the frame-rate alias. A run of locked heads in a row whose alias windows read an offset beyond half the frame rate drops the lock once it holds at least HEADS heads that are sure by the rule of the acquisition section, or 15 heads (HEADS = 0 turns the rule off). The windows are measured on every locked head while the rule is on, whatever ACQ_ALIAS holds. */
 #define HFS_ACQ_ALIAS_EXIT_OFFSET 0x0278u
 #define HFS_ACQ_ALIAS_EXIT_RESET 0x00000004u
 #define HFS_ACQ_ALIAS_EXIT_HEADS_SHIFT 0u

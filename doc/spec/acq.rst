@@ -425,12 +425,18 @@ leaves both ``|xi| >> n`` and ``xr >> n`` below 2^16. The phase of
 ``x = xr + j xi`` is ``pi f T S`` for a residual ``f``, and 804/256 stands for pi, so the test
 compares the tangent of that phase with the phase of half a frame rate,
 ``pi S / (2 F)``. The tangent puts the threshold slightly below half the frame
-rate, by 3% at the longest span of FH945. When ``alias_exit`` heads in a row
-read an alias, the lock is dropped. A head without usable windows leaves the
-run as it is, and every state change clears it. At 20 dB a head with ``b = 0``
-reads about 270 Hz RMS against the 880 Hz threshold, so a right lock reads an
-alias on about one head in a thousand and four in a row practically never. A
-lock one frame rate off reads an alias on nearly every head and is left
+rate, by 3% at the longest span of FH945.
+
+Heads that read an alias in a row form a run. The lock is dropped at the head
+that gives the run at least ``alias_exit`` heads which are sure by the rule
+of Frame-rate alias, or 15 heads. A head without usable windows leaves the
+run as it is, a head that reads no alias empties it, and every state change
+clears it. At 20 dB a head with ``b = 0`` reads about 270 Hz RMS against the
+880 Hz threshold, so a right lock reads an alias on about one head in a
+thousand and four in a row practically never. A head that repeats 83 chips
+reads an alias on a right lock about once in three, which is why the run must
+be sure as well as long. Such heads need 12 in a row. A lock one frame rate
+off reads an alias on nearly every head, so with heads of ``b = 0`` it is left
 ``alias_exit`` heads after it was gained.
 
 While the rule is on, a head past the alias check that reads an alias sends
@@ -582,9 +588,10 @@ chips (0 when ``b >= G - L``), the rest of each being body data. Windows
 placed at the boundary instead would measure the earliest path, which with a
 strong pre-echo is the weaker one. We use the side with the
 longer repeat, the late one on a tie, when that repeat is at least 32 chips.
-The check measures ``alias_heads`` heads (0 turns it off), starting with the
-head whose confirmation completed the lock and going on with the locked
-heads. A head whose longer side is too short is skipped without counting.
+The check measures at least ``alias_heads`` heads (0 turns it off), starting
+with the head whose confirmation completed the lock and going on with the
+locked heads until they are sure (below). A head whose longer side is too
+short is skipped without counting.
 For each measured head the unit issues two SEARCH requests of one lag each:
 
 ============ ===================== ===================== ===========
@@ -639,6 +646,35 @@ factor of 1.5, and a 1,755 Hz alias was read as two frame rates in
 of each other at FH420 (30% at FH945), which still rounds a single frame
 rate correctly.
 
+A short repeat reads too coarsely to be used alone. A head that repeats 83
+chips reads about 920 Hz RMS at 20 dB by the rule above, so the sum of two
+such heads crosses half the frame rate on a right lock about once in six
+checks, and ``hfs_trk`` then moves the word a frame rate off. We therefore
+judge a set of heads by the error of their sum as ``hfs_trk`` forms it, in
+which each report weighs by its repeat and the phase is scaled by the mean
+span. The set is sure when that error, taken against the frame rate, is at
+most that of one head with ``b = 0`` at FH420:
+
+::
+
+  3 F^2 A M^2 <= B^2 T^2
+
+Here ``M`` is the number of heads in the set, and ``A``, ``B`` and ``T`` are
+the sums of ``2L - S``, ``S - L`` and ``S`` over them, with ``S`` the span of
+each head's reading (so ``S - L`` is its repeat). Both sides are exact
+unsigned integers of at most 54 bits. A head with ``b = 0`` at FH420 is sure
+on its own (4.76e9 against 4.80e9), as is every head at FH945, whereas heads
+of 83 chips at FH420 need 12 of them.
+
+The check ends with the first measured head at which it holds at least
+``alias_heads`` heads and these are sure, or at which it holds 15 heads, and
+that head's report carries ``alias_last``. The limit of 15 keeps the report
+count of ``hfs_trk`` (4 bits) from wrapping. It is never reached at FH420 or
+FH945, where 12 heads are always sure. For example, with ``alias_heads = 2``
+a check of two heads with ``b = 0`` ends after two heads, while with a
+one-entry table of ``b = 82`` (a late repeat of 83 chips) it takes 12 heads
+and holds 11 frame events of every lock.
+
 With rotating heads the coarse stages need this measurement more than with a
 one-entry table of shift 0. When the base window of a coarse stage reaches
 past the head into the body (``b`` above ``G - L - D``), the body products
@@ -655,8 +691,8 @@ event is that of the head after the last measured one, which starts well after
 the correction applies (``p + b + 2L - 1 + apply_offset`` is far below
 ``t0 + F``). A stream break that is still to be reported waits for the first
 delivered event. Because the confirmed head counts, ``alias_heads = 1``
-holds nothing back and ``alias_heads = 2`` holds the first locked event of
-every lock.
+holds nothing back when the confirmed head is sure on its own, and
+``alias_heads = 2`` holds at least the first locked event of every lock.
 
 Frames also wait for the long-echo scan while ``scan_enable`` is set. Its
 ``settled`` output stays low from every state change until a complete scan has
@@ -767,6 +803,10 @@ acq_mode_commit    50 kHz, eight-entry table, mode    one unlocked discard event
 acq_alias_sides    200 kHz, the 16-entry table of     lock held, alias windows on the
                    ``top_table_ambiguous``,           longer side of every head
                    ``alias_heads = 4``,
+                   ``alias_exit = 4``
+acq_alias_repeat   200 kHz, 22 dB, four entries whose lock held, no frame delivered with a
+                   longer sides repeat 83 to 85       frame-rate alias, the check holds the
+                   chips, ``alias_heads = 2``,        frames until its heads are sure
                    ``alias_exit = 4``
 acq_deep_fade      200 kHz, one entry, 16 heads at    lock lost, code search holds the
                    -60 dB after lock                  carrier word through the fade, relock

@@ -113,7 +113,8 @@ itself (timeouts, wrap steps, confirmations, losses) is not replayed.
 
 The acquisition checker also decides which events of the first lock are
 delivered. An event carries ``locked`` only once the frame-rate alias check
-has measured its heads and the long-echo scan has settled. For the scan it
+has ended on a sure set of heads (or 15 of them) and the long-echo scan has
+settled. The exit run of the alias rule ends the same way. For the scan it
 follows every locked head: the ranks of the head's chunk after its CIR
 request, their lag ranges, and one single-lag request per delay published
 when the head was accepted, in slot order. It forms the published delays
@@ -163,8 +164,11 @@ the unit's designer:
   set when it is the first report past the check since the last head that
   read no alias, and ``alias_last`` on the head that completes the run.
 * ``chest``: the vector files do not mark a reset, so the noise variance held
-  for late echoes is cleared only at the start of the files. A run that resets
-  the unit while a late echo is published would need a marker.
+  for late echoes is cleared only at the start of the files and on every head
+  that is not aligned. A run that resets the unit while a late echo is
+  published and then meets the same mode without a ``lock`` pass would need a
+  marker. A ``chest_pass.txt`` without the ``lock`` field is read as a run in
+  which ``lock_gained`` never pulsed.
 
 Stimulus generator
 ------------------
@@ -364,10 +368,12 @@ head that was not late. The rules are those of the channel-estimate and
 long-echo scan sections, with their arithmetic in double.
 
 The model follows the receiver's timing where it matters for the averages.
-The scan starts on the generated frame of the run's first locked head, and
-the heads whose frame events carried ``discard`` (listed after it in the
-lock file) restart the average, but keep their far slots, as in the
-channel-estimate section. ``top_eval lockframe RUN FILE`` writes that file
+The scan starts on the generated frame of the run's first locked head, which
+restarts the average and keeps no far slot, because a lock has begun. The
+heads whose frame events carried ``discard`` (listed after it in the lock
+file) restart the average too, but keep their far slots, as in the
+channel-estimate section. The model follows one lock, so a run that loses
+and regains its lock has no double-precision reference past the loss. ``top_eval lockframe RUN FILE`` writes that file
 from ``top_events.txt`` and the delivered frames. Every value is still
 computed from the samples, so a late or early delivery of the RTL does not
 move the model. Every head after the first turns the previous average and its

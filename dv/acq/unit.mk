@@ -75,6 +75,15 @@ $(eval $(call hfs_sim_test,acq_alias_sides,tb_acq,$(ACQ_SOURCES),,\
     --phase-file dv/tests/cases/phases_fh420_ambiguous.txt),\
   $(call acq_checks,acq_alias_sides),$(ACQ_TOOLS)))
 
+# Every head of this table repeats 83 to 85 chips on its longer side, so a single reading
+# is worth about a twelfth of one with b = 0. At seed 61 the first two heads sum past half the
+# frame rate on the right lock, so the check must run on until its heads are sure.
+$(eval $(call hfs_sim_test,acq_alias_repeat,tb_acq,$(ACQ_SOURCES),,\
+  +mode=alias +frames=30 +ident_retries=6 +search_timeout=8 +alias_heads=2 +alias_exit=4,\
+  $(call acq_gen,acq_alias_repeat,--frames 31 --seed 61 --snr 22 --cfo 200000 \
+    --phase-file dv/tests/cases/acq_phases_fh420_repeat83.txt),\
+  $(call acq_checks,acq_alias_repeat),$(ACQ_TOOLS)))
+
 # Eight heads at -60 dB with the loss count and search timeout of the top-level channel tests:
 # the lock is lost in the fade and must come back within 12 frames of its end.
 $(eval $(call hfs_sim_test,acq_fade_eight,tb_acq,$(ACQ_SOURCES),,\

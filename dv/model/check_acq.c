@@ -204,11 +204,38 @@ static void compare_peak(hfs_report_t *report, const acq_files_t *in, long row, 
   }
 }
 
+// Spans of a set of alias heads, summed as 2L - S, S - L and S
+typedef struct {
+  uint64_t a, b, t;
+  int m;
+} alias_set_t;
+
+static void alias_set_add(alias_set_t *set, int len, int span) {
+  set->a += (uint64_t)(2 * len - span);
+  set->b += (uint64_t)(span - len);
+  set->t += (uint64_t)span;
+  set->m++;
+}
+
+// The summed reading is no coarser than one head with b = 0 at FH420
+static int alias_set_sure(const alias_set_t *set, int frame_len) {
+  uint64_t f = (uint64_t)frame_len, m = (uint64_t)set->m;
+  return 3 * f * f * set->a * m * m <= set->b * set->b * set->t * set->t;
+}
+
+// A set that reaches 15 heads ends whatever its spans, so the 4-bit count of hfs_trk holds it
+#define ALIAS_SET_MAX 15
+
+static int alias_set_done(const alias_set_t *set, int needed, int frame_len) {
+  return (set->m >= needed && alias_set_sure(set, frame_len)) || set->m >= ALIAS_SET_MAX;
+}
+
 // Alias check progress over the heads of one lock, and the run of alias readings
 typedef struct {
-  int left;
+  int open;
   long row, reports;
-  int run, readings, exits, check_sent, exit_sent;
+  int readings, exits, check_sent, exit_sent;
+  alias_set_t check, run;
 } alias_state_t;
 
 // Alias reading of one head: the phase of sum conj(first) second against half a frame rate
@@ -266,25 +293,32 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
       return -1;
     from = r + 1;
   }
+  int span = early ? spans[0] : spans[1];
   int reads = 0, completes = 0;
   if (in->cfg->alias_exit > 0) {
-    int span = early ? spans[0] : spans[1];
     reads = alias_reading(beat[0].re[0], beat[0].im[0], beat[1].re[0], beat[1].im[0],
                           in->antennas, frame_len, span);
     alias->readings++;
-    alias->run = reads ? alias->run + 1 : 0;
-    if (!reads) alias->exit_sent = 0;
-    completes = alias->run >= in->cfg->alias_exit;
+    if (reads) {
+      alias_set_add(&alias->run, len, span);
+    } else {
+      alias->run = (alias_set_t){0};
+      alias->exit_sent = 0;
+    }
+    completes = reads && alias_set_done(&alias->run, in->cfg->alias_exit, frame_len);
     if (completes) alias->exits++;
   }
 
   // A head past the check reports only an alias it reads for the exit rule. Those reports form
   // a check of their own, which the head completing the run closes.
-  int check = alias->left > 0;
+  int check = alias->open;
   if (!check && !reads) return 1;
-  if (check) alias->left--;
+  if (check) {
+    alias_set_add(&alias->check, len, span);
+    if (alias_set_done(&alias->check, in->cfg->alias_heads, frame_len)) alias->open = 0;
+  }
   int pair = check ? alias->check_sent == 0 : alias->exit_sent == 0;
-  int closes = check ? alias->left == 0 || completes : completes;
+  int closes = check ? !alias->open || completes : completes;
   for (int k = 1; k < count; k++) {
     alias->row = next_report(in, alias->row, 3);
     if (alias->row >= in->trk->records) {
@@ -842,19 +876,19 @@ int hfs_check_acq(const char *dir) {
 
   // Locked heads in order
   long trk_row = 0, heads = 0, reports = 0;
-  alias_state_t alias = {cfg.alias_heads, 0, 0, 0, 0, 0, 0, 0};
+  alias_state_t alias = {.open = cfg.alias_heads > 0};
   int alias_done = cfg.alias_heads == 0;
 
   // The head whose confirmation completed the lock is measured first, one frame earlier.
   // Alias windows sit at the reference path of their head.
-  if (alias.left > 0 || cfg.alias_exit > 0) {
+  if (alias.open || cfg.alias_exit > 0) {
     int first_phase = (int)hfs_vec_at(&frames, first_locked, ff[2]);
     int confirm_phase = (first_phase + table.count - 1) % table.count;
     uint32_t confirm_t0 = t0 - (uint32_t)frame_len;
     if (check_alias_head(&report, &files, &alias, confirm_t0 + (uint32_t)lr, confirm_phase,
                          confirm) < 0)
       hfs_error(&report, "confirmed head at %u: alias windows missing", confirm_t0);
-    if (alias.left == 0) alias_done = 1;
+    if (!alias.open) alias_done = 1;
   }
   for (long e = first_locked; e < frames.records; e++) {
     if (!hfs_vec_at(&frames, e, ff[3]) && hfs_vec_at(&frames, e, ff[5])) break;
@@ -886,14 +920,14 @@ int hfs_check_acq(const char *dir) {
     heads++;
 
     // Frame-rate alias windows of this head
-    if (alias.left > 0 || cfg.alias_exit > 0) {
+    if (alias.open || cfg.alias_exit > 0) {
       int status = check_alias_head(&report, &files, &alias, t0 + (uint32_t)lr, phase, track);
       if (status < 0) {
         if (e + 1 < frames.records)
           hfs_error(&report, "head at %u: alias windows missing", t0);
         break;
       }
-      if (alias.left == 0) alias_done = 1;
+      if (!alias.open) alias_done = 1;
     }
 
     // Strongest lag and earliest path, a path being a significant local peak
