@@ -568,6 +568,32 @@ reports, which take the carrier loop over from the peak pairs until it
 narrows, and the last head reads zero on-time power, so its timing error is
 forced to 0.
 
+``make test-trk_settle`` (testbench ``dv/sync/tb_trk_settle.sv``) closes the
+timing loop around ``hfs_trk`` alone. The testbench keeps the head offset
+against the sampling grid, moves it by the clock error every symbol and by
+every timing update at its ``apply_at``, and reports two search heads, a
+confirmation head and eight locked heads with early and late values on the
+pulse slope, so the detector reads the offset from the nearest lag (the lag
+of the confirmation once locked). It runs seven acquisitions from reset, each
+with the head offset in symbols given at symbol 0:
+
+====================== ===== =========== ============ =====================
+case                   frame clock error start offset search peak in window
+====================== ===== =========== ============ =====================
+``fh420_66ppm``        4,200 +66 ppm     +0.47        at 100 symbols
+``fh420_m66ppm``       4,200 -66 ppm     -0.47        at 100 symbols
+``fh595_95ppm``        4,375 +95 ppm     +0.3         at 60 symbols
+``fh945_m100ppm``      4,725 -100 ppm    -0.2         at 120 symbols
+``fh945_14ppm``        4,725 +14 ppm     +0.35        at 100 symbols
+``fh420_100ppm_late``  4,200 +100 ppm    +0.1         at 3,000 symbols
+``fh945_m100ppm_late`` 4,725 -100 ppm    +0.45        at 3,500 symbols
+====================== ===== =========== ============ =====================
+
+Each must give ``I`` at lock (after the confirmation update) between half and
+one and a half times the clock error times ``tnco_nominal``, no locked head
+more than 0.25 symbol off its lag, and ``I`` within 10 % of that value after
+the last head. Every update is checked against the model over DPI as above.
+
 ``make test-trk_alias_wait`` (testbench ``dv/sync/tb_trk_wait.sv``) drives
 ``hfs_trk`` alone with eight locked heads and their drift reports, and meets
 both orders. In one head the drift update is out and waiting when a closing

@@ -128,5 +128,11 @@ $(eval $(call hfs_sim_test,trk_dpll_narrow_clip,tb_sync,$(SYNC_SOURCES),,\
   $(call sync_gen,trk_dpll_narrow_clip,--frames 31 --seed 29 --snr 20 --cfo 150),\
   $(call sync_checks,trk_dpll_narrow_clip),$(SYNC_TOOLS)))
 
-HFS_DPI_MODELS += $(sort $(foreach test,corr_vectors corr_vectors_two trk_hold trk_alias_wait,\
+# The timing loop from code search to lock on heads that drift by up to 100 ppm, with search
+# updates that land before or after the next head, every update checked against the model
+$(eval $(call hfs_sim_test,trk_settle,tb_trk_settle,rtl/hfs_pkg.sv rtl/hfs_cordic.sv \
+  $(TRK_SOURCES) dv/sync/hfs_trk_model_pkg.sv dv/sync/tb_trk_settle.sv $(HFS_DPI),,,,,))
+
+HFS_DPI_MODELS += $(sort $(foreach test,corr_vectors corr_vectors_two trk_hold trk_alias_wait \
+  trk_settle,\
   $(BUILD)/sim/$(SIM_MODEL_$(test))))
