@@ -73,8 +73,11 @@ module hfs_ram_1r1w #(
     logic [   ROW_W-1:0]               wrow;
     logic [   ROW_W-1:0]               rrow;
     logic [   ROW_W-1:0]               rrow_q;
+    logic                              read_q;
     logic [PADDED_W-1:0]               padded_wdata;
     logic [    ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [   WIDTH-1:0]               tile_word;
+    logic [   WIDTH-1:0]               held_word;
 
     assign tile_waddr   = TILE_AW'(waddr);
     assign tile_raddr   = TILE_AW'(raddr);
@@ -88,13 +91,25 @@ module hfs_ram_1r1w #(
       assign rrow = '0;
     end
 
+    // Output row select follows the read it belongs to
     always_ff @(posedge clk) begin
+      read_q <= ren;
       if (ren) begin
         rrow_q <= rrow;
       end
     end
 
-    assign rdata = WIDTH'(row_rdata[rrow_q]);
+    assign tile_word = WIDTH'(row_rdata[rrow_q]);
+
+    // A macro drives unknown read data after every edge with ren_in low, so we
+    // keep the word of the last read and pass it on until the next read.
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        held_word <= tile_word;
+      end
+    end
+
+    assign rdata = read_q ? tile_word : held_word;
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic tile_wen;

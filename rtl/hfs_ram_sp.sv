@@ -77,8 +77,11 @@ module hfs_ram_sp #(
     logic [ TILE_AW-1:0]               tile_addr;
     logic [   ROW_W-1:0]               row;
     logic [   ROW_W-1:0]               row_q;
+    logic                              read_q;
     logic [PADDED_W-1:0]               padded_wdata;
     logic [    ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [   WIDTH-1:0]               tile_word;
+    logic [   WIDTH-1:0]               held_word;
 
     assign tile_addr    = TILE_AW'(addr);
     assign padded_wdata = PADDED_W'(wdata);
@@ -91,12 +94,23 @@ module hfs_ram_sp #(
 
     // Output row select follows the read it belongs to
     always_ff @(posedge clk) begin
+      read_q <= en;
       if (en) begin
         row_q <= row;
       end
     end
 
-    assign rdata = WIDTH'(row_rdata[row_q]);
+    assign tile_word = WIDTH'(row_rdata[row_q]);
+
+    // A macro drives unknown read data after every edge with ce_in low, so we
+    // keep the word of the last read and pass it on until the next read.
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        held_word <= tile_word;
+      end
+    end
+
+    assign rdata = read_q ? tile_word : held_word;
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic tile_en;

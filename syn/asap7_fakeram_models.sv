@@ -1,7 +1,12 @@
 // Simulation models of the ASAP7 fakeram7 and fakeregfile macros used by the RAM wrappers.
 //
-// The models read before write and hold the read data while the macro is not
-// enabled, as the wrappers promise. Port names follow the PDK's liberty files.
+// The models follow the platform's own Verilog models on every rule that gives an
+// unknown. Read data is unknown after every edge without a read, and an unknown
+// write enable or address at an edge that checks them makes the whole array
+// unknown. A write stores its word, whereas the platform's models OR it into the
+// old word, which would leave every word of an array that starts unknown unknown.
+// Each input is tested alone because Icarus 13 can report a concatenation of known
+// bits as unknown. Port names follow the PDK's liberty files.
 
 module fakeram7_2048x39 (
     input  logic        clk,
@@ -16,10 +21,16 @@ module fakeram7_2048x39 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 2048; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -38,10 +49,16 @@ module fakeram7_256x256 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 256; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -60,10 +77,16 @@ module fakeram7_64x256 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 64; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -82,10 +105,16 @@ module fakeram7_128x64 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 128; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -104,10 +133,16 @@ module fakeram7_256x32 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 256; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -126,10 +161,16 @@ module fakeram7_256x34 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 256; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -148,10 +189,16 @@ module fakeram7_64x21 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 64; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -170,10 +217,16 @@ module fakeram7_64x25 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 64; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -192,10 +245,16 @@ module fakeram7_64x28 (
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < 64; word++) begin
+          mem[word] <= 'x;
+        end
+      end else if (we_in) begin
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -215,8 +274,13 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // The write side checks its enable and address at every edge, written or not
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || $isunknown(waddr_in)) begin
+      for (int word = 0; word < 128; word++) begin
+        mem[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -224,6 +288,8 @@ module fakeregfile_128x64 (
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
@@ -243,8 +309,13 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
+  // The write side checks its enable and address at every edge, written or not
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || $isunknown(waddr_in)) begin
+      for (int word = 0; word < 64; word++) begin
+        mem[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -252,6 +323,8 @@ module fakeregfile_64x64 (
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
@@ -271,8 +344,13 @@ module fakeregfile_32x46 (
 
   logic [45:0] mem[32];
 
+  // The write side checks its enable and address at every edge, written or not
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || $isunknown(waddr_in)) begin
+      for (int word = 0; word < 32; word++) begin
+        mem[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -280,6 +358,8 @@ module fakeregfile_32x46 (
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -42,9 +42,30 @@ the least total area, counting each macro with its 2 um placement halo. It
 selects the row of tiles by the upper address bits and multiplexes the read
 data by the row of the last read. For example a 4,352 x 32 frame store
 becomes 17 rows of ``fakeram7_256x32``, a 3,780 x 32 buffer two
-``fakeram7_2048x39`` and a 512 x 39 CIR average four ``fakeram7_128x64``. Our simulation models of the macros are
-in ``syn/asap7_fakeram_models.sv`` and behave like the wrappers: read before
-write, read data held while the macro is not enabled.
+``fakeram7_2048x39`` and a 512 x 39 CIR average four ``fakeram7_128x64``.
+
+A macro reads before it writes, but its read data is only valid in the cycle
+after a read and is unknown after every clock edge without one. The wrapper
+therefore registers the read enable, passes the tiles' word through in the
+cycle that answers a read, and copies that word into a register of its own,
+which drives ``rdata`` until the next read. The latency stays one cycle, and
+the read data path gains one 2:1 multiplexer.
+
+Our simulation models of the macros are in ``syn/asap7_fakeram_models.sv``.
+They follow the platform's own models on every rule that gives an unknown:
+
+* the read data is unknown after every edge without a read (``ce_in`` or
+  ``ren_in`` low),
+* an unknown ``we_in`` or ``addr_in`` of a ``fakeram7`` at an edge with
+  ``ce_in`` high makes the whole array unknown,
+* an unknown ``wen_in`` or ``waddr_in`` of a ``fakeregfile`` at any write
+  clock edge makes the whole array unknown, even with the write disabled.
+
+Note that the last rule means the write address of a ``hfs_ram_1r1w`` must be
+known at every edge once its user is out of reset, or a gate-level run loses
+the contents. The platform's models OR a written word into the old one, which
+ours do not, because a word written into an array that starts unknown would
+stay unknown there.
 
 Synchronizers and clock gate
 ----------------------------

@@ -106,6 +106,50 @@ module tb_hfs_ram;
       model_rf[a] = wdata2;
     end
 
+    // Held read data in the first, a middle and the last tile row. The 1r1w side
+    // writes its held address again while it waits.
+    for (int row = 0; row < 3; row++) begin
+      int unsigned held_addr;
+      held_addr = (row == 0) ? 5 : (row == 1) ? DEPTH / 2 + 3 : DEPTH - 1;
+
+      @(negedge clk);
+      en                  = 1'b1;
+      we                  = 1'b1;
+      addr                = AW'(held_addr);
+      wdata               = random_word();
+      model_sp[held_addr] = wdata;
+      ren                 = 1'b0;
+      wen                 = 1'b1;
+      waddr               = AW'(held_addr);
+      wdata2              = random_word();
+      model_rf[held_addr] = wdata2;
+
+      @(negedge clk);
+      we        = 1'b0;
+      wen       = 1'b0;
+      ren       = 1'b1;
+      raddr     = AW'(held_addr);
+      expect_sp = model_sp[held_addr];
+      expect_rf = model_rf[held_addr];
+
+      for (int wait_cycle = 0; wait_cycle < 6; wait_cycle++) begin
+        @(negedge clk);
+        check(rdata === expect_sp, $sformatf("sp held word at %0d", held_addr));
+        check(rdata2 === expect_rf, $sformatf("1r1w held word at %0d", held_addr));
+        if (wait_cycle > 0) reads++;
+        en     = 1'b0;
+        ren    = 1'b0;
+        addr   = AW'($urandom_range(0, DEPTH - 1));
+        raddr  = AW'($urandom_range(0, DEPTH - 1));
+        wen    = (wait_cycle % 2 == 1);
+        waddr  = (wait_cycle == 3) ? AW'(held_addr) : AW'($urandom_range(0, DEPTH - 1));
+        wdata2 = random_word();
+        if (wen) model_rf[waddr] = wdata2;
+      end
+    end
+    known_sp = 1'b1;
+    known_rf = 1'b1;
+
     for (int n = 0; n < ACCESSES; n++) begin
       @(negedge clk);
       // Results of the previous cycle's reads, or held data

@@ -27,6 +27,10 @@ $(eval $(call hfs_sim_test,leaves_ram_macro_store,tb_hfs_ram,$(LEAVES_MACROS) $(
 $(eval $(call hfs_sim_test,leaves_ram_macro_wide,tb_hfs_ram,$(LEAVES_MACROS) $(LEAVES_RAM),\
   -GDEPTH=1000 -GWIDTH=47,,,,))
 
+# The shape of the reader tables, one fakeram7 tile on the single port
+$(eval $(call hfs_sim_test,leaves_ram_macro_table,tb_hfs_ram,$(LEAVES_MACROS) $(LEAVES_RAM),\
+  -GDEPTH=256 -GWIDTH=18,,,,))
+
 # Handshake synchronizer: whole words in order, resets of either side, random clock ratios
 $(eval $(call hfs_sim_test,leaves_hs_sync,tb_hfs_hs_sync,$(LEAVES_SYNC) rtl/hfs_hs_sync.sv \
   dv/leaves/tb_hfs_hs_sync.sv,+define+HFS_SYNC_JITTER,,,,))
