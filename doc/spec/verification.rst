@@ -219,8 +219,11 @@ with the same margin (20), tap count (32), threshold (8) and no averaging.
 of the first delivered frame. Seed n also places the first head at
 ``1000 + (397 n mod 4200)`` symbols and starts the sampling at ``(n mod 10) /
 10`` symbol, so the seeds differ in head position and sampling phase as well
-as in noise and data. A seed counts only if its run passed its own checks. A
-run without a frame ends at its 14-frame limit.
+as in noise and data. A seed counts only if its run passed its own checks and
+every frame it delivered fits a generated frame with that frame's phase, by the
+rule of the rotating tests below. The block marks every frame it delivers as
+valid, so a seed whose first frame is wrong fails even if a right frame
+follows within 12 frames. A run without a frame ends at its 14-frame limit.
 
 The ten ``top_mer_scoS_tT`` targets (``dv/top/timing.mk``) run the
 ``top_mer`` measurement with a sample-clock error and an initial sampling
@@ -608,8 +611,58 @@ in ``TUSER``, frames in stimulus order, and a step of one generated frame
 wherever the frame index steps by one. A frame with a wrong phase index or a
 wrong boundary therefore fails the test.
 
+``top_alias_rotating_large`` runs 14 seeds on the large build at 22 dB and 151
+Hz, and draws a table per seed with ``hfs_gen --phases rotate --phase-count
+256``. Its first 255 entries step by every difference from 1 to 254 in random
+order, and the last one by a random 1 to 254, so the longer repeat of a head
+can be as short as 83 chips and the alias readings are noisy. Seeds 311 to 316
+start the table at entry 53 n modulo 256 as the rotating tests do. Seeds 331
+to 338 start it where entries two to four past the start, the heads that the
+lock and its check fall on, have the shortest longer repeat
+(``dv/top/alias_start.py``), because a right lock is moved only when the check
+sums such heads. The coarse stages are bypassed at 151 Hz, so every lock is a
+right lock. ``ACQ_ALIAS`` is 2, ``ACQ_ALIAS_EXIT`` 4 and ``ACQ_IDENT`` 4, and
+the AGC is off. ``top_eval alias`` checks the delivered frames as
+``top_rotating`` does and reads the carrier word from every status poll. No
+lock may be left, and the word of every poll in ``LOCKED`` must lie within 10
+Hz of the generated offset, where a move by one frame rate lands 1,800 Hz
+away.
+
 ``top_fh945`` runs its two seeds side by side and evaluates them as
 ``top_mer`` and ``top_cfo`` do.
+
+The tests of ``dv/top/lock.mk`` program the tuner gain fixed (AGC off at word
+2048), the coarse stages bypassed and the channel average on (shift 2,
+threshold factor 128), with code search, window, switch, loss and loop
+settings given there as testbench arguments. ``top_eval channel`` compares
+every delivered frame with its generated frame. A frame may lie at most 0.5
+dB below the double model of the same frame (``hfs_ref`` without averaging),
+and its wrong 64QAM decisions may not exceed E + 6 sqrt(E) + 6, where E is
+the count that the model's MER predicts for Gaussian noise. The first 8 frames
+of a lock must also meet the 0.25 dB limit of the requirements.
+
+=========================== ===================================================================
+test                        stimulus and added checks
+=========================== ===================================================================
+``top_relock_scale``        seed 331: the signal is off for frames 10.02 to 15 and code search
+                            relocks on the held word; seed 332: the path at 0 fades for good
+                            and the lock comes back on the path 100 symbols later. The frame
+                            checks apply to the frames of the new lock, at least 6 of them.
+``top_floor_clean``         one path at 196 degrees, 25 dB, long-echo scan off. ``IRQ_STATUS``
+                            is read and cleared after every locked head, and no head may
+                            raise ``SPAN_WARN`` (at least 16 heads). A CIR snapshot is taken
+                            about every other head, at least 8 in all, and the taps away from
+                            the path may number at most E + 3 sqrt(E) + 1, where E is the count
+                            of noise lags above T = 8 F that the threshold admits (about 0.085
+                            per head, so 4 for 9 snapshots).
+``top_floor_clean_scan``    the same with the long-echo scan on
+``top_prelock_sco44``       FH420, -263 Hz, 66.372 ppm (the 30.40068 MHz ADC clock against a
+                            transmitter 44 ppm slow), sampling phase 0.27 symbol. ``TRK_SCO``
+                            at the first locked head must lie within 15 % of the clock error
+                            times the nominal rate word, after the settling rule of the
+                            tracking section, and the lock must be held.
+``top_prelock_fh945_sco14`` FH945, -14 ppm, sampling phase 0.5 symbol, with the same checks
+=========================== ===================================================================
 
 ``top_mode_change`` sends four generator runs of 16 frames back to back:
 FH420 with one entry (seed 61), FH945 with 200 entries from index 190

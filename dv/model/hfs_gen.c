@@ -318,7 +318,8 @@ static int read_phase_file(const char *path, int len, int *shift) {
   return count;
 }
 
-// Rotating table, distinct differences
+// Rotating table with distinct differences. A table longer than the sequence cannot have them,
+// so its entries past the last distinct one step by a random 1 to L - 1.
 static void build_phase_table(hfs_pn_t *pn, const options_t *opt, hfs_rng_t *rng) {
   int len = hfs_pn_len(pn);
   int count = opt->phase_count;
@@ -329,10 +330,6 @@ static void build_phase_table(hfs_pn_t *pn, const options_t *opt, hfs_rng_t *rng
   } else if (!opt->rotate) {
     shift[0] = ((opt->const_shift % len) + len) % len;
   } else {
-    if (count > len - 1) {
-      fprintf(stderr, "hfs_gen: at most %d phases for degree %d\n", len - 1, pn->degree);
-      exit(2);
-    }
     for (int attempt = 0;; attempt++) {
       if (attempt == 100000) {
         fprintf(stderr, "hfs_gen: no table with distinct differences found\n");
@@ -349,12 +346,13 @@ static void build_phase_table(hfs_pn_t *pn, const options_t *opt, hfs_rng_t *rng
       shift[0] = (int)(hfs_rng_next(rng) % (uint64_t)len);
       int sum = 0;
       for (int k = 1; k < count; k++) {
-        shift[k] = (shift[k - 1] + diff[k - 1]) % len;
-        sum += diff[k - 1];
+        int step = k < len ? diff[k - 1] : 1 + (int)(hfs_rng_next(rng) % (uint64_t)(len - 1));
+        shift[k] = (shift[k - 1] + step) % len;
+        sum += step;
       }
       int wrap = ((-sum) % len + len) % len;
       int ok = count == 1 || wrap != 0;
-      for (int k = 0; k < count - 1 && ok; k++) ok = diff[k] != wrap;
+      for (int k = 0; k < count - 1 && k < len - 1 && count < len && ok; k++) ok = diff[k] != wrap;
       if (ok) break;
     }
   }

@@ -92,6 +92,8 @@ module tb_trk_settle;
   task automatic acquire(string name, int frame_len, real ppm, real first_offset, int window_lead);
     real    lock_share;
     real    worst_locked;
+    bit     at_lock;
+    bit     settled;
     longint want;
     longint lock_integral;
     int     lock_lag;
@@ -145,14 +147,25 @@ module tb_trk_settle;
         "tb_trk_settle %s: %.0f ppm, I %0d at lock and %0d at the end against %0d, %s %.3f symbol",
         name, ppm, lock_integral, longint'($signed(trk_status.sco)), want, "locked heads within",
         worst_locked);
-    tally.check(lock_share > 1.0 - LOCK_SHARE && lock_share < 1.0 + LOCK_SHARE, $sformatf(
-                "%s: I %0d at lock, %0d needed", name, lock_integral, want));
-    tally.check(worst_locked < LOCKED_OFFSET, $sformatf(
-                "%s: a locked head read %.3f symbol off its lag", name, worst_locked));
-    tally.check(real'(longint'($signed(trk_status.sco
-                )) - want) / real'(want) < SETTLED_SHARE && real'(want - longint'($signed(
-                trk_status.sco))) / real'(want) < SETTLED_SHARE, $sformatf(
-                "%s: I %0d at the end, %0d needed", name, longint'($signed(trk_status.sco)), want));
+    // Each case is a verdict of its own, so a listed case fails apart from the model checks
+    at_lock = lock_share > 1.0 - LOCK_SHARE && lock_share < 1.0 + LOCK_SHARE;
+    settled = real'(longint'($signed(trk_status.sco)) - want) / real'(want) < SETTLED_SHARE &&
+        real'(want - longint'($signed(trk_status.sco))) / real'(want) < SETTLED_SHARE;
+    if (!at_lock)
+      $display("CHECK FAILED: %s: I %0d at lock, %0d needed", name, lock_integral, want);
+    if (worst_locked >= LOCKED_OFFSET)
+      $display("CHECK FAILED: %s: a locked head read %.3f symbol off its lag", name, worst_locked);
+    if (!settled)
+      $display(
+          "CHECK FAILED: %s: I %0d at the end, %0d needed",
+          name,
+          longint'($signed(
+              trk_status.sco
+          )),
+          want
+      );
+    $display("RESULT: %s settle/%s",
+             at_lock && worst_locked < LOCKED_OFFSET && settled ? "PASS" : "FAIL", name);
   endtask
 
   initial begin
@@ -181,7 +194,7 @@ module tb_trk_settle;
     acquire("fh420_100ppm_late", 4200, 100.0, 0.1, 3000);
     acquire("fh945_m100ppm_late", 4725, -100.0, 0.45, 3500);
 
-    tally.expected = 28;
+    tally.expected = 7;
     tally.report();
     $finish;
   end

@@ -93,6 +93,17 @@ module tb_top;
   int              trk_apply;
   int              coarse_bypass;
   int              alias_first;
+  int              agc_enable;
+  int              search_eta;
+  int              adapt_shift;
+  int              window_backward;
+  int              window_forward;
+  int              switch_margin;
+  int              switch_frames;
+  int              floor_level;
+  int              loss_count;
+  int              loss_reacq;
+  int              avg_shift;
 
   longint unsigned cycle;
   longint unsigned core_reset_cycle;
@@ -492,7 +503,7 @@ module tb_top;
     logic [31:0] status;
     int          polls;
     reg_write(HFS_FE_CTRL_OFFSET,
-              32'(dc_shift) | 32'(1 << 8) | 32'(iq_enable << 9) | 32'(1 << 16) | 32'(agc_settle << 20) | 32'(6 << 24));
+              32'(dc_shift) | 32'(agc_enable << 8) | 32'(iq_enable << 9) | 32'(1 << 16) | 32'(agc_settle << 20) | 32'(6 << 24));
     reg_write(HFS_FE_AGC_OFFSET, 32'(4096) | 32'(2048 << 16));
     program_filter();
     reg_write(HFS_ACQ_MODE_OFFSET, 32'(degree) | 32'(pre_len << 8) | 32'(post_len << 20));
@@ -504,16 +515,18 @@ module tb_top;
     reg_write(HFS_ACQ_COARSE_OFFSET,
               32'(coarse_bypass) | 32'(10 << 8) | 32'(50 << 16) | 32'(1 << 24));
     reg_write(HFS_ACQ_WRAP_DIST_OFFSET, 2048);
-    reg_write(HFS_ACQ_SEARCH_OFFSET, 32'(64) | 32'(3 << 8) | 32'(4 << 16) | 32'(1 << 24));
-    reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(20) | 32'(60 << 16));
-    reg_write(HFS_ACQ_SWITCH_OFFSET, 32'(64) | 32'(3 << 8));
-    reg_write(HFS_ACQ_THRESHOLD_OFFSET, 32'(32) | 32'(16 << 8) | 32'(2 << 16));
-    reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8) | 32'(scan_enable << 16));
+    reg_write(HFS_ACQ_SEARCH_OFFSET,
+              32'(search_eta) | 32'(adapt_shift << 8) | 32'(4 << 16) | 32'(1 << 24));
+    reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(window_backward) | 32'(window_forward << 16));
+    reg_write(HFS_ACQ_SWITCH_OFFSET, 32'(switch_margin) | 32'(switch_frames << 8));
+    reg_write(HFS_ACQ_THRESHOLD_OFFSET, 32'(32) | 32'(floor_level << 8) | 32'(2 << 16));
+    reg_write(HFS_ACQ_LOSS_OFFSET, 32'(loss_count) | 32'(loss_reacq << 8) | 32'(scan_enable << 16));
     reg_write(HFS_TRK_CTRL_OFFSET,
               32'(trk_enable) | 32'(dpll_shift << 8) | 32'(kp_shift << 16) | 32'(ki_shift << 24));
     reg_write(HFS_TRK_APPLY_OFFSET, trk_apply);
     if (alias_first > 0) reg_write(HFS_ACQ_ALIAS_OFFSET, alias_first);
-    reg_write(HFS_CHEST_CTRL_OFFSET, 32'(0) | 32'(thr_factor << 8) | 32'(CFG.cir_taps << 16));
+    reg_write(HFS_CHEST_CTRL_OFFSET,
+              32'(avg_shift) | 32'(thr_factor << 8) | 32'(CFG.cir_taps << 16));
     reg_write(HFS_EQ_CTRL_OFFSET, 32'(2) | 32'(32 << 8));
     reg_write(HFS_EQ_POWER_OFFSET, 42);
     reg_write(HFS_EQ_GRID_OFFSET, 1214);
@@ -1057,7 +1070,8 @@ module tb_top;
     wait (scenario_started);
     case (test_name)
       "multipath", "fading", "echo_guard", "prepath_fade", "switch", "fade_all", "echo_beyond",
-          "echo_sweep", "mer_long", "prepath_strong", "span_clean", "span_beyond": begin
+          "echo_sweep", "mer_long", "prepath_strong", "span_clean", "span_beyond", "floor_clean":
+      begin
         channel_test(scenario_figure);
         scenario_finished = 1'b1;
       end
@@ -1092,6 +1106,17 @@ module tb_top;
     if (!$value$plusargs("thr_factor=%d", thr_factor)) thr_factor = 128;
     if (!$value$plusargs("trk_apply=%d", trk_apply)) trk_apply = 32;
     if (!$value$plusargs("alias_first=%d", alias_first)) alias_first = 0;
+    if (!$value$plusargs("agc=%d", agc_enable)) agc_enable = 1;
+    if (!$value$plusargs("eta=%d", search_eta)) search_eta = 64;
+    if (!$value$plusargs("adapt_shift=%d", adapt_shift)) adapt_shift = 3;
+    if (!$value$plusargs("window_bsw=%d", window_backward)) window_backward = 20;
+    if (!$value$plusargs("window_fsw=%d", window_forward)) window_forward = 60;
+    if (!$value$plusargs("switch_margin=%d", switch_margin)) switch_margin = 64;
+    if (!$value$plusargs("switch_frames=%d", switch_frames)) switch_frames = 3;
+    if (!$value$plusargs("floor=%d", floor_level)) floor_level = 16;
+    if (!$value$plusargs("loss_count=%d", loss_count)) loss_count = 4;
+    if (!$value$plusargs("loss_reacq=%d", loss_reacq)) loss_reacq = 2;
+    if (!$value$plusargs("avg_shift=%d", avg_shift)) avg_shift = 0;
     coarse_bypass = $test$plusargs("coarse_bypass");
     for (int a = 0; a < A; a++) begin
       if (!$value$plusargs($sformatf("antenna%0d_db=%%f", a), antenna_db[a])) antenna_db[a] = 0.0;
@@ -1226,7 +1251,8 @@ module tb_top;
       "rotating", "mode_change", "false_lock", "alias_twice", "alias_limit", "alias_drift", "reset_values", "registers", "frontend", "moves",
           "snapshot", "channel_flag", "multipath", "fading", "echo_guard", "prepath_fade",
           "switch", "fade_all", "echo_beyond", "echo_sweep", "mer_long", "prepath_strong",
-          "span_clean", "span_beyond", "commit_states", "relock", "stall_commit", "break_states": begin
+          "span_clean", "span_beyond", "floor_clean", "commit_states", "relock", "stall_commit",
+          "break_states": begin
         scenario_started = 1'b1;
         wait (scenario_finished);
         figure = scenario_figure;

@@ -10,6 +10,84 @@ int unsigned channel_span_head;
 logic [31:0] channel_flags;
 logic [31:0] channel_losses;
 
+// Span warnings and CIR snapshots head by head on a clean channel. The warning is cleared
+// after every poll, so each poll that finds it set counts one head. A snapshot is armed again as
+// soon as the last one is read, which captures about every other head.
+localparam int CHANNEL_OWN_REACH = 2;
+
+// Noise lags inside the clean span that pass T by chance over the snapshots: mean and limit. With
+// F taken over K off-window lags, a noise lag passes T = F thr_factor / 16 with probability
+// (1 + thr_factor / (16 K))^-K, and we allow three standard deviations and one more.
+function automatic int channel_stray_limit(input int snapshots);
+  int  lags;
+  int  off_window;
+  int  floor_lags;
+  real expected;
+  lags       = pre_len + post_len - (2 * CHANNEL_OWN_REACH + 1);
+  off_window = (1 << degree) - pre_len - post_len - 2;
+  floor_lags = off_window >= 64 ? 64 : off_window >= 32 ? 32 : off_window >= 16 ? 16 : 8;
+  expected   = real'(snapshots * lags) * (1.0 + real'(thr_factor) / 16.0 / floor_lags) ** (-floor_lags);
+  return int'($floor(expected + 3.0 * $sqrt(expected) + 1.0));
+endfunction
+
+int channel_warn_heads;
+int channel_snapshots;
+int channel_snapshot_taps;
+int channel_stray_taps;
+int channel_stray_heads;
+logic channel_snap_armed;
+int channel_snap_file;
+
+task automatic channel_floor_snapshot();
+  logic [31:0] status;
+  logic [31:0] pos;
+  logic [31:0] re;
+  logic [31:0] im;
+  int          count;
+  int          position [64];
+  real         power    [64];
+  int          strongest;
+  int          stray;
+  reg_read(HFS_SNAP_STATUS_OFFSET, status);
+  if (channel_snap_armed && !status[2]) return;
+  if (channel_snap_armed) begin
+    count     = int'(status[10:4]);
+    strongest = 0;
+    for (int k = 0; k < count && k < 64; k++) begin
+      reg_read(HFS_SNAP_POS_OFFSET + 16'(4 * k), pos);
+      reg_read(HFS_SNAP_RE_OFFSET + 16'(4 * k), re);
+      reg_read(HFS_SNAP_IM_OFFSET + 16'(4 * k), im);
+      position[k] = int'($signed(pos[10:0]));
+      power[k] = real'($signed(re[17:0])) ** 2 + real'($signed(im[17:0])) ** 2;
+      if (power[k] > power[strongest]) strongest = k;
+      $fwrite(channel_snap_file, "%0d %0d %0d %0d %0d\n", status[31:16], k, position[k],
+              $signed(re[17:0]), $signed(im[17:0]));
+    end
+    stray = 0;
+    for (int k = 0; k < count && k < 64; k++)
+    if (position[k] - position[strongest] > CHANNEL_OWN_REACH ||
+        position[strongest] - position[k] > CHANNEL_OWN_REACH)
+      stray++;
+    channel_snapshots++;
+    channel_snapshot_taps += count;
+    channel_stray_taps += stray;
+    if (stray > 0) channel_stray_heads++;
+    $display("TOP: snapshot of frame %0d holds %0d taps, %0d of them more than %0d symbols from the path",
+             status[31:16], count, stray, CHANNEL_OWN_REACH);
+  end
+  reg_write(HFS_SNAP_CTRL_OFFSET, 32'(1));
+  channel_snap_armed = 1'b1;
+endtask
+
+task automatic channel_floor_head(input logic [31:0] flags);
+  if (flags[CHANNEL_SPAN_WARN]) begin
+    channel_warn_heads++;
+    $display("TOP: span warning at locked head %0d", channel_heads);
+    reg_write(HFS_IRQ_STATUS_OFFSET, 32'(1) << CHANNEL_SPAN_WARN);
+  end
+  channel_floor_snapshot();
+endtask
+
 // State, main path, losses and flags after every locked head
 task automatic channel_poll();
   logic [31:0] state;
@@ -18,6 +96,7 @@ task automatic channel_poll();
   reg_read(CHANNEL_LOSS_COUNT_OFFSET, channel_losses);
   reg_read(HFS_IRQ_STATUS_OFFSET, flags);
   channel_flags |= flags;
+  if (test_name == "floor_clean") channel_floor_head(flags);
   if (flags[CHANNEL_SPAN_WARN] && channel_span_head == 0) channel_span_head = channel_heads;
   $fwrite(channel_file, "%0d %0d %0d %0d %0d %0d %0d\n", cycle, channel_heads, state[2:0],
           $signed(state[26:16]), channel_losses, flags[13:0], irq);
@@ -188,7 +267,7 @@ task automatic channel_configure();
   windows = $value$plusargs("bsw=%d", backward) && $value$plusargs("fsw=%d", forward);
   if (!windows && scan == 0 && alias_heads == 0) return;
   if (windows) reg_write(HFS_ACQ_WINDOW_OFFSET, 32'(backward) | 32'(forward << 16));
-  if (scan != 0) reg_write(HFS_ACQ_LOSS_OFFSET, 32'(4) | 32'(2 << 8) | 32'(1 << 16));
+  if (scan != 0) reg_write(HFS_ACQ_LOSS_OFFSET, 32'(loss_count) | 32'(loss_reacq << 8) | 32'(1 << 16));
   if (alias_heads != 0) reg_write(HFS_ACQ_ALIAS_OFFSET, 32'(alias_heads));
   reg_write(HFS_COMMIT_OFFSET, 1);
   polls = 0;
@@ -216,6 +295,16 @@ task automatic channel_test(output string figure);
   channel_flags     = '0;
   channel_losses    = '0;
   channel_span_head = 0;
+  channel_warn_heads    = 0;
+  channel_snapshots     = 0;
+  channel_snapshot_taps = 0;
+  channel_stray_taps    = 0;
+  channel_stray_heads   = 0;
+  channel_snap_armed    = 1'b0;
+  if (test_name == "floor_clean") begin
+    channel_snap_file = $fopen("top_snapshot.txt", "w");
+    $fwrite(channel_snap_file, "# frame index pos re im\n");
+  end
   $fwrite(channel_file, "# cycle heads state main_path losses flags irq\n");
   channel_residual_lock   = 0;
   channel_residual_heads  = 0;
@@ -250,6 +339,33 @@ task automatic channel_test(output string figure);
           lock_count,
           moves_seen
       );
+    end
+
+    // One clean path with the channel average on: no span warning on any head, and every
+    // snapshot holds only the taps of the path
+    "floor_clean": begin
+      channel_frames(frames_wanted);
+      channel_check_held("on a clean channel");
+      score::check(channel_heads >= 16, $sformatf("%0d locked heads, 16 wanted", channel_heads));
+      score::check(channel_warn_heads == 0 && !channel_flags[CHANNEL_SPAN_WARN], $sformatf(
+                   "span warning on %0d of %0d locked heads of one path", channel_warn_heads,
+                   channel_heads));
+      score::check(channel_snapshots >= 8, $sformatf("%0d snapshots, 8 wanted", channel_snapshots));
+      score::check(channel_stray_taps <= channel_stray_limit(channel_snapshots), $sformatf(
+                   "%0d of %0d snapshots hold %0d taps away from the path (limit %0d)",
+                   channel_stray_heads, channel_snapshots, channel_stray_taps,
+                   channel_stray_limit(channel_snapshots)));
+      score::check(!channel_flags[CHANNEL_LONG_ECHO], "long-echo flag raised on one path");
+      figure = $sformatf(
+          "top_floor_clean: span warning on %0d of %0d locked heads, %0d snapshots with %0d taps, %0d of them away from the path (limit %0d)",
+          channel_warn_heads,
+          channel_heads,
+          channel_snapshots,
+          channel_snapshot_taps,
+          channel_stray_taps,
+          channel_stray_limit(channel_snapshots)
+      );
+      $fclose(channel_snap_file);
     end
 
     // Directed fade schedules, run for their whole length in frames

@@ -99,6 +99,7 @@ task automatic heads_setup();
   reg_read(HFS_TABLE_STATUS_OFFSET, value);
   retries = int'(value[8:0]) + 1 > 4 ? int'(value[8:0]) + 1 : 4;
   if (retries > 15) retries = 15;
+  void'($value$plusargs("ident_retries=%d", retries));
   $display("TOP: %0d-entry table, longest ambiguous run %0d, no unique difference %0d, %0d retries",
            phase_count, value[8:0], value[16], retries);
   reg_write(HFS_ACQ_ALIAS_OFFSET, alias_heads);

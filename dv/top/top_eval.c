@@ -98,7 +98,7 @@ static int eval_mer(const char *run, int wanted) {
     return verdict(0, "top_mer: missing files");
   if (delivered_frames(&carriers, &got) < wanted) {
     printf("top_mer: %d frames delivered, %d needed\n", got.count, wanted);
-    return verdict(0, "top_mer");
+    return verdict(0, "top_mer: too few frames");
   }
   int base = align(&carriers, &got, &sent);
   double signal = 0, error = 0, ref_error = 0;
@@ -119,13 +119,13 @@ static int eval_mer(const char *run, int wanted) {
   }
   if (ref_frames != wanted) {
     printf("top_mer: the double model covers %d of the %d frames\n", ref_frames, wanted);
-    return verdict(0, "top_mer");
+    return verdict(0, "top_mer: double model short");
   }
   double mer = 10.0 * log10(signal / error);
   double ref_mer = -10.0 * log10(ref_error / ref_frames);
   printf("top_mer: MER %.3f dB, double model %.3f dB, loss %.3f dB over %d frames (limit 0.25)\n",
          mer, ref_mer, ref_mer - mer, wanted);
-  return verdict(ref_mer - mer <= 0.25, "top_mer");
+  return verdict(ref_mer - mer <= 0.25, "mer_loss");
 }
 
 // Residual carrier offset over the first N locked heads
@@ -179,25 +179,6 @@ static long seed_log(const char *dir, const char *seed, int *clean) {
   }
   *clean = passed && !errors;
   return cycles;
-}
-
-// First valid frame of every seed
-static int eval_acq(const char *dir, int seeds, char **names) {
-  int within = 0;
-  double frames = 213333.0;
-  for (int s = 0; s < seeds; s++) {
-    int clean;
-    long cycles = seed_log(dir, names[s], &clean);
-    if (cycles >= 0)
-      printf("seed %s: first valid frame after %.3f frames\n", names[s], cycles / frames);
-    else
-      printf("seed %s: %s\n", names[s], cycles == -1 ? "no valid frame" : "run did not report");
-    if (!clean) printf("seed %s: the run failed its own checks\n", names[s]);
-    if (cycles >= 0 && cycles <= 12 * frames && clean) within++;
-  }
-  printf("top_acq: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20)\n", within,
-         seeds);
-  return verdict(seeds == 20 && within >= 19, "top_acq");
 }
 
 // Every delivered carrier equals the equalizer's word for its frame
@@ -278,7 +259,7 @@ typedef struct {
 
 typedef struct {
   int delivered, unmatched, wrong_phase, wrong_order, checked, skipped;
-  double first_cycle;
+  double first_cycle, first_mer;
 } heads_result_t;
 
 static int load_segment(segment_t *seg, const char *dir) {
@@ -371,7 +352,10 @@ static int check_heads(const char *run, segment_t *segs, int seg_count, long fro
       continue;
     }
     res->checked++;
-    if (res->first_cycle < 0) res->first_cycle = (double)start;
+    if (res->first_cycle < 0) {
+      res->first_cycle = (double)start;
+      res->first_mer = best_mer;
+    }
     if (best_mer < MATCH_DB) {
       printf("frame %d phase %d at cycle %ld: matches no generated frame (best %.2f dB)\n",
              got.index[n], phase, start, best_mer);
@@ -448,29 +432,59 @@ static int heads_run(const char *name, const char *run, int seg_count, char **se
                  name);
 }
 
+// One seed of a multi-seed run: its first delivered frame in frames of its head mode, and every
+// delivered frame against the generated ones. Returns 0 when the run files are missing.
+static int seed_frames(const char *dir, const char *seed, long *cycles, double *frames,
+                       int *clean, heads_result_t *res) {
+  segment_t seg;
+  marks_t marks = {0};
+  char path[1024], gen[1100];
+  memset(res, 0, sizeof *res);
+  *cycles = seed_log(dir, seed, clean);
+  snprintf(path, sizeof path, "%s/seed%s", dir, seed);
+  snprintf(gen, sizeof gen, "%s/gen", path);
+  int loaded = load_segment(&seg, gen) == 0 && check_heads(path, &seg, 1, 0, &marks, 0, res) == 0;
+  *frames = loaded ? *cycles / seg.frame_cycles : -1;
+  if (!loaded) printf("seed %s: run files missing\n", seed);
+  if (*cycles >= 0)
+    printf("seed %s: first frame after %.3f frames (%.2f dB), %d frames delivered, %d unmatched, "
+           "%d with a wrong phase, %d out of order\n",
+           seed, *frames, res->first_mer, res->delivered, res->unmatched, res->wrong_phase,
+           res->wrong_order);
+  else
+    printf("seed %s: %s\n", seed, *cycles == -1 ? "no frame delivered" : "run did not report");
+  if (!*clean) printf("seed %s: the run failed its own checks\n", seed);
+  return loaded;
+}
+
+// The first delivered frame of a seed is its first valid frame only if it and every frame after
+// it match the generated frames, because the block marks each frame it delivers as valid.
+static int eval_acq(const char *dir, int seeds, char **names) {
+  int within = 0;
+  for (int s = 0; s < seeds; s++) {
+    int clean;
+    long cycles;
+    double frames;
+    heads_result_t res;
+    int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
+    int right = loaded && res.checked >= 1 && res.unmatched + res.wrong_phase + res.wrong_order == 0;
+    if (loaded && !right) printf("seed %s: a delivered frame is wrong, no valid frame\n", names[s]);
+    if (right && cycles >= 0 && frames <= 12.0 && clean) within++;
+  }
+  printf("top_acq: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20)\n", within,
+         seeds);
+  return verdict(seeds == 20 && within >= 19, "top_acq");
+}
+
 // Rotating heads over many seeds: first valid frame and the phase of every delivered frame
 static int eval_rotating(const char *name, const char *dir, int seeds, char **names) {
   int within = 0, bad_frames = 0, delivered = 0;
   for (int s = 0; s < seeds; s++) {
     int clean;
-    long cycles = seed_log(dir, names[s], &clean);
-    segment_t seg;
-    marks_t marks = {0};
-    heads_result_t res = {0};
-    char path[1024], gen[1100];
-    snprintf(path, sizeof path, "%s/seed%s", dir, names[s]);
-    snprintf(gen, sizeof gen, "%s/gen", path);
-    int loaded = load_segment(&seg, gen) == 0 &&
-                 check_heads(path, &seg, 1, 0, &marks, 0, &res) == 0;
-    double frames = loaded ? cycles / seg.frame_cycles : -1;
-    if (!loaded) printf("seed %s: run files missing\n", names[s]);
-    if (cycles >= 0)
-      printf("seed %s: first valid frame after %.3f frames, %d frames delivered, %d unmatched, "
-             "%d with a wrong phase, %d out of order\n",
-             names[s], frames, res.delivered, res.unmatched, res.wrong_phase, res.wrong_order);
-    else
-      printf("seed %s: %s\n", names[s], cycles == -1 ? "no valid frame" : "run did not report");
-    if (!clean) printf("seed %s: the run failed its own checks\n", names[s]);
+    long cycles;
+    double frames;
+    heads_result_t res;
+    int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
     bad_frames += res.unmatched + res.wrong_phase + res.wrong_order + (loaded ? 0 : 1);
     delivered += res.delivered;
     if (loaded && cycles >= 0 && frames <= 12.0 && clean) within++;
@@ -479,6 +493,86 @@ static int eval_rotating(const char *name, const char *dir, int seeds, char **na
          "delivered frames wrong\n",
          name, within, seeds, (19 * seeds + 19) / 20, bad_frames, delivered);
   return verdict(seeds >= 20 && 20 * within >= 19 * seeds && bad_frames == 0, name);
+}
+
+// A move of the carrier word by a frame rate lies far outside this while locked
+#define LOCKED_CARRIER_HZ 10.0
+#define ACQ_LOCKED 6
+
+// Carrier word on every poll while locked against the generated offset, and the locks left
+static int locked_carrier(const char *path, const char *seed) {
+  char gen[1100];
+  hfs_vec_t polls;
+  hfs_params_t params;
+  snprintf(gen, sizeof gen, "%s/gen", path);
+  if (load(&polls, path, "top_polls.txt") || hfs_params_read(gen, &params) != 0) return 0;
+  int fc = hfs_vec_field(&polls, "cycle"), fs = hfs_vec_field(&polls, "state");
+  int fw = hfs_vec_field(&polls, "cfo");
+  if (fc < 0 || fs < 0 || fw < 0) return 0;
+
+  // Word per 2-sps sample at the nominal timing word
+  double hz_per_lsb = HFS_ADC_RATE * 1073741824.0 / TNCO_NOMINAL / 4294967296.0;
+  int locks = 0, exits = 0, was_locked = 0, beyond = 0;
+  double worst = 0;
+  long previous = 0;
+  for (long r = 0; r < polls.records; r++) {
+    long cycle = (long)hfs_vec_at(&polls, r, fc), word = (long)hfs_vec_at(&polls, r, fw);
+    int locked = hfs_vec_at(&polls, r, fs) == ACQ_LOCKED;
+    if (locked && !was_locked) {
+      locks++;
+      printf("seed %s: locked at cycle %ld, word %ld (%.1f Hz)\n", seed, cycle, word,
+             word * hz_per_lsb);
+    }
+    if (!locked && was_locked) {
+      exits++;
+      printf("seed %s: lock left at cycle %ld, word %ld (%.1f Hz)\n", seed, cycle, word,
+             word * hz_per_lsb);
+    }
+    if (locked) {
+      double residual = params.cfo_hz - word * hz_per_lsb;
+      if (fabs(residual) > worst) worst = fabs(residual);
+      if (fabs(residual) > LOCKED_CARRIER_HZ && beyond++ == 0)
+        printf("seed %s: word %ld (%.1f Hz) at cycle %ld while locked, %ld (%.1f Hz) on the poll "
+               "before, offset %.1f Hz\n",
+               seed, word, word * hz_per_lsb, cycle, previous, previous * hz_per_lsb,
+               params.cfo_hz);
+    }
+    previous = word;
+    was_locked = locked;
+  }
+  printf("seed %s: %d locks, %d left, worst locked residual %.1f Hz on %ld polls (limit %.0f), "
+         "%d polls beyond it\n",
+         seed, locks, exits, worst, polls.records, LOCKED_CARRIER_HZ, beyond);
+  return locks >= 1 && exits == 0 && beyond == 0;
+}
+
+static int seed_check(int pass, const char *check, const char *seed);
+
+// Rotating heads with the alias check on: every delivered frame right on every seed, and the
+// carrier word of every lock where the generator put it
+static int eval_alias(const char *name, const char *dir, int seeds, char **names) {
+  int passed = 0, bad_frames = 0, delivered = 0;
+  for (int s = 0; s < seeds; s++) {
+    int clean;
+    long cycles;
+    double frames;
+    heads_result_t res;
+    char path[1000];
+    int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
+    snprintf(path, sizeof path, "%s/seed%s", dir, names[s]);
+    int carrier = locked_carrier(path, names[s]);
+    int wrong = res.unmatched + res.wrong_phase + res.wrong_order;
+    bad_frames += wrong;
+    delivered += res.delivered;
+    int ok = seed_check(loaded && clean, "run", names[s]);
+    ok = seed_check(loaded && res.checked >= 1 && wrong == 0, "frames", names[s]) && ok;
+    ok = seed_check(carrier, "carrier", names[s]) && ok;
+    if (ok) passed++;
+  }
+  printf("%s: %d of %d seeds with every frame right and the carrier word held, %d of %d "
+         "delivered frames wrong\n",
+         name, passed, seeds, bad_frames, delivered);
+  return verdict(seeds >= 1 && passed == seeds, name);
 }
 
 // Summed MER of delivered frames mapped to generated frames, optionally only those that
@@ -674,7 +768,7 @@ static int channel_mer(const char *run, int wanted, int every, double *loss) {
   else
     printf("%s: MER %.3f dB, double model %.3f dB, loss %.3f dB over %d frames (limit 0.25)\n",
            run, mer, ref_mer, *loss, frames);
-  return *loss <= 0.25 && wrong == 0;
+  return wrong == 0;
 }
 
 // One numeric setting of the generator's params.txt
@@ -740,7 +834,8 @@ static int noise_ratio(const hfs_vec_t *jobs, const hfs_vec_t *body, int frame, 
 #define ECHO_NOISE_FACTOR 2.0
 #define ECHO_TRUE_NOTE 1.0
 
-static int channel_echo(const char *run, int wanted, int from_a, int to_a, int from_b, int to_b) {
+static int channel_echo(const char *run, int wanted, int from_a, int to_a, int from_b, int to_b,
+                        double *loss, int *noise_over) {
   char gen[960], eq[960];
   hfs_vec_t carriers, sent, ref, ref_true, jobs, body;
   delivered_t got;
@@ -759,7 +854,7 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
   int base = align(&carriers, &got, &sent), frames_sent = (int)(sent.records / HFS_BODY_LEN);
   double signal = 0, error = 0, ref_error = 0, true_error = 0, worst_ratio = 0, lowest_ratio = 1e9;
   double part_signal[2] = {0}, part_error[2] = {0}, part_true[2] = {0};
-  int covered = 0, wrong = 0, noise_bad = 0, part_frames[2] = {0};
+  int covered = 0, wrong = 0, noise_bad = 0, unknown = 0, part_frames[2] = {0};
   for (int n = 0; n < got.count; n++) {
     int g = base + (int)(uint16_t)(got.index[n] - got.index[0]);
     if (g >= frames_sent) {
@@ -788,7 +883,7 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
       double ratio = 0;
       if (noise_ratio(&jobs, &body, got.index[n], a, snr[a], &ratio)) {
         printf(", antenna %d noise unknown", a);
-        noise_bad++;
+        unknown++;
         continue;
       }
       printf(", noise %.2f of true", ratio);
@@ -820,7 +915,9 @@ static int channel_echo(const char *run, int wanted, int from_a, int to_a, int f
                  10.0 * log10(part_signal[k] / part_error[k]));
   printf("%s: noise variance %.2f to %.2f of the true one, %d frames above %.0f times\n", run,
          lowest_ratio, worst_ratio, noise_bad, ECHO_NOISE_FACTOR);
-  return ref_mer - mer <= 0.25 && wrong == 0 && noise_bad == 0;
+  *loss = ref_mer - mer;
+  *noise_over = noise_bad;
+  return wrong == 0 && unknown == 0;
 }
 
 // Generated frame of the first head of the lock that delivered the first frame, which is where
@@ -912,7 +1009,7 @@ static int channel_prepath(const char *run, int wanted) {
   if (!pass)
     printf("%s: the boundary must slew exactly %d late and return\n", run, CHANNEL_MARGIN / 2);
   double loss = 0;
-  return channel_mer(run, wanted, 0, &loss) && pass;
+  return channel_mer(run, wanted, 0, &loss) && loss <= 0.25 && pass;
 }
 
 // A pre-echo grows past the main path: moves, their log, and the hysteresis of the switch
@@ -1041,31 +1138,231 @@ static int channel_cfo(const char *run, long from_cycle) {
   return counted > 0 && fabs(worst) <= 450.0;
 }
 
+// One check of one seed, named check/seed so that a known failure can name it alone
+// Every delivered frame against its generated frame. Each lock is placed by its best-fitting
+// frame, so a relock that renumbers the frames is still followed. A frame may lose at most
+// FRAME_LOSS_MAX against the double model of the same generated frame, and its wrong 64QAM
+// decisions may not exceed what the double model's MER predicts for Gaussian noise by more than
+// six standard deviations and a constant.
+#define FRAME_LOSS_MAX 0.5
+#define WRONG_SIGMAS 6.0
+#define WRONG_SLACK 6.0
+#define SCO_SHORT_MAX 0.15
+#define LOCKS_MAX 8
+
+static double wrong_limit(double mer_db, double *expected) {
+  double sigma = sqrt(21.0 * pow(10.0, -mer_db / 10.0));
+  double p = 1.75 * 0.5 * erfc(1.0 / (sigma * sqrt(2.0)));
+  *expected = HFS_BODY_LEN * (1.0 - (1.0 - p) * (1.0 - p));
+  return *expected + WRONG_SIGMAS * sqrt(*expected) + WRONG_SLACK;
+}
+
+static int decide(double v) {
+  int level = 2 * (int)floor(v / 2.0) + 1;
+  return level > 7 ? 7 : level < -7 ? -7 : level;
+}
+
+// Wrong decisions and the least-squares gain of one delivered frame against one generated frame
+static int frame_decisions(const hfs_vec_t *carriers, long row, int exponent, const hfs_vec_t *sent,
+                           int frame, double *gain) {
+  int fi = hfs_vec_field(carriers, "i"), fq = hfs_vec_field(carriers, "q"), wrong = 0;
+  double scale = hfs_qam64_norm() * sqrt((double)HFS_BODY_LEN) * ldexp(1.0, -exponent);
+  double cross = 0, power = 0;
+  for (int k = 0; k < HFS_BODY_LEN; k++) {
+    long ref_row = (long)frame * HFS_BODY_LEN + k;
+    int si = (int)hfs_vec_at(sent, ref_row, 2), sq = (int)hfs_vec_at(sent, ref_row, 3);
+    double vi = hfs_vec_at(carriers, row + k, fi) / scale;
+    double vq = hfs_vec_at(carriers, row + k, fq) / scale;
+    cross += vi * si + vq * sq;
+    power += (double)si * si + (double)sq * sq;
+    if (decide(vi) != si || decide(vq) != sq) wrong++;
+  }
+  *gain = cross / power;
+  return wrong;
+}
+
+// TRK_SCO at the first locked head against the integral the stimulus needs
+static int prelock_sco(const char *run) {
+  char gen[960];
+  hfs_vec_t cfo;
+  hfs_params_t params;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&cfo, run, "top_cfo.txt") || hfs_params_read(gen, &params) != 0) return 0;
+  if (cfo.records == 0) {
+    printf("%s: no locked head\n", run);
+    return 0;
+  }
+  int fs = hfs_vec_field(&cfo, "sco");
+  double needed = TNCO_NOMINAL * params.sco_ppm * 1e-6;
+  double at_lock = (double)hfs_vec_at(&cfo, 0, fs), settled = 0;
+  long last = cfo.records < 8 ? cfo.records : 8;
+  for (long n = cfo.records - last; n < cfo.records; n++) settled += hfs_vec_at(&cfo, n, fs);
+  settled /= (double)last;
+  double short_by = needed != 0 ? (needed - at_lock) / needed : 0;
+  printf("%s: TRK_SCO %.0f at lock, %.0f over the last %ld locked heads, %.0f needed for %.3f "
+         "ppm: %.1f %% short at lock (limit %.0f %%)\n",
+         run, at_lock, settled, last, needed, params.sco_ppm, 100.0 * short_by,
+         100.0 * SCO_SHORT_MAX);
+  hfs_vec_free(&cfo);
+  return fabs(short_by) <= SCO_SHORT_MAX;
+}
+
+static int channel_frames_check(const char *run, int wanted, int last_lock_only) {
+  char gen[960];
+  hfs_vec_t carriers, sent, ref, frames, polls;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt") || load(&frames, run, "top_frames.txt") ||
+      load(&polls, run, "top_polls.txt"))
+    return 0;
+  delivered_frames(&carriers, &got);
+  int ff = hfs_vec_field(&frames, "frame"), fc = hfs_vec_field(&frames, "first_cycle");
+  int pc = hfs_vec_field(&polls, "cycle"), ps = hfs_vec_field(&polls, "state");
+  int frames_sent = (int)(sent.records / HFS_BODY_LEN);
+
+  // Lock entries from the state polls, and the lock that delivered each frame
+  long entry[LOCKS_MAX];
+  int locks = 0, lock_of[MAX_FRAMES];
+  for (long r = 0; r < polls.records && locks < LOCKS_MAX; r++)
+    if (hfs_vec_at(&polls, r, ps) == 6 && (r == 0 || hfs_vec_at(&polls, r - 1, ps) != 6))
+      entry[locks++] = (long)hfs_vec_at(&polls, r, pc);
+  for (int n = 0; n < got.count; n++) {
+    long first = -1;
+    for (long r = 0; r < frames.records; r++)
+      if (hfs_vec_at(&frames, r, ff) == got.index[n]) first = (long)hfs_vec_at(&frames, r, fc);
+    lock_of[n] = 0;
+    for (int l = 1; l < locks; l++)
+      if (first > entry[l]) lock_of[n] = l;
+  }
+
+  // Each lock is placed by the frame that fits its generated frame best
+  int base_n[LOCKS_MAX], base_g[LOCKS_MAX];
+  for (int l = 0; l < locks; l++) {
+    double best = -1e9;
+    base_n[l] = -1;
+    for (int n = 0; n < got.count; n++) {
+      if (lock_of[n] != l) continue;
+      double fit;
+      int g = best_frame(&carriers, &got, n, &sent, &fit);
+      if (fit > best) {
+        best = fit;
+        base_n[l] = n;
+        base_g[l] = g;
+      }
+    }
+  }
+
+  int checked = 0, failed = 0, in_last = 0, first_counted = 0, first_covered = 0;
+  double signal = 0, error = 0, ref_error = 0;
+  for (int n = 0; n < got.count; n++) {
+    int l = lock_of[n];
+    if (last_lock_only && l != locks - 1) continue;
+    if (base_n[l] < 0) continue;
+    int g = base_g[l] + (int16_t)(uint16_t)(got.index[n] - got.index[base_n[l]]);
+    if (g < 0 || g >= frames_sent) {
+      printf("frame %d of lock %d: generated frame %d outside the stimulus\n", got.index[n], l + 1,
+             g);
+      failed++;
+      continue;
+    }
+    double s, e, gain, expected, model = ref_frame(&ref, g);
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    int wrong = frame_decisions(&carriers, got.first_row[n], got.exponent[n], &sent, g, &gain);
+    double mer = 10.0 * log10(s / e), limit = wrong_limit(model, &expected);
+    int ok = model > -999 && mer >= model - FRAME_LOSS_MAX && wrong <= limit;
+    printf("frame %d of lock %d (generated %d): MER %.3f dB, double model %.3f dB, gain %.4f, "
+           "%d wrong decisions (%.1f expected, limit %.0f)%s\n",
+           got.index[n], l + 1, g, mer, model, gain, wrong, expected, limit, ok ? "" : " FAIL");
+    checked++;
+    failed += !ok;
+    if (l == locks - 1) in_last++;
+    if (l == 0 && first_counted < wanted) {
+      signal += s;
+      error += e;
+      if (model > -999) {
+        ref_error += pow(10.0, -model / 10.0);
+        first_covered++;
+      }
+      first_counted++;
+    }
+  }
+  int pass = checked > 0 && failed == 0;
+  printf("%s: %d locks, %d frames checked, %d outside the limits (MER at most %.2f dB below the "
+         "double model, wrong decisions within its prediction), %d in the last lock\n",
+         run, locks, checked, failed, FRAME_LOSS_MAX, in_last);
+  if (last_lock_only) {
+    if (in_last < wanted) printf("%s: %d frames in the last lock, %d wanted\n", run, in_last, wanted);
+    pass = pass && locks >= 2 && in_last >= wanted;
+  } else {
+    double loss = first_covered == wanted
+                      ? -10.0 * log10(ref_error / wanted) - 10.0 * log10(signal / error)
+                      : 99;
+    printf("%s: loss %.3f dB over the first %d frames of the first lock (limit 0.25)\n", run, loss,
+           wanted);
+    pass = pass && loss <= 0.25;
+  }
+  hfs_vec_free(&carriers);
+  hfs_vec_free(&sent);
+  hfs_vec_free(&ref);
+  hfs_vec_free(&frames);
+  hfs_vec_free(&polls);
+  return pass;
+}
+
+static int seed_check(int pass, const char *check, const char *seed) {
+  char what[96];
+  snprintf(what, sizeof what, "%s/%s", check, seed);
+  return verdict(pass, what) == 0;
+}
+
 static int eval_channel(const char *dir, const char *kind, int wanted, int seeds, char **names) {
   int passed = 0;
   for (int s = 0; s < seeds; s++) {
     char run[900];
-    snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
-    int ok = channel_seed_passed(dir, names[s]);
+    const char *seed = names[s];
+    snprintf(run, sizeof run, "%s/seed%s", dir, seed);
+    int ok = seed_check(channel_seed_passed(dir, seed), "run", seed);
+
     // A clean span run may leave one false lock by the alias rule, so only its last lock counts
     long from_cycle = 0;
     if (strcmp(kind, "span") == 0 && (from_cycle = last_lock_cycle(run)) < 0) {
-      printf("seed %s: no entry into lock in top_polls.txt\n", names[s]);
-      ok = 0;
+      printf("seed %s: no entry into lock in top_polls.txt\n", seed);
+      ok = seed_check(0, "lock", seed) && ok;
     }
-    ok = channel_cfo(run, from_cycle) && ok;
-    double loss = 0;
-    if (strcmp(kind, "mer") == 0) ok = channel_mer(run, wanted, 0, &loss) && ok;
-    if (strcmp(kind, "every") == 0) ok = channel_mer(run, wanted, 1, &loss) && ok;
-    if (strcmp(kind, "prepath") == 0) ok = channel_prepath(run, wanted) && ok;
-    if (strcmp(kind, "switch") == 0) ok = channel_switch(run, wanted) && ok;
-    if (strcmp(kind, "echo") == 0) ok = channel_echo(run, wanted, 1, 8, 0, -1) && ok;
-    if (strcmp(kind, "echolong") == 0) ok = channel_echo(run, wanted, 1, 8, 17, 24) && ok;
-    printf("seed %s: %s\n", names[s], ok ? "passed" : "failed");
+    ok = seed_check(channel_cfo(run, from_cycle), "cfo", seed) && ok;
+
+    // Figures of the kind, each with its own verdict
+    double loss = 1e9;
+    int noise_over = 1, placed;
+    int echo = strcmp(kind, "echo") == 0, echo_long = strcmp(kind, "echolong") == 0;
+    if (strcmp(kind, "mer") == 0 || strcmp(kind, "every") == 0) {
+      placed = channel_mer(run, wanted, strcmp(kind, "every") == 0, &loss);
+      ok = seed_check(placed, "frames", seed) && ok;
+      ok = seed_check(placed && loss <= 0.25, "mer_loss", seed) && ok;
+    }
+    if (strcmp(kind, "prepath") == 0)
+      ok = seed_check(channel_prepath(run, wanted), "prepath", seed) && ok;
+    if (strcmp(kind, "switch") == 0)
+      ok = seed_check(channel_switch(run, wanted), "switch", seed) && ok;
+    if (strcmp(kind, "frames") == 0 || strcmp(kind, "prelock") == 0)
+      ok = seed_check(channel_frames_check(run, wanted, 0), "frames", seed) && ok;
+    if (strcmp(kind, "prelock") == 0) ok = seed_check(prelock_sco(run), "sco", seed) && ok;
+    if (strcmp(kind, "relock") == 0)
+      ok = seed_check(channel_frames_check(run, wanted, 1), "frames", seed) && ok;
+    if (echo || echo_long) {
+      placed = channel_echo(run, wanted, 1, 8, echo_long ? 17 : 0, echo_long ? 24 : -1, &loss,
+                            &noise_over);
+      ok = seed_check(placed, "frames", seed) && ok;
+      ok = seed_check(placed && loss <= 0.25, "mer_loss", seed) && ok;
+      ok = seed_check(placed && noise_over == 0, "noise_var", seed) && ok;
+    }
+    printf("seed %s: %s\n", seed, ok ? "passed" : "failed");
     passed += ok;
   }
   printf("%s: %d of %d seeds passed\n", dir, passed, seeds);
-  return verdict(seeds > 0 && passed == seeds, kind);
+  if (seeds == 0) return verdict(0, kind);
+  return passed == seeds ? 0 : 1;
 }
 
 // CIR snapshot read over APB against the channel-estimate beats of the same head
@@ -1609,6 +1906,8 @@ int main(int argc, char **argv) {
     return heads_run(argv[2], argv[3], argc - 4, argv + 4, 4);
   if (argc >= 5 && strcmp(argv[1], "rotating") == 0)
     return eval_rotating(argv[2], argv[3], argc - 4, argv + 4);
+  if (argc >= 5 && strcmp(argv[1], "alias") == 0)
+    return eval_alias(argv[2], argv[3], argc - 4, argv + 4);
   if (argc >= 4 && strcmp(argv[1], "lockframe") == 0) return echo_lock_frame(argv[2], argv[3]);
   if (argc >= 6 && strcmp(argv[1], "channel") == 0)
     return eval_channel(argv[2], argv[3], atoi(argv[4]), argc - 5, argv + 5);
@@ -1620,7 +1919,8 @@ int main(int argc, char **argv) {
   fprintf(stderr, "usage: top_eval mer|cfo RUN N | acq DIR SEED... | stream RUN\n"
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
-                  "       channel DIR mer|every|echo|echolong|prepath|switch|span|none N SEED...\n"
+                  "       channel DIR mer|every|frames|prelock|relock|echo|echolong|prepath|switch|span|none\n"
+                  "         N SEED...\n"
                   "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n"
                   "       iqhold RUN MARGIN HEADS\n");
   return 2;
