@@ -783,3 +783,43 @@ Accuracy, head phases, channels and the large build
      - serious
      - The chunk end is held until the head is taken.
      - echo_fh420_three, echo_fh420_many
+   * - DR-91
+     - The channel estimate restarted its average only on the first head
+       after reset, a discard or a change of mode or margin. A loss of lock
+       marks none of these, so a lock regained after five frames of noise went
+       on averaging the noise-only heads, and its first four frames came out
+       1.40 to 1.14 times too large with up to 43% wrong decisions.
+     - serious
+     - The acquisition's lock pulse reaches the channel estimate. The first
+       head of every lock is not aligned, so it restarts the average, keeps no
+       far slot and forgets the variance held for late echoes.
+     - chest_relock, top_relock_scale
+   * - DR-92
+     - Both noise floors subtracted the square of a floored mean. With the
+       average on, the m-sequence bias of about 17 LSB against about 32 LSB^2
+       of noise let the floor fall to a third or to 0 on many heads, and a
+       clean channel raised the span warning with 31 noise taps kept.
+     - serious
+     - The floor is formed from the exact sums, K Sp less the square of the
+       sum over K^2, rounded half up, and the selection mean is rounded.
+     - chest_clean_floor, top_floor_clean, top_floor_clean_scan
+   * - DR-93
+     - The frame-rate alias check closed after a fixed number of heads. On
+       rotating heads whose longer repeat is as short as 83 chips, the summed
+       reading of two heads crossed half the frame rate on a right lock, the
+       carrier word moved by one frame rate and frames of random data were
+       delivered until the exit rule left the lock.
+     - serious
+     - The check and the exit run close only on a set of heads whose summed
+       reading is sure by the repeat-length rule of the acquisition section,
+       or after 15 heads.
+     - acq_alias_repeat, top_alias_rotating_large
+   * - DR-94
+     - In the macro build a RAM wrapper passed the tile's read data through,
+       but the ASAP7 macro drives unknown read data after every edge without
+       a read, so the reader tables and the PN states of code search and PN
+       removal were undefined between index changes.
+     - serious
+     - The wrapper keeps the word of the last read and passes it on until the
+       next read, and the macro models follow the platform's.
+     - leaves_ram_macro_table, gate-regs

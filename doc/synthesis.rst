@@ -1040,7 +1040,24 @@ gate-rsmp  a2afdad ``rsmp_reset``, first 10,000 cycles        9,995  pass
 gate-corr  6a95aa8 ``corr_vectors_two``, first 50 us          24,995 fail, unknown bits on ``rsp`` (20,400 cycles) and ``rsp_value`` (21,642), none different
 gate-corr  a2afdad ``corr_vectors_two``, first 50 us          24,995 pass
 gate-fft   a2afdad ``fft_job``, first 250 us                  24,996 pass
+gate-regs  9a1dea9 ``regs_table_enables``, whole test (18 us) 9,015  pass, platform-like macro models
+gate-regs  a2afdad ``regs_table_enables``, whole test (18 us) 9,015  fail on the platform-like macro models, ``tbl_acq_rsp`` and ``tbl_pnr_rsp`` unknown one cycle after a read while their index is held
+gate-sched 9a1dea9 ``sched_own``, first 100 us                9,995  pass, platform-like macro models
+gate-corr  9a1dea9 ``corr_vectors_two``, first 50 us          24,995 pass, platform-like macro models
+gate-pnr   9a1dea9 ``pnr_fh420``, whole test (23 us)          11,284 pass
+gate-fft   9a1dea9 ``fft_job``, first 250 us                  24,996 pass
+gate-rsmp  9a1dea9 ``rsmp_reset``, first 10,000 cycles        9,995  pass
+gate-trk   9a1dea9 ``corr_vectors_two``, first 200 us         99,995 pass
 ========== ======= ========================================== ====== ===========================================================
+
+The rows of 9a1dea9 ran on netlists of that RTL with macro models that follow
+the X rules of the platform's own fakeram models: read data is unknown after
+every edge without a read, and an unknown enable or address makes the whole
+array unknown. Earlier rows used models that held the read data, which is what
+the RAM wrappers promise but not what the macros do, so they could not show
+that the macro branch of the wrappers passed the tile output through. The
+wrappers now hold the word of the last read themselves. ``gate-fe`` and
+``gate-eq`` (no macros, RTL unchanged) were not run again.
 
 The check found flops without reset that reach an output in four units. The
 read port of ``hfs_async_fifo`` showed the unreset array on ``fifo_rdata``

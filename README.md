@@ -90,10 +90,12 @@ and come from one RTL tree through the configuration struct.
   a reading exactly halfway between two slips refused as a failed lookup,
   own-phase confirmation), locked tracking with search windows, a boundary
   that follows the earliest path, loss of lock and re-acquisition, frame-rate
-  alias resolution with frame delivery held until it has measured its heads,
-  a false-lock exit on a low MER estimate, alias windows at the reference
-  path on every locked head with a false-lock exit after a programmed number
-  of alias readings in a row (`ACQ_ALIAS_EXIT`), whose last report moves the
+  alias resolution with frame delivery held until its heads are sure by
+  their repeat lengths (at least `ACQ_ALIAS` heads, at most 15), a false-lock
+  exit on a low MER estimate, alias windows at the reference path on every
+  locked head with a false-lock exit once a run of at least
+  `ACQ_ALIAS_EXIT` alias readings in a row is sure (or holds 15), whose last
+  report moves the
   held carrier word by the multiple of the frame rate read, after which code
   search relocks on that word and the exit rule stays armed (an alias exit
   counts toward the re-acquisition limit, and the exit that reaches it goes
@@ -128,7 +130,9 @@ and come from one RTL tree through the configuration struct.
   integral. A frame-rate move of an alias exit that would miss its deadline
   applies at the soonest symbol it can meet instead of being skipped.
 - Channel estimate: bias from the retained taps, phase-aligned and
-  boundary-re-indexed averaging, noise floor, threshold and streaming top-N
+  boundary-re-indexed averaging that restarts on the first head of every
+  lock, a noise floor formed from the exact sums (the mean power less the
+  power of the mean, rounded once), threshold and streaming top-N
   selection, noise variance and the span warning, and four far slots per
   antenna that send a long echo's tap at its true delay in place of its
   circular image. When a path may lie past the clean span, the noise
@@ -194,28 +198,29 @@ runs in CI.
 
 ## Measured results
 
-Each figure names the make target that measured it. Unless a row says
-otherwise, the test figures come from the clean-clone run of `.ci/run` of
-a2afdad on this 8-core machine (2026-12-22), whose RTL is that of this
-release. The figures compared with the earlier runs of 2c66ec1, 532456b and
-ebca6d0 (`top_mer`, `top_mer_large`, `top_cfo`, `top_cfo_large`, `top_acq`,
-`top_fh945`, `top_reset_adc`, `top_reset_core`) are equal. Rows outside `make
+Each figure names the make target that measured it. The figures of the MER,
+CFO, acquisition, rotating-head, relock, floor, alias and pre-lock rows, and
+of every listed failure, come from a `make test` run of this release's RTL on
+this 8-core machine (2026-12-22), in which every test passed or failed only on
+its listed checks. The other rows of `make test` keep the figures of the
+clean-clone `.ci/run` of a2afdad; their tests passed again in the run of this
+release, but their figures were not compared one by one. Rows outside `make
 test` name their own runs.
 
 | figure | requirement | measured | make target |
 | --- | --- | --- | --- |
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
-| First valid frame, 200 kHz, 50 ppm, 20 dB | within 12 frames in 19 of 20 seeds | 20 of 20 (20 of 20 on the large build) | `make test-top_acq`, `make test-top_acq_large` |
-| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.050 dB (24.636 against 24.686 dB); 0.147 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
+| First valid frame, 200 kHz, 50 ppm, 20 dB, every delivered frame matched to its generated frame | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.994 frames, first frames 18.13 to 19.70 dB); 20 of 20 on the large build (7.288 to 8.234 frames) | `make test-top_acq`, `make test-top_acq_large` |
+| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.058 dB (24.628 against 24.686 dB); 0.122 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
 | The same over 50 frames, lock never left | at most 0.25 dB | 0.118 dB, one lock | `make test-top_mer_long` |
-| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.117 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.317 dB at 50 ppm and 0, 0.468 to 0.516 dB at 100 ppm, 0.534 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
-| MER loss, FH945 | at most 0.25 dB | 0.073 dB | `make test-top_fh945` |
-| MER loss, static three paths | at most 0.25 dB | 0.057, 0.124 and 0.199 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.071 dB; on the large build 0.254 dB (fail, seed 215) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
-| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.007 dB against the double model with the long-echo path, but the noise variance reads 14.66 to 42.20 times the true one (fail); against the true channel 14.387 dB | `make test-top_multipath_guard` |
-| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.056 dB over 30 frames | `make test-top_prepath_fade` |
-| MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.144 dB, none at a wrong index | `make test-top_prepath_strong` |
-| MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.061 dB at 10 Hz; 0.808 dB at 50 Hz and 0.861 to 1.444 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
+| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.117 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.295 dB at 50 ppm and 0, 0.465 to 0.517 dB at 100 ppm, 0.536 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
+| MER loss, FH945 | at most 0.25 dB | 0.067 dB | `make test-top_fh945` |
+| MER loss, static three paths | at most 0.25 dB | 0.057, 0.118 and 0.186 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB; on the large build 0.247 dB (seed 215) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
+| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.007 dB against the double model with the long-echo path, but the noise variance reads 14.66 to 42.15 times the true one (fail); against the true channel 14.387 dB | `make test-top_multipath_guard` |
+| MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.051 dB over 30 frames | `make test-top_prepath_fade` |
+| MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.133 dB, none at a wrong index | `make test-top_prepath_strong` |
+| MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.080 dB at 10 Hz; 0.831 dB at 50 Hz and 0.864 to 1.449 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
 | MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.152 and 0.505 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.822 and 1.363 dB (5.054 and 5.710 dB before the circular-tap gain and the far slots kept through a discard) | `make test-top_echo_guard` |
 | The same at 300 over 24 delivered frames | as above | 0.117 dB, noise variance up to 4.42 times on 3 frames (fail); against the true channel 1.822 dB over frames 1 to 8 and 0.988 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
 | The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.140, 0.229, 0.231, -0.057; 0.122, 0.188, 0.339 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.69 to 3.13 times elsewhere and 81 to 194 times at 410 (fail); against the true channel 0.309, 0.952, 2.475, 13.201; 0.161, 2.949, 2.342 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
@@ -231,10 +236,11 @@ test` name their own runs.
 | Frame budget at the worst legal setting: FH945, large build, 64 taps in both heads, echo at G, margin 54 (the bound), long-echo scan on | every shared resource and the store reuse within the frame, PN removal within its 33,000-cycle share | longest PN-removal job 32,978 cycles, FFT 91,268 cycles per frame, least store-reuse slack 46,110 cycles | `make test-top_occupancy_worst`, `make test-top_occupancy_worst_scan` |
 | PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
 | PN removal, 64 taps in both heads, echo at G, largest margin within the bound | within the mode's share (16,000 at FH420, 33,000 at FH945) | 15,941 cycles at FH420 margin 63, 32,978 at FH945 margin 54; margins 165 and 76, which the register block now refuses, take 19,269 and 33,746 (listed) | `make test-pnr_fh420_margin63`, `make test-pnr_fh945_margin54`, `make test-pnr_fh420_worst`, `make test-pnr_fh945_worst` |
-| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 111 frames wrong; FH945 20 of 20, none of 120 frames wrong (seed 240 at 9.325 frames) | `make test-top_rotating` |
+| Frame-rate alias check on rotating heads, large build, 256-entry tables with repeats down to 83 chips, 22 dB, 151 Hz, 14 seeds | no right lock moved, no lock left, every delivered frame right | every word within 10 Hz of the offset while locked (worst residual 5.5 Hz), no lock left, none of 182 frames wrong; first frame after 8.25 to 10.38 frames on the seeds whose lock meets the shortest repeats | `make test-top_alias_rotating_large` |
+| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 103 frames wrong; FH945 20 of 20, none of 120 frames wrong (seed 240 at 9.325 frames) | `make test-top_rotating` |
 | The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | FH420 39 of 40 (seed 427 at 12.003 frames), none of 231 frames wrong; FH945 40 of 40, none of 237 frames wrong; run on the RTL of 6a95aa8, before the held alias move and the IQ hold of this release | `make test-top_rotating_long` |
 | Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
-| Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; every locked frame's timing error within 0.1 symbol, MER loss 0.099, 0.102 and 0.113 dB | `make test-top_mode_change` |
+| Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; every locked frame's timing error within 0.1 symbol, MER loss 0.088, 0.097 and 0.113 dB | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
 | Head mode by table size, both builds | every delivered frame right with its TUSER phase, the wrap seen on a 256-entry table | FH420 with 256 entries and FH945 with 12 on the small build; FH420 with 16, 225 and 256 and FH945 with 1, 12, 200 and 256 on the large build; first frame after 8.65 to 9.01 frames, every frame right | `make test-top_table_fh420_full`, `make test-top_table_fh945_few`, `make test-top_table_fh945_one_large` and the other `top_table_*_large` tests |
 | A head-mode commit in every acquisition state | the state after it as the acquisition specification gives it, applied at once when unlocked and at the boundary when locked, counters and discards | all seven states on both builds, 3 index gaps = 2 discards + 1 held by the alias check, every frame right | `make test-top_commit_states`, `make test-top_commit_states_large` |
@@ -242,16 +248,19 @@ test` name their own runs.
 | A stream break in every state before lock | SETTLE from each, one flush counted, then lock | all five states, frames right after the lock | `make test-top_break_states` |
 | A configuration commit while the output is stalled | frames up to the boundary at the old configuration, the rest at the new, nothing lost | CSI scale 65 to 68 (old level 66) up to the boundary frame and 144 and 130 after it, 26,460 carriers equal to the equalizer's words | `make test-top_stall_commit` |
 | A table commit while locked, then a commit of other fields | lock, drops and index gaps unchanged over the second commit | 19 of 19 frames right with their phases, lock held | `make test-top_table_quiet` |
+| Relock after five frames of noise, and after the first of two paths fades for good | every frame of the new lock at the equalizer's scale, within 0.5 dB of the double model and its wrong decisions within the model's prediction | gain 0.997 to 1.001 and 0.988 to 0.990, within 0.14 dB of the double model | `make test-top_relock_scale` |
+| One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
+| Pre-lock timing loop, first alignment step clipped at half a symbol | `TRK_SCO` within 15% of the clock error at lock, every delivered frame right | FH420 at 66.4 ppm: 22.1% short, frames 0 to 8 with 7 to 121 wrong decisions, 2.498 dB; FH945 at -14 ppm: 35.1% short, 0.589 dB (fail); unit level, four of seven cases fail with the integral of the wrong sign | `make test-top_prelock_sco44`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
-| MER with the IQ correction on, stimulus of `top_mer`, no imbalance and 3% with 3 degrees | at most 0.25 dB below the double model | 0.102 dB (24.584 against 24.686 dB) without imbalance, 0.112 dB with it; 0.354 dB with it on seed 29 (fail) | `make test-top_mer_iq`, `make test-top_mer_iq_imbalance`, `make test-top_mer_iq_imbalance_s29` |
+| MER with the IQ correction on, stimulus of `top_mer`, no imbalance and 3% with 3 degrees | at most 0.25 dB below the double model | 0.115 dB (24.571 against 24.686 dB) without imbalance, 0.121 dB with it; 0.352 dB with it on seed 29 (fail) | `make test-top_mer_iq`, `make test-top_mer_iq_imbalance`, `make test-top_mer_iq_imbalance_s29` |
 | IQ loop held over the frame heads | weight kept over every head with at least 7 symbols of margin either side | held over every generated head with the margin, 26.0 dB image rejection with the loop free against 53.6 dB held on real BPSK heads, every unit bit-true with the correction on | `make test-top_mer_iq`, `make test-fe_iq_hold`, `make test-top_bittrue_iq` |
 | Register reset values against `sw/regmap.yaml` | every word | every word after power-on, core reset and ADC reset, both builds | `make test-top_reset_values` |
 | Stream invariant | exactly 3,780 carriers per frame, consecutive frame indices, nothing lost or duplicated under backpressure | checked by the stream sink in every top-level run at 70% TREADY; 64,260 streamed carriers of 17 frames equal to the equalizer's words | every top-level test, `make test-top_stall` |
 | Boundary invariant | while locked, at most one sample per frame, every move logged | largest step between locked heads and the move log checked in every top-level run; 8 early moves, all logged, in `top_switch` | every top-level test, `make test-top_irq_moves`, `make test-top_switch` |
 | Pre-echo growing stronger than the main path | lock held, the boundary follows, moves logged | both seeds: 8 early moves and 8 log entries, main-path switch at head 32 | `make test-top_switch` |
-| Reset of each clock domain alone, in traffic | an access in the first cycle after it, no transfer accepted in reset, whole frames again | ADC reset: gain word 2048 for the 250 ADC edges after the release, first word after the break from ADC edge 9, `ID` read in the first core cycle after the release, every delivered frame matched to its generated frame and none reaching into the lost samples, MER 0.095 dB (0.132 dB large) below the double model over the 4 frames after the reset; core reset: PREADY and TVALID low in reset, a `FRAME_COUNT` read set up in the first cycle after it completes after one wait state with 0, the index restarts at 0, 0.089 dB (0.244 dB large) over the 4 frames after it | `make test-top_reset_adc`, `make test-top_reset_core` and their `_large` twins |
+| Reset of each clock domain alone, in traffic | an access in the first cycle after it, no transfer accepted in reset, whole frames again | ADC reset: gain word 2048 for the 250 ADC edges after the release, first word after the break from ADC edge 9, `ID` read in the first core cycle after the release, every delivered frame matched to its generated frame and none reaching into the lost samples, MER 0.094 dB (0.136 dB large) below the double model over the 4 frames after the reset; core reset: PREADY and TVALID low in reset, a `FRAME_COUNT` read set up in the first cycle after it completes after one wait state with 0, the index restarts at 0, 0.088 dB (0.205 dB large) over the 4 frames after it | `make test-top_reset_adc`, `make test-top_reset_core` and their `_large` twins |
 | Offset near the 378 kHz wrap of the D = 10 stage | acquires or retries, never hangs | 370 kHz locks after 5.29 frames and 385 kHz after 9.29 frames, both after trying the wrap candidates; the search timeout returns to the coarse stages | `make test-acq_wrap370`, `make test-acq_wrap385`, `make test-acq_timeout` |
 | Echo longer than the guard | flagged, lock held | long-echo flag and interrupt raised, lock held, 6 frames delivered | `make test-top_echo_beyond`, `make test-top_irq_long_echo` |
 | The 3780-point transform against numpy.fft | model and RTL checked | double model within a relative error of 1.2e-15, bit-true model 67.80 to 73.86 dB and 67.86 to 69.60 dB, RTL at least 66.38 dB | `make test-model_fft_numpy`, `make test-fft_model_numpy`, `make test-fft_sqnr` |
@@ -268,7 +277,7 @@ test` name their own runs.
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build (RTL of a2afdad): core 494.1 ps setup at WC, 1,195.9 ps at BC, hold 2.1 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build (units' netlists of c41a832, whose `hfs_rsmp`, `hfs_corr`, `hfs_acq` and `hfs_fft` are still of 6a95aa8): core 461.3 ps setup at WC, 1,177.3 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained, every crossing of a known kind (751 large, 376 small) | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
 | Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_acq` 449.0 ps (large, RTL of 8f12e86) and `hfs_regs` 461.3 ps (small); every unit of both builds, the units changed in this release (`hfs_fe`, `hfs_fe_hold`, `hfs_trk`, `hfs_pnr`, `hfs_acq`, `hfs_rsmp`, `hfs_corr`, `hfs_fft`) synthesized again on their new RTL for the large build, and of these only `hfs_trk` and `hfs_pnr` for the small one | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
 | Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) setup 449.4 ps (WC), hold 15.7 ps (BC), 3,761 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
-| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | `hfs_fe` (16,270 cycles), `hfs_sched` (9,995), `hfs_regs` (9,015) and `hfs_eq` (29,995) pass on netlists of 6a95aa8, `hfs_trk` (99,995) on a netlist of 4e1eb9f, `hfs_pnr` (11,284) on a2ef11b, and `hfs_rsmp` (9,995), `hfs_corr` (24,995) and `hfs_fft` (24,996) on a2afdad after their resets (all three failed on 6a95aa8 with unknown outputs, none different) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
+| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_regs` (9,015 cycles), `hfs_sched` (9,995) and `hfs_corr` (24,995), the units with macros, and `hfs_pnr` (11,284), `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_trk` (99,995) pass on netlists of the RTL of this release; the `hfs_regs` netlist of the earlier wrappers fails on these models (reader-table responses unknown while their index is held); `hfs_fe` (16,270) and `hfs_eq` (29,995) passed on netlists of 6a95aa8 and were not run again (no macros, RTL unchanged) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
 | CI time on a clean clone, 8 cores | about half an hour | 33 min 22 s for `.ci/run` of a2afdad on 2026-12-22 (lint, elaboration and the proofs beside 234 passing tests, 20 listed failures and 42 planted-fault rows; 12,112 processor seconds in the test and fault jobs, 1,576 in 51 model builds, 11 GB of disk), with a gate-level simulation and a whole-block timing run beside it for its first 25 minutes, and the FIFO break-mark proof, which runs on one core beside the tests, ending last after 24 min 31 s (fail). The run of 8f26381, with 213 tests, took 22 min 47 s on the idle machine | `.ci/run` |
@@ -283,7 +292,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it |
+| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; the pre-lock timing loop can lock with a short or wrong-signed integral and deliver frames with wrong decisions (`top_prelock_sco44`); an echo at a fractional delay past L - m, and some frames of integer echoes there, are delivered with many wrong decisions; a realignment on a path that has just become the reference after a fade steps inside frame bodies (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_sched_taps`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq`, `hfs_trk`, `hfs_pnr`, `hfs_rsmp`, `hfs_corr` and `hfs_fft` pass; `hfs_acq` and `hfs_chest` not run (not met) |
@@ -296,8 +305,13 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 
 ## Known issues
 
-Failing tests, kept in the suite and listed with their figures in
-`dv/known_failures.txt`:
+Failing tests stay in the suite. Each one is listed in
+`dv/known_failures.txt` with the checks it may fail, named as in their
+`RESULT: FAIL` lines (a check of one seed ends in the seed, as in
+`mer_loss/221`), and with its figures. `make test` counts such a test as a
+known failure only when those checks are its only failures and each of them
+reported a verdict, so an assertion, a time-out, a seed or check that is not
+named, or a missing verdict still fails the run. The listed tests are:
 
 - `top_echo_guard`: seed 261 (FH420, -6 dB echo at 300): MER 0.152 dB below
   the double model with the long-echo path (limit 0.25 dB), but the noise
@@ -316,29 +330,28 @@ Failing tests, kept in the suite and listed with their figures in
   (limit 2), as top_echo_guard; true-channel loss 1.822 dB over delivered
   frames 1 to 8 and 0.988 dB over 17 to 24 (figures only).
 - `top_fading`: three paths, 25 dB, 50 frames: lock held and no frame lost,
-  but MER 0.898, 1.444 and 0.861 dB below the double model at 100 Hz (seeds
-  221 to 223) and 0.808 dB at 50 Hz (seed 225), 0.061 dB at 10 Hz (seed 224),
+  but MER 0.900, 1.449 and 0.864 dB below the double model at 100 Hz (seeds 221 to 223) and 0.831 dB at 50 Hz (seed 225), 0.080 dB at 10 Hz (seed 224),
   limit 0.25 dB, with the drift reports and the loop narrowing off at reset
   (their defaults); no make target turns them on at the top level, and runs
   with both on (earlier RTL, a testbench setting that was not kept) stayed
   above the limit at 100 Hz, with or without the drift summed over the
   retained taps only, so the loss comes from the carrier word that the
   wide-gain updates leave at narrowing, not from the noise-only lags.
-- `top_mer_sco50_t00`: MER 0.317 dB below the double model at 50 ppm and 0
+- `top_mer_sco50_t00`: MER 0.295 dB below the double model at 50 ppm and 0
   symbol (limit 0.25 dB); before lock a search update lands about a frame
   after its peak, so the drift in between pushes the offset past half a
   symbol, the reference lag moves by one and the fractional reading misses the
   whole symbol.
-- `top_mer_sco100_t00`: MER 0.468 dB below the double model at 100 ppm and 0
+- `top_mer_sco100_t00`: MER 0.465 dB below the double model at 100 ppm and 0
   symbol (limit 0.25 dB); the timing integral is short at lock, for the same
   pre-lock cause as at 50 ppm.
-- `top_mer_sco100_t25`: MER 0.486 dB below the double model at 100 ppm and a
+- `top_mer_sco100_t25`: MER 0.487 dB below the double model at 100 ppm and a
   quarter symbol (limit 0.25 dB); the timing integral is short at lock, for
   the same pre-lock cause as at 50 ppm.
-- `top_mer_sco100_t50`: MER 0.516 dB below the double model at 100 ppm and
+- `top_mer_sco100_t50`: MER 0.517 dB below the double model at 100 ppm and
   half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
   same pre-lock cause as at 50 ppm.
-- `top_mer_scom100_t50`: MER 0.534 dB below the double model at -100 ppm and
+- `top_mer_scom100_t50`: MER 0.536 dB below the double model at -100 ppm and
   half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
   same pre-lock cause as at +50 and +100 ppm.
 - `top_echo_fh420_250`: MER 0.229 dB below the double model with the long-echo
@@ -378,20 +391,15 @@ Failing tests, kept in the suite and listed with their figures in
   which the register block refuses since its margin bound of 54; margin 54
   fits (32,978 cycles, pnr_fh945_margin54) and 55 does not (33,042 by the
   block count).
-- `top_multipath_large`: the three static paths of `top_multipath` (0, 7.3
-  at -6 dB, 23.6 at -12 dB) on the large build, seed 215, 25 dB, 64 taps: MER
-  23.993 dB against 24.246 dB from the double model, a loss of 0.254 dB over
-  8 frames (limit 0.25 dB), worst frame 0.458 dB; seed 217 of the same run
-  gives 0.119 dB (figure only).
 - `top_multipath_guard`: three static paths spread over the FH420 guard (0,
   110.3 at -9 dB, 290.6 at -6 dB), seed 216, 25 dB, long-echo scan on: MER
   0.007 dB below the double model with the long-echo path, but the noise
-  variance reads 14.66 to 42.20 times the true noise on all 8 frames (limit
+  variance reads 14.66 to 42.15 times the true noise on all 8 frames (limit
   2), and the true-channel loss is 14.387 dB (figure only). The RTL follows
   the model, and the estimate with two echoes, one past the clean span, is
   the weak part.
 - `top_mer_iq_imbalance_s29`: the stimulus of `top_mer_iq_imbalance` (3%
-  and 3 degrees, IQ correction on) on seed 29 loses 0.354 dB against the
+  and 3 degrees, IQ correction on) on seed 29 loses 0.352 dB against the
   double model (limit 0.25 dB), because the loop pulls in only after the lock
   and the first three delivered frames (23.87, 24.03 and 24.19 dB) still
   carry part of the image. A longer pull-in or a three-step settle trades
@@ -410,6 +418,22 @@ Failing tests, kept in the suite and listed with their figures in
   seed 291) below the double model, the noise variance up to 7.42 and 2.53
   times the true one; seed 290 is bit-true on every unit, so the loss lies
   between the fixed-point and the double estimate.
+- `trk_settle`: the pre-lock timing loop drops a search head that its late
+  aligning update has not reached, so the next reading spans two frames. At
+  66 to 100 ppm that drift passes half a symbol, reads with the wrong sign and
+  KI 12 takes it into I: I -116,824 at lock against +142,484 needed at 66 ppm,
+  -44,232 against +205,090 at 95 ppm, +14,440 against -215,884 at -100 ppm,
+  and locked heads up to 0.50 symbol off their lag (cases fh420_66ppm,
+  fh420_m66ppm, fh595_95ppm and fh945_m100ppm).
+- `top_prelock_sco44`: FH420, -263 Hz, 66.4 ppm of sample-clock error,
+  sampling phase 0.27 symbol, tuner gain fixed, channel average on: the first
+  alignment step clips at half a symbol, `TRK_SCO` reads 111,632 at lock
+  against 143,287 needed (22.1% short, limit 15%), and frames 0 to 8 of the
+  lock carry 7 to 121 wrong decisions against at most 14 (2.498 dB below the
+  double model over the first 8 frames).
+- `top_prelock_fh945_sco14`: FH945, -14 ppm, sampling phase 0.5 symbol:
+  `TRK_SCO` reads -19,604 at lock against -30,224 needed (35.1% short), and
+  the first 8 frames lie 0.589 dB below the double model (limit 0.25 dB).
 
 Missed targets and sign-off work not done:
 
@@ -423,8 +447,31 @@ Missed targets and sign-off work not done:
 - A pre-lock timing loop that keeps its integral at 50 and 100 ppm: the first
   alignment step clips at half a symbol and applies about a frame after its
   measurement, so the drift in between decides its sign
-  (`top_mer_sco50_t00`, `top_mer_sco100_*`, `top_mer_scom100_t50`). A second
-  step from the measured peak distance is the next thing to try.
+  (`top_mer_sco50_t00`, `top_mer_sco100_*`, `top_mer_scom100_t50`,
+  `trk_settle`, `top_prelock_sco44`, `top_prelock_fh945_sco14`). Measuring a
+  search head against the step still waiting for it mends the unit cases,
+  but with a 16-bit wrap a drift reading near half a symbol flips sign, which
+  cost three wrong frames of `top_rotating` (FH945, seed 239), so it is not
+  built. Where every search head is fresh, the integral still lies 15 to 35%
+  short at lock and the first frames settle slowly at KI 13 with the channel
+  average on. An integral set from the measured peak distance at lock, with
+  the drift between a measurement and its application removed, is the next
+  thing to try.
+- A far path at a fractional delay past L - m. A far slot measures the
+  published lag alone, while the pulse of an echo at 300.2 symbols spreads
+  over lags 299 to 301, so the neighbours' share is counted as noise and every
+  frame reads about 13.7 dB with 18 to 20% wrong decisions. Integer echoes
+  there also leave single frames with 6 to 9% wrong decisions (the third
+  delivered frame at 300 and at FH945 800). Not mended in this release.
+- A realignment at full gain on a path that has just become the reference
+  after a fade: the aligning report of the switching head is measured at the
+  old reference lag, where the faded path lies far below the new reference,
+  so two steps land inside frame bodies and two frames carry 7 to 8% wrong
+  decisions. Not mended in this release, and no test reproduces it yet.
+- The layouts and the whole-block timing below are of earlier RTL. This
+  release changes `hfs_chest`, the alias check of `hfs_acq` and the macro
+  branch of the RAM wrappers (every unit with macros), and none of them has
+  been synthesized as a whole block, laid out or signed off again.
 - A carrier loop for fading. The drift reports and the narrowed locked loop
   are built and tested bit for bit, but stay off at reset, because with them
   on the 100 Hz seeds still missed the limit in runs of earlier RTL
@@ -506,6 +553,17 @@ fits.
 
 Weaknesses found and left:
 
+- A lock on rotating heads whose first heads repeat few chips now waits for
+  up to 12 alias readings before it delivers, so such seeds of
+  `top_alias_rotating_large` deliver their first frame after 8.25 to 10.38
+  frames, closer to the 12-frame limit than before (about 6.3 to 6.8).
+- The macro models store a written word, where the platform's models OR it
+  into the old one; an array that starts unknown would otherwise never become
+  known in simulation. A `hfs_ram_1r1w` write address must stay known at every
+  edge once its user has left reset, because the register-file model then
+  makes the whole array unknown.
+- `hfs_acq_alias` forms the two sides of its sure test with two chunked-sum
+  functions of the same shape and different widths.
 - The head identification refuses only a slip reading that lies exactly
   halfway between two slips. A first pair whose drift and estimator error
   together reach three quarters of a slip can still be read one slip off, and
