@@ -280,7 +280,7 @@ test` name their own runs.
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_regs` (9,015 cycles), `hfs_sched` (9,995) and `hfs_corr` (24,995), the units with macros, and `hfs_pnr` (11,284), `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_trk` (99,995) pass on netlists of the RTL of this release; the `hfs_regs` netlist of the earlier wrappers fails on these models (reader-table responses unknown while their index is held); `hfs_fe` (16,270) and `hfs_eq` (29,995) passed on netlists of 6a95aa8 and were not run again (no macros, RTL unchanged) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores | about half an hour | 33 min 22 s for `.ci/run` of a2afdad on 2026-12-22 (lint, elaboration and the proofs beside 234 passing tests, 20 listed failures and 42 planted-fault rows; 12,112 processor seconds in the test and fault jobs, 1,576 in 51 model builds, 11 GB of disk), with a gate-level simulation and a whole-block timing run beside it for its first 25 minutes, and the FIFO break-mark proof, which runs on one core beside the tests, ending last after 24 min 31 s (fail). The run of 8f26381, with 213 tests, took 22 min 47 s on the idle machine | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 31 min 39 s for `.ci/run` of 438b549 on 2026-12-22 on the otherwise idle machine (lint, elaboration and the proofs beside 243 passing tests, 22 listed failures and 42 planted-fault rows; 13,127 processor seconds in the test and fault jobs, 1,362 in 53 model builds, 11 GB of disk), the tests setting the length (fail by a minute and a half) | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
@@ -497,12 +497,10 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
-- CI time: the clean-clone `.ci/run` of this release took 33 min 22 s
-  against about half an hour, with other runs beside it for most of its
-  length. The FIFO break-mark proof (`fifo_mark`, PDR, one core beside the
-  tests) ended last after 24 min 31 s, so the proofs and not the tests set
-  the length. The earlier run of 8f26381 took 22 min 47 s on the idle
-  machine.
+- CI time: the clean-clone `.ci/run` of 438b549 took 31 min 39 s on the
+  otherwise idle machine against about half an hour. The tests and planted
+  faults kept 97% of the 8 cores busy for 28 minutes, so the test jobs and
+  not the proofs set the length.
 - `hfs_acq` and `hfs_chest` have no gate-level check, and the gate-level
   rows of `hfs_trk` and of the units without a change are of older netlists.
 - `make pnr` for most units (see Layout state below). No unit of the small
