@@ -225,6 +225,7 @@ package hfs_pkg;
     logic alias_last;
     logic [FRAME_LEN_W-1:0] frame_len;
     logic [HEAD_LEN_W:0] head_len;
+    logic [FRAME_LEN_W:0] distance;
     logic pair;
     logic [SYM_IDX_W-1:0] pos;
     logic [SYM_IDX_W-1:0] pos_next;
@@ -263,6 +264,13 @@ package hfs_pkg;
 
   // True delays of the paths that the long-echo scan found past L - m
   localparam int unsigned ECHO_FAR_SLOTS = 4;
+
+  // Lags measured around each published delay, FAR_HALF either side
+  localparam int unsigned FAR_HALF = 6;
+  localparam int unsigned FAR_LAGS = 2 * FAR_HALF + 1;
+
+  // Heads that measure the published delays before frames are delivered
+  localparam int unsigned FAR_SETTLE = 4;
 
   typedef struct packed {
     logic [ECHO_FAR_SLOTS-1:0] valid;
