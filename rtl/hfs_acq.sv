@@ -331,6 +331,9 @@ module hfs_acq
   hfs_acc_t    [         ANT-1:0] ref_late_value;
   logic        [PEAK_POWER_W-1:0] ref_power;
   logic        [PEAK_POWER_W-1:0] ref_late;
+  logic                           ref_significant;
+  logic                           ref_late_found;
+  logic                           best_late_found;
 
   hfs_acq_peak #(
       .CFG  (CFG),
@@ -360,6 +363,7 @@ module hfs_acq
       .best_early_value(best_early_value),
       .best_late_value (best_late_value),
       .best_late       (best_late),
+      .best_late_found (best_late_found),
       .best_energy     (best_energy),
       .best_eta        (best_eta),
       .best_significant(best_significant),
@@ -370,7 +374,9 @@ module hfs_acq
       .ref_early_value (ref_early_value),
       .ref_late_value  (ref_late_value),
       .ref_power       (ref_power),
-      .ref_late        (ref_late)
+      .ref_late        (ref_late),
+      .ref_significant (ref_significant),
+      .ref_late_found  (ref_late_found)
   );
 
   always_ff @(posedge clk) begin
@@ -756,6 +762,7 @@ module hfs_acq
       .best_early_value(best_early_value),
       .best_late_value (best_late_value),
       .best_late       (best_late),
+      .best_late_found (best_late_found),
       .best_energy     (best_energy),
       .earliest_found  (earliest_found),
       .earliest_lag    (earliest_lag),
@@ -765,6 +772,8 @@ module hfs_acq
       .ref_late_value  (ref_late_value),
       .ref_power       (ref_power),
       .ref_late        (ref_late),
+      .ref_significant (ref_significant),
+      .ref_late_found  (ref_late_found),
       .ident_lookup    (ident_lookup),
       .ident_done      (ident_done),
       .ident_hit       (ident_hit),

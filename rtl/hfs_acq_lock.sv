@@ -50,6 +50,7 @@ module hfs_acq_lock
     input  hfs_acc_t         [CFG.antennas-1:0] best_early_value,
     input  hfs_acc_t         [CFG.antennas-1:0] best_late_value,
     input  logic             [PEAK_POWER_W-1:0] best_late,
+    input  logic                                best_late_found,
     input  logic             [    ENERGY_W-1:0] best_energy,
     input  logic                                earliest_found,
     input  logic signed      [       LAG_W-1:0] earliest_lag,
@@ -59,6 +60,8 @@ module hfs_acq_lock
     input  hfs_acc_t         [CFG.antennas-1:0] ref_late_value,
     input  logic             [PEAK_POWER_W-1:0] ref_power,
     input  logic             [PEAK_POWER_W-1:0] ref_late,
+    input  logic                                ref_significant,
+    input  logic                                ref_late_found,
     input  logic                                ident_lookup,
     input  logic                                ident_done,
     input  logic                                ident_hit,
@@ -420,6 +423,7 @@ module hfs_acq_lock
 
   // Peak reports
   logic                     report_held;
+  logic                     search_reported;
   logic     [          1:0] alias_beats;
   hfs_acc_t [      ANT-1:0] alias_prev_value;
   hfs_acc_t [      ANT-1:0] alias_value;
@@ -505,6 +509,7 @@ module hfs_acq_lock
       peak_valid       <= 1'b0;
       peak             <= '0;
       report_held      <= 1'b0;
+      search_reported  <= 1'b0;
       alias_beats      <= '0;
       alias_done       <= 1'b0;
       alias_wait       <= 1'b0;
@@ -577,20 +582,20 @@ module hfs_acq_lock
   end
 
   task automatic send_search_report();
-    peak_valid    <= 1'b1;
-    peak          <= '0;
-    peak.pair     <= paired;
-    peak.pos      <= best_pos;
-    peak.pos_next <= best_pos;
-    peak.last_idx <= window_start + SYM_IDX_W'(frame_len) + SYM_IDX_W'(seq_len) - SYM_IDX_W'(2);
-    peak.early    <= best_early;
-    peak.on_time  <= best_power;
-    peak.late     <= best_late;
+    peak_valid      <= 1'b1;
+    peak            <= '0;
+    peak.pair       <= paired;
+    peak.distance   <= rotating ? '0 : (FRAME_LEN_W + 1)'(frame_len);
+    peak.pos        <= best_pos;
+    search_reported <= 1'b1;
+    peak.pos_next   <= best_pos;
+    peak.last_idx   <= window_start + SYM_IDX_W'(frame_len) + SYM_IDX_W'(seq_len) - SYM_IDX_W'(2);
     for (int a = 0; a < ANT; a++) begin
-      peak.value[a]       <= best_value[a];
-      peak.value_next[a]  <= best_value[a];
-      peak.value_early[a] <= best_early_value[a];
-      peak.value_late[a]  <= best_late_value[a];
+      peak.value[a]      <= best_value[a];
+      peak.value_next[a] <= best_value[a];
+    end
+    if (best_late_found) begin
+      send_timing(best_early, best_power, best_late, best_early_value, best_late_value);
     end
     last_peak_r2 <= ENERGY_W'(best_power);
     last_energy  <= best_energy;
@@ -617,36 +622,52 @@ module hfs_acq_lock
   task automatic send_track_report(logic pair);
     logic [SYM_IDX_W-1:0] origin;
     origin = head_t0 + SYM_IDX_W'(cfg.mode.pre_len);
-    last_peak_r2  <= ENERGY_W'(best_power);
-    last_energy   <= best_energy;
-    peak_valid    <= 1'b1;
-    peak          <= '0;
-    peak.pair     <= pair;
+    last_peak_r2 <= ENERGY_W'(best_power);
+    last_energy <= best_energy;
+    peak_valid <= 1'b1;
+    peak <= '0;
+    peak.pair <= pair;
     peak.last_idx <= origin + SYM_IDX_W'(cfg.fsw) + SYM_IDX_W'(seq_len) - 1'b1;
+
+    // A search peak lies o_k past its head start and a tracked one pre_len + lag past it
+    peak.distance <= search_reported ? (FRAME_LEN_W + 1)'(origin - peak.pos)
+        : (FRAME_LEN_W + 1)'(frame_len);
+    search_reported <= 1'b0;
     if (state == HFS_ACQ_CONFIRM) begin
       peak.pos      <= origin + SYM_IDX_W'($signed(best_lag));
       peak.pos_next <= origin + SYM_IDX_W'($signed(best_lag));
-      peak.early    <= best_early;
-      peak.on_time  <= best_power;
-      peak.late     <= best_late;
       for (int a = 0; a < ANT; a++) begin
-        peak.value[a]       <= best_value[a];
-        peak.value_next[a]  <= best_value[a];
-        peak.value_early[a] <= best_early_value[a];
-        peak.value_late[a]  <= best_late_value[a];
+        peak.value[a]      <= best_value[a];
+        peak.value_next[a] <= best_value[a];
+      end
+      if (best_late_found) begin
+        send_timing(best_early, best_power, best_late, best_early_value, best_late_value);
       end
     end else begin
       peak.pos      <= origin + SYM_IDX_W'($signed(ref_lag));
       peak.pos_next <= origin + SYM_IDX_W'($signed(switch_now ? best_lag : ref_lag));
-      peak.early    <= ref_early;
-      peak.on_time  <= ref_power;
-      peak.late     <= ref_late;
       for (int a = 0; a < ANT; a++) begin
-        peak.value[a]       <= ref_value[a];
-        peak.value_next[a]  <= switch_now ? best_value[a] : ref_value[a];
-        peak.value_early[a] <= ref_early_value[a];
-        peak.value_late[a]  <= ref_late_value[a];
+        peak.value[a]      <= ref_value[a];
+        peak.value_next[a] <= switch_now ? best_value[a] : ref_value[a];
       end
+      // Timing fields stay 0 unless the reading measures the path that the loop follows. After
+      // a switch the loop follows the new reference, and a faded old one reads mostly noise.
+      if (ref_significant && ref_late_found && !switch_now) begin
+        send_timing(ref_early, ref_power, ref_late, ref_early_value, ref_late_value);
+      end
+    end
+  endtask
+
+  // Powers and half-symbol values around the lag that the timing loop measures
+  task automatic send_timing(logic [PEAK_POWER_W-1:0] early, logic [PEAK_POWER_W-1:0] on_time,
+                             logic [PEAK_POWER_W-1:0] late, hfs_acc_t [ANT-1:0] early_value,
+                             hfs_acc_t [ANT-1:0] late_value);
+    peak.early   <= early;
+    peak.on_time <= on_time;
+    peak.late    <= late;
+    for (int a = 0; a < ANT; a++) begin
+      peak.value_early[a] <= early_value[a];
+      peak.value_late[a]  <= late_value[a];
     end
   endtask
 
@@ -668,6 +689,12 @@ module hfs_acq_lock
   a_exit_within_head :
   assert property (@(posedge clk) disable iff (!rst_n) exit_held |-> !frame_due)
   else $error("hfs_acq alias exit still waiting at the next head");
+
+  a_switch_untimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peak_valid && !peak.alias_pair && (peak.pos_next != peak.pos) |-> (peak.on_time == '0)
+      && (peak.early == '0) && (peak.late == '0))
+  else $error("hfs_acq switching head reported a timing reading");
 
   a_false_lock_locked :
   assert property (@(posedge clk) disable iff (!rst_n) false_lock |-> $past(

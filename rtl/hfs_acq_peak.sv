@@ -2,7 +2,8 @@
 //
 // Sliding windows (coarse and search beats) keep their strongest candidate
 // with its neighbours' powers. Tracking windows keep the strongest lag with
-// its neighbours, the earliest path and the values around the reference lag.
+// its neighbours, the earliest path and the values around the reference lag,
+// which read 0 where they fall outside the window.
 // The early and late values are the half-symbol correlations either side of
 // the lag, the early one from the lag's own beat and the late one from the
 // next. The close pulse comes two cycles after the last beat, so that the
@@ -38,6 +39,7 @@ module hfs_acq_peak
     output hfs_acc_t    [CFG.antennas-1:0] best_early_value,
     output hfs_acc_t    [CFG.antennas-1:0] best_late_value,
     output logic        [PEAK_POWER_W-1:0] best_late,
+    output logic                           best_late_found,
     output logic        [    ENERGY_W-1:0] best_energy,
     output logic                           best_eta,
     output logic                           best_significant,
@@ -48,7 +50,9 @@ module hfs_acq_peak
     output hfs_acc_t    [CFG.antennas-1:0] ref_early_value,
     output hfs_acc_t    [CFG.antennas-1:0] ref_late_value,
     output logic        [PEAK_POWER_W-1:0] ref_power,
-    output logic        [PEAK_POWER_W-1:0] ref_late
+    output logic        [PEAK_POWER_W-1:0] ref_late,
+    output logic                           ref_significant,
+    output logic                           ref_late_found
 );
 
   logic [  FRAME_W-1:0] window_beats;
@@ -113,6 +117,9 @@ module hfs_acq_peak
       ref_late_value       <= '0;
       ref_power            <= '0;
       ref_value            <= '0;
+      ref_significant      <= 1'b0;
+      ref_late_found       <= 1'b0;
+      best_late_found      <= 1'b0;
       best_found           <= 1'b0;
       late_wanted          <= 1'b0;
       earliest_found       <= 1'b0;
@@ -133,6 +140,15 @@ module hfs_acq_peak
         late_wanted     <= 1'b0;
         earliest_found  <= 1'b0;
         close_pending   <= 1'b0;
+        ref_early       <= '0;
+        ref_early_value <= '0;
+        ref_late        <= '0;
+        ref_late_value  <= '0;
+        ref_power       <= '0;
+        ref_value       <= '0;
+        ref_significant <= 1'b0;
+        ref_late_found  <= 1'b0;
+        best_late_found <= 1'b0;
         if (clear) begin
           window_beats <= '0;
         end
@@ -142,6 +158,7 @@ module hfs_acq_peak
         if (late_wanted) begin
           best_late       <= beat_power;
           best_late_value <= beat_half;
+          best_late_found <= 1'b1;
           late_wanted     <= 1'b0;
         end
         if (candidate && stronger) begin
@@ -154,6 +171,7 @@ module hfs_acq_peak
           best_early_value <= beat_half;
           best_late        <= '0;
           best_late_value  <= '0;
+          best_late_found  <= 1'b0;
           late_wanted      <= 1'b1;
         end
         last_power <= beat_power;
@@ -167,6 +185,7 @@ module hfs_acq_peak
         if (late_wanted) begin
           best_late       <= beat_power;
           best_late_value <= beat_half;
+          best_late_found <= 1'b1;
           late_wanted     <= 1'b0;
         end
         if (stronger) begin
@@ -181,6 +200,7 @@ module hfs_acq_peak
           best_early_value <= beat_half;
           best_late        <= '0;
           best_late_value  <= '0;
+          best_late_found  <= 1'b0;
           late_wanted      <= !beat.last;
         end
         last_power <= beat_power;
@@ -206,10 +226,12 @@ module hfs_acq_peak
           ref_power       <= beat_power;
           ref_value       <= beat_value;
           ref_early_value <= beat_half;
+          ref_significant <= significant;
         end
         if (beat.lag == ref_lag + 1'b1) begin
           ref_late       <= beat_power;
           ref_late_value <= beat_half;
+          ref_late_found <= 1'b1;
         end
         close_pending <= beat.last;
       end

@@ -172,11 +172,12 @@ A beat is a candidate when ``pass(search_eta)`` holds and, once a peak has
 been accepted since the search was entered, ``P * 4 >= Pavg`` as well. The
 window peak is the candidate of largest ``P``. Its power ``P0``, the powers
 ``Pm`` and ``Pp`` of the beats just before and after it (0 where the
-neighbour lies outside the window), its values, the values of the two
-neighbours (``value_early`` and ``value_late`` of the report, 0 outside the
-window) and its lag are kept, and at
-the window close ``status.peak_r2 = P0`` and ``status.window_energy = E``
-(both also follow the strongest lag of every confirmed or hit head).
+neighbour lies outside the window), its values, the half-symbol values
+``H(l)`` and ``H(l + 1)`` either side of its lag ``l`` (``value_early`` and
+``value_late`` of the report, see the correlator section) and its lag are
+kept, and at the window close ``status.peak_r2 = P0`` and
+``status.window_energy = E`` (both also follow the strongest lag of every
+confirmed or hit head).
 The average follows every accepted peak:
 ``Pavg = Pavg + ((P0 - Pavg) >>> search_adapt_shift)`` (40-bit signed
 arithmetic), starting from ``P0`` at the first one.
@@ -185,10 +186,14 @@ A window with a peak at position ``u`` (the symbol index ``first + lag`` of
 its beat) is paired with the previous window when that one also had a peak
 at ``u'`` and ``|u - u' - F| <= 2``. Every window with a peak sends a peak
 report to ``hfs_trk`` (``pair`` set when paired, ``last_idx`` the last sample of
-the window), so both loops run from the first pair of peaks. A paired peak
-predicts the next head at ``t = u - o_0 + F``, where ``o_0`` is the peak
-offset of phase-table entry 0 (Head-phase identification gives the rule), and
-moves to confirm.
+the window), so both loops run from the first pair of peaks. Its ``distance``,
+the nominal distance in symbols from the previous report, is ``F`` whether
+the peak is paired or not. A peak on the last beat of its window has no late
+half value, so its report carries 0 in the timing fields (``early``,
+``on_time``, ``late``, ``value_early`` and ``value_late``, see Locked). A
+paired peak predicts the next head at ``t = u - o_0 + F``, where ``o_0`` is
+the peak offset of phase-table entry 0 (Head-phase identification gives the
+rule), and moves to confirm.
 
 ``search_timeout`` windows (0 counts as 1) without moving to confirm are a
 timeout. On a timeout with a second wrap candidate pending, that candidate is
@@ -273,8 +278,10 @@ occur.
 The peak report of a window whose lookup starts waits for the lookup, and its
 ``pair`` bit is set when the lookup hits (unique or ambiguous), so ``hfs_trk``
 runs both loops on plausible pairs only. It measures with the true distance
-``u - u'``, which holds the slip. For a one-entry table none of this runs and
-the pairing rule of code search applies.
+``u - u'``, which holds the slip. The search and IDENT reports of rotating
+heads carry ``distance = 0``, because the slip is known only after the
+lookup. For a one-entry table none of this runs and the pairing rule of code
+search applies.
 
 Confirm
 -------
@@ -298,10 +305,15 @@ to code search with the timeout count kept.
 
 Every confirmed head sends a peak report like a locked head, measured at the
 strongest lag: ``pos = t + pre_len + ls``, ``on_time = P(ls)``, ``early`` and
-``late`` the powers at ``ls - 1`` and ``ls + 1``, and ``value_early``,
-``value`` and ``value_late`` the values there (0 for a neighbour outside the
-window). ``hfs_trk`` therefore corrects the timing drift of the confirmation
-frame before the first locked frame.
+``late`` the powers at ``ls - 1`` and ``ls + 1`` (0 for a neighbour outside
+the window), ``value`` the values at ``ls``, and ``value_early`` and
+``value_late`` the half-symbol values ``H(ls)`` and ``H(ls + 1)``.
+``hfs_trk`` therefore corrects the timing drift of the confirmation frame
+before the first locked frame. When ``ls`` is the last lag of the window the
+timing fields are 0, because ``H(ls + 1)`` lies outside it. The first
+confirmation report after code search carries ``distance = t + pre_len - u``,
+where ``u`` is the position of the last search report, and every later one
+carries ``F``.
 
 Locked
 ------
@@ -331,10 +343,12 @@ the noise. A path is a significant lag whose power is at least that of both
 neighbours (a missing neighbour at the window edges counts as 0), so the
 pulse skirt of a strong path never counts as an earlier path. Per head the
 unit finds the strongest lag ``ls`` (the earliest one on ties), the earliest
-path ``le`` and, at the reference lag ``lr``, the values and the
-powers at ``lr - 1``, ``lr``, ``lr + 1``. The head is a hit when ``ls`` is
-significant. After the window ``Pm = Pm + ((P(ls) - Pm) >>> thr_avg_shift)``,
-on hits and misses alike, so the level follows a common fade.
+path ``le`` and, at the reference lag ``lr``, the values, the half-symbol
+values ``H(lr)`` and ``H(lr + 1)`` and the powers at ``lr - 1``, ``lr``,
+``lr + 1`` (0 for a lag outside the window).
+The head is a hit when ``ls`` is significant. After the window
+``Pm = Pm + ((P(ls) - Pm) >>> thr_avg_shift)``, on hits and misses alike, so
+the level follows a common fade.
 
 The boundary follows the earliest path, never the strongest one.
 When ``le < 0`` for ``max(switch_frames, 1)`` heads in a row, the next head
@@ -353,18 +367,49 @@ path returns at lag -20, after which the boundary slews back to it.
 The strongest path is only the
 phase and timing reference. It replaces ``lr`` when
 ``P(ls) * 256 > P(lr) * (256 + switch_margin)`` for ``max(switch_frames, 1)``
-heads in a row. The report of the switching head still uses the old
-reference, and its ``value_next`` carries the values at the new one, so that
-``hfs_trk`` measures one physical path in both heads.
+heads in a row. The report of the switching head still carries ``pos`` and
+``value`` of the old reference, and its ``value_next`` carries the values at
+the new one, so that ``hfs_trk`` measures the carrier on one physical path in
+both heads.
 
 The next head starts at ``t0 + F + d``, ``d`` being the move. A move shifts
 the reference lag by ``-d`` and raises ``boundary_move``, and the event of the
 next head reports it. Each hit sends a peak report (``pair`` set when the
-previous head was also a hit, ``pos = t0 + pre_len + lr``, ``pos_next`` the
-same for the reference after a switch, ``early``, ``on_time`` and ``late``
-the powers and ``value_early``, ``value`` and ``value_late`` the values at
-``lr - 1``, ``lr`` and ``lr + 1``, and
+previous head was also a hit, ``distance = F`` even after missed heads,
+``pos = t0 + pre_len + lr``, ``pos_next`` the same for the reference after a
+switch, ``early``, ``on_time`` and ``late`` the powers at ``lr - 1``, ``lr``
+and ``lr + 1``, ``value`` the values at ``lr``, ``value_early`` and
+``value_late`` the half-symbol values ``H(lr)`` and ``H(lr + 1)``, and
 ``last_idx = t0 + pre_len + fsw + L - 1``).
+
+The timing loop follows the reference path, so the timing fields of a report
+(``early``, ``on_time``, ``late``, ``value_early`` and ``value_late``) carry
+the reading at ``lr`` only when the loop follows that path from then on and
+the reading measures it, which is when all of these hold:
+
+* the head does not switch the reference,
+* ``lr`` is significant by the test above, with the head's ``Pm`` before its
+  update,
+* ``lr + 1`` lies in the window, so that ``H(lr + 1)`` is there.
+
+Otherwise the five fields are 0, which ``hfs_trk`` reads as no error: it does
+not step the sampling, leaves ``I`` alone and counts no settling step (see the
+tracking section). The next hit measures the reference again, which after a
+switch is the new one. We need this when the reference fades. For example,
+once the first of two paths at 0 and +100 has dropped by 30 dB, the old
+reference holds it 20 dB under the new one, and the early-late reading there
+is mostly noise and the body data that the later path carries into that lag.
+A switching head that follows a miss is unpaired as well, so the loop aligns
+again on the first reading of the new path. In ``make test-acq_switch_offset``
+the later path lies a quarter symbol off the sampling of the first, and the
+head after the switch steps the sampling by 0.233 symbol, after which no
+step reaches 0.01 symbol and ``I`` stays within 1.5 ppm of its value before
+the fade.
+
+Note that a reference on the last lag of the window never gets a timing
+reading, so the sampling then runs on the integral alone. ``fsw`` should
+therefore reach at least one lag past the latest path that can become the
+reference.
 
 A miss counts toward ``loss_count`` (0 counts as 1). When that many heads in a
 row are missed the lock is lost: ``lock_lost`` pulses, the loops hold, and the

@@ -24,6 +24,11 @@ module tb_acq;
     if ($value$plusargs("loss_count=%d", value)) acq_cfg.loss_count = 8'(value);
     if ($value$plusargs("reacq_limit=%d", value)) acq_cfg.reacq_limit = 4'(value);
     if ($value$plusargs("coarse_avg=%d", value)) acq_cfg.coarse_avg = 4'(value);
+    if ($value$plusargs("margin=%d", value)) acq_cfg.margin = 8'(value);
+    if ($value$plusargs("bsw=%d", value)) acq_cfg.bsw = HEAD_LEN_W'(value);
+    if ($value$plusargs("fsw=%d", value)) acq_cfg.fsw = HEAD_LEN_W'(value);
+    if ($value$plusargs("switch_margin=%d", value)) acq_cfg.switch_margin = 8'(value);
+    if ($value$plusargs("switch_frames=%d", value)) acq_cfg.switch_frames = 4'(value);
     if ($value$plusargs("mer_frames=%d", value)) begin
       acq_cfg.mer_frames = 8'(value);
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
@@ -130,9 +135,9 @@ module tb_acq;
     int     after_commits;
   } event_t;
 
-  event_t         events              [$];
-  int             state_entries       [8];
-  int             moves               [8] [8];
+  event_t         events               [$];
+  int             state_entries        [8];
+  int             moves                [8] [8];
   int             coarse_after_commit;
   int             coarse_exits;
   hfs_acq_state_e last_state;
@@ -148,12 +153,70 @@ module tb_acq;
   hfs_acq_state_e commit_state;
   int             frame_len;
   int             mer_low_reports;
-  int             mer_pending         [$];
-  real            mer_residual        [$];
+  int             mer_pending          [$];
+  real            mer_residual         [$];
   real            worst_carrier;
   longint         lost_at;
   longint         relock_at;
   int             fade_end;
+
+  // Timing updates of the lock: steps in symbols and the drift word against the last update
+  // before the fade, counted from the fade on. The switching head's own update and the one of
+  // the report after it are kept apart, because that one may realign on the new path.
+  int             step_from;
+  int             steps_seen;
+  real            worst_step;
+  real            worst_drift;
+  longint         rate_before;
+  bit             rate_known;
+  int             unpaired_locked;
+  int             switch_distance      [$];
+  int             reports_after_switch;
+  real            switch_step;
+  real            align_step;
+  real            align_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && tnco_valid && (acq_status.state == HFS_ACQ_LOCKED)) begin
+      real step;
+      real drift;
+      step = real'($signed(tnco_upd.phase_step)) / 2.0 ** 31;
+      $display("symbol %0d: timing step %.4f symbol for symbol %0d, rate %0d", sym_index, step,
+               tnco_upd.apply_at, tnco_upd.rate);
+      if ((step_from >= 0) && (int'(tnco_upd.apply_at) < step_from)) begin
+        rate_before = longint'(tnco_upd.rate);
+        rate_known  = 1'b1;
+      end else if (step_from >= 0) begin
+        steps_seen++;
+        drift = rate_known ? real'(longint'(tnco_upd.rate) - rate_before)
+            / real'(TNCO_NOMINAL) * 1.0e6 : 1.0e6;
+        if ((drift > worst_drift) || (-drift > worst_drift)) begin
+          worst_drift = (drift < 0.0) ? -drift : drift;
+        end
+        if (reports_after_switch == 0) begin
+          switch_step = step;
+        end else if (reports_after_switch == 1) begin
+          align_step = step;
+        end
+        if ((reports_after_switch != 1) && ((step > worst_step) || (-step > worst_step))) begin
+          worst_step = (step < 0.0) ? -step : step;
+        end
+      end
+    end
+    if (rst_n && peak_valid && !peak.alias_pair && (acq_status.state == HFS_ACQ_LOCKED)) begin
+      if (reports_after_switch >= 0) reports_after_switch++;
+      if (!peak.pair) begin
+        unpaired_locked++;
+        $display("symbol %0d: unpaired locked report at %0d", sym_index, peak.pos);
+      end
+      if (peak.pos_next != peak.pos) begin
+        switch_distance.push_back(int'(peak.pos_next - peak.pos));
+        if (switch_distance.size() == 1) reports_after_switch = 0;
+        $display("symbol %0d: reference moves by %0d symbols", sym_index,
+                 int'(peak.pos_next - peak.pos));
+      end
+    end
+  end
 
   // A reset of the unit starts the frame index again at 0
   always @(negedge rst_n) next_frame_index = 0;
@@ -454,6 +517,17 @@ module tb_acq;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "rotate";
     if (!$value$plusargs("fade_end=%d", fade_end)) fade_end = 0;
+    if (!$value$plusargs("fade_at=%d", step_from)) step_from = -1;
+    if (!$value$plusargs("align_step=%f", align_expected)) align_expected = 0.0;
+    steps_seen           = 0;
+    worst_step           = 0.0;
+    worst_drift          = 0.0;
+    rate_before          = 0;
+    rate_known           = 1'b0;
+    unpaired_locked      = 0;
+    reports_after_switch = -1;
+    switch_step          = 1.0;
+    align_step           = 1.0;
     if (!$value$plusargs("gen=%s", gen_dir)) gen_dir = "gen";
     if (!$value$plusargs("frames=%d", max_frames)) max_frames = 20;
     if (!$value$plusargs("commit_at=%d", commit_at)) commit_at = -1;
@@ -461,7 +535,8 @@ module tb_acq;
     stimulus.read(gen_dir);
     build_slip_map();
     set_config();
-    frame_len      = stimulus.pre + stimulus.post + stimulus.seq_len() + int'(BODY_LEN);
+    frame_len = stimulus.pre + stimulus.post + stimulus.seq_len() + int'(BODY_LEN);
+    if (step_from >= 0) step_from = step_from * frame_len + stimulus.lead;
     symbols_to_run = max_frames * frame_len;
     if (symbols_to_run > stimulus.count - 64) symbols_to_run = stimulus.count - 64;
     max_cycles = symbols_to_run * 52 + 10000;
@@ -497,8 +572,11 @@ module tb_acq;
     int  alias_delivered;
     real offset;
     int  phase;
+    real head_slack;
 
     close_vectors();
+    // With the first path faded the boundary slews late by up to half the margin
+    head_slack         = (mode == "switch_fade") ? real'(acq_cfg.margin >> 1) + 1.0 : 1.0;
     locked_events      = 0;
     wrong_phase        = 0;
     off_head           = 0;
@@ -526,7 +604,7 @@ module tb_acq;
       locked_events++;
       if (first_locked < 0) first_locked = i;
       nearest_head(events[i].t0, offset, phase);
-      if (offset > 1.0 || offset < -1.0) begin
+      if (offset > head_slack || offset < -head_slack) begin
         off_head++;
         $display("event %0d: t0 %0d is %.2f symbols off the nearest head", i, events[i].t0, offset);
       end
@@ -555,7 +633,9 @@ module tb_acq;
 
     tally.check(!corr_overrun, "correlator ring never overrun");
     tally.check(ncos.late_updates == 0, "no NCO update arrived after its symbol");
-    tally.check(off_head == 0, "every locked frame event within one symbol of a true head");
+    tally.check(off_head == 0, (head_slack > 1.0) ? $sformatf(
+                "every locked frame event within %0.0f symbols of a true head", head_slack
+                ) : "every locked frame event within one symbol of a true head");
     tally.check(wrong_phase == 0, "every locked frame event carries the phase index of its head");
     tally.check(
         (locked_events > 0) && (events[$].residual < 900.0) && (events[$].residual > -900.0),
@@ -682,6 +762,47 @@ module tb_acq;
       tally.check(state_entries[HFS_ACQ_COARSE2] == 1, "coarse stage 2 followed the release");
       tally.check(lock_losses == 0 && locked_events >= 5, "locked after the release and held");
       tally.expected += 4;
+    end else if (mode == "switch_fade") begin
+      // One head carries about 0.003 symbol of timing noise at 20 dB, and a drift pair of two
+      // heads a frame apart about 1 ppm. The switching head has no timing reading and steps
+      // nothing, and the head after it aligns on the new path by its offset from the old one.
+      // That step may read up to about 0.03 symbol low, because the interpolator of this bench
+      // resamples a symbol-rate stimulus whose excess band aliases.
+      $display("timing updates from the fade %0d, switching head step %.4f, aligning step %.4f",
+               steps_seen, switch_step, align_step);
+      $display("largest other step %.4f symbol, largest drift move %.2f ppm, unpaired reports %0d",
+               worst_step, worst_drift, unpaired_locked);
+      tally.check(lock_losses == 0 && locked_events >= 12,
+                  "locked for twelve frame events and held");
+      tally.check((switch_distance.size() == 1) && (switch_distance[0] == 100),
+                  "the reference switched once, from the first path to the later one");
+      tally.check(steps_seen >= 8, "timing updates went out through the fade");
+      tally.check(switch_step == 0.0, $sformatf(
+                  "the switching head stepped nothing (step %.4f)", switch_step));
+      tally.check(
+          (align_step - align_expected <= 0.05) && (align_expected - align_step <= 0.05), $sformatf(
+          "the next head stepped by %.4f symbol, within 0.05 of %.4f", align_step, align_expected));
+      tally.check(
+          worst_step <= 0.05, $sformatf(
+          "no other timing step above 0.05 symbol from the fade on (largest %.4f)", worst_step));
+      tally.check(
+          worst_drift <= 4.0, $sformatf(
+          "the drift word moved by at most 4 ppm from the fade on (largest %.2f)", worst_drift));
+      tally.expected += 7;
+    end else if (mode == "ref_edge") begin
+      // The reference sits on the last lag of the tracking window, where the late half value
+      // is missing, so its reports carry no timing reading and the sampling stays put
+      $display("timing updates from frame %0d %0d, largest step %.4f, largest drift move %.2f ppm",
+               (step_from - stimulus.lead) / frame_len, steps_seen, worst_step, worst_drift);
+      tally.check(lock_losses == 0 && locked_events >= 12,
+                  "locked for twelve frame events and held");
+      tally.check(switch_distance.size() == 0, "the reference stayed on the later path");
+      tally.check(steps_seen >= 8, "timing updates went out through the lock");
+      tally.check(worst_step <= 0.05, $sformatf(
+                  "no timing step above 0.05 symbol in the lock (largest %.4f)", worst_step));
+      tally.check(worst_drift <= 4.0, $sformatf(
+                  "the drift word moved by at most 4 ppm in the lock (largest %.2f)", worst_drift));
+      tally.expected += 5;
     end else if (mode == "alias") begin
       tally.check(locked_events >= 12, "locked for at least twelve frame events");
       tally.check(lock_losses == 0 && false_locks == 0, "the lock held");

@@ -186,3 +186,35 @@ $(eval $(call hfs_sim_test,acq_alias_below,tb_acq,$(ACQ_SOURCES),,\
   +mode=alias_below +frames=40 +alias_heads=0 +alias_exit=4 +reacq_limit=3,\
   $(call acq_gen,acq_alias_below,--frames 41 --seed 57 --cfo 20000 --phases const),\
   $(call acq_checks,acq_alias_below),$(ACQ_TOOLS)))
+
+# Paths at 0 and +100 (-10 dB) inside a forward window of 120, the first stepping to -15 dB and
+# one frame later to -30 dB. The head after the second step is a miss, and the next one moves
+# the reference to the later path without a timing reading. The sample clock is nominal, so
+# every step after the fade is measurement noise of a settled loop.
+$(eval $(call hfs_sim_test,acq_switch_fade,tb_acq,$(ACQ_SOURCES),,\
+  +mode=switch_fade +frames=24 +fade_at=12 +margin=20 +bsw=16 +fsw=120 +switch_margin=32 \
+  +switch_frames=1,\
+  $(call acq_gen,acq_switch_fade,--frames 25 --seed 58 --cfo 200000 --phases const --snr 35 \
+    --sco 0 \
+    --paths 0:0:0$(comma)100:-10:63 --schedule 0=12:0/12.02:-15/13:-15/13.02:-30),\
+  $(call acq_checks,acq_switch_fade),$(ACQ_TOOLS)))
+
+# The same fade with the later path a quarter symbol off the sampling of the first. The head
+# after the switch aligns the sampling on it in one step of S(0.25) = 0.262 symbol (tracking
+# section, Detector response), and the steps after it hold the settled noise.
+$(eval $(call hfs_sim_test,acq_switch_offset,tb_acq,$(ACQ_SOURCES),,\
+  +mode=switch_fade +frames=24 +fade_at=12 +margin=20 +bsw=16 +fsw=120 +switch_margin=32 \
+  +switch_frames=1 +align_step=0.262,\
+  $(call acq_gen,acq_switch_offset,--frames 25 --seed 59 --cfo 200000 --phases const --snr 35 \
+    --sco 0 \
+    --paths 0:0:0$(comma)100.25:-10:63 --schedule 0=12:0/12.02:-15/13:-15/13.02:-30),\
+  $(call acq_checks,acq_switch_offset),$(ACQ_TOOLS)))
+
+# A pre-echo at -6 dB 16 symbols ahead of the main path, with both search windows 16 lags long.
+# The boundary sits on the pre-echo and the reference on the last lag of the window, which has
+# no late half value, so the locked reports carry no timing reading.
+$(eval $(call hfs_sim_test,acq_ref_edge,tb_acq,$(ACQ_SOURCES),,\
+  +mode=ref_edge +frames=20 +fade_at=7 +bsw=16 +fsw=16,\
+  $(call acq_gen,acq_ref_edge,--frames 21 --seed 60 --cfo 200000 --phases const --snr 30 \
+    --sco 0 --paths 0:-6:0$(comma)16:0:40),\
+  $(call acq_checks,acq_ref_edge),$(ACQ_TOOLS)))
