@@ -108,6 +108,7 @@ module hfs_trk
   logic                                     alias_stage;
   logic                                     in_time;
   logic                                     engine_timing;
+  logic                                     engine_rate;
   logic                                     measure_carrier;
 
   // Carrier loop outputs
@@ -130,6 +131,10 @@ module hfs_trk
   logic             [   TRK_DIVIDEND_W-1:0] ted_dividend;
   logic             [    TRK_DIVISOR_W-1:0] ted_divisor;
   logic signed      [           TNCO_W-1:0] timing_integral;
+  logic                                     drift_pair;
+  logic                                     rate_negative;
+  logic             [   TRK_DIVIDEND_W-1:0] rate_dividend;
+  logic             [    TRK_DIVISOR_W-1:0] rate_divisor;
 
   assign measure_carrier = (work == WORK_PEAK) || (work == WORK_DRIFT);
   assign last_antenna    = (32'(antenna) + 1 >= ANT);
@@ -246,6 +251,10 @@ module hfs_trk
       .ted_negative   (ted_negative),
       .ted_dividend   (ted_dividend),
       .ted_divisor    (ted_divisor),
+      .drift_pair     (drift_pair),
+      .rate_negative  (rate_negative),
+      .rate_dividend  (rate_dividend),
+      .rate_divisor   (rate_divisor),
       .tnco_valid     (tnco_valid),
       .tnco_upd       (tnco_upd),
       .timing_integral(timing_integral)
@@ -435,7 +444,8 @@ module hfs_trk
             if (work == WORK_ALIAS) begin
               engine <= alias_stage ? ENG_ALIAS_APPLY : ENG_ALIAS_K;
             end else begin
-              engine <= (work == WORK_PEAK && engine_timing) ? ENG_TIMING_CLIP : ENG_CARRIER;
+              engine <= (work != WORK_PEAK || !engine_timing) ? ENG_CARRIER
+                  : engine_rate ? ENG_TIMING_LEAD : ENG_TIMING_CLIP;
             end
           end else begin
             div_count <= div_count + 1'b1;
@@ -501,6 +511,45 @@ module hfs_trk
         end
 
         ENG_TIMING_CLIP: begin
+          engine <= ENG_TIMING_SQUARE;
+        end
+
+        // Reading corrected for the curve of the detector
+        ENG_TIMING_SQUARE: begin
+          engine <= ENG_TIMING_CUBE;
+        end
+
+        ENG_TIMING_CUBE: begin
+          engine <= ENG_TIMING_FIFTH;
+        end
+
+        ENG_TIMING_FIFTH: begin
+          engine <= ENG_TIMING_LINEAR;
+        end
+
+        ENG_TIMING_LINEAR: begin
+          engine <= drift_pair ? ENG_TIMING_DRIFT : ENG_TIMING_GAIN;
+        end
+
+        // Drift over the pair of reports, divided by their distance
+        ENG_TIMING_DRIFT: begin
+          engine <= ENG_TIMING_RATE;
+        end
+
+        ENG_TIMING_RATE: begin
+          negative  <= rate_negative;
+          dividend  <= rate_dividend;
+          divisor   <= rate_divisor;
+          remainder <= '0;
+          div_count <= '0;
+          engine    <= ENG_DIVIDE;
+        end
+
+        ENG_TIMING_LEAD: begin
+          engine <= ENG_TIMING_SCALE;
+        end
+
+        ENG_TIMING_SCALE: begin
           engine <= ENG_TIMING_GAIN;
         end
 
@@ -559,6 +608,17 @@ module hfs_trk
       engine_timing <= 1'b1;
     end else if (engine == ENG_IDLE) begin
       engine_timing <= 1'b0;
+    end
+  end
+
+  // The second division of a timing update is the drift rate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_rate <= 1'b0;
+    end else if (engine == ENG_TIMING_RATE) begin
+      engine_rate <= 1'b1;
+    end else if (engine == ENG_IDLE) begin
+      engine_rate <= 1'b0;
     end
   end
 

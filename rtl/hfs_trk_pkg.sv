@@ -22,7 +22,7 @@ package hfs_trk_pkg;
   // matched filter
   localparam int unsigned TRK_SETTLE_SYMS = 64;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ENG_IDLE,
     ENG_PRODUCT,
     ENG_ACCUMULATE,
@@ -48,7 +48,15 @@ package hfs_trk_pkg;
     ENG_SPAN_ADD,
     ENG_SPAN_ABS,
     ENG_ALIAS_SCALE,
-    ENG_DRIFT_DONE
+    ENG_DRIFT_DONE,
+    ENG_TIMING_DRIFT,
+    ENG_TIMING_RATE,
+    ENG_TIMING_LEAD,
+    ENG_TIMING_SCALE,
+    ENG_TIMING_SQUARE,
+    ENG_TIMING_CUBE,
+    ENG_TIMING_FIFTH,
+    ENG_TIMING_LINEAR
   } hfs_trk_engine_e;
 
   typedef enum logic [2:0] {

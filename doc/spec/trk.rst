@@ -287,15 +287,11 @@ The loop, when ``timing_enable`` is set, is
   R    = tnco_nominal + I
   step = clip((delta * 2^15) >>> kp, -2^30, 2^30 - 1)
 
-with ``kp = kp_shift`` and ``ki = ki_shift`` once the loop has settled, and
-``kp = 0`` and ``ki = 12`` before that. The very first of these leaves ``I``
-as it is.
-
+with ``kp = kp_shift`` and ``ki = ki_shift`` once the loop has settled.
+Before that the loop runs at full gain, with ``kp = 0`` and ``I`` set from
+the drift between two measured peaks instead (see Full-gain timing below).
 A delta of one symbol is two 2-sps samples, so ``kp = 0`` removes the whole
 measured offset in one step, and the clip keeps a step within half a symbol.
-With ``ki = 12`` one symbol of error changes the drift by 8,400 / 2^12 = 2.05
-input samples per frame at FH420, which is 0.51 symbol per frame, so the
-integral takes about half of a measured drift per step.
 
 Fresh measurements
 ~~~~~~~~~~~~~~~~~~
@@ -335,7 +331,7 @@ few measurements and switch to the configured gains after that:
 loop             full-gain measurements         gain during them
 ================ ============================== ==============================
 carrier (DPLL)   first 2 with ``|phi| < 2^14``  ``ds = 0``
-timing (PI)      first 3 timing updates         ``kp = 0``, ``ki = 12``
+timing (PI)      first 3 timing updates         ``kp = 0``, ``I`` from drift
 ================ ============================== ==============================
 
 The carrier loop narrows once it has settled. In a fading channel the phase
@@ -387,8 +383,12 @@ went partly into the integral and the loop swung for about six frames. In
 ``make test-top_mode_change`` the nine frames after the third commit lost
 0.967 dB against the double model that way, and 0.113 dB with the restart. A
 locked head that follows a missed one is unpaired as well, so the loop
-aligns again on it and runs the two heads after it at full gain, which costs
-little at the noise of one head. A timing update counts only when its report
+aligns again on its reading and runs the two readings after it at full gain,
+which costs little at the noise of one head. A report without a timing
+reading (``early``, ``on_time`` and ``late`` all 0, as after a switch of the
+reference path, see Locked in the acquisition section) steps nothing and
+leaves ``I`` alone, so the alignment falls on the next report, which measures
+the path that the loop follows. A timing update counts only when its report
 carries neighbour powers (``early`` or ``late`` not 0), so a report whose
 error is forced to 0 does not use one up. An update that is skipped for its
 deadline does not count either.
@@ -396,15 +396,13 @@ deadline does not count either.
 The first timing measurement only aligns the phase. It removes the measured
 offset, and when the peak lies between two samples the clipped error is half
 a symbol, so this step is the one-time half-symbol step of the architecture.
-It leaves ``I`` alone, because an initial offset is not a drift. What the
-second measurement sees is then the drift alone, for example 0.42 symbol per
-frame at 100 ppm, which ``kp = 0`` removes at once and ``ki = 12`` takes
-about half into the integral. The confirmation head is measured like every
-other head and gives the third step before lock. The error of one head at 20
-dB is about 0.003 symbol rms, so full gain costs little noise. The carrier
-loop at ``ds = 0`` removes the whole measured offset, about 100 Hz after the
-D = 50 stage, and leaves the measurement noise of about 2 Hz rms at 20 dB,
-which ``dpll_shift`` then averages down.
+It leaves ``I`` alone, because an initial offset is not a drift. The next
+two set ``I`` from the drift they measure against an earlier report (below)
+and step by their error plus the drift until the update applies. The error
+of one head at 20 dB is about 0.003 symbol rms, so full gain costs little
+noise. The carrier loop at ``ds = 0`` removes the whole measured offset,
+about 100 Hz after the D = 50 stage, and leaves the measurement noise of
+about 2 Hz rms at 20 dB, which ``dpll_shift`` then averages down.
 
 A phase step moves the sampling instants, and the signal would turn by the
 removed frequency times the step (0.07 rad for half a symbol at 200 kHz),
@@ -413,10 +411,125 @@ turns the carrier NCO phase by the same amount at the half sample where the
 step applies (see the carrier NCO of the resampler), so the carrier loop
 never sees it.
 
-At 100 ppm the integral is still about 15 % short at lock, and the configured
-gains remove the rest over the first three locked frames. A measurement before lock is made up to a frame before its
-update applies, and the drift over that delay is not stepped away, so a
-deadbeat integral gain alone (``ki = 11``) counts that drift twice.
+Full-gain timing
+~~~~~~~~~~~~~~~~
+
+Before the loop settles, the update of a search peak applies about a frame
+after its measurement, because the window reports only when it closes. At
+100 ppm the peak moves by 0.42 symbol per frame at FH420, so the error that
+the next report reads can pass half a symbol and come out clipped and with
+the wrong sign. The detector alone cannot tell 0.6 symbol from -0.4, but the
+peak position can, so we take the drift from two measured peaks, whole
+symbols included, and set ``I`` from it at once.
+
+Every peak report carries ``distance``, its nominal distance in symbols from
+the previous peak report, which the acquisition section gives: the frame
+length between tracked heads and between paired search peaks, and for the
+first tracked head after code search the distance from the search peak to
+the head's own ``pos`` origin (``t + pre_len``). It is 0 where no distance is
+known, as for search peaks with rotating heads. Alias reports carry none and
+never touch the timing loop.
+
+The loop keeps a reference report with these fields, all 0 after reset:
+
+============ ========== ===================================================
+field        width      content
+============ ========== ===================================================
+``ref_ok``   1          the reference can close a pair
+``P_r``      32         ``pos`` of the reference
+``d_r``      18, signed ``u`` of the reference (below)
+``D_r``      32         sum of ``distance`` of the peak reports after it
+``s_t``      16, signed ``step >>> 15`` of the latest timing update issued
+``l_t``      21, signed ``lead`` of the latest timing update issued
+============ ========== ===================================================
+
+Every peak report that the engine takes first adds its ``distance`` to
+``D_r`` (modulo 2^32) and clears ``ref_ok`` when ``pair`` or ``distance`` is
+0. A coarse measurement or wrap step taken while ``nco_hold`` is clear
+clears ``ref_ok`` as well. A report that is then measured (``timing_enable``
+set and fresh) closes a drift pair when all of these hold:
+
+- one or two full-gain updates are left, so the report is neither the
+  aligning one nor a settled one,
+- ``ref_ok`` and ``pair`` are set,
+- ``early`` or ``late`` is not 0, and ``on_time`` is not 0,
+- ``N = pos - P_r`` (32-bit difference) lies in 1 .. 65,535,
+- ``o = N - D_r`` (signed 32-bit) lies in -3 .. 3.
+
+Near the ends of its range the detector reads more than the offset (see
+Detector response): 0.021 symbol more at 0.3 symbol, 0.054 at 0.4, and the
+clip takes over from 0.43 on. Before lock the readings are often that large,
+and 0.05 symbol over one frame is 12 ppm, so a pair reads the offset back
+through the inverse of the curve. With ``q0`` the signed quotient that
+``delta`` is clipped from (0 when ``den = 0``), every measured report forms
+
+::
+
+  w  = clip(q0, -40960, 40960)
+  w2 = (w * w) >> 16
+  w3 = (w2 * w) >>> 16
+  w5 = (w2 * w3) >>> 16
+  u  = w - ((11 * w3) >>> 4) + (w5 >>> 1)
+
+which lies within 0.0013 symbol of ``tau`` for one path over the whole range
+(``S(0.5)`` = 0.617 symbol, below the clip of ``w`` at 0.625). A pair is
+then measured as
+
+::
+
+  c    = s_t - l_t - d_r   when a timing update has been issued since reset
+                           and A_t - P_r > 0 (signed), else -d_r
+  m    = o * 2^16 + c + u
+  q    = div(min(|m|, 2^18 - 1) * 2^16, N), negated when m < 0
+  q    = clip(q, -(2^23 - 1), 2^23 - 1)
+  a    = clip(apply_at - pos, 0, 8191)                   (signed difference)
+  lead = (q * a) >>> 16
+  I    = I + ((q * (tnco_nominal >> 16)) >>> 16)
+  step = clip((u + lead) * 2^15, -2^30, 2^30 - 1)
+
+with ``A_t`` the ``apply_at`` of the latest timing update issued and
+``apply_at`` that of this report. Here ``m`` is how far the path moved
+between the two reports in 2^-16 symbol, and ``q`` is the rate in 2^-32
+symbol per symbol that ``I`` still leaves. A positive rate means the peak
+drifts later, so ``R`` grows by ``q / 2^32`` of the nominal rate. The step
+applied since the reference moved the peak back by ``s_t``, which ``c`` adds
+again. That step also held the lead ``l_t``, which stood for drift at a
+rate that the new ``I`` has removed since, so ``c`` takes the lead out. The
+step of the pair then removes ``u`` together with the drift at rate ``q``
+over the ``a`` symbols until the update applies.
+
+A measured full-gain report that closes no pair steps by
+``clip(delta * 2^15, -2^30, 2^30 - 1)`` and leaves ``I`` alone, and its lead
+is 0, as is that of a settled update. Every measured report, at full gain or
+settled, then becomes the reference, whether its update goes out or is skipped:
+``ref_ok`` is set when ``pos_next = pos``, ``early`` or ``late`` is not 0 and
+``on_time`` is not 0, and ``P_r = pos``, ``d_r = u`` and ``D_r = 0``. An
+update that goes out sets ``I``, ``A_t``, ``s_t`` and ``l_t``. A report that
+is not measured adds its distance and is otherwise passed over, so the next
+pair spans both frames.
+
+For example, in the ``fh420_66ppm`` case of ``make test-trk_settle``
+(Test vectors) the first search peak lies 0.536 symbol late. It is reported
+at the next lag, 0.464 symbol early, where the detector reads -0.553 and
+``delta`` is clipped to -0.5, while ``u`` = -0.463. The aligning step of
+-0.5 applies after the second search peak, which is therefore not fresh and
+not measured. The confirmation lies two frames and ``pre_len`` later
+(``D_r`` = 8,482), one lag further on, where the detector reads -0.468 for
+an offset of -0.410 and ``u`` = -0.409, so ``o = 1``. With
+``c`` = -0.5 + 0.463 = -0.037, ``m`` = 1 - 0.037 - 0.409 = 0.554 symbol,
+which over ``N`` = 8,483 symbols is 65.3 ppm against the 66 ppm of the
+case. Without the inverse curve the same pair would read 1 - 0.5 + 0.5 -
+0.468 = 0.532 symbol, or 62.7 ppm. The error of one head is about 0.003
+symbol rms at 20 dB, and ``m`` holds two of them, so a pair one frame long
+reads the rate to about 1 ppm.
+
+Note that a reading belongs to the middle of its sequence, about ``L / 2``
+symbols after ``pos``, so the lead of a pair counts ``L / 2`` symbols too
+many, and the next pair reads the rate short by ``L / (2 N)`` of the rate
+that went into ``I`` (3 % at FH420, 5 % at FH945). At top level ``I`` lies 2
+to 5 % short of the clock error at lock at 50 and 100 ppm, and 10 % at
+FH945 and 14 ppm, and the settled gains remove the rest over the first
+locked frames.
 
 Detector response
 ~~~~~~~~~~~~~~~~~
@@ -531,7 +644,8 @@ re1 im1 nre0 nim0 nre1 nim1 ere0 eim0 ere1 eim1 lre0 lim0 lre1 lim1``, where ``s
 ``kind`` is 0 for a coarse measurement (``re0 im0`` holding ``C``), 1 for a
 wrap step, 2 for a peak report and 3 for an alias report (``nre`` and
 ``nim`` holding ``value_next``, ``ere``, ``eim``, ``lre`` and ``lim`` holding
-``value_early`` and ``value_late``), and unused fields are 0. An alias report
+``value_early`` and ``value_late``), and unused fields are 0. A peak report
+carries its ``distance`` in ``delay``. An alias report
 carries ``alias_last`` in ``down``, and ``frame_len`` and ``head_len`` in
 ``early`` and ``late``. Kind 4 is a drift report, taken at ``drift_valid``
 and ``drift_ready``, with ``locked`` in ``pair`` and ``re`` and ``im`` in
@@ -571,28 +685,44 @@ forced to 0.
 ``make test-trk_settle`` (testbench ``dv/sync/tb_trk_settle.sv``) closes the
 timing loop around ``hfs_trk`` alone. The testbench keeps the head offset
 against the sampling grid, moves it by the clock error every symbol and by
-every timing update at its ``apply_at``, and reports two search heads, a
-confirmation head and eight locked heads with early and late values on the
-pulse slope, so the detector reads the offset from the nearest lag (the lag
-of the confirmation once locked). It runs seven acquisitions from reset, each
-with the head offset in symbols given at symbol 0:
+every timing update at its ``apply_at``, and reports one head per frame with
+early and late values on the pulse slope, so the detector reads the offset
+from the nearest lag (the lag of the confirmation once locked). A search
+peak carries the head start and the frame length as its ``distance``. The
+confirmation and the locked heads carry the sequence start, 82 symbols
+later, and the confirmation has the frame length plus 82 as its distance. It
+runs nine acquisitions from reset, each with the head offset in symbols
+given at symbol 0. The heads run as in the last column: ``s`` and ``S`` are
+an unpaired and a paired search peak, ``C`` is the confirmation, ``L`` and
+``l`` are a paired and an unpaired locked head, and ``-`` is a head without
+a report.
 
-====================== ===== =========== ============ =====================
-case                   frame clock error start offset search peak in window
-====================== ===== =========== ============ =====================
-``fh420_66ppm``        4,200 +66 ppm     +0.47        at 100 symbols
-``fh420_m66ppm``       4,200 -66 ppm     -0.47        at 100 symbols
-``fh595_95ppm``        4,375 +95 ppm     +0.3         at 60 symbols
-``fh945_m100ppm``      4,725 -100 ppm    -0.2         at 120 symbols
-``fh945_14ppm``        4,725 +14 ppm     +0.35        at 100 symbols
-``fh420_100ppm_late``  4,200 +100 ppm    +0.1         at 3,000 symbols
-``fh945_m100ppm_late`` 4,725 -100 ppm    +0.45        at 3,500 symbols
-====================== ===== =========== ============ =====================
+====================== ===== ======== ====== ========= ==================
+case                   frame clock    start  search    heads
+                             error    offset peak at
+====================== ===== ======== ====== ========= ==================
+``fh420_66ppm``        4,200 +66 ppm  +0.47  100       ``sSC`` + 8 ``L``
+``fh420_m66ppm``       4,200 -66 ppm  -0.47  100       ``sSC`` + 8 ``L``
+``fh595_95ppm``        4,375 +95 ppm  +0.3   60        ``sSC`` + 8 ``L``
+``fh945_m100ppm``      4,725 -100 ppm -0.2   120       ``sSC`` + 8 ``L``
+``fh945_14ppm``        4,725 +14 ppm  +0.35  100       ``sSC`` + 8 ``L``
+``fh420_100ppm_late``  4,200 +100 ppm +0.1   3,000     ``sSC`` + 8 ``L``
+``fh945_m100ppm_late`` 4,725 -100 ppm +0.45  3,500     ``sSC`` + 8 ``L``
+``fh420_m95ppm_retry`` 4,200 -95 ppm  +0.4   100       ``sS-sSC`` + 8 ``L``
+``fh945_100ppm_miss``  4,725 +100 ppm -0.3   100       ``sSCLL-l`` + 6 ``L``
+====================== ===== ======== ====== ========= ==================
 
-Each must give ``I`` at lock (after the confirmation update) between half and
-one and a half times the clock error times ``tnco_nominal``, no locked head
-more than 0.25 symbol off its lag, and ``I`` within 10 % of that value after
-the last head. Every update is checked against the model over DPI as above.
+The search peak lies the given number of symbols into its window, which
+reports when it closes a frame later, so with a peak early in the window the
+aligning update lands after the next search peak. The ``retry`` case starts
+with a coarse measurement of no offset, and its first confirmation is
+missed, so code search starts again with the loop already stepped. In the
+``miss`` case a locked head is missed and the next one aligns again. Each
+case must give ``I`` at lock (after the last confirmation update) between
+half and one and a half times the clock error times ``tnco_nominal``, no
+locked head more than 0.25 symbol off its lag, and ``I`` within 10 % of that
+value after the last head. Every update is checked against the model over
+DPI as above.
 
 ``make test-trk_alias_wait`` (testbench ``dv/sync/tb_trk_wait.sv``) drives
 ``hfs_trk`` alone with eight locked heads and their drift reports, and meets

@@ -81,6 +81,7 @@ function automatic hfs_peak_t head_report(int frame, logic pair, real tau, real 
   hfs_peak_t p;
   p                = '0;
   p.pair           = pair;
+  p.distance       = (FRAME_LEN_W + 1)'(FRAME_SYMS);
   p.pos            = head_pos(frame);
   p.pos_next       = p.pos;
   p.last_idx       = p.pos + SYM_IDX_W'(WINDOW_END);

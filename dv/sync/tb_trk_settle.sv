@@ -6,13 +6,15 @@ module tb_trk_settle;
   import hfs_tb_pkg::*;
   import hfs_trk_model_pkg::*;
 
-  localparam int unsigned LOCKED_HEADS = 8;
-  localparam int unsigned SEARCH_HEADS = 2;
+  localparam string ROLES = "sSCLLLLLLLL";
+  localparam int unsigned COARSE_LEAD = 300;
   localparam int unsigned SEQ_LEN = 255;
+  localparam int unsigned PRE_LEN = 82;
   localparam int unsigned LOCKED_END = 400;
   localparam int unsigned EARLY_OFFER = 200;
   localparam int unsigned LOCKED_OFFER = 150;
-  localparam real PULSE_SLOPE = 1.27398;
+  localparam real ROLL_OFF = 0.05;
+  localparam real PI = 3.14159265358979;
   localparam real LOCK_SHARE = 0.5;
   localparam real LOCKED_OFFSET = 0.25;
   localparam real SETTLED_SHARE = 0.1;
@@ -51,20 +53,29 @@ module tb_trk_settle;
     end
   end
 
-  // Early and late values of a path whose peak lies tau symbols after the lag, on the slope of
-  // the pulse at half a symbol, so the detector reads tau
+  // Raised-cosine pulse of the transmitter, roll-off 0.05
+  function automatic real pulse(real x);
+    real d;
+    if (x == 0.0) return 1.0;
+    d = 1.0 - (2.0 * ROLL_OFF * x) ** 2;
+    return $sin(PI * x) / (PI * x) * $cos(PI * ROLL_OFF * x) / d;
+  endfunction
+
+  // Early and late values of a path whose peak lies tau symbols after the lag, taken half a
+  // symbol either side of it on the pulse, so the detector reads its S-curve at tau
   function automatic hfs_peak_t report(logic pair, logic [SYM_IDX_W-1:0] pos,
-                                       logic [SYM_IDX_W-1:0] last_idx, real tau);
+                                       logic [SYM_IDX_W-1:0] last_idx, int distance, real tau);
     hfs_peak_t p;
     p                = '0;
     p.pair           = pair;
+    p.distance       = (FRAME_LEN_W + 1)'(distance);
     p.pos            = pos;
     p.pos_next       = pos;
     p.last_idx       = last_idx;
     p.value[0]       = phasor(AMPLITUDE, 0.0);
     p.value_next[0]  = p.value[0];
-    p.value_early[0] = phasor(AMPLITUDE * (0.5 - PULSE_SLOPE * tau), 0.0);
-    p.value_late[0]  = phasor(AMPLITUDE * (0.5 + PULSE_SLOPE * tau), 0.0);
+    p.value_early[0] = phasor(AMPLITUDE * pulse(-0.5 - tau) / pulse(-tau), 0.0);
+    p.value_late[0]  = phasor(AMPLITUDE * pulse(0.5 - tau) / pulse(-tau), 0.0);
     p.on_time        = power(p.value[0]);
     p.early          = power(p.value_early[0]);
     p.late           = power(p.value_late[0]);
@@ -87,9 +98,31 @@ module tb_trk_settle;
     rst_n = 1'b1;
   endtask
 
-  // One acquisition: two search heads, a confirmation head and the locked heads. A search window
-  // opens window_lead symbols before its peak and reports when it closes a frame later.
-  task automatic acquire(string name, int frame_len, real ppm, real first_offset, int window_lead);
+  // A coarse measurement of no offset, answered before code search starts
+  task automatic offer_coarse_start();
+    hfs_coarse_meas_t c;
+    c          = '0;
+    c.delay    = DELAY_W'(50);
+    c.re       = COARSE_SUM_W'($rtoi(AMPLITUDE));
+    c.last_idx = SYM_IDX_W'(FIRST_POS - COARSE_LEAD);
+    wait_symbol(c.last_idx);
+    @(posedge clk);
+    coarse_valid <= 1'b1;
+    coarse       <= c;
+    offer(coarse_record(seq, c));
+    @(posedge clk);
+    coarse_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    wait_idle();
+  endtask
+
+  // One acquisition, one head per frame as the roles give it: s and S an unpaired and a paired
+  // code-search peak, C the confirmation, L and l a paired and an unpaired locked head, and - a
+  // head without a report. A
+  // search window opens window_lead symbols before its peak and reports when it closes a frame
+  // later.
+  task automatic acquire(string name, int frame_len, real ppm, real first_offset, int window_lead,
+                         string roles, bit coarse_first = 1'b0);
     real    lock_share;
     real    worst_locked;
     bit     at_lock;
@@ -102,40 +135,54 @@ module tb_trk_settle;
     worst_locked  = 0.0;
     lock_integral = 0;
     lock_lag      = 0;
+    if (coarse_first) offer_coarse_start();
 
-    for (int head = 0; head < SEARCH_HEADS + 1 + LOCKED_HEADS; head++) begin
+    for (int head = 0; head < roles.len(); head++) begin
       logic [SYM_IDX_W-1:0] nominal_pos;
       logic [SYM_IDX_W-1:0] last_idx;
       int                   lag;
       real                  tau;
-      logic                 locked;
+      bit                   search;
+      bit                   confirm;
 
       nominal_pos = SYM_IDX_W'(FIRST_POS + head * frame_len);
-      locked      = (head >= SEARCH_HEADS);
+      search      = (roles[head] == "s") || (roles[head] == "S");
+      confirm     = (roles[head] == "C");
       wait_symbol(nominal_pos + 1'b1);
+      if (roles[head] == "-") continue;
 
       // Code search takes the strongest lag, and lock keeps the lag of the confirmation
-      if (locked && head > SEARCH_HEADS) begin
-        lag = lock_lag;
-      end else begin
+      if (search || confirm) begin
         lag = $rtoi($floor(head_offset[head] + 0.5));
+      end else begin
+        lag = lock_lag;
       end
-      if (head == SEARCH_HEADS) lock_lag = lag;
+      if (confirm) lock_lag = lag;
       tau = head_offset[head] - real'(lag);
-      if (head > SEARCH_HEADS && (tau > worst_locked || -tau > worst_locked)) begin
+      if ((roles[head] == "L" || roles[head] == "l") && (tau > worst_locked || -tau > worst_locked)) begin
         worst_locked = (tau < 0.0) ? -tau : tau;
       end
 
-      last_idx = locked ? nominal_pos + SYM_IDX_W'(LOCKED_END) :
-          nominal_pos - SYM_IDX_W'(window_lead) + SYM_IDX_W'(frame_len + SEQ_LEN - 2);
-      wait_symbol(last_idx - SYM_IDX_W'(locked ? LOCKED_END - LOCKED_OFFER : EARLY_OFFER));
+      last_idx = search ?
+          nominal_pos - SYM_IDX_W'(window_lead) + SYM_IDX_W'(frame_len + SEQ_LEN - 2) :
+          nominal_pos + SYM_IDX_W'(LOCKED_END);
+      wait_symbol(last_idx - SYM_IDX_W'(search ? EARLY_OFFER : LOCKED_END - LOCKED_OFFER));
       @(posedge clk);
-      offer_peak(report(head != 0, nominal_pos + SYM_IDX_W'(lag), last_idx, tau));
+
+      // Code search reports the head start, and the confirmation and the locked heads the
+      // start of the sequence
+      offer_peak(report(
+                 (roles[head] != "s") && (roles[head] != "l"),
+                 nominal_pos + SYM_IDX_W'(lag) + SYM_IDX_W'(search ? 0 : PRE_LEN),
+                 last_idx,
+                 frame_len + (confirm ? PRE_LEN : 0),
+                 tau
+                 ));
       @(posedge clk);
       peak_valid <= 1'b0;
       repeat (3) @(posedge clk);
       wait_idle();
-      if (head == SEARCH_HEADS) lock_integral = longint'($signed(trk_status.sco));
+      if (confirm) lock_integral = longint'($signed(trk_status.sco));
     end
     repeat (100) @(posedge clk);
     check_model_drained();
@@ -184,17 +231,23 @@ module tb_trk_settle;
     coarse               = '0;
 
     // Search peaks early in their windows, so each search update lands after the next head
-    acquire("fh420_66ppm", 4200, 66.0, 0.47, 100);
-    acquire("fh420_m66ppm", 4200, -66.0, -0.47, 100);
-    acquire("fh595_95ppm", 4375, 95.0, 0.3, 60);
-    acquire("fh945_m100ppm", 4725, -100.0, -0.2, 120);
-    acquire("fh945_14ppm", 4725, 14.0, 0.35, 100);
+    acquire("fh420_66ppm", 4200, 66.0, 0.47, 100, ROLES);
+    acquire("fh420_m66ppm", 4200, -66.0, -0.47, 100, ROLES);
+    acquire("fh595_95ppm", 4375, 95.0, 0.3, 60, ROLES);
+    acquire("fh945_m100ppm", 4725, -100.0, -0.2, 120, ROLES);
+    acquire("fh945_14ppm", 4725, 14.0, 0.35, 100, ROLES);
 
     // Search peaks late in their windows, so every head is fresh
-    acquire("fh420_100ppm_late", 4200, 100.0, 0.1, 3000);
-    acquire("fh945_m100ppm_late", 4725, -100.0, 0.45, 3500);
+    acquire("fh420_100ppm_late", 4200, 100.0, 0.1, 3000, ROLES);
+    acquire("fh945_m100ppm_late", 4725, -100.0, 0.45, 3500, ROLES);
 
-    tally.expected = 7;
+    // After a coarse measurement, and a confirmation that is missed, so code search starts again
+    acquire("fh420_m95ppm_retry", 4200, -95.0, 0.4, 100, "sS-sSCLLLLLLLL", 1'b1);
+
+    // A locked head that follows a missed one aligns again
+    acquire("fh945_100ppm_miss", 4725, 100.0, -0.3, 100, "sSCLL-lLLLLLL");
+
+    tally.expected = 9;
     tally.report();
     $finish;
   end
