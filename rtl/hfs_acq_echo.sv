@@ -7,9 +7,9 @@
 // one is the path. The circular range is covered in one or two heads, after
 // which the paths found beyond the clean span or beyond G, and the true delays
 // of the paths past L - m, are published until the next complete scan. Each
-// scanned head also measures the published delays with one-lag requests, and
-// the scan counts as settled once a head has measured what the first complete
-// scan published.
+// scanned head also measures the lags around the published delays, and
+// the scan counts as settled once FAR_SETTLE heads have measured what the
+// first complete scan published.
 module hfs_acq_echo
   import hfs_pkg::*;
 #(
@@ -75,7 +75,7 @@ module hfs_acq_echo
   logic        [               1:0]            ranks_left;
   logic                                        rank_beat;
 
-  // One-lag measurements of the published delays, for the channel estimate
+  // Measurements around the published delays, for the channel estimate
   logic        [ECHO_FAR_SLOTS-1:0]            measure_left;
   logic        [ECHO_FAR_SLOTS-1:0]            measure_pick;
   logic        [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] measure_delay;
@@ -92,7 +92,7 @@ module hfs_acq_echo
   assign restart = head_taken && (!geometry_same || !chunk);
   assign scan_valid = (state == SCAN_ASK_NEAR) || (state == SCAN_ASK_FAR)
       || (state == SCAN_ASK_THIRD) || (state == SCAN_ASK_TRUE);
-  assign scan_lags = (state == SCAN_ASK_TRUE) ? LAG_W'(1) : near_lags;
+  assign scan_lags = (state == SCAN_ASK_TRUE) ? LAG_W'(FAR_LAGS) : near_lags;
   assign scan_lag_first = (state == SCAN_ASK_TRUE) ? measure_lag
       : (state == SCAN_ASK_THIRD) ? LAG_W'(near_first + cycle_len + cycle_len)
       : (state == SCAN_ASK_FAR) ? LAG_W'(near_first + cycle_len) : LAG_W'(near_first);
@@ -105,7 +105,7 @@ module hfs_acq_echo
     measure_lag = '0;
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
       if (measure_pick[f]) begin
-        measure_lag = measure_delay[f];
+        measure_lag = measure_delay[f] - LAG_W'(FAR_HALF);
       end
     end
   end
@@ -502,30 +502,45 @@ module hfs_acq_echo
     end
   end
 
-  // Settled: a complete scan published, and a later head asked for every delay it published
-  logic settled_q;
-  logic measure_armed;
+  // Settled: the first complete scan published no delay, or FAR_SETTLE later heads asked for
+  // every delay published. One measurement of a far slot is only about 19 dB clean, and the
+  // first delivered frames would carry that error in their estimate and PN removal.
+  localparam int unsigned SETTLE_W = $clog2(FAR_SETTLE + 1);
+
+  logic                settled_q;
+  logic                settle_pending;
+  logic [SETTLE_W-1:0] measure_heads;
+  logic                measure_done;
+  logic                head_counts;
 
   assign settled = !cfg.scan_enable || settled_q;
+  assign measure_done = (state == SCAN_ASK_TRUE) && scan_ready
+      && ((measure_left & (measure_left - 1'b1)) == '0);
+
+  // A head counts once it has asked for its last published delay, at once when none is
+  // published
+  assign head_counts = (head_taken && (far_paths.valid == '0)) || measure_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settled_q     <= 1'b0;
-      measure_armed <= 1'b0;
+      settled_q      <= 1'b0;
+      settle_pending <= 1'b0;
+      measure_heads  <= '0;
     end else if (clear || (head_valid && !cfg.scan_enable) || (head_taken && !geometry_same)) begin
-      settled_q     <= 1'b0;
-      measure_armed <= 1'b0;
+      settled_q      <= 1'b0;
+      settle_pending <= 1'b0;
+      measure_heads  <= '0;
     end else begin
-      if (publish && !settled_q) begin
-        settled_q <= (found_valid == '0);
+      if (publish && !settled_q && !settle_pending) begin
+        settled_q      <= (found_valid == '0);
+        settle_pending <= (found_valid != '0);
       end
-      if (head_taken && !settled_q && (far_paths.valid != '0)) begin
-        measure_armed <= 1'b1;
-      end
-      if (measure_armed && (state == SCAN_ASK_TRUE) && scan_ready
-          && ((measure_left & (measure_left - 1'b1)) == '0)) begin
-        settled_q     <= 1'b1;
-        measure_armed <= 1'b0;
+      if (settle_pending && head_counts) begin
+        measure_heads <= measure_heads + 1'b1;
+        if (measure_heads == SETTLE_W'(FAR_SETTLE - 1)) begin
+          settled_q      <= 1'b1;
+          settle_pending <= 1'b0;
+        end
       end
     end
   end
@@ -560,7 +575,7 @@ module hfs_acq_echo
   ) |-> $past(
       publish
   ) || $past(
-      measure_armed
+      settle_pending
   ))
   else $error("hfs_acq_echo settled without a complete scan");
 

@@ -8,6 +8,7 @@
 // taps follow the circular ones in place of the aliased images.
 module hfs_chest
   import hfs_pkg::*;
+  import hfs_chest_pkg::*;
 #(
     parameter hfs_cfg_t CFG   = HFS_CFG_BUILD,
     parameter type      RSP_T = hfs_corr_rsp_t
@@ -56,7 +57,8 @@ module hfs_chest
   localparam int unsigned Z_W = 33;
 
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
-  localparam int unsigned ROTATE_CYCLES = ECHO_FAR_SLOTS + 2;
+  localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
+  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -92,10 +94,14 @@ module hfs_chest
   logic                                antenna;
   logic                                beat_valid;
   logic                                beat_last;
-  logic           [               2:0] rotate_step;
+  logic           [        SLOT_W-1:0] rotate_slot;
+  logic           [     FAR_LAG_W-1:0] rotate_lag;
+  logic                                rotate_end;
+  logic           [               1:0] rotate_drain;
   logic           [ECHO_FAR_SLOTS-1:0] far_kept;
   logic           [ECHO_FAR_SLOTS-1:0] far_sent;
-  logic           [ECHO_FAR_SLOTS-1:0] far_left;
+  logic           [      FAR_TAPS-1:0] far_mask;
+  logic           [      FAR_TAPS-1:0] far_left;
   logic                                far_single;
   logic                                far_final;
 
@@ -113,7 +119,7 @@ module hfs_chest
   logic                                event_discard;
 
   // One far tap to send, and the last one left
-  assign far_single    = ((far_sent & (far_sent - 1'b1)) == '0) && (far_sent != '0);
+  assign far_single    = ((far_left & (far_left - 1'b1)) == '0) && (far_left != '0);
   assign far_final     = ((far_left & (far_left - 1'b1)) == '0) && (far_left != '0);
 
   assign complete      = (state == ST_WRITE) && beat_valid && beat_last && !setup;
@@ -208,7 +214,10 @@ module hfs_chest
       margin_pass  <= '0;
       frame_q      <= '0;
       antenna      <= 1'b0;
-      rotate_step  <= '0;
+      rotate_slot  <= '0;
+      rotate_lag   <= '0;
+      rotate_end   <= 1'b0;
+      rotate_drain <= '0;
     end else begin
       if (setup) begin
         state       <= ST_WRITE;
@@ -220,10 +229,13 @@ module hfs_chest
           ST_IDLE:  ;
           ST_WRITE: begin
             if (complete) begin
-              state       <= (far_kept != '0) ? ST_PHASE : ST_PROCESS;
-              mode_used   <= mode_pass;
-              margin_used <= margin_pass;
-              rotate_step <= '0;
+              state        <= (far_kept != '0) ? ST_PHASE : ST_PROCESS;
+              mode_used    <= mode_pass;
+              margin_used  <= margin_pass;
+              rotate_slot  <= '0;
+              rotate_lag   <= '0;
+              rotate_end   <= 1'b0;
+              rotate_drain <= '0;
             end
           end
           ST_PHASE: begin
@@ -231,10 +243,19 @@ module hfs_chest
               state <= ST_ROTATE;
             end
           end
+          // Every lag of every slot, then two cycles for the last product to land
           ST_ROTATE: begin
-            rotate_step <= rotate_step + 3'd1;
-            if (rotate_step == 3'(ROTATE_CYCLES - 1)) begin
-              state <= ST_PROCESS;
+            if (rotate_end) begin
+              rotate_drain <= rotate_drain + 2'd1;
+              if (rotate_drain == 2'd1) begin
+                state <= ST_PROCESS;
+              end
+            end else if (rotate_lag == FAR_LAG_W'(FAR_LAGS - 1)) begin
+              rotate_lag  <= '0;
+              rotate_slot <= rotate_slot + 1'b1;
+              rotate_end  <= (rotate_slot == SLOT_W'(ECHO_FAR_SLOTS - 1));
+            end else begin
+              rotate_lag <= rotate_lag + 1'b1;
             end
           end
           ST_PROCESS: begin
@@ -246,7 +267,7 @@ module hfs_chest
           ST_START: state <= ST_OUTPUT;
           ST_OUTPUT: begin
             if (lane_done[antenna]) begin
-              if (far_sent != '0) begin
+              if (far_left != '0) begin
                 state <= far_single ? ST_DONE : ST_FAR;
               end else if (int'(antenna) == ANTENNAS - 1) begin
                 state        <= ST_IDLE;
@@ -285,25 +306,24 @@ module hfs_chest
     end
   end
 
-  // Far slots: the published delays, measured between heads
+  // Far slots: the published delays, measured between heads in blocks of lags
   logic [ECHO_FAR_SLOTS-1:0]               slot_valid;
   logic [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
   logic [ECHO_FAR_SLOTS-1:0]               slot_measured;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] slot_used;
+  logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
+  logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
   logic [ECHO_FAR_SLOTS-1:0]               keep_now;
   logic [ECHO_FAR_SLOTS-1:0]               send_now;
   logic [ECHO_FAR_SLOTS-1:0]               image_valid;
-  logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index;
+  logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
   logic [       COUNT_W-1:0]               tap_max;
   logic [       COUNT_W-1:0]               far_count_now;
-  logic [       COUNT_W-1:0]               far_count;
   logic [       COUNT_W-1:0]               lane_limit;
   logic                                    previous_last;
-  logic [ECHO_FAR_SLOTS-1:0]               measure_hit;
-  logic [ECHO_FAR_SLOTS-1:0]               measure_slot;
   logic [               3:0]               shift_pass;
   logic [               3:0]               shift_used;
-  logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
-  logic [               3:0]               far_shift;
 
   // A published path past G - m - 16 leaves no clean sample at the end of the window
   logic                                    late_now;
@@ -325,42 +345,134 @@ module hfs_chest
       : COUNT_W'(cfg.taps);
   assign lane_limit = tap_max - far_count_now;
 
+  // A kept slot is sent while its taps and those of the sent slots below it leave room for
+  // one circular tap
   always_comb begin
-    logic [COUNT_W-1:0] below;
+    logic [COUNT_W:0] below;
     below         = '0;
     far_count_now = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
       keep_now[j] = align && (move_sum == '0) && far_paths.valid[j] && slot_valid[j]
           && slot_measured[j] && (far_paths.delay[j] == slot_delay[j]);
-      send_now[j] = keep_now[j] && (below + COUNT_W'(1) < tap_max);
-      below = below + COUNT_W'(keep_now[j]);
-      far_count_now = far_count_now + COUNT_W'(send_now[j]);
+      // Two published delays of one pulse: the lower slot's block already holds it
+      for (int i = 0; i < j; i++) begin
+        if (far_paths.valid[i] && (far_paths.delay[i] + LAG_W'(2 * FAR_HALF) >= far_paths.delay[j])
+            && (far_paths.delay[j] + LAG_W'(2 * FAR_HALF) >= far_paths.delay[i])) begin
+          keep_now[j] = 1'b0;
+        end
+      end
+      send_now[j] = keep_now[j] && (below + (COUNT_W + 1)'(slot_taps[j]) < (COUNT_W + 1)'(tap_max));
+      if (send_now[j]) begin
+        below = below + (COUNT_W + 1)'(slot_taps[j]);
+      end
+    end
+    far_count_now = COUNT_W'(below);
+  end
+
+  // Measurement blocks: FAR_LAGS beats of one TRACK request, the first one at the slot's
+  // delay less FAR_HALF and only the last one marked last
+  logic                      track_beat;
+  logic [ECHO_FAR_SLOTS-1:0] block_hit;
+  logic [ECHO_FAR_SLOTS-1:0] block_pick;
+  logic [        SLOT_W-1:0] block_start_slot;
+  logic                      block_start;
+  logic                      block_next;
+  logic                      block_open;
+  logic [        SLOT_W-1:0] block_slot;
+  logic [     FAR_LAG_W-1:0] block_count;
+  logic [         LAG_W-1:0] block_first;
+  logic                      block_commit;
+  logic [        SLOT_W-1:0] beat_slot;
+  logic [     FAR_LAG_W-1:0] beat_lag;
+  logic [               3:0] beat_depth;
+  logic [               3:0] far_shift;
+
+  assign track_beat = corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK) && (state == ST_IDLE);
+
+  always_comb begin
+    block_hit = '0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      block_hit[j] = track_beat && previous_last && !corr_rsp.last && slot_valid[j]
+          && (corr_rsp.lag == LAG_W'(slot_delay[j] - LAG_W'(FAR_HALF)));
+    end
+    block_pick       = block_hit & (~block_hit + 1'b1);
+    block_start_slot = '0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      if (block_pick[j]) begin
+        block_start_slot = SLOT_W'(j);
+      end
     end
   end
 
-  // A single-lag request answers with one beat that is both first and last
-  always_comb begin
-    measure_hit = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      measure_hit[j] = corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK) && corr_rsp.last
-          && previous_last && (state == ST_IDLE) && slot_valid[j]
-          && (corr_rsp.lag == slot_delay[j]);
-    end
-    measure_slot = measure_hit & (~measure_hit + 1'b1);
-  end
+  assign block_start = (block_hit != '0);
+  assign block_next = block_open && track_beat && !previous_last
+      && (corr_rsp.lag == block_first + LAG_W'(block_count));
+  assign block_commit = block_next && (block_count == FAR_LAG_W'(FAR_LAGS - 1)) && corr_rsp.last;
+  assign beat_slot = block_start ? block_start_slot : block_slot;
+  assign beat_lag = block_start ? '0 : block_count;
 
   // A running mean over the first measurements of a slot, then at least a 16-head average,
   // because one measurement carries the main path's body data about 19 dB below the echo
   always_comb begin
-    logic [3:0] depth;
-    depth = 4'd1;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (measure_slot[j]) begin
-        depth = (slot_depth[j] >= 4'd8) ? 4'd4 : (slot_depth[j] >= 4'd4) ? 4'd3
-            : (slot_depth[j] >= 4'd2) ? 4'd2 : 4'd1;
+    beat_depth = !slot_measured[beat_slot] ? 4'd1 : (slot_depth[beat_slot] >= 4'd8) ? 4'd4
+        : (slot_depth[beat_slot] >= 4'd4) ? 4'd3 : (slot_depth[beat_slot] >= 4'd2) ? 4'd2 : 4'd1;
+    far_shift = (shift_used > beat_depth) ? shift_used : beat_depth;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_open  <= 1'b0;
+      block_slot  <= '0;
+      block_count <= '0;
+      block_first <= '0;
+    end else if (corr_rsp_valid) begin
+      if (block_start) begin
+        block_open  <= 1'b1;
+        block_slot  <= block_start_slot;
+        block_count <= FAR_LAG_W'(1);
+        block_first <= corr_rsp.lag;
+      end else if (block_next && !corr_rsp.last && (block_count != FAR_LAG_W'(FAR_LAGS - 1))) begin
+        block_count <= block_count + 1'b1;
+      end else begin
+        block_open <= 1'b0;
       end
     end
-    far_shift = (shift_used > depth) ? shift_used : depth;
+  end
+
+  // Lags of a slot between L - m and G, of the last completed pass: the centre lag, which the
+  // scan has tested already, and its two neighbours where they stand out of the block in some
+  // antenna. The outer lags only tell how far the average still lies off.
+  localparam logic [FAR_LAGS-1:0] NEIGHBOURS = (FAR_LAGS'(1) << (FAR_HALF - 1))
+      | (FAR_LAGS'(1) << (FAR_HALF + 1));
+
+  logic [ANTENNAS-1:0]               commit_valid;
+  logic [ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
+  logic [ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
+  logic [FAR_LAGS-1:0]               commit_any;
+  logic [FAR_LAGS-1:0]               commit_inside;
+  logic [FAR_LAGS-1:0]               commit_used;
+  logic [ COUNT_W-1:0]               commit_taps;
+
+  always_comb begin
+    logic signed [LAG_W+1:0] lag;
+    logic signed [LAG_W+1:0] lowest;
+    logic signed [LAG_W+1:0] highest;
+    lowest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
+        - (LAG_W + 2)'(margin_used);
+    highest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
+        + (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len);
+    commit_any = '0;
+    for (int a = 0; a < ANTENNAS; a++) begin
+      commit_any = commit_any | commit_pass[a];
+    end
+    commit_any  = (commit_any & NEIGHBOURS) | (FAR_LAGS'(1) << FAR_HALF);
+    commit_taps = '0;
+    for (int k = 0; k < FAR_LAGS; k++) begin
+      lag = (LAG_W + 2)'(slot_delay[commit_slot[0]]) - (LAG_W + 2)'(FAR_HALF) + (LAG_W + 2)'(k);
+      commit_inside[k] = (lag >= lowest) && (lag <= highest);
+      commit_used[k] = commit_inside[k] && commit_any[k];
+      commit_taps = commit_taps + COUNT_W'(commit_used[k]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,14 +481,17 @@ module hfs_chest
       slot_valid    <= '0;
       slot_delay    <= '0;
       slot_measured <= '0;
+      slot_used     <= '0;
+      slot_taps     <= '0;
+      slot_depth    <= '0;
       far_kept      <= '0;
       far_sent      <= '0;
-      far_count     <= '0;
+      far_mask      <= '0;
       image_valid   <= '0;
-      image_index   <= '0;
+      image_first   <= '0;
+      image_used    <= '0;
       shift_pass    <= '0;
       shift_used    <= '0;
-      slot_depth    <= '0;
     end else begin
       if (corr_rsp_valid) begin
         previous_last <= corr_rsp.last;
@@ -387,22 +502,22 @@ module hfs_chest
         slot_measured <= keep_now;
         far_kept      <= keep_now;
         far_sent      <= send_now;
-        far_count     <= far_count_now;
         image_valid   <= send_now;
-        // The image lies inside the lag range, so the sum may wrap at PN_LEN_W bits
+        image_used    <= slot_used;
         for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          image_index[j] <= PN_LEN_W'(far_paths.delay[j]) + PN_LEN_W'(margin)
+          far_mask[j*FAR_LAGS+:FAR_LAGS] <= send_now[j] ? slot_used[j] : '0;
+          // The image of the block's first lag may lie below lag 0, so it wraps at PN_LEN_W bits
+          image_first[j] <= PN_LEN_W'(far_paths.delay[j]) - PN_LEN_W'(FAR_HALF)
+              + PN_LEN_W'(margin)
               - ((mode_latest.degree == PN_DEG_W'(8)) ? PN_LEN_W'(255) : PN_LEN_W'(511));
         end
         shift_pass <= cfg.avg_shift;
-      end else begin
-        slot_measured <= slot_measured | measure_hit;
-        for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          if (measure_hit[j]) begin
-            slot_depth[j] <= !slot_measured[j] ? 4'd1 : (slot_depth[j] == 4'd15) ? 4'd15
-                : slot_depth[j] + 4'd1;
-          end
-        end
+      end else if (commit_valid[0]) begin
+        slot_measured[commit_slot[0]] <= 1'b1;
+        slot_depth[commit_slot[0]]    <= !slot_measured[commit_slot[0]] ? 4'd1
+            : (slot_depth[commit_slot[0]] == 4'd15) ? 4'd15 : slot_depth[commit_slot[0]] + 4'd1;
+        slot_used[commit_slot[0]] <= commit_used;
+        slot_taps[commit_slot[0]] <= commit_taps;
       end
       if (complete) begin
         shift_used <= shift_pass;
@@ -433,23 +548,23 @@ module hfs_chest
   end
 
   // Lanes
-  hfs_tap_t [ANTENNAS-1:0]                     lane_tap;
-  logic     [ANTENNAS-1:0][     TAP_IDX_W-1:0] lane_tap_index;
-  logic     [ANTENNAS-1:0]                     lane_tap_valid;
-  logic     [ANTENNAS-1:0]                     lane_tap_last;
-  logic     [ANTENNAS-1:0][       NOISE_W-1:0] lane_noise;
-  logic     [ANTENNAS-1:0][       TAP_IDX_W:0] lane_count;
-  logic     [ANTENNAS-1:0]                     lane_span;
-  logic     [ANTENNAS-1:0][              15:0] lane_phase_re;
-  logic     [ANTENNAS-1:0][              15:0] lane_phase_im;
-  hfs_cir_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0] far_value;
-  logic                                        rotate_now;
-  logic     [ANTENNAS-1:0]                     lane_z_valid;
-  logic     [ANTENNAS-1:0][           Z_W-1:0] lane_z_re;
-  logic     [ANTENNAS-1:0][           Z_W-1:0] lane_z_im;
+  hfs_tap_t   [ANTENNAS-1:0]                                   lane_tap;
+  logic       [ANTENNAS-1:0][     TAP_IDX_W-1:0]               lane_tap_index;
+  logic       [ANTENNAS-1:0]                                   lane_tap_valid;
+  logic       [ANTENNAS-1:0]                                   lane_tap_last;
+  logic       [ANTENNAS-1:0][       NOISE_W-1:0]               lane_noise;
+  logic       [ANTENNAS-1:0][       TAP_IDX_W:0]               lane_count;
+  logic       [ANTENNAS-1:0]                                   lane_span;
+  logic       [ANTENNAS-1:0][              15:0]               lane_phase_re;
+  logic       [ANTENNAS-1:0][              15:0]               lane_phase_im;
+  far_block_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0]               far_value;
+  logic                                                        rotate_now;
+  logic       [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] lane_far_lost;
+  logic       [ANTENNAS-1:0]                                   lane_z_valid;
+  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_re;
+  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_im;
 
-  assign rotate_now = (state == ST_ROTATE) && (rotate_step < 3'(ECHO_FAR_SLOTS))
-      && far_kept[rotate_step[1:0]];
+  assign rotate_now = (state == ST_ROTATE) && !rotate_end && far_kept[rotate_slot];
 
   for (genvar a = 0; a < ANTENNAS; a++) begin : g_lane
     hfs_chest_lane #(
@@ -474,7 +589,8 @@ module hfs_chest
         .chip_taps  (pn_taps),
         .chip_state (cir_state),
         .image_valid(image_valid),
-        .image_index(image_index),
+        .image_first(image_first),
+        .image_used (image_used),
         .far_ready  (state == ST_PROCESS),
         .far_value  (far_value[a]),
         .beat_valid (beat_valid),
@@ -492,6 +608,7 @@ module hfs_chest
         .noise_var  (lane_noise[a]),
         .tap_count  (lane_count[a]),
         .span_warn  (lane_span[a]),
+        .far_lost   (lane_far_lost[a]),
         .idle       (lane_idle[a]),
         .phase_valid(lane_phase_valid[a]),
         .phase_re   (lane_phase_re[a]),
@@ -504,18 +621,24 @@ module hfs_chest
     hfs_chest_far u_far (
         .clk         (clk),
         .rst_n       (rst_n),
-        .beat_valid  (measure_hit != '0),
-        .beat_slot   (measure_slot),
-        .beat_average((measure_slot & slot_measured) != '0),
+        .beat_valid  (block_start || block_next),
+        .beat_slot   (beat_slot),
+        .beat_lag    (beat_lag),
+        .beat_average(slot_measured[beat_slot]),
+        .beat_commit (block_commit),
         .degree_nine (mode_used.degree != PN_DEG_W'(8)),
         .avg_shift   (far_shift),
         .beat_re     (corr_value[a].re),
         .beat_im     (corr_value[a].im),
         .rotate_valid(rotate_now),
-        .rotate_slot (rotate_step[1:0]),
+        .rotate_slot (rotate_slot),
+        .rotate_lag  (rotate_lag),
         .phase_re    (lane_phase_re[a]),
         .phase_im    (lane_phase_im[a]),
-        .value       (far_value[a])
+        .value       (far_value[a]),
+        .commit_valid(commit_valid[a]),
+        .commit_slot (commit_slot[a]),
+        .commit_pass (commit_pass[a])
     );
   end
 
@@ -540,12 +663,22 @@ module hfs_chest
       .drift_replaced(drift_lost)
   );
 
-  // Far taps follow the circular taps of the antenna, lowest slot first
-  logic     [ECHO_FAR_SLOTS-1:0] far_pick;
-  logic     [     TAP_IDX_W-1:0] far_index;
-  logic                          far_emit;
-  hfs_cir_t                      far_tap_value;
-  logic     [         LAG_W-1:0] far_tap_pos;
+  // Far taps follow the circular taps of the antenna, lowest slot and lag first
+  logic     [ FAR_TAPS-1:0] far_pick;
+  logic     [TAP_IDX_W-1:0] far_index;
+  logic     [  COUNT_W-1:0] far_antenna;
+  logic                     far_emit;
+  hfs_cir_t                 far_tap_value;
+  logic     [    LAG_W-1:0] far_tap_pos;
+
+  function automatic logic [COUNT_W-1:0] far_taps_of(input logic [FAR_TAPS-1:0] mask);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int t = 0; t < FAR_TAPS; t++) begin
+      count = count + COUNT_W'(mask[t]);
+    end
+    return count;
+  endfunction
 
   assign far_pick = far_left & (~far_left + 1'b1);
   assign far_emit = (far_left != '0)
@@ -555,27 +688,32 @@ module hfs_chest
     far_tap_value = '0;
     far_tap_pos   = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (far_pick[j]) begin
-        far_tap_value = far_value[antenna][j];
-        far_tap_pos   = slot_delay[j];
+      for (int k = 0; k < FAR_LAGS; k++) begin
+        if (far_pick[j*FAR_LAGS+k]) begin
+          far_tap_value = far_value[antenna][j][k];
+          far_tap_pos   = slot_delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_left  <= '0;
-      far_index <= '0;
+      far_left    <= '0;
+      far_index   <= '0;
+      far_antenna <= '0;
     end else if (state == ST_START) begin
-      far_left  <= far_sent;
-      far_index <= lane_count[antenna][TAP_IDX_W-1:0];
+      far_left    <= far_mask & ~lane_far_lost[antenna];
+      far_index   <= lane_count[antenna][TAP_IDX_W-1:0];
+      far_antenna <= far_taps_of(far_mask & ~lane_far_lost[antenna]);
     end else if (far_emit) begin
       far_left  <= far_left & ~far_pick;
       far_index <= far_index + 1'b1;
     end
   end
 
-  // Output of the lane that holds the output
+  // Output of the lane that holds the output. The fields read 0 while their valid is low,
+  // because the lane registers behind them are not reset.
   always_comb begin
     tap_valid      = 1'b0;
     tap            = '0;
@@ -583,25 +721,30 @@ module hfs_chest
     cir_done       = '0;
     for (int a = 0; a < ANTENNAS; a++) begin
       if (int'(antenna) == a) begin
-        tap_valid   = lane_tap_valid[a] || far_emit;
-        tap.frame   = frame_q;
-        tap.antenna = antenna;
-        tap.index   = far_emit ? far_index : lane_tap_index[a];
-        tap.tap     = lane_tap[a];
-        tap.last    = lane_tap_last[a] && (far_sent == '0);
-        if (far_emit) begin
-          tap.tap.pos   = far_tap_pos;
-          tap.tap.value = far_tap_value;
-          tap.last      = far_final;
+        tap_valid = lane_tap_valid[a] || far_emit;
+        if (tap_valid) begin
+          tap.frame   = frame_q;
+          tap.antenna = antenna;
+          tap.index   = far_emit ? far_index : lane_tap_index[a];
+          tap.tap     = lane_tap[a];
+          tap.last    = lane_tap_last[a] && (far_left == '0);
+          if (far_emit) begin
+            tap.tap.pos   = far_tap_pos;
+            tap.tap.value = far_tap_value;
+            tap.last      = far_final;
+          end
         end
-        cir_done_valid = (lane_done[a] && (state == ST_OUTPUT) && (far_sent == '0))
+
+        cir_done_valid = (lane_done[a] && (state == ST_OUTPUT) && (far_left == '0))
             || (state == ST_DONE);
-        cir_done.frame = frame_q;
-        cir_done.antenna = antenna;
-        cir_done.noise_var = lane_noise[a];
-        cir_done.taps = lane_count[a] + far_count;
-        cir_done.span_warn = lane_span[a] || span_echo || (far_sent != '0);
-        cir_done.long_echo = long_echo;
+        if (cir_done_valid) begin
+          cir_done.frame     = frame_q;
+          cir_done.antenna   = antenna;
+          cir_done.noise_var = lane_noise[a];
+          cir_done.taps      = lane_count[a] + far_antenna;
+          cir_done.span_warn = lane_span[a] || span_echo || (far_sent != '0);
+          cir_done.long_echo = long_echo;
+        end
       end
     end
   end
@@ -619,6 +762,21 @@ module hfs_chest
   a_tap_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cir_done_valid |-> int'(cir_done.taps) <= int'(CFG.cir_taps));
+
+  // The far units of every antenna take the same blocks
+  for (genvar a = 1; a < ANTENNAS; a++) begin : g_far_in_step
+    a_far_in_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     commit_valid[a] == commit_valid[0]
+                     && (!commit_valid[0] || commit_slot[a] == commit_slot[0]));
+  end
+
+  a_block_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid[0] |-> state == ST_IDLE);
+
+  a_far_taps_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   far_emit |-> int'(far_tap_pos) >= 255 - int'(margin_used));
 `endif
 
 endmodule

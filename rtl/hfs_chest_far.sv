@@ -1,9 +1,10 @@
 // Far-tap averages of one antenna.
 //
-// Each slot holds the running average of the one-lag linear correlation at a
-// delay that the long-echo scan published. A measurement beat is scaled like a
-// CIR beat and averaged into its slot, and once per head the kept slots are
-// rotated by the head's phasor so they stay aligned with the circular taps.
+// Each slot holds the running averages of a block of linear correlations around a delay
+// that the long-echo scan published. The beats of a measurement block are scaled and stepped
+// towards into a buffer, and once the block is complete every lag is compared with the outer
+// lags of the block before the whole block enters its slot. Once per head the kept slots are
+// rotated by the head's phasor, one lag per cycle, so they stay aligned with the circular taps.
 module hfs_chest_far
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -12,44 +13,77 @@ module hfs_chest_far
     input logic rst_n,
 
     // Measurement beat
-    input logic                             beat_valid,
-    input logic        [ECHO_FAR_SLOTS-1:0] beat_slot,
-    input logic                             beat_average,
-    input logic                             degree_nine,
-    input logic        [               3:0] avg_shift,
-    input logic signed [    CORR_ACC_W-1:0] beat_re,
-    input logic signed [    CORR_ACC_W-1:0] beat_im,
+    input logic                                     beat_valid,
+    input logic        [$clog2(ECHO_FAR_SLOTS)-1:0] beat_slot,
+    input logic        [             FAR_LAG_W-1:0] beat_lag,
+    input logic                                     beat_average,
+    input logic                                     beat_commit,
+    input logic                                     degree_nine,
+    input logic        [                       3:0] avg_shift,
+    input logic signed [            CORR_ACC_W-1:0] beat_re,
+    input logic signed [            CORR_ACC_W-1:0] beat_im,
 
-    // Rotation of one slot per cycle
-    input logic               rotate_valid,
-    input logic        [ 1:0] rotate_slot,
-    input logic signed [15:0] phase_re,
-    input logic signed [15:0] phase_im,
+    // Rotation of one lag per cycle
+    input logic                                     rotate_valid,
+    input logic        [$clog2(ECHO_FAR_SLOTS)-1:0] rotate_slot,
+    input logic        [             FAR_LAG_W-1:0] rotate_lag,
+    input logic signed [                      15:0] phase_re,
+    input logic signed [                      15:0] phase_im,
 
-    output hfs_cir_t [ECHO_FAR_SLOTS-1:0] value
+    output far_block_t [ECHO_FAR_SLOTS-1:0] value,
+
+    // A completed block, with the lags that stand out of it
+    output logic                              commit_valid,
+    output logic [$clog2(ECHO_FAR_SLOTS)-1:0] commit_slot,
+    output logic [              FAR_LAGS-1:0] commit_pass
 );
 
-  // Beat pipeline: scale, step towards the beat, add
+  localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]    slot;
+    logic [FAR_LAG_W-1:0] lag;
+    logic                 commit;
+  } beat_tag_t;
+
+  // Beat pipeline: scale, step towards the beat, add, square, sum
   logic                             scaled_valid;
   logic                             step_valid;
-  logic        [ECHO_FAR_SLOTS-1:0] scaled_slot;
-  logic        [ECHO_FAR_SLOTS-1:0] step_slot;
+  logic                             fresh_valid;
+  logic                             square_valid;
+  logic                             power_valid;
+  logic                             sum_valid;
+  logic                             reference_valid;
+  beat_tag_t                        scaled_tag;
+  beat_tag_t                        step_tag;
+  beat_tag_t                        fresh_tag;
+  beat_tag_t                        square_tag;
+  beat_tag_t                        power_tag;
+  logic        [  SLOT_W-1:0]       sum_slot;
+  logic        [  SLOT_W-1:0]       reference_slot;
   logic                             scaled_average;
   logic                             step_average;
-  logic        [               3:0] scaled_shift;
+  logic        [         3:0]       scaled_shift;
   tap_t                             scaled_re;
   tap_t                             scaled_im;
   tap_t                             step_fresh_re;
   tap_t                             step_fresh_im;
   tap_t                             step_old_re;
   tap_t                             step_old_im;
-  logic signed [         CIR_W+1:0] step_re;
-  logic signed [         CIR_W+1:0] step_im;
-  tap_t                             slot_old_re;
-  tap_t                             slot_old_im;
+  logic signed [   CIR_W+1:0]       step_re;
+  logic signed [   CIR_W+1:0]       step_im;
+  tap_t                             fresh_re;
+  tap_t                             fresh_im;
+  logic        [        31:0]       square_re;
+  logic        [        31:0]       square_im;
+  logic        [        32:0]       power;
+  far_block_t                       block;
+  logic        [FAR_LAGS-1:0][32:0] block_power;
+  logic        [        34:0]       reference;
 
   tap_t                             beat_tap_re;
   tap_t                             beat_tap_im;
+  hfs_cir_t                         slot_old;
 
   hfs_chest_scale u_scale (
       .degree_nine(degree_nine),
@@ -59,50 +93,92 @@ module hfs_chest_far
       .tap_im     (beat_tap_im)
   );
 
-  always_comb begin
-    slot_old_re = '0;
-    slot_old_im = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (scaled_slot[j]) begin
-        slot_old_re = value[j].re;
-        slot_old_im = value[j].im;
-      end
-    end
-  end
+  assign slot_old = value[scaled_tag.slot][scaled_tag.lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scaled_valid <= 1'b0;
-      step_valid   <= 1'b0;
+      scaled_valid    <= 1'b0;
+      step_valid      <= 1'b0;
+      fresh_valid     <= 1'b0;
+      square_valid    <= 1'b0;
+      power_valid     <= 1'b0;
+      sum_valid       <= 1'b0;
+      reference_valid <= 1'b0;
+      commit_valid    <= 1'b0;
     end else begin
-      scaled_valid <= beat_valid;
-      step_valid   <= scaled_valid;
+      scaled_valid    <= beat_valid;
+      step_valid      <= scaled_valid;
+      fresh_valid     <= step_valid;
+      square_valid    <= fresh_valid;
+      power_valid     <= square_valid;
+      sum_valid       <= power_valid && power_tag.commit;
+      reference_valid <= sum_valid;
+      commit_valid    <= reference_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    scaled_slot    <= beat_slot;
+    scaled_tag     <= '{slot: beat_slot, lag: beat_lag, commit: beat_commit};
     scaled_average <= beat_average;
     scaled_shift   <= avg_shift;
     scaled_re      <= beat_tap_re;
     scaled_im      <= beat_tap_im;
-    step_slot      <= scaled_slot;
+
+    step_tag       <= scaled_tag;
     step_average   <= scaled_average;
     step_fresh_re  <= scaled_re;
     step_fresh_im  <= scaled_im;
-    step_old_re    <= slot_old_re;
-    step_old_im    <= slot_old_im;
-    step_re        <= average_step(slot_old_re, scaled_re, scaled_shift);
-    step_im        <= average_step(slot_old_im, scaled_im, scaled_shift);
+    step_old_re    <= slot_old.re;
+    step_old_im    <= slot_old.im;
+    step_re        <= average_step(slot_old.re, scaled_re, scaled_shift);
+    step_im        <= average_step(slot_old.im, scaled_im, scaled_shift);
+
+    fresh_tag      <= step_tag;
+    if (step_average) begin
+      fresh_re <= sat_tap(36'(step_old_re) + 36'(step_re));
+      fresh_im <= sat_tap(36'(step_old_im) + 36'(step_im));
+    end else begin
+      fresh_re <= step_fresh_re;
+      fresh_im <= step_fresh_im;
+    end
+
+    // The block holds the new averages until its last beat commits them
+    if (fresh_valid) begin
+      block[fresh_tag.lag].re <= fresh_re;
+      block[fresh_tag.lag].im <= fresh_im;
+    end
+    square_tag <= fresh_tag;
+    square_re  <= 32'(32'(fresh_re >>> 2) * 32'(fresh_re >>> 2));
+    square_im  <= 32'(32'(fresh_im >>> 2) * 32'(fresh_im >>> 2));
+
+    power_tag  <= square_tag;
+    power      <= 33'(square_re) + 33'(square_im);
+    if (power_valid) begin
+      block_power[power_tag.lag] <= power;
+    end
+
+    // The two outer lags at each end show how far the average still lies off
+    sum_slot <= power_tag.slot;
+    reference_slot <= sum_slot;
+    reference      <= 35'(block_power[0]) + 35'(block_power[1])
+        + 35'(block_power[FAR_LAGS-2]) + 35'(block_power[FAR_LAGS-1]);
+    commit_slot <= reference_slot;
+    for (int k = 0; k < FAR_LAGS; k++) begin
+      commit_pass[k] <= 35'(block_power[k]) > reference;
+    end
   end
 
   // Rotation pipeline: products, then the rounded sums
-  logic               product_valid;
-  logic        [ 1:0] product_slot;
-  logic signed [33:0] product_re_re;
-  logic signed [33:0] product_im_im;
-  logic signed [33:0] product_re_im;
-  logic signed [33:0] product_im_re;
+  logic                        product_valid;
+  logic        [   SLOT_W-1:0] product_slot;
+  logic        [FAR_LAG_W-1:0] product_lag;
+  logic signed [         33:0] product_re_re;
+  logic signed [         33:0] product_im_im;
+  logic signed [         33:0] product_re_im;
+  logic signed [         33:0] product_im_re;
+  hfs_cir_t                    rotate_old;
+
+  assign rotate_old = value[rotate_slot][rotate_lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,40 +190,39 @@ module hfs_chest_far
 
   always_ff @(posedge clk) begin
     product_slot  <= rotate_slot;
-    product_re_re <= 34'(value[rotate_slot].re) * 34'(phase_re);
-    product_im_im <= 34'(value[rotate_slot].im) * 34'(phase_im);
-    product_re_im <= 34'(value[rotate_slot].re) * 34'(phase_im);
-    product_im_re <= 34'(value[rotate_slot].im) * 34'(phase_re);
+    product_lag   <= rotate_lag;
+    product_re_re <= 34'(rotate_old.re) * 34'(phase_re);
+    product_im_im <= 34'(rotate_old.im) * 34'(phase_im);
+    product_re_im <= 34'(rotate_old.re) * 34'(phase_im);
+    product_im_re <= 34'(rotate_old.im) * 34'(phase_re);
   end
 
-  // Slot registers; a beat and a rotation never meet because beats are taken only while idle
+  // Slot registers; a commit and a rotation never meet because beats are taken only while idle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       value <= '0;
-    end else begin
-      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-        if (step_valid && step_slot[j]) begin
-          if (step_average) begin
-            value[j].re <= sat_tap(36'(step_old_re) + 36'(step_re));
-            value[j].im <= sat_tap(36'(step_old_im) + 36'(step_im));
-          end else begin
-            value[j].re <= step_fresh_re;
-            value[j].im <= step_fresh_im;
-          end
-        end else if (product_valid && product_slot == 2'(j)) begin
-          value[j].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
-          value[j].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
-        end
-      end
+    end else if (commit_valid) begin
+      value[commit_slot] <= block;
+    end else if (product_valid) begin
+      value[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
+      value[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
     end
   end
 
 `ifndef SYNTHESIS
-  a_one_slot_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $onehot(beat_slot));
+  a_lag_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_lag < FAR_LAG_W'(FAR_LAGS));
 
-  a_beat_apart_from_rotation :
-  assert property (@(posedge clk) disable iff (!rst_n) !(step_valid && product_valid));
+  a_rotate_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rotate_valid |-> rotate_lag < FAR_LAG_W'(FAR_LAGS));
+
+  a_block_apart_from_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (sum_valid || reference_valid) |-> !power_valid);
+
+  a_commit_apart_from_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && product_valid));
 `endif
 
 endmodule

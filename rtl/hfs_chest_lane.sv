@@ -9,6 +9,7 @@
 // from the raw lags less the estimate.
 module hfs_chest_lane
   import hfs_pkg::*;
+  import hfs_chest_pkg::*;
 #(
     parameter int unsigned TAPS = 64,
     parameter int unsigned Z_W  = 33
@@ -33,13 +34,14 @@ module hfs_chest_lane
     input logic        [PN_MAX_DEG-1:0] chip_taps,
     input logic        [PN_MAX_DEG-1:0] chip_state,
 
-    // Image lags of the far taps sent on this head, held through the head
+    // Image lags of the far slots sent on this head, held through the head
     input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
-    input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
+    input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
+    input logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
 
     // Far taps of this head, rotated once far_ready is set
-    input logic                          far_ready,
-    input hfs_cir_t [ECHO_FAR_SLOTS-1:0] far_value,
+    input logic                            far_ready,
+    input far_block_t [ECHO_FAR_SLOTS-1:0] far_value,
 
     // CIR beats
     input logic                         beat_valid,
@@ -49,17 +51,18 @@ module hfs_chest_lane
     input logic                         beat_last,
 
     // Results
-    output logic                     ready,
-    input  logic                     out_start,
-    output logic                     tap_valid,
-    output hfs_tap_t                 tap,
-    output logic     [TAP_IDX_W-1:0] tap_index,
-    output logic                     tap_last,
-    output logic                     done_valid,
-    output logic     [  NOISE_W-1:0] noise_var,
-    output logic     [  TAP_IDX_W:0] tap_count,
-    output logic                     span_warn,
-    output logic                     idle,
+    output logic                                        ready,
+    input  logic                                        out_start,
+    output logic                                        tap_valid,
+    output hfs_tap_t                                    tap,
+    output logic     [     TAP_IDX_W-1:0]               tap_index,
+    output logic                                        tap_last,
+    output logic                                        done_valid,
+    output logic     [       NOISE_W-1:0]               noise_var,
+    output logic     [       TAP_IDX_W:0]               tap_count,
+    output logic                                        span_warn,
+    output logic     [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] far_lost,
+    output logic                                        idle,
 
     // Phasor of the head, held until the next head finds its own
     output logic               phase_valid,
@@ -560,7 +563,10 @@ module hfs_chest_lane
       .mean_re    (mean_avg_re),
       .mean_im    (mean_avg_im),
       .image_valid(image_valid),
-      .image_index(image_index),
+      .image_first(image_first),
+      .image_used (image_used),
+      .far_value  (far_value),
+      .far_lost   (far_lost),
       .read       ((state == ST_SELECT) && step < (PN_LEN_W + 1)'(length)),
       .index      (step_index),
       .sample_re  (ram_re),
@@ -641,7 +647,8 @@ module hfs_chest_lane
       .kept       (kept),
       .entry_index(entry_index),
       .image_valid(image_valid),
-      .image_index(image_index),
+      .image_first(image_first),
+      .image_used (image_used & ~far_lost),
       .far_value  (far_value),
       .bias_re    (bias_re),
       .bias_im    (bias_im),
@@ -702,6 +709,10 @@ module hfs_chest_lane
   a_beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    beat_valid && state == ST_WRITE |-> beat_index < length);
+
+  // The far slots are rotated before the selection compares them with their images
+  a_far_rotated_before_select :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_SELECT |-> far_ready);
 
   a_taps_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) kept <= limit);

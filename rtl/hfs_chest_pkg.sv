@@ -5,6 +5,11 @@ package hfs_chest_pkg;
 
   typedef logic signed [CIR_W-1:0] tap_t;
 
+  // Far slot blocks
+  localparam int unsigned FAR_LAG_W = $clog2(FAR_LAGS);
+
+  typedef hfs_cir_t [FAR_LAGS-1:0] far_block_t;
+
   localparam int signed TAP_MAX = 2 ** (CIR_W - 1) - 1;
   localparam int signed TAP_MIN = -(2 ** (CIR_W - 1));
 

@@ -40,8 +40,9 @@ module hfs_chest_resid
     input logic        [       TAP_IDX_W:0]               kept,
     input logic        [          TAPS-1:0][PN_LEN_W-1:0] entry_index,
     input logic        [ECHO_FAR_SLOTS-1:0]               image_valid,
-    input logic        [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
-    input hfs_cir_t    [ECHO_FAR_SLOTS-1:0]               far_value,
+    input logic        [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
+    input logic        [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
+    input far_block_t  [ECHO_FAR_SLOTS-1:0]               far_value,
     input logic signed [              23:0]               bias_re,
     input logic signed [              23:0]               bias_im,
 
@@ -198,9 +199,11 @@ module hfs_chest_resid
         end
       end
       for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-        if (image_valid[j] && image_index[j] == lag_index) begin
+        logic [PN_LEN_W-1:0] offset;
+        offset = lag_index - image_first[j];
+        if (image_valid[j] && offset < PN_LEN_W'(FAR_LAGS) && image_used[j][FAR_LAG_W'(offset)]) begin
           resid_image_1 <= 1'b1;
-          resid_far_1   <= far_value[j];
+          resid_far_1   <= far_value[j][FAR_LAG_W'(offset)];
         end
       end
     end

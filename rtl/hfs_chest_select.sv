@@ -6,6 +6,7 @@
 // warning.
 module hfs_chest_select
   import hfs_pkg::*;
+  import hfs_chest_pkg::*;
 #(
     parameter int unsigned TAPS    = 64,
     parameter int unsigned COUNT_W = TAP_IDX_W + 1
@@ -20,8 +21,10 @@ module hfs_chest_select
     input logic signed [       15:0] mean_re,
     input logic signed [       15:0] mean_im,
 
-    input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
-    input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_index,
+    input logic       [ECHO_FAR_SLOTS-1:0]               image_valid,
+    input logic       [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
+    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
+    input far_block_t [ECHO_FAR_SLOTS-1:0]               far_value,
 
     // One lag per cycle, its value one cycle after read
     input logic                       read,
@@ -29,31 +32,44 @@ module hfs_chest_select
     input logic signed [   CIR_W-1:0] sample_re,
     input logic signed [   CIR_W-1:0] sample_im,
 
-    output logic                             span_seen,
-    output logic [COUNT_W-1:0]               kept,
-    output logic [   TAPS-1:0][PN_LEN_W-1:0] entry_index
+    output logic                                    span_seen,
+    output logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] far_lost,
+    output logic [       COUNT_W-1:0]               kept,
+    output logic [          TAPS-1:0][PN_LEN_W-1:0] entry_index
 );
 
-  typedef logic signed [CIR_W-1:0] tap_t;
+  localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
+
   typedef logic signed [15:0] top_t;
 
   // Power of every lag less the off-window mean
-  logic                       select_read_valid;
-  logic                       select_diff_valid;
-  logic                       select_square_valid;
-  logic                       select_offer;
-  logic        [PN_LEN_W-1:0] select_index_1;
-  logic        [PN_LEN_W-1:0] select_index_2;
-  logic        [PN_LEN_W-1:0] select_index_3;
-  logic        [PN_LEN_W-1:0] select_index_4;
-  logic signed [        15:0] select_diff_re;
-  logic signed [        15:0] select_diff_im;
-  logic        [        31:0] select_square_re;
-  logic        [        31:0] select_square_im;
-  logic        [        31:0] select_power;
-  logic                       select_image_3;
-  logic        [        31:0] span_threshold;
-  logic                       select_past_3;
+  logic                        select_read_valid;
+  logic                        select_diff_valid;
+  logic                        select_square_valid;
+  logic                        select_offer;
+  logic        [ PN_LEN_W-1:0] select_index_1;
+  logic        [ PN_LEN_W-1:0] select_index_2;
+  logic        [ PN_LEN_W-1:0] select_index_3;
+  logic        [ PN_LEN_W-1:0] select_index_4;
+  logic signed [         15:0] select_diff_re;
+  logic signed [         15:0] select_diff_im;
+  logic        [         31:0] select_square_re;
+  logic        [         31:0] select_square_im;
+  logic        [         31:0] select_power;
+  logic                        select_image_3;
+  logic                        far_hit_2;
+  logic                        far_hit_3;
+  logic        [   SLOT_W-1:0] far_slot_2;
+  logic        [   SLOT_W-1:0] far_slot_3;
+  logic        [FAR_LAG_W-1:0] far_lag_2;
+  logic        [FAR_LAG_W-1:0] far_lag_3;
+  hfs_cir_t                    far_tap_2;
+  logic        [         31:0] far_square_re;
+  logic        [         31:0] far_square_im;
+  logic        [         32:0] far_power_3;
+  logic        [         32:0] lag_power_3;
+  logic        [         31:0] span_threshold;
+  logic                        select_past_3;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -84,6 +100,21 @@ module hfs_chest_select
     end
   end
 
+  // A far lag and its image: the stronger one is the path, as in the long-echo scan
+  assign far_power_3    = 33'(far_square_re) + 33'(far_square_im);
+  assign lag_power_3    = 33'(select_square_re) + 33'(select_square_im);
+  assign select_image_3 = far_hit_3 && (far_power_3 > lag_power_3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_lost <= '0;
+    end else if (setup) begin
+      far_lost <= '0;
+    end else if (select_square_valid && far_hit_3 && !select_image_3) begin
+      far_lost[far_slot_3][far_lag_3] <= 1'b1;
+    end
+  end
+
   // Past the clean span a lag must clear four times the threshold, to be kept or to raise
   // the warning, because a long echo's previous body there passes the threshold now and then
   assign span_threshold = (threshold[31:30] != '0) ? 32'hffff_ffff : (threshold << 2);
@@ -106,12 +137,26 @@ module hfs_chest_select
     select_index_2 <= select_index_1;
     select_index_3 <= select_index_2;
     select_index_4 <= select_index_3;
-    select_image_3 <= 1'b0;
+    // The far lag whose image this is, with its power one stage later
+    far_hit_2      <= 1'b0;
+    far_slot_2     <= '0;
+    far_lag_2      <= '0;
+    far_tap_2      <= '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (image_valid[j] && image_index[j] == select_index_2) begin
-        select_image_3 <= 1'b1;
+      logic [PN_LEN_W-1:0] offset;
+      offset = select_index_1 - image_first[j];
+      if (image_valid[j] && offset < PN_LEN_W'(FAR_LAGS) && image_used[j][FAR_LAG_W'(offset)]) begin
+        far_hit_2  <= 1'b1;
+        far_slot_2 <= SLOT_W'(j);
+        far_lag_2  <= FAR_LAG_W'(offset);
+        far_tap_2  <= far_value[j][FAR_LAG_W'(offset)];
       end
     end
+    far_hit_3        <= far_hit_2;
+    far_slot_3       <= far_slot_2;
+    far_lag_3        <= far_lag_2;
+    far_square_re    <= 32'(32'(far_tap_2.re >>> 2) * 32'(far_tap_2.re >>> 2));
+    far_square_im    <= 32'(32'(far_tap_2.im >>> 2) * 32'(far_tap_2.im >>> 2));
     select_diff_re   <= centred(sample_re, mean_re);
     select_diff_im   <= centred(sample_im, mean_im);
     select_square_re <= 32'(32'(select_diff_re) * 32'(select_diff_re));
@@ -162,11 +207,11 @@ module hfs_chest_select
   assert property (@(posedge clk) disable iff (!rst_n)
                    select_offer && offered_any |-> select_index_4 > offered_index);
 
-  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_image
-    a_image_not_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     select_offer && image_valid[j] |-> image_index[j] != select_index_4);
-  end
+  // A far lag meets its image once per head
+  a_far_image_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select_square_valid && far_hit_3 && !select_image_3
+                   |-> !far_lost[far_slot_3][far_lag_3]);
 
   a_threshold_held :
   assert property (@(posedge clk) disable iff (!rst_n) in_pass |-> $stable(pass_constants));

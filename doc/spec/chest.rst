@@ -47,7 +47,7 @@ port                  dir   meaning
 ===================== ===== =========================================================
 
 Beats with ``pass`` equal to ``HFS_PASS_CIR`` make the CIR passes. Of the
-other beats only the measurement beats of the far slots are taken (see
+other beats only the measurement blocks of the far slots are taken (see
 Echoes beyond ``L - m``), and the rest are ignored.
 
 Notation
@@ -217,7 +217,7 @@ above the noise at 25 dB SNR, and the MMSE weights then shrink every carrier.
 No lag escapes it, but the last window samples do: a path of delay p fills
 window sample n with its own head chips once ``n >= p - (G - L - m)``.
 
-When the head sends a far tap or ``span_echo`` is high on its first beat, and
+When the head sends a far slot or ``span_echo`` is high on its first beat, and
 ``pre_len + post_len >= 16``, ``noise_var`` comes from the last 16 window
 samples instead. We rebuild them from this head's raw lags less the estimate.
 With the estimate
@@ -225,7 +225,7 @@ With the estimate
 ::
 
   y(i) = h'(i)  retained lag, the output value with bias and gain
-  y(i) = f      image lag of a sent far slot, its rotated value
+  y(i) = f'(k)  image lag of a far tap sent by this antenna, its rotated value
   y(i) = 0      every other lag
 
 and ``c(k)`` the LFSR output bit of head chip k (bit 0 of the state, starting
@@ -287,7 +287,8 @@ mu_avg)`` per part, ``P(i) = er(i)^2 + ei(i)^2`` (32-bit) and
   T = min(2^32 - 1, (F_avg thr_factor) >> 4)
 
 (``thr_factor`` is unsigned with four fractional bits), lag i is a candidate
-when ``P(i) > T``. Taking the off-window mean off first matters because,
+when ``P(i) > T``, unless it is the image of a far lag that wins against it
+(see Echoes beyond ``L - m``). Taking the off-window mean off first matters because,
 after a few heads of averaging, the floor falls below the power of the
 m-sequence bias, and every lag whose noise adds to the bias would pass.
 
@@ -364,7 +365,7 @@ beat (see Echoes beyond ``L - m``).
 
 ``span_warn`` is set when a lag past the clean span (``i > G - L``, so
 ``pos > G - L - m``) has ``P(i) > T4`` on this head's average,
-when the ``span_echo`` input is high, or when a far tap is sent. The factor
+when the ``span_echo`` input is high, or when a far slot is sent. The factor
 of four keeps noise lags that only just pass T from raising the warning on a
 clean channel. A path past the span at least 6 dB above T is therefore flagged
 on the first head whose average holds it, which for a -6 dB echo at 25 dB SNR
@@ -407,9 +408,10 @@ A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
 FH945 with 64 taps), and ``n + 4`` cycles of output per antenna. A head that
 uses the window residual takes ``2 L + 27`` cycles more. The far slots of a
-head are rotated while the lanes average, so they cost no time there, and
-each far tap adds one cycle of output. The lanes of both antennas work at the same time.
-A measurement beat that arrives while a head is being processed is ignored.
+head are rotated one lag per cycle while the lanes average, so they cost no
+time there, and each far tap adds one cycle of output. The lanes of both
+antennas work at the same time. A measurement beat that arrives while a head
+is being processed drops its block.
 This does not happen with the request order of ``hfs_acq``, because the
 beat needs samples far past the CIR window. A CIR pass that starts while the
 previous head is still being processed is dropped whole, sets the sticky
@@ -448,38 +450,91 @@ correlation with ``(G - m - 300) / L`` of its amplitude, so its circular tap
 carries the wrong delay and the wrong gain. An echo at 400 puts none of its
 chips into the CIR window and does not show at all. The long-echo scan in
 ``hfs_acq`` finds both at their true delays and publishes up to four of them
-(``far_paths``). The unit measures each published delay on every scanned
-head with a one-lag linear correlation, averages it in a far slot of its
-own and sends it in place of its circular image.
+(``far_paths``). On every scanned head the unit measures a block of
+``FAR_LAGS = 13`` lags around each published delay with linear correlations,
+averages every lag in a far slot of its own and sends the centre lag, with
+its neighbours where they stand out of the block, in place of their circular
+images.
+
+A block is needed because a path rarely lies on a whole symbol. The pulse of
+the matched-filter chain is a raised cosine of roll-off 0.05, so an echo at
+300.2 puts about 0.94, 0.23 and -0.16 of its amplitude on lags 300, 301 and
+299, and its tails fall off only as ``1 / t`` out to about ten symbols. Sent
+at lag 300 alone it leaves 12% of its power out of the estimate. The block
+reaches ``FAR_HALF = 6`` lags either side, which a single correlator block of
+24 lags serves in the time of one lag. Only the centre and its two
+neighbours are ever sent, because every measured lag also carries the body
+data of the earlier paths, and those errors add up over the lags sent. The
+two neighbours hold two thirds of what the centre misses at 0.2 symbol, and
+on an echo that lies on a lag, sending any of the further lags costs 1 to 3
+dB of MER on some frames. The outer lags of the block serve to tell how far
+the average still lies off.
 
 Far slots
 ~~~~~~~~~
 
 Each antenna has four far slots, one per entry of ``hfs_echo_far_t``. A slot
-holds a delay, a valid bit, a measured bit, a count c of its measurements
-(saturating at 15) and an average ``f`` (18-bit parts). All but ``f`` are
-shared by the antennas.
+holds a delay p, a valid bit, a measured bit, a count c of its measurements
+(saturating at 15), and for each of its 13 lags ``l(k) = p - 6 + k`` (k = 0
+to 12) an average ``f(k)`` (18-bit parts) and a used bit, together with the
+number ``t`` of its used lags. All but ``f`` are shared by the antennas.
 
-A measurement beat is a correlator beat with ``pass`` equal to
-``HFS_PASS_TRACK`` and ``last`` set, whose previous beat (of any pass) also
-had ``last`` set, so it is the only beat of a single-lag request. It is taken
-while the unit is idle, when its lag equals the delay of a valid slot. Its
-value is scaled like a CIR beat, ``x = sat18(rnd(c, d - 2))`` with d the
-degree of the last completed pass, and the slot becomes
+A measurement block is a run of 13 consecutive correlator beats with
+``pass`` equal to ``HFS_PASS_TRACK``, all taken while the unit is idle, whose
+first beat follows a beat (of any pass) with ``last`` set, whose lags run
+from ``p - 6`` up in steps of one for a valid slot of delay p (the lowest
+such slot), and of which only the 13th has ``last`` set. Anything else drops
+the beats gathered so far, and nothing of them is used. Each beat is scaled
+like a CIR beat, ``x(k) = sat18(rnd(c, d - 2))`` with d the degree of the
+last completed pass, and once the block is complete the slot takes all 13
+lags at once. With n the count before the block (0 when the slot is not
+measured) and
 
 ::
 
-  f = x,  c = 1                                 when the slot is not measured
-  f = sat18(f + rnd(x - f, s')),  c = c + 1     otherwise
-  s' = max(s, min(4, bitlen(c)))
+  depth = 4 for n >= 8,  3 for n >= 4,  2 for n >= 2,  1 otherwise
+  s'    = max(s, depth)
 
-with s the ``avg_shift`` of the last completed pass. The slot is then
-measured. The linear correlation carries no m-sequence bias, so nothing is
-added to ``f`` later. It does carry the data of the earlier paths, which at
-FH420 with an echo at 300 fill 217 of the 255 samples, so one measurement of
-a -6 dB echo is only about 19 dB clean. The slot therefore takes close to
-the mean of its first measurements and then averages over at least 16
-heads, whatever ``avg_shift`` is.
+with s the ``avg_shift`` of the last completed pass, every lag becomes
+
+::
+
+  f(k) = x(k)                                   when the slot is not measured
+  f(k) = sat18(f(k) + rnd(x(k) - f(k), s'))     otherwise
+
+and c becomes 1 when the slot was not measured and ``min(15, n + 1)``
+otherwise. The slot is then measured. The linear correlation carries no
+m-sequence bias, so nothing is added to ``f`` later. It does carry the data
+of the earlier paths, which at FH420 with an echo at 300 fill 217 of the 255
+samples, so one measurement of a -6 dB echo is only about 19 dB clean. The
+slot therefore takes close to the mean of its first measurements and then
+averages over at least 16 heads, whatever ``avg_shift`` is.
+
+With the new averages, antenna a compares every lag with the two outermost
+lags at each end of the block, which hold little of the path and so show how
+far the average still lies off:
+
+::
+
+  P_a(k)    = (fr(k) >>> 2)^2 + (fi(k) >>> 2)^2       (33-bit)
+  R_a       = P_a(0) + P_a(1) + P_a(11) + P_a(12)     (35-bit)
+  pass_a(k) = P_a(k) > R_a
+
+The sum and the compare are exact. A lag passes at four times the mean power
+of the outer lags, so in one antenna a lag of noise alone passes about once
+in sixteen blocks, whatever the depth of the average and whatever the
+circular floor is.
+Lag k
+is used when ``L - m <= l(k) <= G``, with L, G and m of the last completed
+pass, and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
+antenna. The centre lag is the published delay, which the scan has already
+tested, so a slot always has at least one used lag. The lower bound keeps far lags off the
+circular positions, and the upper one keeps the reach of PN removal within
+G (see Budgets). For example, at FH420 with m = 20 and an echo published at
+300 the block covers 294 to 306 and can send 299 to 301. On a -6 dB echo
+at 300.2 at 25 dB SNR the slot typically uses lag 300 alone on its first
+heads and 299 to 301 once about ten heads are averaged, while on an echo at
+300.0 it uses lag 300 alone.
 
 Per head
 ~~~~~~~~
@@ -488,42 +543,72 @@ On the first beat of a CIR pass, slot j is *kept* when all of these hold:
 
 * the head is aligned and D is 0,
 * ``far_paths.valid[j]`` is set, the slot is valid and measured,
-* ``far_paths.delay[j]`` equals the delay of the slot.
+* ``far_paths.delay[j]`` equals the delay of the slot,
+* no entry below j of ``far_paths`` is valid with a delay within 12 of
+  ``far_paths.delay[j]``.
 
-The first head of a lock is not aligned, so it keeps no slot and the slots
-measure afresh from the next head. A discard does not drop a kept slot. The
-first delivered event of a lock carries the discard of the stream break at
-reset, and dropping the slots there would leave the first delivered frame with
-the partial circular image.
+The last rule leaves a pulse that the scan published at two neighbouring
+lags to the lower slot's block. The first head of a lock is not aligned, so
+it keeps no slot and the slots measure afresh from the next head. A discard
+does not drop a kept slot. The first delivered event of a lock carries the
+discard of the stream break at reset, and dropping the slots there would
+leave the first delivered frame with the partial circular image.
 
 The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
 slot that is not kept is no longer measured. Once the phasor w of the head
-is known, every kept slot is rotated like the average:
+is known, every lag of every kept slot is rotated like the average:
 
 ::
 
-  fr' = sat18(rnd(fr wr - fi wi, 14))
-  fi' = sat18(rnd(fr wi + fi wr, 14))
+  fr'(k) = sat18(rnd(fr(k) wr - fi(k) wi, 14))
+  fi'(k) = sat18(rnd(fr(k) wi + fi(k) wr, 14))
 
-Slot j is *sent* when it is kept and fewer than ``n_max - 1`` kept slots lie
-below it. With k the number of sent slots, the insertion register keeps at
-most ``n_max - k`` entries, and the image lag ``i = delay - L + m`` of every
-sent slot is never a candidate. For example, at FH420 with m = 20 and an echo
-published at 300, the lag 45 is skipped and the echo leaves as a tap at 300.
-A published delay is therefore sent from the second scanned head on, and its
-circular image stays in use until then. Note that the tap of a slot is one
-head old when it is sent, because the measurement of a head needs samples
-up to ``t0 + pre_len + delay + L - 1``, long after the head's own taps have
+Slot j is *sent* when it is kept and its t used lags fit with those of the
+sent slots below it, so that their sum stays below ``n_max``. With ``k_far``
+the sum of t over the sent slots, the insertion register keeps at most
+``n_max - k_far`` entries, which always leaves room for one circular tap. A
+published delay is therefore sent from the second scanned head on, and its
+circular image stays in use until then. Note that the taps of a slot are one
+head old when they are sent, because the measurement of a head needs samples
+up to ``t0 + pre_len + p + 6 + L - 1``, long after the head's own taps have
 left.
+
+Far lags and their images
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every used far lag k of a sent slot has the circular image
+``i = l(k) - L + m``. A far path shows in full at its far lag and in part at
+its image, while a path inside the lag range shows in full at i and in part
+at the far lag, through the repeat of its post-amble. The lane therefore
+decides each pair in its selection pass, as the scan does. With the rotated
+far value of its antenna,
+
+::
+
+  Pf(k) = (fr'(k) >>> 2)^2 + (fi'(k) >>> 2)^2     (33-bit)
+
+and ``P(i)`` the selection power of lag i, the far lag wins when ``Pf(k) >
+P(i)``, and lag i is then no candidate. Otherwise lag i is selected like any
+other lag, and far lag k is *lost* in this lane for this head. For example,
+at FH420 with m = 20 and an echo at 250, far lag 255 holds 83/255 of the
+main path and its image is lag 0 itself, so the main path wins there and
+lag 255 is not sent. A far lag that is not used is not estimated, so it leaves
+its image to the selection as if the slot were not there.
 
 Output order
 ~~~~~~~~~~~~
 
-After its n circular taps, an antenna sends its k far taps in slot order,
-with ``index`` n to ``n + k - 1``, ``pos`` the delay of the slot and ``value
-= f`` of the slot. ``last`` is set on the final tap of the burst and
-``cir_done.taps`` is ``n + k``. Every far tap lies past the clean span, so it
-sets ``span_warn``.
+After its n circular taps, an antenna sends the used lags of its sent slots
+that are not lost in its lane, in slot order and within a slot in ascending
+k, with ``index`` from n up, ``pos = l(k)`` and ``value = f'(k)`` of that
+antenna. ``last`` is set on the final tap of the burst and ``cir_done.taps``
+counts the circular and far taps of the antenna. Every far tap lies past the
+clean span, so a head that sends a slot sets ``span_warn``, even if all its
+lags are lost.
+
+In the window residual, the estimate at the image lag of every far tap that
+is sent is its rotated value ``f'(k)``, and every other lag follows the rule
+of that section.
 
 Test vectors
 ------------
@@ -562,10 +647,13 @@ field           meaning
 ``chest_beats.txt`` has one record per CIR beat: ``seq lag re0 im0`` and,
 with two antennas, ``re1 im1`` (signed 24-bit values).
 
-``chest_far.txt`` has one record per measurement beat offered while the
-unit is idle: ``seq lag re0 im0`` and, with two antennas, ``re1 im1``, where
-``seq`` is the number of the last recorded pass. A beat whose lag matches no
-valid slot is recorded too and changes nothing.
+``chest_far.txt`` has one record per TRACK beat offered while the unit is
+idle: ``seq lag first last re0 im0`` and, with two antennas, ``re1 im1``,
+where ``seq`` is the number of the last recorded pass, ``first`` is 1 when
+the beat before it had ``last`` set and ``last`` is the beat's own. The
+correlator answers in request order, so the beats of a block are
+consecutive, and a block cut short shows as a gap in the lags or a missing
+``last``. Records that form no block change nothing.
 
 ``chest_out.txt`` has one record per output beat: ``seq kind antenna index
 pos re im noise_var taps span_warn long_echo``. ``kind`` is 0 for a tap beat

@@ -271,11 +271,12 @@ True-delay measurements
 The published delays are measured on every scanned head for the channel
 estimate. After the last rank of the chunk the unit asks one more TRACK
 request per valid entry of ``far_paths``, in slot order, with ``lag_first``
-the delay and ``lags = 1``. The entries are taken as the head is accepted,
-so a publication during the head's requests changes nothing. Their beats are
+the delay less ``FAR_HALF`` (6) and ``lags = FAR_LAGS`` (13), one block of
+the correlator. The entries are taken as the head is accepted, so a
+publication during the head's requests changes nothing. Their beats are
 taken (``rsp_taken``) but do not enter the power test or the ranks.
-``hfs_chest`` recognizes each of them as the only beat of a single-lag
-request and averages it into its far slot.
+``hfs_chest`` recognizes each request as a measurement block and averages
+its lags into the far slot of that delay.
 
 Frame delivery
 ~~~~~~~~~~~~~~
@@ -287,20 +288,29 @@ while ``settled`` is low, in the same way as for the frame-rate alias check.
 
 ``settled`` is high while ``scan_enable`` is clear. Otherwise ``clear``, a
 head with ``scan_enable`` clear and a head with another mode or margin take it
-low. It rises after the first complete scan, at once when that scan published
-no delay, and otherwise when a later head has issued the one-lag request of
-its last published delay. The next CIR pass then finds every slot measured
-and sends the far taps, and so does every head after it. At FH420 with one
-echo past ``L - m``, the first locked head completes the scan, the second
-measures the delay and the third is the first head with the far tap, so the
-first delivered frame is that of the third locked head (the fourth at FH945,
-where the scan takes two heads).
+low. It rises at once when the first complete scan after that publishes no
+delay. When that scan publishes delays, it rises only once ``FAR_SETTLE`` (4)
+later heads have been scanned. Such a head counts when it issues the
+measurement request of its last published delay, or as it is accepted when
+the list it finds is empty, so a later scan that publishes no delay does not
+raise ``settled`` at once. A change of the list does not start the count
+again. A fractional echo is often published at two neighbouring lags, one of
+them on some scans only, and the channel estimate measures it in the block
+of the lower one anyway. The next CIR pass then
+finds every slot measured on four heads and sends the far taps, and so does
+every head after it. One measurement of a -6 dB echo at 300 is only about
+19 dB clean (see the channel estimation section), and a frame delivered on a
+slot of one or two measurements carries that error in its channel estimate,
+its PN removal and its noise variance, which costs it 3 to 4 dB of MER. At
+FH420 with one echo past ``L - m``, the first locked head completes the scan,
+the next four measure the delay and the sixth is the first delivered frame
+(the seventh at FH945, where the scan takes two heads).
 
 Cost and limits
 ~~~~~~~~~~~~~~~
 
-A chunk costs two requests of 11 blocks (three at L = 255) and one short
-request per published delay. The testbench counts the correlator's busy
+A chunk costs two requests of 11 blocks (three at L = 255) and one block
+per published delay. The testbench counts the correlator's busy
 cycles while a scan request is the oldest open one and measures at most
 9,956 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,189
 at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles that the

@@ -19,10 +19,12 @@ module tb_chest;
   localparam int PATHS = 3;
   localparam int SPAN_END = G - L - MARGIN;
   localparam int FAR_DELAY = SPAN_END + 15;
-  // An echo past L - m, seen in full only by the one-lag measurement
+  // An echo past L - m, seen in full only by the linear measurements around it
   localparam int TRUE_DELAY = L - MARGIN + 40;
   localparam int TRUE_OTHER = L - MARGIN + 70;
   localparam real TRUE_GAIN = 0.5;
+  // The echo lies between two lags, so its pulse covers several of the block
+  localparam real TRUE_FRACTION = 0.3;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 3000.0;
   localparam real SNR_DB = 20.0;
@@ -157,7 +159,10 @@ module tb_chest;
       $fdisplay(fd_out, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0", seq, a, int'(tap.index),
                 int'(tap.tap.pos), int'(tap.tap.value.re), int'(tap.tap.value.im));
       if ((int'(tap.tap.pos) < -MARGIN || int'(tap.tap.pos) >= L - MARGIN)
-          && int'(tap.tap.pos) != TRUE_DELAY && int'(tap.tap.pos) != TRUE_OTHER)
+          && (int'(tap.tap.pos) < TRUE_DELAY - int'(FAR_HALF)
+              || int'(tap.tap.pos) > TRUE_DELAY + int'(FAR_HALF))
+          && (int'(tap.tap.pos) < TRUE_OTHER - int'(FAR_HALF)
+              || int'(tap.tap.pos) > TRUE_OTHER + int'(FAR_HALF)))
         bad_position++;
       if (int'(tap.index) != taps_seen[a] || a < last_antenna) bad_order++;
       tap_pos[a].push_back(int'(tap.tap.pos));
@@ -322,49 +327,71 @@ module tb_chest;
     corr_rsp_valid = 1'b0;
   endtask
 
-  // One-lag linear correlation at `lag`, as the correlator answers a single-lag request
-  task automatic send_measure(input int lag, input real gain, input real rotation, input bit single,
-                              input bit record);
-    int sums_re[ANTENNAS];
-    int sums_im[ANTENNAS];
-    for (int a = 0; a < ANTENNAS; a++) begin
-      real sr;
-      real si;
-      sr = real'(L) * AMPLITUDE * gain * $cos(true_phase[a] + rotation) +
-          gauss() * $sqrt(real'(L) * sigma2 / 2.0);
-      si = real'(L) * AMPLITUDE * gain * $sin(true_phase[a] + rotation) +
-          gauss() * $sqrt(real'(L) * sigma2 / 2.0);
-      sums_re[a] = int'(sr);
-      sums_im[a] = int'(si);
-    end
-    @(negedge clk);
-    // A beat of a longer request ends it, so the next single beat counts
-    if (!single) begin
+  // Raised-cosine pulse of the matched-filter chain (roll-off 0.05)
+  function automatic real pulse(input real t);
+    real shape;
+    if (t * t < 1e-18) return 1.0;
+    shape = 1.0 - (0.1 * t) ** 2;
+    if (shape * shape < 1e-18) return PI / 4.0 * $sin(PI * t) / (PI * t);
+    return $sin(PI * t) / (PI * t) * $cos(PI * 0.05 * t) / shape;
+  endfunction
+
+  // One far measurement: the linear correlations of the FAR_LAGS lags around `delay`, as the
+  // correlator answers the scan's request, for an echo at `delay + fraction`. Without `whole`
+  // an extra beat leads the block, so its first beat does not follow a last one.
+  task automatic send_measure(input int delay, input real fraction, input real gain,
+                              input real rotation, input bit whole);
+    bit previous_last;
+    previous_last = 1'b1;
+    if (!whole) begin
+      @(negedge clk);
       corr_rsp       = '0;
       corr_rsp.pass  = HFS_PASS_TRACK;
-      corr_rsp.lag   = LAG_W'(lag - 1);
+      corr_rsp.lag   = LAG_W'(delay - FAR_HALF - 1);
       corr_value     = '0;
       corr_rsp_valid = 1'b1;
+      $fwrite(fd_far, "%0d %0d 1 0", seq, delay - FAR_HALF - 1);
+      for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_far, " 0 0");
+      $fwrite(fd_far, "\n");
+      previous_last = 1'b0;
+    end
+    for (int k = 0; k < FAR_LAGS; k++) begin
+      int  sums_re[ANTENNAS];
+      int  sums_im[ANTENNAS];
+      real shape;
+      shape = pulse(real'(k - int'(FAR_HALF)) - fraction);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        real sr;
+        real si;
+        sr = real'(L) * AMPLITUDE * gain * shape * $cos(true_phase[a] + rotation) +
+            gauss() * $sqrt(real'(L) * sigma2 / 2.0);
+        si = real'(L) * AMPLITUDE * gain * shape * $sin(true_phase[a] + rotation) +
+            gauss() * $sqrt(real'(L) * sigma2 / 2.0);
+        sums_re[a] = int'(sr);
+        sums_im[a] = int'(si);
+      end
       @(negedge clk);
-    end
-    corr_rsp      = '0;
-    corr_rsp.pass = HFS_PASS_TRACK;
-    corr_rsp.lag  = LAG_W'(lag);
-    corr_rsp.last = 1'b1;
-    for (int a = 0; a < ANTENNAS; a++) begin
-      corr_value[a].re = CORR_ACC_W'(sums_re[a]);
-      corr_value[a].im = CORR_ACC_W'(sums_im[a]);
-    end
-    corr_rsp_valid = 1'b1;
-    @(negedge clk);
-    corr_rsp_valid = 1'b0;
-    if (record) begin
-      $fwrite(fd_far, "%0d %0d", seq, lag);
+      corr_rsp      = '0;
+      corr_rsp.pass = HFS_PASS_TRACK;
+      corr_rsp.lag  = LAG_W'(delay - int'(FAR_HALF) + k);
+      corr_rsp.last = (k == FAR_LAGS - 1);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        corr_value[a].re = CORR_ACC_W'(sums_re[a]);
+        corr_value[a].im = CORR_ACC_W'(sums_im[a]);
+      end
+      corr_rsp_valid = 1'b1;
+      $fwrite(fd_far, "%0d %0d %0d %0d", seq, delay - int'(FAR_HALF) + k, previous_last,
+              corr_rsp.last);
       for (int a = 0; a < ANTENNAS; a++) $fwrite(fd_far, " %0d %0d", sums_re[a], sums_im[a]);
       $fwrite(fd_far, "\n");
+      previous_last = corr_rsp.last;
     end
+    @(negedge clk);
+    corr_rsp_valid = 1'b0;
     // Leave the last beat of a request behind, as every correlator request ends
-    corr_rsp.last = 1'b1;
+    corr_rsp.last  = 1'b1;
+    // The block enters its slot a few cycles after its last beat
+    repeat (10) @(negedge clk);
   endtask
 
   // Reset between heads, then a lock and the first head after it with its discard. The lock
@@ -456,8 +483,8 @@ module tb_chest;
     fd_far   = $fopen("chest_far.txt", "w");
     fd_chips = $fopen("chest_chips.txt", "w");
     $fdisplay(fd_chips, "# seq taps state");
-    if (ANTENNAS == 2) $fdisplay(fd_far, "# seq lag re0 im0 re1 im1");
-    else $fdisplay(fd_far, "# seq lag re0 im0");
+    if (ANTENNAS == 2) $fdisplay(fd_far, "# seq lag first last re0 im0 re1 im1");
+    else $fdisplay(fd_far, "# seq lag first last re0 im0");
     $fdisplay(
         fd_pass,
         "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3 lock");
@@ -614,7 +641,8 @@ module tb_chest;
       rotation += 0.3;
       for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
       last_antenna = 0;
-      // Slot 3 is dropped from the scan at pass 4 and the tap limit leaves room for one far tap at pass 5
+      // Slot 3 is dropped from the scan at pass 4, and at pass 5 the tap limit leaves no room
+      // for the lags of slot 1
       if (k == 4) far_paths.valid[3] = 1'b0;
       cfg.taps = (k == 5) ? TAP_IDX_W'(2) : '0;
       send_event(PASSES + 5 + k, HFS_MOVE_NONE, 1'b0);
@@ -636,37 +664,54 @@ module tb_chest;
           check(at_true < 0 && at_image >= 0,
                 "before its first measurement the echo shows at its image");
         end else if (k == 3) begin
-          real gr;
-          real gi;
+          real echo_power;
           real err;
-          gr = AMPLITUDE * TRUE_GAIN * $cos(true_phase[a] + rotation);
-          gi = AMPLITUDE * TRUE_GAIN * $sin(true_phase[a] + rotation);
-          err = (at_true >= 0) ? (tap_re[a][at_true] - gr) ** 2 + (tap_im[a][at_true] - gi) ** 2
-              : 1e12;
-          $display("antenna %0d: far tap at %0d, error %.1f dB below the echo", a, TRUE_DELAY,
-                   10.0 * $log10((gr * gr + gi * gi) / (err + 1e-9)));
-          check(at_true >= 0 && at_image < 0 && at_other >= 0 && span_seen[a] == 1,
-                "far taps at their true delays in place of the image, span warning");
-          check(10.0 * $log10((gr * gr + gi * gi) / (err + 1e-9)) > 20.0,
-                "far tap within 20 dB of the echo's gain and phase");
+          int  near_lags;
+          // The whole pulse of the echo at TRUE_DELAY + TRUE_FRACTION against the far taps
+          echo_power = 0.0;
+          err        = 0.0;
+          near_lags  = 0;
+          for (int d = -20; d <= 20; d++) begin
+            real gr;
+            real gi;
+            int  hit;
+            gr = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - TRUE_FRACTION) *
+                $cos(true_phase[a] + rotation);
+            gi = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - TRUE_FRACTION) *
+                $sin(true_phase[a] + rotation);
+            echo_power += gr * gr + gi * gi;
+            hit = -1;
+            foreach (tap_pos[a][t]) if (tap_pos[a][t] == TRUE_DELAY + d - shift) hit = t;
+            if (hit >= 0 && (d == 0 || d == 1)) near_lags++;
+            err += (hit >= 0) ? (tap_re[a][hit] - gr) ** 2 + (tap_im[a][hit] - gi) ** 2
+                : gr * gr + gi * gi;
+          end
+          $display("antenna %0d: echo at %0d.%0d, far taps %.1f dB below the echo", a, TRUE_DELAY,
+                   int'(TRUE_FRACTION * 10.0), 10.0 * $log10(echo_power / (err + 1e-9)));
+          check(near_lags == 2 && at_image < 0 && at_other >= 0 && span_seen[a] == 1,
+                "far taps at the lags of the echo's pulse in place of the image, span warning");
+          check(10.0 * $log10(echo_power / (err + 1e-9)) > 9.0,
+                "far taps within 9 dB of the echo's whole pulse");
         end else if (k == 4) begin
           check(at_true >= 0 && at_other < 0, "a slot dropped by the scan sends no tap");
+          // The last head that sends a far tap, so the last one with the window residual
+          noise_held[a] = noise_seen[a];
         end else if (k == 5) begin
-          check(taps_seen[a] == 2 && at_true == 1, "tap limit of 2: one circular and one far tap");
+          check(taps_seen[a] == 2 && at_true < 0,
+                "tap limit of 2: a slot with more passing lags than room is not sent");
         end
         tap_pos[a].delete();
         tap_re[a].delete();
         tap_im[a].delete();
       end
       // The scan measures every published delay once per head, after the head's taps
-      send_measure(TRUE_DELAY - shift, TRUE_GAIN, rotation, 1'b1, 1'b1);
-      send_measure(TRUE_OTHER - shift, 0.25, rotation, 1'b0, 1'b0);
-      send_measure(TRUE_OTHER - shift, 0.25, rotation, 1'b1, 1'b1);
-      send_measure(TRUE_DELAY + 3, 0.25, rotation, 1'b1, 1'b1);
+      send_measure(TRUE_DELAY - shift, TRUE_FRACTION, TRUE_GAIN, rotation, 1'b1);
+      send_measure(TRUE_OTHER - shift, 0.0, 0.25, rotation, 1'b0);
+      send_measure(TRUE_OTHER - shift, 0.0, 0.25, rotation, 1'b1);
+      send_measure(TRUE_DELAY + 3, 0.0, 0.25, rotation, 1'b1);
     end
 
     // A published delay past G - m - 16 holds the variance of the last residual head
-    for (int a = 0; a < ANTENNAS; a++) noise_held[a] = noise_seen[a];
     cfg.taps           = '0;
     far_paths.valid[2] = 1'b1;
     far_paths.delay[2] = LAG_W'(G - MARGIN - 10);
@@ -685,7 +730,7 @@ module tb_chest;
         tap_re[a].delete();
         tap_im[a].delete();
       end
-      send_measure(TRUE_DELAY - shift, TRUE_GAIN, rotation, 1'b1, 1'b1);
+      send_measure(TRUE_DELAY - shift, TRUE_FRACTION, TRUE_GAIN, rotation, 1'b1);
     end
 
     // Five moves one way before one pass: the re-index distance stops at 4, then at -4
@@ -778,7 +823,7 @@ module tb_chest;
           tap_im[a].delete();
         end
         measure_gain = (k >= 6 && k < 9) ? 0.0 : TRUE_GAIN;
-        send_measure(TRUE_DELAY - shift, measure_gain, rotation, 1'b1, 1'b1);
+        send_measure(TRUE_DELAY - shift, 0.0, measure_gain, rotation, 1'b1);
       end
       for (int a = 0; a < ANTENNAS; a++) begin
         $display("antenna %0d: first head of the new lock, %0d of %0d paths, tap error %.1f dB", a,

@@ -303,12 +303,17 @@ module tb_echo;
       end
       $fwrite(fd_chest_beats, "\n");
     end
-    if (rst_n && corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK) && corr_rsp.last
-        && previous_last) begin
+    if (rst_n && corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK)) begin
       if (chest_busy) begin
-        measures_busy++;
+        // The first beat of a block for a published delay
+        for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+          if (previous_last && far_paths.valid[f]
+              && int'(corr_rsp.lag) == int'(far_paths.delay[f]) - int'(FAR_HALF))
+            measures_busy++;
+        end
       end else begin
-        $fwrite(fd_chest_far, "%0d %0d", chest_seq, int'(corr_rsp.lag));
+        $fwrite(fd_chest_far, "%0d %0d %0d %0d", chest_seq, int'(corr_rsp.lag), previous_last,
+                corr_rsp.last);
         for (int a = 0; a < ANT; a++) begin
           $fwrite(fd_chest_far, " %0d %0d", wide(corr_value[a].re), wide(corr_value[a].im));
         end
@@ -392,7 +397,7 @@ module tb_echo;
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) $fwrite(fd_chest_pass, " valid%0d delay%0d", f, f);
     $fwrite(fd_chest_pass, " lock\n");
     $fwrite(fd_chest_beats, "# seq lag");
-    $fwrite(fd_chest_far, "# seq lag");
+    $fwrite(fd_chest_far, "# seq lag first last");
     for (int a = 0; a < ANT; a++) begin
       $fwrite(fd_chest_beats, " re%0d im%0d", a, a);
       $fwrite(fd_chest_far, " re%0d im%0d", a, a);
@@ -523,13 +528,15 @@ module tb_echo;
         tally.check(far_paths.valid == '0, "no path is placed past L - m");
       end
       check_noise();
-      // Delivery waits for settled, which must not rise before the far taps are in hand
+      // Delivery waits for settled, which must not rise before every published delay has been
+      // measured on FAR_SETTLE heads
       tally.check(!acq_cfg.scan_enable || settled, "settled at the end of the run");
       tally.check(settled_head != 0, "not settled before the first scan");
       if (expect_far != 0) begin
-        tally.check(publish_head >= 0 && settled_head > publish_head, $sformatf(
-                    "settled from head %0d, after the far paths appeared at head %0d",
+        tally.check(publish_head >= 0 && settled_head >= publish_head + int'(FAR_SETTLE), $sformatf(
+                    "settled from head %0d, at least %0d heads after the far paths appeared at head %0d",
                     settled_head,
+                    FAR_SETTLE,
                     publish_head
                     ));
       end
@@ -553,6 +560,17 @@ module tb_echo;
                   "noise variance within a factor of two of the generator's noise");
     end
   endtask
+
+  localparam real PI = 3.141592653589793;
+
+  // Raised cosine of roll-off 0.05
+  function automatic real pulse(input real t);
+    real shape;
+    if (t * t < 1e-18) return 1.0;
+    shape = 1.0 - (0.1 * t) ** 2;
+    if (shape * shape < 1e-18) return PI / 4.0 * $sin(PI * t) / (PI * t);
+    return $sin(PI * t) / (PI * t) * $cos(PI * 0.05 * t) / shape;
+  endfunction
 
   // The last head's taps: the echo at its true delay, against the main path, with the
   // generator's gain ratio, and no tap at its circular image
@@ -582,6 +600,9 @@ module tb_echo;
     int     main_at;
     int     far_at;
     int     image_at;
+    real    fraction;
+    real    mr;
+    real    mi;
     if (!$value$plusargs("main_path=%d", main_path)) main_path = 0;
     if (!$value$plusargs("far_path=%d", far_path)) far_path = 1;
     fd   = stimulus.open("channel.txt");
@@ -619,11 +640,44 @@ module tb_echo;
                 expect_far,
                 expect_far - seq_len
                 ));
-    if (main_at >= 0 && far_at >= 0) begin
+    // An echo between two lags spreads over its neighbours: the far taps against its whole
+    // pulse, a raised cosine of roll-off 0.05 as the generator draws it at the symbol rate
+    if ($value$plusargs("far_fraction=%f", fraction) && main_at >= 0) begin
+      real echo_power;
+      real err;
+      real gain_re;
+      real gain_im;
+      mr         = real'(last_taps[main_at].value.re);
+      mi         = real'(last_taps[main_at].value.im);
+      gain_re    = want_re * mr - want_im * mi;
+      gain_im    = want_re * mi + want_im * mr;
+      echo_power = 0.0;
+      err        = 0.0;
+      for (int d = -20; d <= 20; d++) begin
+        real er;
+        real ei;
+        real tr;
+        real ti;
+        er = gain_re * pulse(real'(d) - fraction);
+        ei = gain_im * pulse(real'(d) - fraction);
+        tr = 0.0;
+        ti = 0.0;
+        foreach (last_taps[t]) begin
+          if (int'(last_taps[t].pos) == expect_far + d) begin
+            tr = real'(last_taps[t].value.re);
+            ti = real'(last_taps[t].value.im);
+          end
+        end
+        echo_power += er * er + ei * ei;
+        err += (tr - er) ** 2 + (ti - ei) ** 2;
+      end
+      error_db = 10.0 * $log10(echo_power / (err + 1e-12));
+      $display("far taps around %0d: %.1f dB below the echo's pulse at %0d plus %.2f", expect_far,
+               error_db, expect_far, fraction);
+      tally.check(error_db > 8.0, "far taps within 8 dB of the echo's whole pulse");
+    end else if (main_at >= 0 && far_at >= 0) begin
       real tr;
       real ti;
-      real mr;
-      real mi;
       tr = real'(last_taps[far_at].value.re);
       ti = real'(last_taps[far_at].value.im);
       mr = real'(last_taps[main_at].value.re);

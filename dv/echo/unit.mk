@@ -20,17 +20,17 @@ echo_checks = $(BUILD)/model/hfs_check corr $(BUILD)/$(1) && $(BUILD)/model/hfs_
 
 $(eval $(call hfs_sim_test,echo_fh420_250,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=250 +expect_span=1 +expect_noise=1,\
-  $(call echo_gen,echo_fh420_250,--taps 29 --frames 4 --seed 61 --paths 0:0:0$(comma)250:-6:40),\
+  $(call echo_gen,echo_fh420_250,--taps 29 --frames 8 --seed 61 --paths 0:0:0$(comma)250:-6:40),\
   $(call echo_checks,echo_fh420_250),$(ECHO_TOOLS)))
 
 $(eval $(call hfs_sim_test,echo_fh420_400,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=400 +expect_span=1,\
-  $(call echo_gen,echo_fh420_400,--taps 29 --frames 4 --seed 62 --paths 0:0:0$(comma)400:-6:-70),\
+  $(call echo_gen,echo_fh420_400,--taps 29 --frames 8 --seed 62 --paths 0:0:0$(comma)400:-6:-70),\
   $(call echo_checks,echo_fh420_400),$(ECHO_TOOLS)))
 
 $(eval $(call hfs_sim_test,echo_fh945_800,tb_echo,$(ECHO_SOURCES),+define+ECHO_TWO_ANTENNAS,\
   +expect_far=800 +expect_span=1 +expect_noise=1,\
-  $(call echo_gen,echo_fh945_800,--head 945 --taps 17 --frames 5 --seed 63 --antennas 2 \
+  $(call echo_gen,echo_fh945_800,--head 945 --taps 17 --frames 9 --seed 63 --antennas 2 \
     --paths 0:0:0$(comma)800:-6:120),\
   $(call echo_checks,echo_fh945_800),$(ECHO_TOOLS)))
 
@@ -53,7 +53,7 @@ $(eval $(call hfs_sim_test,echo_fh945_off,tb_echo,$(ECHO_SOURCES),+define+ECHO_T
 # A pre-echo and an echo inside G that lie more than G apart: long echo, and the echo keeps its delay
 $(eval $(call hfs_sim_test,echo_fh420_spread,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=410 +expect_span=1 +expect_long=1 +main_path=1 +far_path=2,\
-  $(call echo_gen,echo_fh420_spread,--taps 29 --frames 4 --seed 68 \
+  $(call echo_gen,echo_fh420_spread,--taps 29 --frames 8 --seed 68 \
     --paths -15:-3:50$(comma)0:0:0$(comma)410:-6:-40),\
   $(call echo_checks,echo_fh420_spread),$(ECHO_TOOLS)))
 
@@ -98,3 +98,11 @@ $(eval $(call hfs_sim_test,echo_fh420_third_first,tb_echo,$(ECHO_SOURCES),,\
   +level_scale=2 +path_thr=255,\
   $(call echo_gen,echo_fh420_third_first,--taps 29 --frames 4 --seed 70 --paths 0:0:0$(comma)500:3:25),\
   $(call echo_checks,echo_fh420_third_first),$(ECHO_TOOLS)))
+
+# An echo 0.35 symbol past a lag: its pulse spreads over the neighbouring lags, and the far taps
+# must follow the whole pulse (the published lag alone leaves a third of its power out). Only lag
+# 300 passes the scan's path test, so the neighbours come from the far slot alone.
+$(eval $(call hfs_sim_test,echo_fh420_frac,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=300 +expect_span=1 +far_fraction=0.35,\
+  $(call echo_gen,echo_fh420_frac,--taps 29 --frames 9 --seed 72 --paths 0:0:0$(comma)300.35:-6:40),\
+  $(call echo_checks,echo_fh420_frac),$(ECHO_TOOLS)))
