@@ -421,8 +421,9 @@ package hfs_tb_pkg;
     return columns;
   endfunction
 
-  // Kind 2 is a peak report. Kind 3 is an alias pair, which puts the frame length in the early
-  // column, the head length in the late column and the last alias index in the down column.
+  // Kind 2 is a peak report, with its distance in the delay column. Kind 3 is an alias pair,
+  // which puts the frame length in the early column, the head length in the late column and the
+  // last alias index in the down column.
   function automatic string peak_record(int seq, hfs_peak_t peak);
     string fields;
     if (peak.alias_pair) begin
@@ -442,7 +443,7 @@ package hfs_tb_pkg;
       };
     end
     fields = $sformatf(
-        "%0d 2 %0d %0d %0d %0d %0d %0d %0d 0 0",
+        "%0d 2 %0d %0d %0d %0d %0d %0d %0d %0d 0",
         seq,
         peak.last_idx,
         peak.pair,
@@ -450,7 +451,8 @@ package hfs_tb_pkg;
         peak.pos_next,
         peak.early,
         peak.on_time,
-        peak.late
+        peak.late,
+        peak.distance
     );
     return {
       fields,

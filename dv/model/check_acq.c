@@ -165,34 +165,38 @@ static void compare_report(hfs_report_t *report, const acq_files_t *in, long row
 }
 
 // Peak report of a tracking window measured at lag ref, with next the reference of the following
-// head. A negative pair leaves the pair bit uncompared.
+// head and distance the nominal one from the previous peak report. A negative pair leaves the
+// pair bit uncompared. Without timing the report carries no timing reading: its neighbour
+// powers, on-time power and half-symbol values read 0.
 static void compare_peak(hfs_report_t *report, const acq_files_t *in, long row, const window_t *w,
-                         uint32_t origin, int ref, int next, int pair, const char *what) {
-  int64_t want[22] = {pair,
+                         uint32_t origin, int ref, int next, int pair, int timing,
+                         int64_t distance, const char *what) {
+  int64_t want[23] = {pair,
                       (uint32_t)(origin + (uint32_t)ref),
                       (uint32_t)(origin + (uint32_t)next),
-                      at_lag(w, w->power, ref - 1),
-                      at_lag(w, w->power, ref),
-                      at_lag(w, w->power, ref + 1)};
+                      timing ? at_lag(w, w->power, ref - 1) : 0,
+                      timing ? at_lag(w, w->power, ref) : 0,
+                      timing ? at_lag(w, w->power, ref + 1) : 0};
+  want[22] = distance;
 
   // Early and late values are the half-symbol sums of the beats at ref and ref + 1
   for (int a = 0; a < 2; a++) {
     int lag[4] = {ref, next, ref, ref + 1};
     for (int n = 0; n < 4; n++) {
       int i = lag[n] - w->lag_first;
-      int ok = a < in->antennas && i >= 0 && i < w->lags;
+      int ok = a < in->antennas && i >= 0 && i < w->lags && (n < 2 || timing);
       want[6 + 4 * n + 2 * a] = ok ? (n < 2 ? w->re[i][a] : w->hre[i][a]) : 0;
       want[7 + 4 * n + 2 * a] = ok ? (n < 2 ? w->im[i][a] : w->him[i][a]) : 0;
     }
   }
 
-  static const int field[22] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15,
-                                16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26};
-  static const char *name[22] = {"pair", "pos",  "pos_next", "early", "on_time", "late",
+  static const int field[23] = {3,  4,  5,  6,  7,  8,  11, 12, 13, 14, 15, 16,
+                                17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 9};
+  static const char *name[23] = {"pair", "pos",  "pos_next", "early", "on_time", "late",
                                  "re0",  "im0",  "re1",      "im1",   "nre0",    "nim0",
                                  "nre1", "nim1", "ere0",     "eim0",  "ere1",    "eim1",
-                                 "lre0", "lim0", "lre1",     "lim1"};
-  for (int k = pair < 0 ? 1 : 0; k < 22; k++) {
+                                 "lre0", "lim0", "lre1",     "lim1",  "distance"};
+  for (int k = pair < 0 ? 1 : 0; k < 23; k++) {
     int64_t seen = hfs_vec_at(in->trk, row, in->tf[field[k]]);
     if (k == 1 || k == 2) seen = (uint32_t)seen;
     report->compared++;
@@ -367,9 +371,12 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
 #define SCAN_CHUNK 264
 #define SCAN_LIST 8
 #define SCAN_SLOTS 4
+#define SCAN_FAR_HALF 6
+#define SCAN_FAR_LAGS (2 * SCAN_FAR_HALF + 1)
+#define SCAN_FAR_SETTLE 4
 
 typedef struct {
-  int enabled, chunk, settled, pending;
+  int enabled, chunk, settled, pending, measuring_heads;
   int valid[SCAN_SLOTS], delay[SCAN_SLOTS];
   int found_valid[SCAN_SLOTS], found_delay[SCAN_SLOTS];
   long scanned, measures;
@@ -378,7 +385,8 @@ typedef struct {
 HFS_RANKED_LIST(scan, int64_t, SCAN_LIST)
 
 // Scan requests of one locked head follow its CIR request, at first = t0 + pre_len: the ranks
-// of the chunk, then one single-lag request per delay published when the head was accepted.
+// of the chunk, then one request of SCAN_FAR_LAGS lags around each delay published when the head
+// was accepted.
 // Returns -1 when the head's requests or beats are missing.
 static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *scan, uint32_t t0,
                      long track, int64_t level, int post, int margin) {
@@ -396,7 +404,7 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
     }
     if (pass != PASS_TRACK) continue;
     if (at != first) break;
-    if (hfs_vec_at(in->req, r, in->qf[4]) == 1) {
+    if (hfs_vec_at(in->req, r, in->qf[4]) == SCAN_FAR_LAGS) {
       if (measure_count <= SCAN_SLOTS) measure_row[measure_count++] = r;
     } else if (rank_count < 3 && measure_count == 0) {
       rank_row[rank_count++] = r;
@@ -418,14 +426,15 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
     return 0;
   }
 
-  // One single-lag request per published delay, in slot order
+  // One measurement request per published delay, in slot order
   int want_measures = 0, last_issued = 0;
   for (int j = 0; j < SCAN_SLOTS; j++) {
     if (!scan->valid[j]) continue;
     report->compared++;
+    int lag_first = scan->delay[j] - SCAN_FAR_HALF;
     if (want_measures < measure_count &&
-        hfs_vec_at(in->req, measure_row[want_measures], in->qf[3]) != scan->delay[j])
-      hfs_mismatch(report, measure_row[want_measures], "scan measurement lag", scan->delay[j],
+        hfs_vec_at(in->req, measure_row[want_measures], in->qf[3]) != lag_first)
+      hfs_mismatch(report, measure_row[want_measures], "scan measurement lag_first", lag_first,
                    hfs_vec_at(in->req, measure_row[want_measures], in->qf[3]));
     last_issued = want_measures < measure_count;
     want_measures++;
@@ -435,7 +444,11 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
     hfs_error(report, "head at %u: %d scan measurements for %d published delays", t0,
               measure_count, want_measures);
   scan->measures += measure_count;
-  if (scan->pending && want_measures > 0 && last_issued) {
+
+  // A scanned head counts towards settling when it asks for its last published delay, or at once
+  // when it finds no delay published
+  int counts = want_measures > 0 ? last_issued : 1;
+  if (scan->pending && counts && ++scan->measuring_heads >= SCAN_FAR_SETTLE) {
     scan->settled = 1;
     scan->pending = 0;
   }
@@ -488,7 +501,7 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
   scan->scanned++;
   if (++scan->chunk < chunks) return 0;
 
-  // Publication; delivery waits until the last published delay has been asked for
+  // Publication; delivery waits for SCAN_FAR_SETTLE more scanned heads
   scan->chunk = 0;
   int any = 0;
   for (int j = 0; j < SCAN_SLOTS; j++) {
@@ -503,9 +516,18 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
   return 0;
 }
 
-// Coarse windows into coarse measurements, search windows into peak reports, up to lock_req
+// Peak offset of a phase-table entry from the head start
+static int peak_offset(const acq_files_t *in, int entry) {
+  int shift = in->table->shift[entry];
+  int b = shift == 0 ? 0 : in->len - shift;
+  return 2 * b > in->frame_len - HFS_BODY_LEN ? b - in->len : b;
+}
+
+// Coarse windows into coarse measurements, search windows into peak reports, up to lock_req.
+// confirm_distance is the distance from the peak that moved to confirm to the origin of the
+// confirmation's pos, -1 when no peak did.
 static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock_req, long *coarse,
-                          long *search) {
+                          long *search, int64_t *confirm_distance) {
   long per_window = (in->frame_len + 23) / 24;
   long coarse_row = 0, peak_row = 0;
   int windows = 0;
@@ -517,6 +539,7 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
   int rotating = in->cfg->phase_count > 1;
   ident_t ident = {0, 0, -1, 0, 0};
   static window_t w;
+  *confirm_distance = -1;
 
   for (long q = 0; q + per_window <= lock_req;) {
     int pass = (int)hfs_vec_at(in->req, q, in->qf[1]);
@@ -618,7 +641,9 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
         uint32_t u = w0 + (uint32_t)best;
         int32_t slip = (int32_t)(u - previous_u - (uint32_t)in->frame_len);
         int pair = previous_peak && slip >= -2 && slip <= 2;
+        *confirm_distance = pair ? in->frame_len + in->pre - peak_offset(in, 0) : -1;
         if (rotating) {
+          *confirm_distance = -1;
           int64_t early = best > 0 ? w.power[best - 1] : 0;
           int64_t late = best + 1 < w.lags ? w.power[best + 1] : 0;
           int quarter = peak_quarter(early, p0, late);
@@ -650,6 +675,7 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
                 ident.confirm_after = q + per_window - 1;
                 ident.confirm_first = t0 + (uint32_t)in->frame_len + (uint32_t)in->pre;
                 ident.confirm_state = in->table->state[(k + 1) % in->table->count];
+                *confirm_distance = (uint32_t)(ident.confirm_first - u);
               }
             }
           }
@@ -660,24 +686,28 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
         if (peak_row >= in->trk->records) {
           hfs_error(report, "no peak report for the search window ending at %u", end);
         } else {
-          int64_t want[19] = {end, pair, u, u, best > 0 ? w.power[best - 1] : 0, w.power[best],
-                              best + 1 < w.lags ? w.power[best + 1] : 0};
+          // A peak on the last beat has no late half value, so it carries no timing reading.
+          // Search peaks of rotating heads carry no distance.
+          int timing = best + 1 < w.lags;
+          int64_t want[20] = {end, pair, u, u, timing && best > 0 ? w.power[best - 1] : 0,
+                              timing ? w.power[best] : 0, timing ? w.power[best + 1] : 0};
+          want[19] = rotating ? 0 : in->frame_len;
           for (int a = 0; a < 2; a++) {
             int in_range = a < in->antennas;
             want[7 + 2 * a] = in_range ? w.re[best][a] : 0;
             want[8 + 2 * a] = in_range ? w.im[best][a] : 0;
-            want[11 + 2 * a] = in_range ? w.hre[best][a] : 0;
-            want[12 + 2 * a] = in_range ? w.him[best][a] : 0;
-            want[15 + 2 * a] = in_range && best + 1 < w.lags ? w.hre[best + 1][a] : 0;
-            want[16 + 2 * a] = in_range && best + 1 < w.lags ? w.him[best + 1][a] : 0;
+            want[11 + 2 * a] = in_range && timing ? w.hre[best][a] : 0;
+            want[12 + 2 * a] = in_range && timing ? w.him[best][a] : 0;
+            want[15 + 2 * a] = in_range && timing ? w.hre[best + 1][a] : 0;
+            want[16 + 2 * a] = in_range && timing ? w.him[best + 1][a] : 0;
           }
-          static const int field[19] = {2,  3,  4,  5,  6,  7,  8,  11, 12, 13,
-                                        14, 19, 20, 21, 22, 23, 24, 25, 26};
-          static const char *name[19] = {"last_idx", "pair", "pos",  "pos_next", "early",
+          static const int field[20] = {2,  3,  4,  5,  6,  7,  8,  11, 12, 13,
+                                        14, 19, 20, 21, 22, 23, 24, 25, 26, 9};
+          static const char *name[20] = {"last_idx", "pair", "pos",  "pos_next", "early",
                                          "on_time",  "late", "re0",  "im0",      "re1",
                                          "im1",      "ere0", "eim0", "ere1",     "eim1",
-                                         "lre0",     "lim0", "lre1", "lim1"};
-          compare_report(report, in, peak_row, want, field, name, 19);
+                                         "lre0",     "lim0", "lre1", "lim1",     "distance"};
+          compare_report(report, in, peak_row, want, field, name, 20);
           peak_row++;
           (*search)++;
         }
@@ -792,7 +822,9 @@ int hfs_check_acq(const char *dir) {
   if (first_locked < 0) {
     acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
     long coarse_checked = 0, search_checked = 0;
-    check_prelock(&report, &files, req.records, &coarse_checked, &search_checked);
+    int64_t confirm_distance;
+    check_prelock(&report, &files, req.records, &coarse_checked, &search_checked,
+                  &confirm_distance);
     printf("acq: %ld coarse measurements, %ld search peaks, no locked head\n", coarse_checked,
            search_checked);
     return hfs_report_finish(&report);
@@ -801,7 +833,9 @@ int hfs_check_acq(const char *dir) {
   long track = find_track(&req, qf, t0 + (uint32_t)pre, 0);
   acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
   long coarse_checked = 0, search_checked = 0;
-  check_prelock(&report, &files, track < 0 ? req.records : track, &coarse_checked, &search_checked);
+  int64_t confirm_distance;
+  check_prelock(&report, &files, track < 0 ? req.records : track, &coarse_checked, &search_checked,
+                &confirm_distance);
   long confirm = -1;
   for (long r = 0; r < (track < 0 ? req.records : track); r++)
     if (hfs_vec_at(&req, r, qf[1]) == PASS_TRACK) confirm = r;
@@ -836,8 +870,20 @@ int hfs_check_acq(const char *dir) {
     if (row >= trk.records) {
       hfs_error(&report, "no peak report for the confirmation ending at %u", end);
     } else {
+      // A confirmation that follows another one lies a frame after it
+      int after_confirm = 0;
+      for (long r = confirm - 1; r >= 0; r--) {
+        int pass = (int)hfs_vec_at(&req, r, qf[1]);
+        int window = pass == 0 || (pass == PASS_SEARCH && hfs_vec_at(&req, r, qf[4]) > 1);
+        after_confirm = pass == PASS_TRACK;
+        if (after_confirm || window) break;
+      }
+      int64_t distance = after_confirm ? frame_len : confirm_distance;
+      if (distance < 0)
+        hfs_error(&report, "no search peak moved to the confirmation at %u", origin);
       int ls = w.lag_first + strongest;
-      compare_peak(&report, &files, row, &w, origin, ls, ls, 1, "confirmation report");
+      compare_peak(&report, &files, row, &w, origin, ls, ls, 1, strongest + 1 < w.lags, distance,
+                   "confirmation report");
     }
   }
 
@@ -946,6 +992,10 @@ int hfs_check_acq(const char *dir) {
     }
     int64_t p_ls = at_lag(&w, w.power, ls), p_lr = at_lag(&w, w.power, lr);
     int hit = significant(&cfg, degree, pm, p_ls, at_lag(&w, w.energy, ls));
+
+    // The timing reading needs a path at lr, with its late half value in the window
+    int timing = lr + 1 >= w.lag_first && lr + 1 < w.lag_first + w.lags &&
+                 significant(&cfg, degree, pm, p_lr, at_lag(&w, w.energy, lr));
     pm += (p_ls - pm) >> cfg.thr_avg_shift;
 
     // The scan tests its beats against the level as the CIR pass ends
@@ -979,7 +1029,8 @@ int hfs_check_acq(const char *dir) {
         trk_row = 0;
       } else {
         compare_peak(&report, &files, trk_row, &w, t0 + (uint32_t)pre, lr, lr_next,
-                     heads == 1 ? -1 : previous_hit, "peak report");
+                     heads == 1 ? -1 : previous_hit, timing && lr_next == lr, frame_len,
+                     "peak report");
         reports++;
         trk_row++;
       }

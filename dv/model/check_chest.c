@@ -8,6 +8,10 @@
 #define LAG_MAX 511
 #define TAPS_MAX 64
 #define FAR_SLOTS 4
+#define FAR_HALF 6
+#define FAR_LAGS (2 * FAR_HALF + 1)
+#define FAR_EDGE 2
+#define FAR_EDGE_WEIGHT 1
 #define RESID_SAMPLES 16
 
 typedef struct {
@@ -76,7 +80,8 @@ typedef struct {
   int degree, pre, post, margin, avg_shift;
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
-  int64_t fr[2][FAR_SLOTS], fi[2][FAR_SLOTS];
+  int64_t fr[2][FAR_SLOTS][FAR_LAGS], fi[2][FAR_SLOTS][FAR_LAGS];
+  int far_used[FAR_SLOTS][FAR_LAGS], far_taps[FAR_SLOTS];
   int held_valid[2];
   int64_t held_noise[2];
 } state_t;
@@ -112,26 +117,45 @@ static int64_t residual_noise(const pass_t *p, int len, int head, const int64_t 
   return noise < 1 ? 1 : noise > (1 << 24) - 1 ? (1 << 24) - 1 : noise;
 }
 
-// A measurement beat of a far slot
-static void far_beat(state_t *st, int antennas, int lag, const int64_t *re, const int64_t *im) {
-  for (int j = 0; j < FAR_SLOTS; j++) {
-    if (!st->far_valid[j] || st->far_delay[j] != lag) continue;
-    // A running mean over the first measurements, then at least a 16-head average
-    int depth = st->far_count[j] >= 8 ? 4 : st->far_count[j] >= 4 ? 3 : st->far_count[j] >= 2 ? 2 : 1;
-    int shift = st->avg_shift > depth ? st->avg_shift : depth;
-    for (int a = 0; a < antennas; a++) {
-      int64_t xr = hfs_sat(rnd(re[a], st->degree - 2), 18), xi = hfs_sat(rnd(im[a], st->degree - 2), 18);
+// A measurement block of far slot j: one beat per lag from delay - FAR_HALF up
+static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_LAGS],
+                      const int64_t (*im)[FAR_LAGS]) {
+  int len = (1 << st->degree) - 1, head = st->pre + len + st->post, m = st->margin;
+
+  // A running mean over the first measurements, then at least a 16-head average
+  int before = st->far_measured[j] ? st->far_count[j] : 0;
+  int depth = before >= 8 ? 4 : before >= 4 ? 3 : before >= 2 ? 2 : 1;
+  int shift = st->avg_shift > depth ? st->avg_shift : depth;
+  int64_t power[2][FAR_LAGS], edge[2] = {0, 0};
+  for (int a = 0; a < antennas; a++)
+    for (int k = 0; k < FAR_LAGS; k++) {
+      int64_t xr = hfs_sat(rnd(re[a][k], st->degree - 2), 18);
+      int64_t xi = hfs_sat(rnd(im[a][k], st->degree - 2), 18);
+      int64_t *fr = &st->fr[a][j][k], *fi = &st->fi[a][j][k];
       if (st->far_measured[j]) {
-        st->fr[a][j] = hfs_sat(st->fr[a][j] + rnd(xr - st->fr[a][j], shift), 18);
-        st->fi[a][j] = hfs_sat(st->fi[a][j] + rnd(xi - st->fi[a][j], shift), 18);
+        *fr = hfs_sat(*fr + rnd(xr - *fr, shift), 18);
+        *fi = hfs_sat(*fi + rnd(xi - *fi, shift), 18);
       } else {
-        st->fr[a][j] = xr;
-        st->fi[a][j] = xi;
+        *fr = xr;
+        *fi = xi;
       }
+      power[a][k] = (*fr >> 2) * (*fr >> 2) + (*fi >> 2) * (*fi >> 2);
+      if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
     }
-    st->far_count[j] = !st->far_measured[j] ? 1 : st->far_count[j] < 15 ? st->far_count[j] + 1 : 15;
-    st->far_measured[j] = 1;
+
+  // The centre lag, and each neighbour of it that stands out of the block's outer lags in some
+  // antenna
+  st->far_taps[j] = 0;
+  for (int k = 0; k < FAR_LAGS; k++) {
+    int lag = st->far_delay[j] - FAR_HALF + k, pass = k == FAR_HALF;
+    int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
+    for (int a = 0; a < antennas; a++)
+      pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+    st->far_used[j][k] = pass && lag >= len - m && lag <= head;
+    st->far_taps[j] += st->far_used[j][k];
   }
+  st->far_count[j] = st->far_measured[j] ? (before < 15 ? before + 1 : 15) : 1;
+  st->far_measured[j] = 1;
 }
 
 // Gain of a circular tap past the clean span, 2^14 L / k rounded half up
@@ -140,7 +164,8 @@ static int64_t span_gain(int len, int head, int i) {
   return ((1ll << 15) * len + k) / (2 * k);
 }
 
-// One antenna lane of one head; kept and sent mark the far slots of the head
+// One antenna lane of one head; kept and sent mark the far slots of the head, and far_count
+// is the number of their used lags
 static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, int residual,
                 int late, const int *kept_far, const int *sent_far, int far_count,
                 const int64_t *cr, const int64_t *ci, int64_t *z, out_t *out) {
@@ -169,10 +194,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     z[1] = zi;
     for (int j = 0; j < FAR_SLOTS; j++) {
       if (!kept_far[j]) continue;
-      int64_t rr = hfs_sat(rnd(st->fr[a][j] * wr - st->fi[a][j] * wi, 14), 18);
-      int64_t ri = hfs_sat(rnd(st->fr[a][j] * wi + st->fi[a][j] * wr, 14), 18);
-      st->fr[a][j] = rr;
-      st->fi[a][j] = ri;
+      for (int k = 0; k < FAR_LAGS; k++) {
+        int64_t fr = st->fr[a][j][k], fi = st->fi[a][j][k];
+        st->fr[a][j][k] = hfs_sat(rnd(fr * wr - fi * wi, 14), 18);
+        st->fi[a][j][k] = hfs_sat(rnd(fr * wi + fi * wr, 14), 18);
+      }
     }
   }
 
@@ -212,8 +238,17 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   if (threshold > 0xffffffffll) threshold = 0xffffffffll;
   int n_max = (p->taps >= 1 && p->taps <= p->cir_taps) ? p->taps : p->cir_taps;
   n_max -= far_count;
-  int image[FAR_SLOTS];
-  for (int j = 0; j < FAR_SLOTS; j++) image[j] = sent_far[j] ? p->far_delay[j] - len + m : -1;
+
+  // Circular images of the used far lags of the sent slots
+  int image_slot[LAG_MAX], image_lag[LAG_MAX], lost[FAR_SLOTS][FAR_LAGS] = {{0}};
+  for (int i = 0; i < len; i++) image_slot[i] = -1;
+  for (int j = 0; j < FAR_SLOTS; j++)
+    for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
+      if (!st->far_used[j][k]) continue;
+      int lag = p->far_delay[j] - FAR_HALF + k;
+      image_slot[lag - len + m] = j;
+      image_lag[lag - len + m] = k;
+    }
   int64_t span_threshold = threshold >= (1ll << 30) ? 0xffffffffll : threshold << 2;
   int kept[TAPS_MAX];
   int64_t kept_power[TAPS_MAX];
@@ -222,10 +257,15 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     int64_t er = hfs_sat(a16r[i] - mu_r, 16), ei = hfs_sat(a16i[i] - mu_i, 16);
     int64_t power = er * er + ei * ei;
     if (i > head - len && power > span_threshold) span_warn = 1;
+
+    // Of a far lag and its image the stronger one holds the path
+    if (image_slot[i] >= 0) {
+      int j = image_slot[i], k = image_lag[i];
+      int64_t fr16 = st->fr[a][j][k] >> 2, fi16 = st->fi[a][j][k] >> 2;
+      if (fr16 * fr16 + fi16 * fi16 > power) continue;
+      lost[j][k] = 1;
+    }
     if (power <= (i > head - len ? span_threshold : threshold)) continue;
-    int is_image = 0;
-    for (int j = 0; j < FAR_SLOTS; j++) is_image |= image[j] == i;
-    if (is_image) continue;
     int at = n;
     while (at > 0 && kept_power[at - 1] < power) at--;
     if (at >= n_max) continue;
@@ -272,11 +312,13 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       model_r[kept[k]] = hr[k];
       model_i[kept[k]] = hi[k];
     }
-    for (int j = 0; j < FAR_SLOTS; j++) {
-      if (!sent_far[j]) continue;
-      model_r[image[j]] = st->fr[a][j];
-      model_i[image[j]] = st->fi[a][j];
-    }
+    for (int j = 0; j < FAR_SLOTS; j++)
+      for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
+        if (!st->far_used[j][k] || lost[j][k]) continue;
+        int i = p->far_delay[j] - FAR_HALF + k - len + m;
+        model_r[i] = st->fr[a][j][k];
+        model_i[i] = st->fi[a][j][k];
+      }
     noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
 
     // A late echo fills the last window samples with its previous body, so the lane sends the
@@ -295,8 +337,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   int index = n;
   for (int j = 0; j < FAR_SLOTS; j++) {
     if (!sent_far[j]) continue;
-    if (p->far_delay[j] > head - len - m) span_warn = 1;
-    out[records++] = (out_t){0, a, index++, p->far_delay[j], st->fr[a][j], st->fi[a][j], 0, 0, 0, 0};
+    span_warn = 1;
+    for (int k = 0; k < FAR_LAGS; k++)
+      if (st->far_used[j][k] && !lost[j][k])
+        out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_HALF + k,
+                                 st->fr[a][j][k], st->fi[a][j][k], 0, 0, 0, 0};
   }
   out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
   return records;
@@ -308,7 +353,7 @@ static int chest_replay(const char *dir, int drift) {
   hfs_report_t report;
   hfs_report_init(&report, drift ? "drift" : "chest");
   hfs_vec_t passes, beats, outs, fars;
-  int pf[23], bf[6], of[11], ff[6];
+  int pf[23], bf[6], of[11], ff[8];
   if (hfs_load(&report, &passes, dir, "chest_pass.txt",
                "seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
                "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 delay3",
@@ -326,7 +371,8 @@ static int chest_replay(const char *dir, int drift) {
       hfs_load(&report, &outs, dir, "chest_out.txt",
                "seq kind antenna index pos re im noise_var taps span_warn long_echo", of) ||
       hfs_load(&report, &fars, dir, "chest_far.txt",
-               antennas == 2 ? "seq lag re0 im0 re1 im1" : "seq lag re0 im0", ff))
+               antennas == 2 ? "seq lag first last re0 im0 re1 im1" : "seq lag first last re0 im0",
+               ff))
     return hfs_report_finish(&report);
   if (passes.records == 0) hfs_error(&report, "chest_pass.txt holds no pass");
   // The chip states are needed only by heads that use the window residual
@@ -389,14 +435,31 @@ static int chest_replay(const char *dir, int drift) {
       p.chip_state = (uint32_t)hfs_vec_at(&chips, c, cf[2]);
     }
 
-    // Measurement beats since the previous pass
+    // Measurement blocks since the previous pass: a request of FAR_LAGS lags from the delay of a
+    // valid slot less FAR_HALF, with every beat taken while idle. Other beats change nothing.
     for (; far_row < fars.records && hfs_vec_at(&fars, far_row, ff[0]) < p.seq; far_row++) {
-      int64_t re[2], im[2];
-      for (int a = 0; a < antennas; a++) {
-        re[a] = hfs_vec_at(&fars, far_row, ff[2 + 2 * a]);
-        im[a] = hfs_vec_at(&fars, far_row, ff[3 + 2 * a]);
+      int64_t lag0 = hfs_vec_at(&fars, far_row, ff[1]);
+      int slot = -1;
+      for (int j = 0; j < FAR_SLOTS && slot < 0; j++)
+        if (st.far_valid[j] && st.far_delay[j] - FAR_HALF == lag0) slot = j;
+      if (!st.valid || slot < 0 || far_row + FAR_LAGS > fars.records) continue;
+      int block = 1;
+      for (int k = 0; k < FAR_LAGS && block; k++) {
+        long row = far_row + k;
+        block = hfs_vec_at(&fars, row, ff[0]) < p.seq &&
+                hfs_vec_at(&fars, row, ff[1]) == lag0 + k &&
+                hfs_vec_at(&fars, row, ff[2]) == (k == 0) &&
+                hfs_vec_at(&fars, row, ff[3]) == (k == FAR_LAGS - 1);
       }
-      if (st.valid) far_beat(&st, antennas, (int)hfs_vec_at(&fars, far_row, ff[1]), re, im);
+      if (!block) continue;
+      int64_t re[2][FAR_LAGS], im[2][FAR_LAGS];
+      for (int k = 0; k < FAR_LAGS; k++)
+        for (int a = 0; a < antennas; a++) {
+          re[a][k] = hfs_vec_at(&fars, far_row + k, ff[4 + 2 * a]);
+          im[a][k] = hfs_vec_at(&fars, far_row + k, ff[5 + 2 * a]);
+        }
+      far_block(&st, antennas, slot, re, im);
+      far_row += FAR_LAGS - 1;
     }
     if (p.degree < 4 || p.degree > 9 || p.cir_taps < 1 || p.cir_taps > TAPS_MAX ||
         p.avg_shift < 0 || p.avg_shift > 15 || p.move < -4 || p.move > 4) {
@@ -429,22 +492,33 @@ static int chest_replay(const char *dir, int drift) {
     int aligned = st.valid && !p.lock && p.degree == st.degree && p.pre == st.pre &&
                   p.post == st.post && p.margin == st.margin;
     int restart = !aligned || p.discard;
-    // Far slots kept and sent on this head
+    // Far slots kept and sent on this head. Two published delays of one pulse are carried by
+    // the lower slot, a slot goes whole, and the circular taps keep at least one entry.
     int n_max = (p.taps >= 1 && p.taps <= p.cir_taps) ? p.taps : p.cir_taps;
-    int kept_far[FAR_SLOTS], sent_far[FAR_SLOTS], far_count = 0, kept_count = 0;
+    int kept_far[FAR_SLOTS], sent_far[FAR_SLOTS], far_count = 0, far_sent = 0;
     for (int j = 0; j < FAR_SLOTS; j++) {
+      int shadowed = 0;
+      for (int i = 0; i < j; i++)
+        shadowed |= p.far_valid[i] && abs(p.far_delay[i] - p.far_delay[j]) <= 2 * FAR_HALF;
       kept_far[j] = aligned && p.move == 0 && p.far_valid[j] && st.far_valid[j] &&
-                    st.far_measured[j] && p.far_delay[j] == st.far_delay[j];
-      sent_far[j] = kept_far[j] && kept_count < n_max - 1;
-      kept_count += kept_far[j];
-      far_count += sent_far[j];
+                    st.far_measured[j] && p.far_delay[j] == st.far_delay[j] && !shadowed;
+      sent_far[j] = kept_far[j] && far_count + st.far_taps[j] <= n_max - 1;
+      far_count += sent_far[j] ? st.far_taps[j] : 0;
+      far_sent |= sent_far[j];
       st.far_valid[j] = p.far_valid[j];
       st.far_delay[j] = p.far_delay[j];
       st.far_measured[j] = kept_far[j];
     }
 
+    // Every far lag up to G must have its image inside the lag range
+    if (far_sent && p.pre + p.post + p.margin >= len) {
+      hfs_error(&report, "pass %lld: margin %d puts the images of far lags past the lag range",
+                (long long)p.seq, p.margin);
+      break;
+    }
+
     // The window residual replaces the off-window floor when a path may lie past the span
-    int residual = (far_count > 0 || p.span_echo) && p.pre + p.post >= RESID_SAMPLES;
+    int residual = (far_sent || p.span_echo) && p.pre + p.post >= RESID_SAMPLES;
     if (residual && !p.chips_known) {
       hfs_error(&report, "pass %lld: chest_chips.txt lacks the chip state the noise rule needs",
                 (long long)p.seq);

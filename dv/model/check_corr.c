@@ -339,6 +339,7 @@ done:
 #define ECHO_CHUNK 264
 #define ECHO_SLOTS 8
 #define ECHO_FAR_SLOTS 4
+#define ECHO_FAR_HALF 6
 
 typedef struct {
   int64_t long_echo, span_echo;
@@ -473,12 +474,12 @@ int hfs_check_echo(const char *dir) {
         if (seen != want[k][f]) hfs_mismatch(&report, rec[k], req_name[f], want[k][f], seen);
       }
 
-    // One single-lag request per published delay, in slot order
+    // One measurement request per published delay, in slot order, over the lags around it
     int want_measures = 0;
     for (int f = 0; f < ECHO_FAR_SLOTS; f++) {
       if (!published.valid[f]) continue;
       if (want_measures < measures) {
-        int64_t want_m[3] = {first, published.delay[f], 1};
+        int64_t want_m[3] = {first, published.delay[f] - ECHO_FAR_HALF, 2 * ECHO_FAR_HALF + 1};
         for (int k = 0; k < 3; k++) {
           int64_t seen = hfs_vec_at(&req, measure[want_measures], qf[2 + k]);
           if (k == 0) seen &= 0xffffffffll;

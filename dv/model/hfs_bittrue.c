@@ -386,8 +386,9 @@ int hfs_bt_rsmp_half(hfs_bt_rsmp_t *rsmp, hfs_bt_rsmp_out_t *out) {
 // Tracking loops
 #define TRK_WIDE_FINE 2
 #define TRK_WIDE_TIMING 3
-#define TRK_WIDE_KI_SHIFT 12
 #define TRK_SETTLE_SYMS 64
+#define TRK_PAIR_SLACK 3
+#define TRK_PAIR_SPAN 65535
 
 enum { TRK_COARSE, TRK_WRAP, TRK_PEAK, TRK_ALIAS, TRK_DRIFT };
 
@@ -403,6 +404,13 @@ static int32_t trk_angle(int64_t x, int64_t y) {
 }
 
 static int64_t trk_clip(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : v > hi ? hi : v; }
+
+// Offset of one path from the detector quotient, through the inverse of the detector curve
+static int64_t trk_reading(int64_t quotient) {
+  int64_t w = trk_clip(quotient, -40960, 40960);
+  int64_t w2 = (w * w) >> 16, w3 = (w2 * w) >> 16, w5 = (w2 * w3) >> 16;
+  return w - ((11 * w3) >> 4) + (w5 >> 1);
+}
 
 void hfs_bt_trk_reset(hfs_bt_trk_t *trk, const hfs_bt_trk_cfg_t *cfg) {
   memset(trk, 0, sizeof *trk);
@@ -458,6 +466,7 @@ int hfs_bt_trk_measure(hfs_bt_trk_t *trk, const int64_t *v, hfs_bt_trk_upd_t *up
     trk->settled = 0;
     trk->drift_started = 0;
     trk->timing_wide = TRK_WIDE_TIMING;
+    trk->ref_ok = 0;
     if (d < 1) {
       snprintf(message, sizeof message, "delay %lld", (long long)d);
       *error = message;
@@ -558,35 +567,65 @@ int hfs_bt_trk_measure(hfs_bt_trk_t *trk, const int64_t *v, hfs_bt_trk_upd_t *up
   trk->prev_pos = (uint32_t)v[5];
   trk->have_prev = 1;
 
+  // Every peak report adds its nominal distance to the reference span
+  trk->ref_span = (uint32_t)(trk->ref_span + (uint32_t)v[9]);
+  if (!v[3] || v[9] == 0) trk->ref_ok = 0;
+
   // Timing loop on the complex neighbours of the reference lag. An unpaired report restarts
-  // the settling and is measured as the aligning one of the restarted count.
+  // the settling and is measured as the aligning one.
   if (!v[3]) trk->timing_wide = TRK_WIDE_TIMING;
   if (cfg->timing_enable && timing_fresh) {
     int64_t num = 0;
     for (int k = 0; k < 4; k++) num += (value[k] >> 8) * ((late[k] >> 8) - (early[k] >> 8));
     int sh = hfs_bit_length((uint64_t)v[7]) - 16;
     if (sh < 0) sh = 0;
-    int64_t numq = num >> sh, den = v[7] >> sh, delta = 0;
+    int64_t numq = num >> sh, den = v[7] >> sh, quotient = 0;
     if (den > 0) {
-      int64_t q = trk_clip((llabs(numq) * 25721) / den, 0, 32767);
-      delta = numq < 0 ? -q : q;
+      quotient = (llabs(numq) * 25721) / den;
+      if (numq < 0) quotient = -quotient;
+    }
+    int64_t delta = trk_clip(quotient, -32767, 32767), reading = trk_reading(quotient);
+    int reads = v[7] != 0 && (v[6] != 0 || v[8] != 0);
+
+    // Settled gains, or full gain with I left alone
+    int64_t integral = trk->integral, lead = 0, step;
+    if (trk->timing_wide) {
+      step = trk_clip(delta * 32768, -(1ll << 30), (1ll << 30) - 1);
+    } else {
+      integral = (int32_t)(trk->integral + ((delta * 16384) >> cfg->ki_shift));
+      step = trk_clip((delta * 32768) >> cfg->kp_shift, -(1ll << 30), (1ll << 30) - 1);
     }
 
-    // Full gain for the first reports with neighbours after reset or a coarse correction
-    int ki_shift = trk->timing_wide ? TRK_WIDE_KI_SHIFT : cfg->ki_shift;
-    int kp_shift = trk->timing_wide ? 0 : cfg->kp_shift;
-    int64_t integral = (int32_t)(trk->integral + ((delta * 16384) >> ki_shift));
+    // Drift pair against the reference report, on the second and third full-gain updates
+    int64_t span = (uint32_t)v[4] - trk->ref_pos;
+    int64_t slip = (int32_t)((uint32_t)span - trk->ref_span);
+    if (trk->timing_wide && trk->timing_wide != TRK_WIDE_TIMING && trk->ref_ok && v[3] && reads &&
+        span >= 1 && span <= TRK_PAIR_SPAN && llabs(slip) <= TRK_PAIR_SLACK) {
+      int applied = trk->timing_at >= 0 &&
+                    (int32_t)((uint32_t)trk->timing_at - trk->ref_pos) > 0;
+      int64_t moved = slip * 65536 + reading +
+                      (applied ? trk->timing_step - trk->timing_lead : 0) - trk->ref_reading;
+      int64_t rate = (trk_clip(llabs(moved), 0, (1 << 18) - 1) * 65536) / span;
+      rate = trk_clip(moved < 0 ? -rate : rate, -((1 << 23) - 1), (1 << 23) - 1);
+      int64_t ahead = trk_clip((int32_t)(apply_at - (uint32_t)v[4]), 0, 8191);
+      lead = (rate * ahead) >> 16;
+      integral = (int32_t)(trk->integral + ((rate * (int64_t)(cfg->nominal >> 16)) >> 16));
+      step = trk_clip((reading + lead) * 32768, -(1ll << 30), (1ll << 30) - 1);
+    }
 
-    // The first measurement after reset or a coarse correction aligns the phase only
-    if (trk->timing_wide == TRK_WIDE_TIMING) integral = trk->integral;
-    updates[count++] = (hfs_bt_trk_upd_t){
-        .kind = HFS_BT_TRK_TIMING,
-        .seq = seq,
-        .apply_at = apply_at,
-        .value = (uint32_t)(cfg->nominal + (uint32_t)integral),
-        .step = trk_clip((delta * 32768) >> kp_shift, -(1ll << 30), (1ll << 30) - 1),
-        .counts = v[6] != 0 || v[8] != 0,
-        .integral = integral};
+    // The measured report becomes the reference, whether its update goes out or not
+    trk->ref_ok = (uint32_t)v[5] == (uint32_t)v[4] && reads;
+    trk->ref_pos = (uint32_t)v[4];
+    trk->ref_reading = reading;
+    trk->ref_span = 0;
+    updates[count++] = (hfs_bt_trk_upd_t){.kind = HFS_BT_TRK_TIMING,
+                                          .seq = seq,
+                                          .apply_at = apply_at,
+                                          .value = (uint32_t)(cfg->nominal + (uint32_t)integral),
+                                          .step = step,
+                                          .lead = lead,
+                                          .counts = v[6] != 0 || v[8] != 0,
+                                          .integral = integral};
   }
   return count;
 }
@@ -596,6 +635,8 @@ void hfs_bt_trk_commit(hfs_bt_trk_t *trk, const hfs_bt_trk_upd_t *update, uint32
   if (update->kind == HFS_BT_TRK_TIMING) {
     trk->integral = update->integral;
     trk->timing_at = update->apply_at;
+    trk->timing_step = update->step >> 15;
+    trk->timing_lead = update->lead;
     if (trk->timing_wide && update->counts) trk->timing_wide--;
     return;
   }
@@ -1142,6 +1183,178 @@ static void selftest_csi(hfs_expect_fn expect) {
   expect(monotonic && at25 >= 64 && at25 <= 68, what);
 }
 
+// Timing record whose detector reads x symbols: on-time value 1024 << 8, early value 0
+static int64_t selftest_late(double x) { return lround(x * 65536.0 * 1024.0 / 25721.0); }
+
+// The detector quotient of such a record, its clipped error, and the inverse curve in double
+static int64_t selftest_quotient(double x) {
+  int64_t late = selftest_late(x), q = llabs(late) * 25721 / 1024;
+  return late < 0 ? -q : q;
+}
+
+static int64_t selftest_delta(double x) { return trk_clip(selftest_quotient(x), -32767, 32767); }
+
+static double selftest_inverse(double x) {
+  double w = selftest_quotient(x) / 65536.0;
+  w = w < -0.625 ? -0.625 : w > 0.625 ? 0.625 : w;
+  return w - 11.0 / 16.0 * w * w * w + 0.5 * w * w * w * w * w;
+}
+
+static void selftest_peak(int64_t *v, int64_t seq, int pair, uint32_t pos, uint32_t last_idx,
+                          int distance, double x) {
+  memset(v, 0, HFS_BT_TRK_FIELDS * sizeof *v);
+  v[0] = seq;
+  v[1] = TRK_PEAK;
+  v[2] = last_idx;
+  v[3] = pair;
+  v[4] = v[5] = pos;
+  v[6] = v[8] = 1;
+  v[7] = 1 << 20;
+  v[9] = distance;
+  v[11] = 1024 << 8;
+  v[23] = selftest_late(x) * 256;
+}
+
+// One record into the model, every update it yields taken as issued
+static int selftest_measure(hfs_bt_trk_t *trk, const int64_t *v, hfs_bt_trk_upd_t *timing) {
+  hfs_bt_trk_upd_t updates[2];
+  const char *error = "";
+  int count = hfs_bt_trk_measure(trk, v, updates, &error);
+  int found = 0;
+  for (int k = 0; k < count; k++) {
+    hfs_bt_trk_commit(trk, &updates[k], updates[k].apply_at);
+    if (updates[k].kind == HFS_BT_TRK_TIMING) {
+      *timing = updates[k];
+      found = 1;
+    }
+  }
+  return found;
+}
+
+// I, lead and step of a drift pair over span symbols, in which the peak moved by moved symbols
+// and whose own reading is x. The inverse curve in double differs from the integer one by a
+// few 2^-16 symbol, which is about 40 LSB of I over one frame.
+static int selftest_pair_ok(const hfs_bt_trk_cfg_t *cfg, const hfs_bt_trk_upd_t *update,
+                            double moved, double span, double ahead, double x) {
+  double rate = moved / span, lead = rate * ahead * 65536.0;
+  double step = (selftest_inverse(x) * 65536.0 + update->lead) * 32768.0;
+  return fabs(update->integral - rate * cfg->nominal) <= 48 && fabs(update->lead - lead) <= 2 &&
+         fabs(update->step - step) <= 4.0 * 32768.0;
+}
+
+// Raised-cosine pulse of roll-off 0.05 and the detector curve S of one path
+static double selftest_pulse(double t) {
+  double x = HFS_PI * t, b = 0.1 * t;
+  double sinc = fabs(x) < 1e-12 ? 1.0 : sin(x) / x;
+  return fabs(1.0 - b * b) < 1e-12 ? HFS_PI / 4.0 * sinc : sinc * cos(0.05 * x) / (1.0 - b * b);
+}
+
+static double selftest_curve(double tau) {
+  return 25721.0 / 32768.0 * (selftest_pulse(0.5 - tau) - selftest_pulse(-0.5 - tau)) /
+         (2.0 * selftest_pulse(-tau));
+}
+
+// Full-gain timing on the example of the tracking specification: FH420 at +66 ppm, an aligning
+// search peak 0.464 symbol early where the detector reads -0.553, whose update lands after the
+// next search peak, and a confirmation two frames and pre_len later, one symbol late, where the
+// detector reads -0.468
+static void selftest_trk(hfs_expect_fn expect) {
+  const hfs_bt_trk_cfg_t cfg = {.timing_enable = 1, .dpll_shift = 1, .kp_shift = 1,
+                                .ki_shift = 13, .apply_offset = 64, .nominal = 2158843244u};
+  const uint32_t first = 10000, confirm = first + 2 * 4200 + 82 + 1;
+  int64_t v[HFS_BT_TRK_FIELDS];
+  hfs_bt_trk_upd_t update = {0};
+  char what[160];
+
+  // Detector curve of the specification, and the inverse curve within 0.0013 symbol of tau
+  double worst = 0;
+  for (int k = -500; k <= 500; k++) {
+    double tau = k / 1000.0;
+    int64_t quotient = lround(selftest_curve(tau) * 65536.0);
+    double error = fabs(trk_reading(quotient) / 65536.0 - tau);
+    if (error > worst) worst = error;
+  }
+  snprintf(what, sizeof what,
+           "detector curve S(0.2) %.3f, S(0.4) %.3f, S(0.5) %.3f; inverse within %.5f symbol",
+           selftest_curve(0.2), selftest_curve(0.4), selftest_curve(0.5), worst);
+  expect(fabs(selftest_curve(0.2) - 0.206) < 0.001 && fabs(selftest_curve(0.4) - 0.454) < 0.001 &&
+             fabs(selftest_curve(0.5) - 0.617) < 0.001 && worst <= 0.0013,
+         what);
+
+  // Confirmation at o = 1, at o = 4, and without a timing reading
+  for (int variant = 0; variant < 3; variant++) {
+    hfs_bt_trk_t trk;
+    hfs_bt_trk_reset(&trk, &cfg);
+    selftest_peak(v, 0, 0, first, first + 4300, 4200, -0.553);
+    int aligned = selftest_measure(&trk, v, &update) && update.integral == 0 &&
+                  update.step == -32767 * 32768;
+    selftest_peak(v, 1, 1, first + 4200, first + 8500, 4200, 0.2);
+    int stale = !selftest_measure(&trk, v, &update);
+    uint32_t pos = confirm + (variant == 1 ? 3 : 0);
+    selftest_peak(v, 2, 1, pos, pos + 302, 4282, -0.468);
+    if (variant == 2) {
+      v[5] = pos + 100;
+      v[6] = v[7] = v[8] = v[23] = 0;
+    }
+    int measured = selftest_measure(&trk, v, &update) && update.apply_at == pos + 366;
+    expect(aligned, "full-gain timing: the aligning peak steps by the clipped -0.5 symbol, I kept");
+    expect(stale, "full-gain timing: a peak before the previous update applies is not measured");
+
+    if (variant == 0) {
+      double moved = 1.0 - 32767 / 65536.0 - selftest_inverse(-0.553) + selftest_inverse(-0.468);
+      double ppm = 1e6 * (double)update.integral / cfg.nominal;
+      snprintf(what, sizeof what,
+               "full-gain timing: the confirmation closes a pair, I %lld (%.2f ppm), lead %lld",
+               (long long)update.integral, ppm, (long long)update.lead);
+      expect(measured && selftest_pair_ok(&cfg, &update, moved, confirm - first, 366, -0.468) &&
+                 fabs(ppm - 65.3) < 0.1,
+             what);
+    } else if (variant == 1) {
+      expect(measured && update.integral == 0 && update.lead == 0 &&
+                 update.step == selftest_delta(-0.468) * 32768,
+             "full-gain timing: a peak 4 symbols off its distance closes no pair");
+    } else {
+      expect(measured && update.integral == 0 && update.step == 0 && !update.counts,
+             "full-gain timing: a report without timing reading steps nothing and counts not");
+
+      // That report becomes a reference that closes no pair, so the next head on the new path
+      // steps at full gain alone, and the one after it closes a pair
+      uint32_t next = pos + 100 + 4200;
+      selftest_peak(v, 3, 1, next, next + 302, 4200, -0.1);
+      expect(selftest_measure(&trk, v, &update) && update.integral == 0 &&
+                 update.step == selftest_delta(-0.1) * 32768 && trk.timing_wide == 1,
+             "full-gain timing: the head after a report without reading closes no pair");
+      selftest_peak(v, 4, 1, next + 4200, next + 4502, 4200, 0.02);
+      double moved = selftest_delta(-0.1) / 65536.0 - selftest_inverse(-0.1) +
+                     selftest_inverse(0.02);
+      expect(selftest_measure(&trk, v, &update) &&
+                 selftest_pair_ok(&cfg, &update, moved, 4200, 366, 0.02) && trk.timing_wide == 0,
+             "full-gain timing: the next head closes a pair and ends the full-gain phase");
+    }
+  }
+
+  // After a coarse step the loop aligns again, and the next head pairs with that one
+  hfs_bt_trk_t trk;
+  hfs_bt_trk_reset(&trk, &cfg);
+  selftest_peak(v, 0, 0, first, first + 300, 4200, 0.1);
+  selftest_measure(&trk, v, &update);
+  memset(v, 0, sizeof v);
+  v[0] = 1;
+  v[1] = TRK_COARSE;
+  v[2] = first + 2000;
+  v[9] = 50;
+  v[11] = 1000;
+  selftest_measure(&trk, v, &update);
+  selftest_peak(v, 2, 1, first + 4200, first + 4502, 4200, 0.3);
+  int realigned = selftest_measure(&trk, v, &update) && update.integral == 0 &&
+                  update.step == selftest_delta(0.3) * 32768;
+  selftest_peak(v, 3, 1, first + 8400, first + 8702, 4200, 0.1);
+  double moved = selftest_delta(0.3) / 65536.0 - selftest_inverse(0.3) + selftest_inverse(0.1);
+  expect(realigned && selftest_measure(&trk, v, &update) &&
+             selftest_pair_ok(&cfg, &update, moved, 4200, 366, 0.1),
+         "full-gain timing: a coarse step restarts with an aligning peak, then pairs");
+}
+
 void hfs_bittrue_selftest(hfs_expect_fn expect) {
   selftest_leaves(expect);
   selftest_eq(expect);
@@ -1149,4 +1362,5 @@ void hfs_bittrue_selftest(hfs_expect_fn expect) {
   selftest_eq_accuracy(expect, 2);
   selftest_csi(expect);
   selftest_fft(expect);
+  selftest_trk(expect);
 }

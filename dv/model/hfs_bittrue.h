@@ -157,7 +157,7 @@ typedef struct {
   int kind, source;
   int64_t seq;
   uint32_t apply_at;
-  int64_t value, step;
+  int64_t value, step, lead;
   int wide, counts;
   int64_t integral;
 } hfs_bt_trk_upd_t;
@@ -167,7 +167,10 @@ typedef struct {
   uint32_t w, w_before;
   int64_t carrier_at, timing_at;
   int fine_wide, settled, timing_wide;
-  int64_t integral;
+  int64_t integral, timing_step, timing_lead;
+  int ref_ok;
+  uint32_t ref_pos, ref_span;
+  int64_t ref_reading;
   int have_prev;
   int64_t prev_re[2], prev_im[2];
   uint32_t prev_pos;

@@ -9,6 +9,10 @@
 #define CIR_MAX 512
 #define GENIE_REACH 48
 #define FAR_SLOTS 4
+#define FAR_HALF 6
+#define FAR_LAGS (2 * FAR_HALF + 1)
+#define FAR_EDGE 2
+#define FAR_EDGE_WEIGHT 1
 #define SCAN_CHUNK 264
 #define SCAN_LIST 8
 #define RESID_SAMPLES 16
@@ -47,10 +51,12 @@ typedef struct {
   double noise_var;
 } cir_t;
 
-// Far slots of the long-echo path, shared delays and one average per antenna
+// Far slots of the long-echo path: shared delays and lag choice, and per antenna one average
+// for each lag from delay - FAR_HALF to delay + FAR_HALF
 typedef struct {
   int valid, delay, measured, count;
-  cplx value[MAX_ANTENNAS];
+  cplx value[MAX_ANTENNAS][FAR_LAGS];
+  int used[FAR_LAGS], taps;
 } far_slot_t;
 
 // Results of the last complete scan and the scan in progress
@@ -63,8 +69,9 @@ typedef struct {
 
 // What the long-echo path hands one head's estimate. A late head has a published delay past
 // G - m - 16 and sends the held noise variance of the last residual head that was not late.
+// far_taps counts the used lags of the sent slots.
 typedef struct {
-  int sent[FAR_SLOTS], sent_count, span_echo, late;
+  int sent[FAR_SLOTS], any_sent, far_taps, span_echo, late;
   echo_t *echo;
   int antenna, aligned, kept[FAR_SLOTS];
   double *held;
@@ -172,7 +179,8 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cplx w = cabs(z) > 0 ? z / cabs(z) : 1;
     for (int i = 0; i < len; i++) average[i] *= w;
     for (int j = 0; j < FAR_SLOTS; j++)
-      if (far->kept[j]) far->echo->slot[j].value[far->antenna] *= w;
+      for (int k = 0; far->kept[j] && k < FAR_LAGS; k++)
+        far->echo->slot[j].value[far->antenna][k] *= w;
   }
 
   double weight = ldexp(1.0, -opt->avg_shift);
@@ -196,20 +204,30 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   }
   cir->noise_var = raw * (len + 1) * (len + 1) / len;
 
-  // Image lags of the far taps are never candidates
-  int image[FAR_SLOTS], far_count = far ? far->sent_count : 0;
-  for (int j = 0; j < FAR_SLOTS; j++)
-    image[j] = far && far->sent[j] ? far->echo->slot[j].delay - len + m : -1;
+  // Circular images of the used far lags of the sent slots
+  int image_slot[HFS_PN_MAX_LEN], image_lag[HFS_PN_MAX_LEN], lost[FAR_SLOTS][FAR_LAGS] = {{0}};
+  int far_count = far ? far->far_taps : 0;
+  for (int i = 0; i < len; i++) image_slot[i] = -1;
+  for (int j = 0; far && j < FAR_SLOTS; j++)
+    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
+      if (!far->echo->slot[j].used[k]) continue;
+      int lag = far->echo->slot[j].delay - FAR_HALF + k;
+      image_slot[lag - len + m] = j;
+      image_lag[lag - len + m] = k;
+    }
 
-  // With the long-echo path a lag past the clean span must pass four times the threshold
+  // With the long-echo path a lag past the clean span must pass four times the threshold. Of a
+  // far lag and its image the stronger one holds the path.
   int order[HFS_PN_MAX_LEN], n = 0;
   for (int i = 0; i < len; i++) {
-    int skip = 0;
-    for (int j = 0; j < FAR_SLOTS; j++) skip |= image[j] == i;
-    double limit = opt->threshold * avg * (far && i > head - len ? 4 : 1);
-    if (!skip && creal((average[i] - (opt->debias ? avg_mean : 0)) *
-                       conj(average[i] - (opt->debias ? avg_mean : 0))) > limit)
-      order[n++] = i;
+    cplx e = average[i] - (opt->debias ? avg_mean : 0);
+    double power = creal(e * conj(e));
+    if (image_slot[i] >= 0) {
+      cplx f = far->echo->slot[image_slot[i]].value[far->antenna][image_lag[i]];
+      if (creal(f * conj(f)) > power) continue;
+      lost[image_slot[i]][image_lag[i]] = 1;
+    }
+    if (power > opt->threshold * avg * (far && i > head - len ? 4 : 1)) order[n++] = i;
   }
   for (int a = 1; a < n; a++)
     for (int b = a; b > 0; b--) {
@@ -243,15 +261,17 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   // Far taps follow the circular ones, at their true delays
   cplx estimate[HFS_PN_MAX_LEN] = {0};
   for (int k = 0; k < n; k++) estimate[order[k]] = cir->value[k];
-  for (int j = 0; j < FAR_SLOTS; j++) {
-    if (!far->sent[j]) continue;
-    cir->pos[cir->count] = far->echo->slot[j].delay;
-    cir->value[cir->count] = far->echo->slot[j].value[far->antenna];
-    cir->count++;
-    estimate[image[j]] = far->echo->slot[j].value[far->antenna];
-  }
+  for (int j = 0; j < FAR_SLOTS; j++)
+    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
+      const far_slot_t *slot = &far->echo->slot[j];
+      if (!slot->used[k] || lost[j][k]) continue;
+      cir->pos[cir->count] = slot->delay - FAR_HALF + k;
+      cir->value[cir->count] = slot->value[far->antenna][k];
+      cir->count++;
+      estimate[slot->delay - FAR_HALF + k - len + m] = slot->value[far->antenna][k];
+    }
   if (!far->aligned) *far->held_valid = 0;
-  if ((far_count > 0 || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
+  if ((far->any_sent || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
     cir->noise_var = residual_noise(pn, m, opt->head_amp, r, t0, chips, estimate);
     if (!far->late) {
       *far->held = cir->noise_var;
@@ -266,8 +286,8 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
 // the average but keeps the slots, and only the first head of the lock drops them.
 static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, echo_t *echo,
                        head_far_t *far) {
-  int kept_count = 0, late_from = hfs_head_len(pn) - opt->margin - RESID_SAMPLES;
-  far->sent_count = 0;
+  int late_from = hfs_head_len(pn) - opt->margin - RESID_SAMPLES;
+  far->any_sent = far->far_taps = 0;
   far->span_echo = echo->span_echo;
   far->echo = echo;
   far->late = 0;
@@ -275,31 +295,53 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, ec
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     far->late |= echo->valid[j] && echo->delay[j] > late_from;
+    int shadowed = 0;
+    for (int i = 0; i < j; i++)
+      shadowed |= echo->valid[i] && abs(echo->delay[i] - echo->delay[j]) <= 2 * FAR_HALF;
     int kept = aligned && echo->valid[j] && slot->valid && slot->measured &&
-               slot->delay == echo->delay[j];
+               slot->delay == echo->delay[j] && !shadowed;
     far->kept[j] = kept;
-    far->sent[j] = kept && kept_count < opt->taps - 1;
-    kept_count += kept;
-    far->sent_count += far->sent[j];
+    far->sent[j] = kept && far->far_taps + slot->taps <= opt->taps - 1;
+    far->far_taps += far->sent[j] ? slot->taps : 0;
+    far->any_sent |= far->sent[j];
     slot->valid = echo->valid[j];
     slot->delay = echo->delay[j];
     slot->measured = kept;
   }
 }
 
-// One-lag measurement of every published delay, averaged into its slot
+// Measurement of the lags around every published delay, averaged into its slot. A lag is used
+// when it lies past L - m and inside G, and it is the centre lag or a neighbour of it whose
+// average stands out of the block's outer lags on some antenna.
 static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
                         long count, long t0, const int *chips, echo_t *echo) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn);
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     if (!echo->valid[j] || !slot->valid || slot->delay != echo->delay[j]) continue;
-    int depth = slot->count >= 8 ? 4 : slot->count >= 4 ? 3 : slot->count >= 2 ? 2 : 1;
+    int before = slot->measured ? slot->count : 0;
+    int depth = before >= 8 ? 4 : before >= 4 ? 3 : before >= 2 ? 2 : 1;
     double weight = ldexp(1.0, -(opt->avg_shift > depth ? opt->avg_shift : depth));
-    for (int a = 0; a < antennas; a++) {
-      cplx x = linear_tap(pn, r[a], count, t0, chips, slot->delay, opt->head_amp);
-      slot->value[a] = slot->measured ? slot->value[a] + (x - slot->value[a]) * weight : x;
+    double power[MAX_ANTENNAS][FAR_LAGS], edge[MAX_ANTENNAS] = {0};
+    for (int a = 0; a < antennas; a++)
+      for (int k = 0; k < FAR_LAGS; k++) {
+        cplx x = linear_tap(pn, r[a], count, t0, chips, slot->delay - FAR_HALF + k,
+                            opt->head_amp);
+        cplx *f = &slot->value[a][k];
+        *f = slot->measured ? *f + (x - *f) * weight : x;
+        power[a][k] = creal(*f * conj(*f));
+        if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
+      }
+    slot->taps = 0;
+    for (int k = 0; k < FAR_LAGS; k++) {
+      int lag = slot->delay - FAR_HALF + k, pass = k == FAR_HALF;
+      int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
+      for (int a = 0; a < antennas; a++)
+        pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+      slot->used[k] = pass && lag >= len - opt->margin && lag <= head;
+      slot->taps += slot->used[k];
     }
-    slot->count = !slot->measured ? 1 : slot->count < 15 ? slot->count + 1 : 15;
+    slot->count = before < 15 ? before + 1 : 15;
     slot->measured = 1;
   }
 }
@@ -483,6 +525,12 @@ static void cyclic_body(const hfs_pn_t *pn, int margin, double amp, const cplx *
   free(y);
 }
 
+// Nearest 64QAM level of one axis, in units of the odd integer grid
+static int qam64_decide(double v) {
+  int level = 2 * (int)floor(v / 2.0) + 1;
+  return level > 7 ? 7 : level < -7 ? -7 : level;
+}
+
 // Output carriers of an RTL run, each frame matched to the transmitted frame it is closest to
 static int compare_rtl(const options_t *opt, const hfs_params_t *p, const hfs_vec_t *carriers,
                        const double *frame_signal, const double *frame_error) {
@@ -654,6 +702,11 @@ int main(int argc, char **argv) {
   snprintf(path, sizeof path, "%s/frames.txt", opt.dir);
   if (hfs_vec_read(&frames, path) != 0) return 1;
   int head = hfs_head_len(&pn);
+  if (opt.scan && pn.pre_len + pn.post_len + opt.margin >= hfs_pn_len(&pn)) {
+    fprintf(stderr, "hfs_ref: margin %d puts the images of far lags past the lag range\n",
+            opt.margin);
+    return 2;
+  }
   if (opt.margin < 0 || opt.margin > pn.pre_len + pn.post_len || p.frames < opt.first_frame + 2) {
     fprintf(stderr, "hfs_ref: margin out of range or too few frames\n");
     return 2;
@@ -758,7 +811,7 @@ int main(int argc, char **argv) {
   double scale = sqrt((double)HFS_BODY_LEN), signal = 0, error = 0;
   double *frame_signal = calloc((size_t)p.frames, sizeof(double));
   double *frame_error = calloc((size_t)p.frames, sizeof(double));
-  printf("# frame mer_mdb taps noise_db\n");
+  printf("# frame mer_mdb taps noise_db wrong\n");
   for (int f = opt.first_frame; f + 1 < p.frames; f++) {
     hfs_eq_in_t in = {.antennas = p.antennas};
     long t0 = hfs_vec_at(&frames, f, t0_field);
@@ -795,10 +848,13 @@ int main(int argc, char **argv) {
     }
     hfs_eq_mmse(&in, HFS_BODY_LEN, x, NULL);
 
+    int wrong = 0;
     for (int k = 0; k < HFS_BODY_LEN; k++) {
       long row = (long)f * HFS_BODY_LEN + k;
       ref[k] = (hfs_vec_at(&carriers, row, 2) + I * hfs_vec_at(&carriers, row,
                                                                3)) * hfs_qam64_norm();
+      wrong += qam64_decide(creal(x[k]) / hfs_qam64_norm()) != hfs_vec_at(&carriers, row, 2) ||
+               qam64_decide(cimag(x[k]) / hfs_qam64_norm()) != hfs_vec_at(&carriers, row, 3);
       cplx e = x[k] - ref[k];
       frame_signal[f] += creal(ref[k] * conj(ref[k]));
       frame_error[f] += creal(e * conj(e));
@@ -811,8 +867,8 @@ int main(int argc, char **argv) {
         fprintf(stderr, "frame %d tap %d pos %d value %.4f %.4f noise %.3e\n", f, k,
                 cir[f * MAX_ANTENNAS].pos[k], creal(cir[f * MAX_ANTENNAS].value[k]),
                 cimag(cir[f * MAX_ANTENNAS].value[k]), cir[f * MAX_ANTENNAS].noise_var);
-    printf("%d %ld %d %ld\n", f, lround(1000.0 * mer), cir[f * MAX_ANTENNAS].count,
-           lround(10.0 * log10(cir[(f + 1) * MAX_ANTENNAS].noise_var)));
+    printf("%d %ld %d %ld %d\n", f, lround(1000.0 * mer), cir[f * MAX_ANTENNAS].count,
+           lround(10.0 * log10(cir[(f + 1) * MAX_ANTENNAS].noise_var)), wrong);
   }
   double mer = 10.0 * log10(signal / error);
   printf("# MER over frames %d to %d: %.3f dB\n", opt.first_frame, p.frames - 2, mer);

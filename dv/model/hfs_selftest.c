@@ -621,7 +621,7 @@ static int write_chest_fixture(const char *dir, int corrupt) {
   snprintf(path, sizeof path, "%s/chest_far.txt", dir);
   f = fopen(path, "w");
   if (!f) return 1;
-  fprintf(f, "# seq lag re0 im0 re1 im1\n");
+  fprintf(f, "# seq lag first last re0 im0 re1 im1\n");
   fclose(f);
 
   // Correlator beats
@@ -646,6 +646,124 @@ static int write_chest_fixture(const char *dir, int corrupt) {
     fprintf(f, "0 0 %d 1 10 %d %d 0 0 0 0\n", a, a == 0 ? 4 * h1 : 0,
             a == 0 ? 0 : sign * 4 * h1 + (corrupt ? 1 : 0));
     fprintf(f, "0 1 %d 0 0 0 0 1 2 0 0\n", a);
+  }
+  fclose(f);
+  return 0;
+}
+
+// Channel-estimate fixture with far slots: short ambles so that no head uses the window
+// residual, a silent first head that publishes delays 244, 268 and 256, one measurement block
+// per slot, a second head that sends the used far lags that beat their images, and a third head
+// with three taps, on which only the slot of 268 fits
+static int write_chest_far_fixture(const char *dir, int corrupt) {
+  char path[1024];
+  snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
+             "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
+             "delay3 lock\n");
+  static const int pass_taps[3] = {2, 8, 3};
+  for (int seq = 0; seq < 3; seq++)
+    fprintf(f, "%d %d 8 7 7 20 2 64 %d 0 0 0 2 64 0 1 244 1 268 1 256 0 0 0\n", seq, 3 + seq,
+            pass_taps[seq]);
+  fclose(f);
+
+  // Beats of a block carry 64 times the tap value, which the scaling returns exactly
+  snprintf(path, sizeof path, "%s/chest_far.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq lag first last re0 im0 re1 im1\n");
+  // A single-lag beat and a run that does not follow a last beat measure nothing
+  fprintf(f, "0 244 1 1 %d 0 0 0\n", 64 * 5000);
+  for (int lag = 238; lag <= 250; lag++)
+    fprintf(f, "0 %d 0 %d %d 0 0 0\n", lag, lag == 250, 64 * 5000);
+  // Outer lags of power 100 on antenna 0 and 0 on antenna 1, and lag 247, which stands out but
+  // lies two lags off the centre
+  for (int lag = 238; lag <= 250; lag++) {
+    int v[4] = {0, 0, 0, 0};
+    if (lag == 238) v[0] = 40;
+    if (lag == 243) v[0] = 3, v[2] = 8;
+    if (lag == 244) v[0] = 4000, v[1] = -2000, v[2] = -4000, v[3] = 2000;
+    if (lag == 245) v[0] = -40;
+    if (lag == 247) v[2] = 40;
+    fprintf(f, "0 %d %d %d %d %d %d %d\n", lag, lag == 238, lag == 250, 64 * v[0], 64 * v[1],
+            64 * v[2], 64 * v[3]);
+  }
+  // An outer lag of power 90,000 above the centre's 78,125
+  for (int lag = 262; lag <= 274; lag++) {
+    int re = lag == 262 ? 1200 : lag == 268 ? 1000 : lag == 272 ? 700 : 0;
+    int im = lag == 268 ? 500 : lag == 272 ? 700 : 0;
+    fprintf(f, "0 %d %d %d %d %d 0 0\n", lag, lag == 262, lag == 274, 64 * re, 64 * im);
+  }
+  // Delay 256 lies within 12 of 268, so its slot is never kept
+  for (int lag = 250; lag <= 262; lag++) {
+    int v = lag == 256 ? 64 * 1000 : 0;
+    fprintf(f, "0 %d %d %d %d 0 %d 0\n", lag, lag == 250, lag == 262, v, v);
+  }
+
+  // Second measurements after the second head, averaged with a shift of 2
+  for (int lag = 238; lag <= 250; lag++) {
+    int v[4] = {0, 0, 0, 0};
+    if (lag == 244) v[0] = 4400, v[1] = -2000, v[2] = -4000, v[3] = 2000;
+    fprintf(f, "1 %d %d %d %d %d %d %d\n", lag, lag == 238, lag == 250, 64 * v[0], 64 * v[1],
+            64 * v[2], 64 * v[3]);
+  }
+  // A block that lost lag 271 to a busy unit measures nothing, although its 268 is far off
+  for (int lag = 262; lag <= 274; lag++)
+    if (lag != 271)
+      fprintf(f, "1 %d %d %d %d 0 0 0\n", lag, lag == 262, lag == 274, lag == 268 ? 64 * 9000 : 0);
+  for (int lag = 262; lag <= 274; lag++) {
+    int re = lag == 268 ? 1000 : lag == 272 ? 700 : 0, im = lag == 268 ? 500 : lag == 272 ? 700 : 0;
+    fprintf(f, "1 %d %d %d %d %d 0 0\n", lag, lag == 262, lag == 274, 64 * re, 64 * im);
+  }
+  fclose(f);
+
+  // Taps at -19 and -12, one on the image of lag 244 below the far lag, and a weak one at -10 on
+  // the image of the unused lag 245
+  snprintf(path, sizeof path, "%s/chest_beats.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq lag re0 im0 re1 im1\n");
+  for (int seq = 0; seq < 3; seq++)
+    for (int lag = -20; lag < 235; lag++) {
+      int c = lag == -19 || lag == -12 ? 800 : lag == -11 ? 400 : lag == -10 ? 40 : 0;
+      c = seq == 0 ? 0 : 64 * c;
+      fprintf(f, "%d %d %d 0 %d 0\n", seq, lag, c, c);
+    }
+  fclose(f);
+
+  // Second head: taps -19, -12 and -10 average to 200, 200 and 10 and take a bias of 2. Slot 244
+  // uses 243 (antenna 1 clears its outer lags of 0) and its centre, while 245 (power 100) does
+  // not exceed the outer 100 and leaves lag -10 to the selection. Slot 268 uses its centre
+  // alone, which does not stand out of its block. Lag 243 loses against its image -12 on both
+  // antennas, and 268 has no value on antenna 1.
+  snprintf(path, sizeof path, "%s/chest_out.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
+  fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
+  static const int far_taps[2] = {2, 1};
+  static const int far_tap[2][2][3] = {{{244, 4000, -2000}, {268, 1000, 500}},
+                                       {{244, -4000, 2000}}};
+  for (int a = 0; a < 2; a++) {
+    fprintf(f, "1 0 %d 0 -19 202 0 0 0 0 0\n1 0 %d 1 -12 202 0 0 0 0 0\n", a, a);
+    fprintf(f, "1 0 %d 2 -10 12 0 0 0 0 0\n", a);
+    for (int k = 0; k < far_taps[a]; k++)
+      fprintf(f, "1 0 %d %d %d %d %d 0 0 0 0\n", a, k + 3, far_tap[a][k][0], far_tap[a][k][1],
+              far_tap[a][k][2] + (corrupt && a == 1));
+    fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, 3 + far_taps[a]);
+  }
+
+  // Third head: slot 244 averages to 4100 - 2000j with outer lags of 49, so lag 245 (-30, power
+  // 64) now stands out. Its three used lags do not fit below three taps, and slot 268 goes out
+  // alone. Lag 9 (175 after the average) is then a candidate again but loses the second entry to
+  // -12. The phasor of z = 22 is 16383, which leaves every value here as it was. Taps -19 and
+  // -12 average to 350 and take a bias of 3.
+  for (int a = 0; a < 2; a++) {
+    fprintf(f, "2 0 %d 0 -19 353 0 0 0 0 0\n2 0 %d 1 -12 353 0 0 0 0 0\n", a, a);
+    if (a == 0) fprintf(f, "2 0 0 2 268 1000 500 0 0 0 0\n");
+    fprintf(f, "2 1 %d 0 0 0 0 1 %d 1 0\n", a, a == 0 ? 3 : 2);
   }
   fclose(f);
   return 0;
@@ -755,12 +873,14 @@ int main(int argc, char **argv) {
     return write_corr_fixture(argv[2], atoi(argv[3]));
   if (argc == 4 && strcmp(argv[1], "chest-fixture") == 0)
     return write_chest_fixture(argv[2], atoi(argv[3]));
+  if (argc == 4 && strcmp(argv[1], "chest-far-fixture") == 0)
+    return write_chest_far_fixture(argv[2], atoi(argv[3]));
   if (argc == 4 && strcmp(argv[1], "pnr-fixture") == 0)
     return write_pnr_fixture(argv[2], atoi(argv[3]));
   if (argc == 5 && strcmp(argv[1], "fft") == 0) return run_fft(argv[2], argv[3], argv[4]);
   fprintf(stderr,
           "usage: hfs_selftest SCRATCH_DIR | fading | gen DIR MIN_DB [MAX_DB] |\n"
           "  metric DIR | axis-fixture GEN_DIR OUT MER_DB | fft double|bittrue IN OUT |\n"
-          "  corr-fixture|chest-fixture|pnr-fixture DIR CORRUPT\n");
+          "  corr-fixture|chest-fixture|chest-far-fixture|pnr-fixture DIR CORRUPT\n");
   return 2;
 }

@@ -28,13 +28,16 @@ MODEL_TOOLS := $(MODEL_OUT)/hfs_check $(MODEL_OUT)/hfs_gen $(MODEL_OUT)/hfs_self
 MODEL_SELFTEST_DIR := $(BUILD)/model_selftest
 MODEL_GEN := $(MODEL_OUT)/hfs_gen --frames 3 --seed 5
 
-# Checker on clean closed-form vectors must pass, and fail on a one-LSB corruption
-model_fixture = mkdir -p $(MODEL_SELFTEST_DIR)/$(1) $(MODEL_SELFTEST_DIR)/$(1)_bad && \
-  $(MODEL_OUT)/hfs_selftest $(1)-fixture $(MODEL_SELFTEST_DIR)/$(1) 0 && \
-  $(MODEL_OUT)/hfs_check $(1) $(MODEL_SELFTEST_DIR)/$(1) && \
-  $(MODEL_OUT)/hfs_selftest $(1)-fixture $(MODEL_SELFTEST_DIR)/$(1)_bad 1 && \
-  ! $(MODEL_OUT)/hfs_check $(1) $(MODEL_SELFTEST_DIR)/$(1)_bad >$(MODEL_SELFTEST_DIR)/$(1)_bad/check.log && \
-  grep -q '$(2)' $(MODEL_SELFTEST_DIR)/$(1)_bad/check.log && echo 'corrupted $(1) vector caught'
+# Checker on clean closed-form vectors must pass, and fail on a one-LSB corruption: checker,
+# expected complaint, and the fixture when it is not named after the checker
+model_fixture = mkdir -p $(MODEL_SELFTEST_DIR)/$(or $(3),$(1)) $(MODEL_SELFTEST_DIR)/$(or $(3),$(1))_bad && \
+  $(MODEL_OUT)/hfs_selftest $(or $(3),$(1))-fixture $(MODEL_SELFTEST_DIR)/$(or $(3),$(1)) 0 && \
+  $(MODEL_OUT)/hfs_check $(1) $(MODEL_SELFTEST_DIR)/$(or $(3),$(1)) && \
+  $(MODEL_OUT)/hfs_selftest $(or $(3),$(1))-fixture $(MODEL_SELFTEST_DIR)/$(or $(3),$(1))_bad 1 && \
+  ! $(MODEL_OUT)/hfs_check $(1) $(MODEL_SELFTEST_DIR)/$(or $(3),$(1))_bad \
+    >$(MODEL_SELFTEST_DIR)/$(or $(3),$(1))_bad/check.log && \
+  grep -q '$(2)' $(MODEL_SELFTEST_DIR)/$(or $(3),$(1))_bad/check.log && \
+  echo 'corrupted $(or $(3),$(1)) vector caught'
 
 # Closed forms, generator round trips, and the checkers on closed-form vectors
 $(eval $(call hfs_cmd_test,model_selftest,ls $(MODEL_TOOLS),\
@@ -53,6 +56,7 @@ $(eval $(call hfs_cmd_test,model_selftest,ls $(MODEL_TOOLS),\
   $(MODEL_OUT)/hfs_selftest metric $(MODEL_SELFTEST_DIR)/metric && \
   $(call model_fixture,corr,mismatch at 90 im1) && \
   $(call model_fixture,chest,mismatch at 4 im) && \
+  $(call model_fixture,chest,mismatch at 11 im,chest-far) && \
   $(call model_fixture,pnr,mismatch at 3805 re)))
 
 # Double-precision chain: clean three-path and pre-echo cases, AWGN at 25 dB, the output-stream comparison on
