@@ -662,7 +662,51 @@ test                        stimulus and added checks
                             times the nominal rate word, after the settling rule of the
                             tracking section, and the lock must be held.
 ``top_prelock_fh945_sco14`` FH945, -14 ppm, sampling phase 0.5 symbol, with the same checks
+``top_prelock_sco44_t00``   the clock error and offset of ``top_prelock_sco44`` at sampling
+                            phase 0, seed 323, with the same checks
 =========================== ===================================================================
+
+The tests of ``dv/top/long_echo.mk`` and ``dv/top/realign.mk`` use the same
+setting and check every delivered frame by its wrong decisions alone
+(``top_eval channel DIR decisions LIMIT SEED``). A carrier counts once when
+its I or Q decision differs from the transmitted symbol, and each test fixes
+the count that a frame may carry. The limit is at least twice the most that
+the double model with the true channel (``hfs_ref --channel true``) makes on
+any frame of the same stimulus, and the check fails a frame on which that
+model does not meet the limit with this margin. ``hfs_ref`` prints its own
+count per frame in the ``wrong`` column. A frame whose channel changes
+between its head and the next head is not counted, because the body's
+channel is taken from those two heads, and the estimating double model makes
+thousands of wrong decisions on it as well. The MER of the frame and of both
+double models is printed beside the count. In the echo tests the estimating
+model runs its long-echo path from the run's first locked head, as in the
+channel tests below. Its far slots follow the rule of the design, so it is
+printed for comparison and is not a bound.
+
+=========================== ======================================================= =====
+test                        stimulus                                                limit
+=========================== ======================================================= =====
+``top_long_echo_frac``      FH420, paths at 0 and 300.2 symbols (-6 dB, 0.7 rad),   250
+                            long-echo scan on, seed 401 (true channel at most 123)
+``top_long_echo_300``       the same with the echo at 300, seed 402 (at most 120)   250
+``top_long_echo_945``       FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
+                            seed 403 (at most 146)
+``top_long_echo_two_large`` large build, FH420, -6 dB echoes at 250 and 350         25
+                            symbols, long-echo scan on, seed 404 (at most 11)
+``top_realign_fade``        FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
+                            ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
+                            averaging off, seed 411. The path at 0 steps to -15 dB
+                            in the first 80 symbols of head 7 and to -30 dB in
+                            those of head 8, so the path at +100 becomes the
+                            reference at an effective 25 dB (at most 5)
+=========================== ======================================================= =====
+
+The echo tests run the ``echo_sweep`` scenario of the channel tests, which
+also requires one lock held, the span warning and each echo's delay published
+by the scan within one symbol. ``top_realign_fade`` runs the ``switch``
+scenario to frame 20 with the lock held throughout. Its limit is E + 6 sqrt(E)
++ 6 of the frame check above at the 24.3 dB that both double models give
+after the fade (E = 2.27).
 
 ``top_mode_change`` sends four generator runs of 16 frames back to back:
 FH420 with one entry (seed 61), FH945 with 200 entries from index 190
@@ -776,6 +820,11 @@ profile                 paths (delay in symbols, gain in dB) and schedule
                         heads of frames 15 to 17 and of frames 20 to 27
 ``echo_guard_420``      0, 0; 300, -6
 ``echo_guard_945``      FH945, 0, 0; 800, -6
+``echo_frac_420``       0, 0; 300.2, -6 (0.7 rad)
+``echo_int_420``        0, 0; 300, -6 (0.7 rad)
+``realign_fade``        A at 0, 0 and B at 100, -10 (1.1 rad). A steps to
+                        -15 dB in the first 80 symbols of head 7 and to -30
+                        dB in those of head 8
 ``echo_beyond``         0, 0; 450, -6
 ``prepath_strong``      0, 0; -12, +6 (a static pre-echo above the main
                         path)

@@ -24,6 +24,13 @@ $(eval $(call hfs_cmd_test,top_prelock_fh945_sco14,$(TOP_BUILD),\
     +frames=12 +max_frames=25 $(LOCK_SETTING),$(CHANNEL_REF),mer_long) && \
   $(TOP_EVAL) channel $(BUILD)/top_prelock_fh945_sco14 prelock 8 322))
 
+# The FH420 clock error at sampling phase 0, where the first alignment step does not clip
+$(eval $(call hfs_cmd_test,top_prelock_sco44_t00,$(TOP_BUILD),\
+  $(call channel_seeds,top_prelock_sco44_t00,323,$(LOCK_FH420) --frames 22 --cfo -263 \
+    --sco 66.372 --timing 0,\
+    +frames=12 +max_frames=22 $(LOCK_SETTING),$(CHANNEL_REF),mer_long) && \
+  $(TOP_EVAL) channel $(BUILD)/top_prelock_sco44_t00 prelock 8 323))
+
 # Seed 331 switches the signal off for five frames. In seed 332 the path at 0 fades for good,
 # and code search relocks on the later path 100 symbols on, outside the tracking window.
 LOCK_RELOCK_SEEDS := 331 332
@@ -50,6 +57,7 @@ $(eval $(call hfs_cmd_test,top_floor_clean_scan,$(TOP_BUILD),\
     +frames=18 +max_frames=26 +scan_enable=1 $(LOCK_SETTING),$(CHANNEL_REF),floor_clean) && \
   $(TOP_EVAL) channel $(BUILD)/top_floor_clean_scan frames 8 341))
 
-LOCK_TESTS := top_prelock_sco44 top_prelock_fh945_sco14 top_relock_scale top_floor_clean \
+LOCK_TESTS := top_prelock_sco44 top_prelock_fh945_sco14 top_prelock_sco44_t00 \
+  top_relock_scale top_floor_clean \
   top_floor_clean_scan
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(LOCK_TESTS))): $(MODEL_TOOLS)

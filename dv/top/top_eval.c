@@ -1207,44 +1207,41 @@ static int prelock_sco(const char *run) {
   return fabs(short_by) <= SCO_SHORT_MAX;
 }
 
-static int channel_frames_check(const char *run, int wanted, int last_lock_only) {
-  char gen[960];
-  hfs_vec_t carriers, sent, ref, frames, polls;
-  delivered_t got;
-  snprintf(gen, sizeof gen, "%s/gen", run);
-  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
-      load(&ref, run, "ref.txt") || load(&frames, run, "top_frames.txt") ||
-      load(&polls, run, "top_polls.txt"))
-    return 0;
-  delivered_frames(&carriers, &got);
-  int ff = hfs_vec_field(&frames, "frame"), fc = hfs_vec_field(&frames, "first_cycle");
-  int pc = hfs_vec_field(&polls, "cycle"), ps = hfs_vec_field(&polls, "state");
-  int frames_sent = (int)(sent.records / HFS_BODY_LEN);
+// Lock entries from the state polls, the lock that delivered each frame, and the generated frame
+// of each delivered frame, with each lock placed by the frame that fits its generated frame best
+typedef struct {
+  int locks;
+  int lock_of[MAX_FRAMES];
+  int placed[MAX_FRAMES];
+  int generated[MAX_FRAMES];
+} locks_t;
 
-  // Lock entries from the state polls, and the lock that delivered each frame
+static void place_locks(const hfs_vec_t *carriers, const delivered_t *got, const hfs_vec_t *sent,
+                        const hfs_vec_t *frames, const hfs_vec_t *polls, locks_t *out) {
+  int ff = hfs_vec_field(frames, "frame"), fc = hfs_vec_field(frames, "first_cycle");
+  int pc = hfs_vec_field(polls, "cycle"), ps = hfs_vec_field(polls, "state");
   long entry[LOCKS_MAX];
-  int locks = 0, lock_of[MAX_FRAMES];
-  for (long r = 0; r < polls.records && locks < LOCKS_MAX; r++)
-    if (hfs_vec_at(&polls, r, ps) == 6 && (r == 0 || hfs_vec_at(&polls, r - 1, ps) != 6))
-      entry[locks++] = (long)hfs_vec_at(&polls, r, pc);
-  for (int n = 0; n < got.count; n++) {
+  out->locks = 0;
+  for (long r = 0; r < polls->records && out->locks < LOCKS_MAX; r++)
+    if (hfs_vec_at(polls, r, ps) == 6 && (r == 0 || hfs_vec_at(polls, r - 1, ps) != 6))
+      entry[out->locks++] = (long)hfs_vec_at(polls, r, pc);
+  for (int n = 0; n < got->count; n++) {
     long first = -1;
-    for (long r = 0; r < frames.records; r++)
-      if (hfs_vec_at(&frames, r, ff) == got.index[n]) first = (long)hfs_vec_at(&frames, r, fc);
-    lock_of[n] = 0;
-    for (int l = 1; l < locks; l++)
-      if (first > entry[l]) lock_of[n] = l;
+    for (long r = 0; r < frames->records; r++)
+      if (hfs_vec_at(frames, r, ff) == got->index[n]) first = (long)hfs_vec_at(frames, r, fc);
+    out->lock_of[n] = 0;
+    for (int l = 1; l < out->locks; l++)
+      if (first > entry[l]) out->lock_of[n] = l;
   }
 
-  // Each lock is placed by the frame that fits its generated frame best
   int base_n[LOCKS_MAX], base_g[LOCKS_MAX];
-  for (int l = 0; l < locks; l++) {
+  for (int l = 0; l < out->locks; l++) {
     double best = -1e9;
     base_n[l] = -1;
-    for (int n = 0; n < got.count; n++) {
-      if (lock_of[n] != l) continue;
+    for (int n = 0; n < got->count; n++) {
+      if (out->lock_of[n] != l) continue;
       double fit;
-      int g = best_frame(&carriers, &got, n, &sent, &fit);
+      int g = best_frame(carriers, got, n, sent, &fit);
       if (fit > best) {
         best = fit;
         base_n[l] = n;
@@ -1252,14 +1249,37 @@ static int channel_frames_check(const char *run, int wanted, int last_lock_only)
       }
     }
   }
+  for (int n = 0; n < got->count; n++) {
+    int l = out->lock_of[n];
+    out->placed[n] = l < out->locks && base_n[l] >= 0;
+    out->generated[n] = -1;
+    if (out->placed[n])
+      out->generated[n] = base_g[l] + (int16_t)(uint16_t)(got->index[n] - got->index[base_n[l]]);
+  }
+}
+
+static int channel_frames_check(const char *run, int wanted, int last_lock_only) {
+  char gen[960];
+  hfs_vec_t carriers, sent, ref, frames, polls;
+  delivered_t got;
+  locks_t placing;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt") || load(&frames, run, "top_frames.txt") ||
+      load(&polls, run, "top_polls.txt"))
+    return 0;
+  delivered_frames(&carriers, &got);
+  int frames_sent = (int)(sent.records / HFS_BODY_LEN);
+  place_locks(&carriers, &got, &sent, &frames, &polls, &placing);
+  int locks = placing.locks;
 
   int checked = 0, failed = 0, in_last = 0, first_counted = 0, first_covered = 0;
   double signal = 0, error = 0, ref_error = 0;
   for (int n = 0; n < got.count; n++) {
-    int l = lock_of[n];
+    int l = placing.lock_of[n];
     if (last_lock_only && l != locks - 1) continue;
-    if (base_n[l] < 0) continue;
-    int g = base_g[l] + (int16_t)(uint16_t)(got.index[n] - got.index[base_n[l]]);
+    if (!placing.placed[n]) continue;
+    int g = placing.generated[n];
     if (g < 0 || g >= frames_sent) {
       printf("frame %d of lock %d: generated frame %d outside the stimulus\n", got.index[n], l + 1,
              g);
@@ -1310,6 +1330,104 @@ static int channel_frames_check(const char *run, int wanted, int last_lock_only)
   return pass;
 }
 
+// Every delivered frame against a fixed count of wrong decisions, which the double model of the
+// true channel must meet on the same generated frame with a margin. The count applies only where
+// the channel holds still from the frame's head to the next head, because every receiver that
+// takes the body's channel from its two heads misses a step between them. The MER of both double
+// models is printed beside it.
+#define WRONG_MODEL_MARGIN 2.0
+
+static int channel_still(const hfs_vec_t *channel, int frame) {
+  int ff = hfs_vec_field(channel, "frame"), fa = hfs_vec_field(channel, "antenna");
+  int fp = hfs_vec_field(channel, "path"), hr = hfs_vec_field(channel, "head_re");
+  int hi = hfs_vec_field(channel, "head_im"), br = hfs_vec_field(channel, "body_re");
+  int bi = hfs_vec_field(channel, "body_im");
+  int found = 0;
+  for (long r = 0; r < channel->records; r++) {
+    if (hfs_vec_at(channel, r, ff) != frame) continue;
+    for (long q = 0; q < channel->records; q++)
+      if (hfs_vec_at(channel, q, ff) == frame + 1 &&
+          hfs_vec_at(channel, q, fa) == hfs_vec_at(channel, r, fa) &&
+          hfs_vec_at(channel, q, fp) == hfs_vec_at(channel, r, fp)) {
+        cplx head = hfs_vec_at(channel, r, hr) + I * hfs_vec_at(channel, r, hi);
+        cplx body = hfs_vec_at(channel, r, br) + I * hfs_vec_at(channel, r, bi);
+        cplx next = hfs_vec_at(channel, q, hr) + I * hfs_vec_at(channel, q, hi);
+        if (cabs(body - head) > 1e-3 * cabs(head) || cabs(next - head) > 1e-3 * cabs(head))
+          return 0;
+        found++;
+      }
+  }
+  return found > 0;
+}
+
+static int channel_decisions(const char *run, int limit) {
+  char gen[960];
+  hfs_vec_t carriers, sent, ref, ref_true, frames, polls, channel;
+  delivered_t got;
+  locks_t placing;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&sent, gen, "carriers.txt") ||
+      load(&ref, run, "ref.txt") || load(&ref_true, run, "ref_true.txt") ||
+      load(&frames, run, "top_frames.txt") || load(&polls, run, "top_polls.txt") ||
+      load(&channel, gen, "channel.txt"))
+    return 0;
+  int ref_wrong = hfs_vec_find(&ref, "wrong"), true_wrong = hfs_vec_find(&ref_true, "wrong");
+  if (ref_wrong < 0 || true_wrong < 0) {
+    printf("%s: a double model gives no count of wrong decisions\n", run);
+    return 0;
+  }
+  delivered_frames(&carriers, &got);
+  place_locks(&carriers, &got, &sent, &frames, &polls, &placing);
+  int frames_sent = (int)(sent.records / HFS_BODY_LEN);
+
+  int checked = 0, failed = 0, counted = 0, most = 0, model_most = 0;
+  for (int n = 0; n < got.count; n++) {
+    int g = placing.generated[n];
+    if (!placing.placed[n] || g < 0 || g >= frames_sent) {
+      printf("frame %d of lock %d: no generated frame\n", got.index[n], placing.lock_of[n] + 1);
+      failed++;
+      continue;
+    }
+    double s, e, gain;
+    frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
+    int wrong = frame_decisions(&carriers, got.first_row[n], got.exponent[n], &sent, g, &gain);
+    double mer = 10.0 * log10(s / e), model = ref_frame(&ref, g), truth = ref_frame(&ref_true, g);
+    int model_wrong = -1, truth_wrong = -1;
+    for (long r = 0; r < ref.records; r++)
+      if (hfs_vec_at(&ref, r, 0) == g) model_wrong = (int)hfs_vec_at(&ref, r, ref_wrong);
+    for (long r = 0; r < ref_true.records; r++)
+      if (hfs_vec_at(&ref_true, r, 0) == g)
+        truth_wrong = (int)hfs_vec_at(&ref_true, r, true_wrong);
+    int still = channel_still(&channel, g);
+    int basis = !still || (truth_wrong >= 0 && truth_wrong * WRONG_MODEL_MARGIN <= limit);
+    int ok = basis && (!still || wrong <= limit);
+    printf("frame %d of lock %d (generated %d): MER %.3f dB, double model %.3f dB, true channel "
+           "%.3f dB, gain %.4f, %d wrong decisions (double model %d, true channel %d, "
+           "limit %d)%s%s%s\n",
+           got.index[n], placing.lock_of[n] + 1, g, mer, model, truth, gain, wrong, model_wrong,
+           truth_wrong, limit, still ? "" : ", channel steps, no count limit",
+           basis ? "" : ", limit not met by the true-channel model", ok ? "" : " FAIL");
+    checked++;
+    failed += !ok;
+    if (!still) continue;
+    counted++;
+    if (wrong > most) most = wrong;
+    if (truth_wrong > model_most) model_most = truth_wrong;
+  }
+  printf("%s: %d locks, %d frames checked, %d of them on a still channel, %d outside the limit "
+         "(at most %d wrong decisions, at least %.1f times the true-channel model's), most wrong "
+         "decisions %d, true-channel model at most %d\n",
+         run, placing.locks, checked, counted, failed, limit, WRONG_MODEL_MARGIN, most, model_most);
+  hfs_vec_free(&carriers);
+  hfs_vec_free(&sent);
+  hfs_vec_free(&ref);
+  hfs_vec_free(&ref_true);
+  hfs_vec_free(&frames);
+  hfs_vec_free(&polls);
+  hfs_vec_free(&channel);
+  return counted > 0 && failed == 0;
+}
+
 static int seed_check(int pass, const char *check, const char *seed) {
   char what[96];
   snprintf(what, sizeof what, "%s/%s", check, seed);
@@ -1350,6 +1468,8 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     if (strcmp(kind, "prelock") == 0) ok = seed_check(prelock_sco(run), "sco", seed) && ok;
     if (strcmp(kind, "relock") == 0)
       ok = seed_check(channel_frames_check(run, wanted, 1), "frames", seed) && ok;
+    if (strcmp(kind, "decisions") == 0)
+      ok = seed_check(channel_decisions(run, wanted), "frames", seed) && ok;
     if (echo || echo_long) {
       placed = channel_echo(run, wanted, 1, 8, echo_long ? 17 : 0, echo_long ? 24 : -1, &loss,
                             &noise_over);
@@ -1920,7 +2040,7 @@ int main(int argc, char **argv) {
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
                   "       channel DIR mer|every|frames|prelock|relock|echo|echolong|prepath|switch|span|none\n"
-                  "         N SEED...\n"
+                  "         N SEED... | channel DIR decisions WRONG_MAX SEED...\n"
                   "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n"
                   "       iqhold RUN MARGIN HEADS\n");
   return 2;

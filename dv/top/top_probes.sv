@@ -766,8 +766,8 @@ module top_meas_probe
                 peak.pos, peak.pos_next, peak.frame_len, peak.head_len, peak.alias_last);
         write_values(1'b1);
       end else if (peak_valid) begin
-        $fwrite(meas_file, "%0d 2 %0d %0d %0d %0d %0d %0d %0d 0 0", seq, peak.last_idx, peak.pair,
-                peak.pos, peak.pos_next, peak.early, peak.on_time, peak.late);
+        $fwrite(meas_file, "%0d 2 %0d %0d %0d %0d %0d %0d %0d %0d 0", seq, peak.last_idx, peak.pair,
+                peak.pos, peak.pos_next, peak.early, peak.on_time, peak.late, peak.distance);
         write_values(1'b0);
       end
       if (peak_valid) seq++;
@@ -1090,7 +1090,9 @@ module top_chest_probe
       pass_file = top_probe_pkg::open_log("chest/chest_pass.txt", header);
       header    = "# seq lag";
       for (int a = 0; a < A; a++) header = {header, $sformatf(" re%0d im%0d", a, a)};
-      beat_file  = top_probe_pkg::open_log("chest/chest_beats.txt", header);
+      beat_file = top_probe_pkg::open_log("chest/chest_beats.txt", header);
+      header    = "# seq lag first last";
+      for (int a = 0; a < A; a++) header = {header, $sformatf(" re%0d im%0d", a, a)};
       far_file   = top_probe_pkg::open_log("chest/chest_far.txt", header);
       header     = "# seq kind antenna index pos re im noise_var taps span_warn long_echo";
       out_file   = top_probe_pkg::open_log("chest/chest_out.txt", header);
@@ -1190,11 +1192,15 @@ module top_chest_probe
         end
       end
 
-      // A single-lag request of the scan, offered while idle, measures the far slots. It
-      // counts for the pass after the last recorded one.
+      // Every TRACK beat offered while idle, for the far-slot blocks of the scan. It counts
+      // for the pass after the last recorded one.
       if (corr_rsp_valid) begin
-        if (corr_rsp.pass == HFS_PASS_TRACK && corr_rsp.last && previous_last && !busy)
-          write_beat(far_file, seq - 1);
+        if (corr_rsp.pass == HFS_PASS_TRACK && !busy) begin
+          lag = corr_rsp.lag;
+          $fwrite(far_file, "%0d %0d %0d %0d", seq - 1, lag, previous_last, corr_rsp.last);
+          for (int a = 0; a < A; a++) top_probe_pkg::write_acc(far_file, corr_value[a]);
+          $fwrite(far_file, "\n");
+        end
         previous_last = corr_rsp.last;
       end
 

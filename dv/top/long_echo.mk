@@ -1,0 +1,50 @@
+# Echoes past L - m with the long-echo scan on, in the setting of the lock tests
+
+# One run of a build with its two double models, the estimating one and the true channel: name,
+# build, seed, generator flags, plusargs, testbench scenario, estimating-model flags. The model
+# flags may name the lock file, which the run's first locked head gives.
+decisions_run = { $(call top_run_on,$(2),$(1),$(abspath $(BUILD)/$(1))/seed$(3),--seed $(3) $(4),\
+    +test=$(6) +seed=$(3) $(5)) >$(abspath $(BUILD)/$(1))/seed$(3).log 2>&1; true; } && \
+  cd $(CURDIR) && $(TOP_EVAL) lockframe $(BUILD)/$(1)/seed$(3) $(BUILD)/$(1)/seed$(3)/lock.txt && \
+  $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed$(3)/gen $(7) >$(BUILD)/$(1)/seed$(3)/ref.txt && \
+  $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed$(3)/gen --channel true --margin 20 \
+    --taps $(TOP_TAPS_$(2)) --first-frame 1 >$(BUILD)/$(1)/seed$(3)/ref_true.txt
+
+# One echo test: name, build, seed, generator flags, channel profile, plusargs, wrong decisions
+# allowed per frame. The double model runs its long-echo path from the run's first locked head,
+# as in channel.mk.
+define long_echo_case
+$$(eval $$(call hfs_cmd_test,$(1),$$(call top_build_on,$(2)),\
+  $$(call decisions_run,$(1),$(2),$(3),$(4) $$(call channel_profile,$(strip $(5))),$(6),echo_sweep,\
+    $$(subst --taps 32,--taps $$(TOP_TAPS_$(2)),$$(CHANNEL_REF_SCAN)) \
+    --lock-file $$(BUILD)/$(1)/seed$(3)/lock.txt) && \
+  $$(TOP_EVAL) channel $$(BUILD)/$(1) decisions $(7) $(3)))
+LONG_ECHO_TESTS += $(1)
+endef
+
+LONG_ECHO_SETTING := +frames=8 +scan_enable=1 $(LOCK_SETTING)
+LONG_ECHO_TESTS :=
+
+# Wrong decisions allowed per delivered frame, at least twice the most that the double model of
+# the true channel makes on any frame of the same stimulus (123 and 120 at FH420, 146 at FH945 and
+# 11 on the large build)
+LONG_ECHO_WRONG_420 := 250
+LONG_ECHO_WRONG_945 := 300
+LONG_ECHO_WRONG_LARGE := 25
+
+# FH420 with the echo at 300.2 and at 300.0 symbols
+$(eval $(call long_echo_case,top_long_echo_frac,small,401,$(LOCK_FH420) --frames 22,\
+  echo_frac_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
+$(eval $(call long_echo_case,top_long_echo_300,small,402,$(LOCK_FH420) --frames 22,\
+  echo_int_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
+
+# FH945 with the echo at 800 symbols
+$(eval $(call long_echo_case,top_long_echo_945,small,403,$(LOCK_FH945) --frames 22,\
+  echo_guard_945,+max_frames=25 +far_delays=800 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_945)))
+
+# Large build with two echoes at 250 and 350 symbols
+$(eval $(call long_echo_case,top_long_echo_two_large,large,404,$(LOCK_FH420) --frames 22,\
+  two_far_strong_420,+max_frames=22 +far_delays=250:350 $(LONG_ECHO_SETTING),\
+  $(LONG_ECHO_WRONG_LARGE)))
+
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_TESTS))): $(MODEL_TOOLS)
