@@ -88,6 +88,18 @@ $(eval $(call hfs_gate_test,corr,hfs_corr,large,$$(SYNC_SOURCES),+define+SYNC_TW
   --cfo 20000 --sco 50 --antennas 2),\
   tb_sync.u_corr,clk,rst_n,50000000,$(BUILD)/model/hfs_gen $$(HFS_DPI)))
 
+# Acquisition on the generated frames of the tracking check with the coarse stages bypassed,
+# the first 25,000 cycles, which hold the start of the code search and its first responses
+$(eval $(call hfs_gate_test,acq,hfs_acq,large,$$(SYNC_SOURCES),+define+SYNC_TWO_ANTENNAS,\
+  +mode=dpll +frames=12,$$(call sync_gen,gate/acq,--frames 13 --seed 31 --snr 20 \
+  --cfo 20000 --sco 50 --antennas 2),\
+  tb_sync.u_acq,clk,rst_n,50000000,$(BUILD)/model/hfs_gen $$(HFS_DPI)))
+
+# Channel estimate, two antennas and 64 taps as in the large build, the first 8,000 cycles,
+# which hold four estimates of both antennas
+$(eval $(call hfs_gate_test,chest,hfs_chest,large,$$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  -GANTENNAS=2 -GTAPS=64 -GDEGREE=8,,,tb_chest.dut,clk,rst_n,16000000))
+
 # FFT, the first of the back-to-back transforms and its response, the first 25,000 cycles
 $(eval $(call hfs_gate_test,fft,hfs_fft,large,$$(FFT_TB),,+scenario=job +bittrue,,\
   tb_hfs_fft.dut,clk,rst_n,250000000,$$(HFS_DPI)))
