@@ -39,7 +39,7 @@ target                 what it does
                        global routes (estimates only)
 ``gate``               the gate-level reset check of every unit in the list below
 ``gate-<name>``        one of them (``fe``, ``trk``, ``eq``, ``sched``, ``pnr``, ``regs``,
-                       ``rsmp``, ``corr``, ``fft``)
+                       ``rsmp``, ``corr``, ``fft``, ``acq``, ``chest``)
 ====================== ===================================================================
 
 ``HFS_BUILD`` picks the build (``large`` unless set), and the runs land in
@@ -166,6 +166,34 @@ behind a waiting carrier update, and the large build's ``hfs_acq`` row is of
 8f12e86, which fixes the MER count compare and the end of the long-echo scan
 (the small build's row is still that of 6a95aa8).
 No endpoint has negative slack or is left unconstrained in any row.
+
+The units that this release changes were synthesized again for the large build
+(``make synth-<unit>``). The RAM-wrapper and earlier units ran on d380bea, the
+tracking, acquisition and channel-estimate units on the RTL of this release,
+except that the ``hfs_chest`` netlist predates the change that drives its
+output fields to 0 without their valid. Slack is in ps before placement:
+
+==================== ========= ======= ======== ======== ======= =======
+unit                 RTL       cells   setup WC setup BC hold BC hold WC
+==================== ========= ======= ======== ======== ======= =======
+``hfs_regs``         d380bea   73,871  456.7    1,167.0  2.0     52.6
+``hfs_sched``        d380bea   30,067  1,041.7  1,334.8  2.1     2.1
+``hfs_corr``         d380bea   168,788 718.6    1,436.7  2.1     2.1
+``hfs_fe``           d380bea   17,492  1,364.4  1,604.3  30.8    67.2
+``hfs_acq``          d380bea   93,819  402.6    852.1    32.3    33.2
+``hfs_chest``        d380bea   224,343 614.5    1,027.4  17.9    33.2
+``hfs_acq``          release   93,279  320.1    859.7    32.3    33.2
+``hfs_acq_lock``     release   14,124  614.0    886.2    36.7    33.2
+``hfs_acq_peak``     release   5,473   1,249.6
+``hfs_acq_echo``     release   16,848  956.2
+``hfs_trk``          release   54,513  454.1    1,325.4  28.3    33.2
+``hfs_chest``        release   287,500 2.4      957.2    13.3    33.2
+==================== ========= ======= ======== ======== ======= =======
+
+The ``hfs_chest`` path of 2.4 ps runs from the ``far_paths`` input through the
+far slots' send decision to a lane's tap limit, well under the 300 ps kept for
+placement. ``hfs_trk`` grew from 42,565 to 54,513 cells with the drift-pair
+arithmetic, past the size that is laid out whole here.
 
 The large build:
 
@@ -590,6 +618,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_acq_lock``    6a95aa8 147.1 to 187.0 82.6 to 106.3
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
+``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
 ``hfs_regs_snap``   6a95aa8 157.1 to 182.0 87.3 to 105.8
 ``hfs_fft_kernel5`` 6a95aa8 152.6 to 191.4 82.8 to 111.9
 ``hfs_fft_kernel7`` 6a95aa8 172.0 to 208.8 101.1 to 131.0
@@ -621,6 +650,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_acq_lock``    6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
+``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
 ``hfs_regs_snap``   6a95aa8 142.0    590.0    48.1    37.5    0   0        16,587 2,319      41.1%       2.29  3.61
 ``hfs_fft_kernel5`` 6a95aa8 817.0    1,355.2  16.0    17.7    0   0        14,973 2,155      41.6%       18.10 30.20
 ``hfs_fft_kernel7`` 6a95aa8 831.0    1,373.4  26.2    22.6    0   0        29,597 4,183      41.2%       50.70 85.00
@@ -1048,6 +1078,14 @@ gate-pnr   9a1dea9 ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-fft   9a1dea9 ``fft_job``, first 250 us                  24,996 pass
 gate-rsmp  9a1dea9 ``rsmp_reset``, first 10,000 cycles        9,995  pass
 gate-trk   9a1dea9 ``corr_vectors_two``, first 200 us         99,995 pass
+gate-regs  d380bea ``regs_table_enables``, whole test (18 us) 9,015  pass, platform-like macro models
+gate-sched d380bea ``sched_own``, first 100 us                9,995  pass, platform-like macro models
+gate-corr  d380bea ``corr_vectors_two``, first 50 us          24,995 pass, platform-like macro models
+gate-fe    d380bea ``fe_bittrue``, first 40 us                16,270 pass
+gate-pnr   d380bea ``pnr_fh420``, whole test (23 us)          11,284 pass
+gate-acq   d380bea ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass
+gate-chest d380bea ``chest_large``, first 8,000 cycles        7,995  fail, ``tap`` (1,414 cycles) and ``cir_done`` (3,572) unknown while their valid is low, every valid beat known and equal
+gate-trk   ed3366a ``corr_vectors_two``, first 200 us         99,995 pass, tracking RTL of this release
 ========== ======= ========================================== ====== ===========================================================
 
 The rows of 9a1dea9 ran on netlists of that RTL with macro models that follow

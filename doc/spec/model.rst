@@ -116,7 +116,7 @@ delivered. An event carries ``locked`` only once the frame-rate alias check
 has ended on a sure set of heads (or 15 of them) and the long-echo scan has
 settled. The exit run of the alias rule ends the same way. For the scan it
 follows every locked head: the ranks of the head's chunk after its CIR
-request, their lag ranges, and one single-lag request per delay published
+request, their lag ranges, and one 13-lag request around each delay published
 when the head was accepted, in slot order. It forms the published delays
 from the recorded rank beats with the rules of the long-echo scan and the
 path level ``Pm`` as it stands after the head's tracking window. Delivery
@@ -355,10 +355,11 @@ third ranks of linear correlations of the head's PN section, the path test
 against the strongest lag within the margin around the main path (ratio
 ``--path-thr``, in units of 1/256, 32 as in the top-level runs), the pairing
 of lags L apart and the publication of up to four late paths after the last
-chunk. Each published delay is measured on every head with a one-lag linear
-correlation in the units of a circular tap, averaged into its far slot with
-the weight ``2^-max(s, min(4, bitlen(c)))``, and sent on the next head in place
-of its circular image. A lag past the clean span is a candidate only above
+chunk. Each published delay is measured on every head with a 13-lag block of
+linear correlations in the units of a circular tap, averaged into its far slot with
+the weight ``2^-max(s, min(4, bitlen(c)))``, and its centre lag, with the
+neighbours that stand out of the block's outer lags, is sent on the next head
+in place of the circular image. A lag past the clean span is a candidate only above
 four times the threshold, a retained circular lag there gets the gain
 ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
 has found a path past the span, the noise variance is the mean power of the

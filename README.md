@@ -108,7 +108,7 @@ and come from one RTL tree through the configuration struct.
   circular lag range and, at L = 255, a third rank reaching 744 symbols, one
   chunk per locked head. It raises the span warning and the long-echo flag with
   their interrupts, publishes the true delays of up to four paths beyond
-  L - m, and measures each of them every head with a one-lag correlation.
+  L - m, and measures each of them every head over a block of 13 lags.
 - Correlator half values: each ring entry holds its symbol and the off-time
   2-sps sample half a symbol before it, and the search and tracking passes
   also return the correlation half a symbol before each lag.
@@ -199,13 +199,13 @@ runs in CI.
 ## Measured results
 
 Each figure names the make target that measured it. The figures of the MER,
-CFO, acquisition, rotating-head, relock, floor, alias and pre-lock rows, and
-of every listed failure, come from a `make test` run of this release's RTL on
-this 8-core machine (2026-12-22), in which every test passed or failed only on
-its listed checks. The other rows of `make test` keep the figures of the
-clean-clone `.ci/run` of a2afdad; their tests passed again in the run of this
-release, but their figures were not compared one by one. Rows outside `make
-test` name their own runs.
+SCO, pre-lock, realignment, echo and long-echo rows, and of the listed
+failures of those rows, come from the clean-clone `.ci/run` of 9275ba9 on this 8-core
+machine (2026-12-23), in which every test passed or failed only on its listed
+checks; the unit-level figures of the pre-lock and realignment rows come
+from runs of the same RTL. The other rows of `make test` keep the figures of
+earlier runs; their tests passed again in that run, but their figures were
+not compared one by one. Rows outside `make test` name their own runs.
 
 | figure | requirement | measured | make target |
 | --- | --- | --- | --- |
@@ -214,17 +214,17 @@ test` name their own runs.
 | First valid frame, 200 kHz, 50 ppm, 20 dB, every delivered frame matched to its generated frame | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.994 frames, first frames 18.13 to 19.70 dB); 20 of 20 on the large build (7.288 to 8.234 frames) | `make test-top_acq`, `make test-top_acq_large` |
 | MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.058 dB (24.628 against 24.686 dB); 0.122 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
 | The same over 50 frames, lock never left | at most 0.25 dB | 0.118 dB, one lock | `make test-top_mer_long` |
-| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.117 to 0.236 dB in five cells (0 ppm at every offset, 50 ppm at 0.25 and 0.5); 0.295 dB at 50 ppm and 0, 0.465 to 0.517 dB at 100 ppm, 0.536 dB at -100 ppm (fail) | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
+| The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.131, 0.178 and 0.138 dB at 0 ppm; 0.198, 0.119 and 0.099 dB at 50 ppm; 0.125, 0.137 and 0.165 dB at 100 ppm; 0.227 dB at -100 ppm and 0.5 symbol | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
 | MER loss, FH945 | at most 0.25 dB | 0.067 dB | `make test-top_fh945` |
-| MER loss, static three paths | at most 0.25 dB | 0.057, 0.118 and 0.186 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB; on the large build 0.247 dB (seed 215) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
-| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.007 dB against the double model with the long-echo path, but the noise variance reads 14.66 to 42.15 times the true one (fail); against the true channel 14.387 dB | `make test-top_multipath_guard` |
+| MER loss, static three paths | at most 0.25 dB | 0.057, 0.118 and 0.186 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB; on the large build 0.261 dB (seed 215, fail) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
+| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.044 dB against the double model with the long-echo path, but the noise variance reads 7.67 to 42.55 times the true one (fail); against the true channel 13.956 dB | `make test-top_multipath_guard` |
 | MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.051 dB over 30 frames | `make test-top_prepath_fade` |
 | MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.133 dB, none at a wrong index | `make test-top_prepath_strong` |
 | MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.080 dB at 10 Hz; 0.831 dB at 50 Hz and 0.864 to 1.449 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
-| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.152 and 0.505 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.822 and 1.363 dB (5.054 and 5.710 dB before the circular-tap gain and the far slots kept through a discard) | `make test-top_echo_guard` |
-| The same at 300 over 24 delivered frames | as above | 0.117 dB, noise variance up to 4.42 times on 3 frames (fail); against the true channel 1.822 dB over frames 1 to 8 and 0.988 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
-| The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.140, 0.229, 0.231, -0.057; 0.122, 0.188, 0.339 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.69 to 3.13 times elsewhere and 81 to 194 times at 410 (fail); against the true channel 0.309, 0.952, 2.475, 13.201; 0.161, 2.949, 2.342 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
-| Two echoes past the clean span in one run, FH420 at 250 and 350, FH945 at 600 and 850 symbols | as above, both delays published | both published within one symbol; at -6 and -9 dB 0.016 and 0.418 dB, noise variance up to 33.51 and 31.14 times the true one, the -9 dB echo at the scan's path threshold and published on some heads only (fail); both at -6 dB 0.395 and 0.219 dB, noise variance up to 7.42 and 2.53 times (fail); against the true channel 10.469, 10.709, 2.689 and 1.294 dB | `make test-top_echo_two_far`, `make test-top_echo_two_far_strong` |
+| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.147 and 0.544 dB, noise variance up to 4.42 and 3.20 times the true one (fail); against the true channel 1.483 and 1.595 dB | `make test-top_echo_guard` |
+| The same at 300 over 24 delivered frames | as above | 0.147 dB, noise variance up to 4.42 times on 2 frames (fail); against the true channel 1.483 dB over frames 1 to 8 and 0.980 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
+| The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.108, 0.230, 0.166, -0.033; 0.098, 0.155, 0.065 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.34 to 3.42 times elsewhere and 106 to 179 times at 410 (fail); against the true channel 0.277, 0.864, 3.689, 13.544; 0.137, 2.225, 1.621 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
+| Two echoes past the clean span in one run, FH420 at 250 and 350, FH945 at 600 and 850 symbols | as above, both delays published | at -6 and -9 dB 0.019 and -0.013 dB, noise variance up to 32.48 and 30.81 times the true one, the -9 dB echo at the scan's path threshold and published on some heads only (fail); both at -6 dB 0.135 and 0.162 dB, noise variance up to 5.70 and 2.76 times (fail); against the true channel 10.902, 8.012, 1.800 and 1.480 dB | `make test-top_echo_two_far`, `make test-top_echo_two_far_strong` |
 | All paths fading together | lock held through a 15 dB common fade and a three-head fade, and after an eight-head fade the first valid frame within 12 frames of the signal's return | lock held (worst locked residual 55.5 Hz), first valid frame 5.90 frames after the return (both seeds) | `make test-top_fade_all` |
 | Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.051 Hz (worst 5.766 Hz); 1.688 Hz on the large build; 2.314 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
 | Lock one frame rate (1,800 Hz) off | dropped, relock right | dropped at frame 6.39 by the alias exit rule, the held carrier moved by the frame rate read (0.0 Hz off after the drop), worst residual 0.9 Hz after the relock from code search | `make test-top_false_lock` |
@@ -250,7 +250,9 @@ test` name their own runs.
 | A table commit while locked, then a commit of other fields | lock, drops and index gaps unchanged over the second commit | 19 of 19 frames right with their phases, lock held | `make test-top_table_quiet` |
 | Relock after five frames of noise, and after the first of two paths fades for good | every frame of the new lock at the equalizer's scale, within 0.5 dB of the double model and its wrong decisions within the model's prediction | gain 0.997 to 1.001 and 0.988 to 0.990, within 0.14 dB of the double model | `make test-top_relock_scale` |
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
-| Pre-lock timing loop, first alignment step clipped at half a symbol | `TRK_SCO` within 15% of the clock error at lock, every delivered frame right | FH420 at 66.4 ppm: 22.1% short, frames 0 to 8 with 7 to 121 wrong decisions, 2.498 dB; FH945 at -14 ppm: 35.1% short, 0.589 dB (fail); unit level, four of seven cases fail with the integral of the wrong sign | `make test-top_prelock_sco44`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
+| Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
+| Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 241 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 581 to 690 on every frame, 16.0 to 16.8 dB against 22.3 to 22.5 dB for the true channel (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -275,12 +277,12 @@ test` name their own runs.
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build (RTL of a2afdad): core 494.1 ps setup at WC, 1,195.9 ps at BC, hold 2.1 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; small build (units' netlists of c41a832, whose `hfs_rsmp`, `hfs_corr`, `hfs_acq` and `hfs_fft` are still of 6a95aa8): core 461.3 ps setup at WC, 1,177.3 ps at BC, hold 2.0 ps; ADC clock as in the large build; none unconstrained, every crossing of a known kind (751 large, 376 small) | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | least `hfs_acq` 449.0 ps (large, RTL of 8f12e86) and `hfs_regs` 461.3 ps (small); every unit of both builds, the units changed in this release (`hfs_fe`, `hfs_fe_hold`, `hfs_trk`, `hfs_pnr`, `hfs_acq`, `hfs_rsmp`, `hfs_corr`, `hfs_fft`) synthesized again on their new RTL for the large build, and of these only `hfs_trk` and `hfs_pnr` for the small one | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
-| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) setup 449.4 ps (WC), hold 15.7 ps (BC), 3,761 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
-| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_regs` (9,015 cycles), `hfs_sched` (9,995) and `hfs_corr` (24,995), the units with macros, and `hfs_pnr` (11,284), `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_trk` (99,995) pass on netlists of the RTL of this release; the `hfs_regs` netlist of the earlier wrappers fails on these models (reader-table responses unknown while their index is held); `hfs_fe` (16,270) and `hfs_eq` (29,995) passed on netlists of 6a95aa8 and were not run again (no macros, RTL unchanged) | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | this release, large build: `hfs_chest` 2.4 ps (fail), `hfs_acq` 320.1 ps, `hfs_trk` 454.1 ps, `hfs_regs` 456.7 ps, the others more (see the synthesis notes); earlier: least `hfs_acq` 449.0 ps (large, RTL of 8f12e86) and `hfs_regs` 461.3 ps (small); every unit of both builds, the units changed in this release (`hfs_fe`, `hfs_fe_hold`, `hfs_trk`, `hfs_pnr`, `hfs_acq`, `hfs_rsmp`, `hfs_corr`, `hfs_fft`) synthesized again on their new RTL for the large build, and of these only `hfs_trk` and `hfs_pnr` for the small one | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) on the RTL of this release (d380bea): setup 531.3 ps (WC), hold 1.2 ps (BC, at a macro's read enable), 3,939 cells, 0 DRC; earlier `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
+| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_regs` (9,015 cycles), `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270), `hfs_pnr` (11,284) and `hfs_acq` (24,995) pass on netlists of d380bea, `hfs_trk` (99,995) on its RTL of this release; `hfs_chest` fails on its netlist of d380bea (`tap` and `cir_done` unknown while their valid is low, 4,986 of 7,995 cycles, every valid beat right), mended in the RTL of this release but not run on it (fail); `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores | about half an hour | 31 min 39 s for `.ci/run` of 438b549 on 2026-12-22 on the otherwise idle machine (lint, elaboration and the proofs beside 243 passing tests, 22 listed failures and 42 planted-fault rows; 13,127 processor seconds in the test and fault jobs, 1,362 in 53 model builds, 11 GB of disk), the tests setting the length (fail by a minute and a half) | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 73 min 38 s for `.ci/run` of 9275ba9 on 2026-12-23 (lint, elaboration and the proofs beside 258 passing tests, 17 listed failures once `top_multipath_large` is listed, and 42 planted-fault rows; 30,743 processor seconds in the test and fault jobs, 2,791 in 53 model builds, 12 GB of disk), with a synthesis at the lowest priority beside it; the same tests ran about 1.7 to 2 times as long per job as in the run of 438b549 (31 min 39 s), so this machine ran slower than then, and the run misses the half hour (fail) | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
@@ -292,11 +294,11 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it; the pre-lock timing loop can lock with a short or wrong-signed integral and deliver frames with wrong decisions (`top_prelock_sco44`); an echo at a fractional delay past L - m, and some frames of integer echoes there, are delivered with many wrong decisions; a realignment on a path that has just become the reference after a fade steps inside frame bodies (see Known issues) |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_sched_taps`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` (the last two on older RTL); not met for the other units (see Layout state below) |
+| no known data corruption or hang | not met: an echo at a fractional delay past L - m is delivered with 581 to 690 wrong decisions per frame (`top_long_echo_frac`); on rotating FH945 heads a lock whose confirmation gave no timing update can deliver its first frame at 7.56 dB (`top_rotating` seed 227, whose checks do not measure MER); with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; not met for the other units, and the units this release changes are not laid out again (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
-| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_eq`, `hfs_trk`, `hfs_pnr`, `hfs_rsmp`, `hfs_corr` and `hfs_fft` pass; `hfs_acq` and `hfs_chest` not run (not met) |
-| full-size design synthesized and timed | met, the large build on the RTL of this release and the small one with four units' netlists of 6a95aa8 (`make synth-hfs_top`) |
+| gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_corr`, `hfs_pnr`, `hfs_acq` (netlists of d380bea) and `hfs_trk` (its RTL of this release) pass, `hfs_eq`, `hfs_rsmp` and `hfs_fft` passed on earlier netlists of unchanged RTL; `hfs_chest` fails on its netlist of d380bea (output fields unknown while their valid is low, mended in the RTL since), and `hfs_acq` and `hfs_chest` were not run on the RTL of this release (not met) |
+| full-size design synthesized and timed | not met for this release: `make synth-hfs_top` last ran on the RTL of a2afdad (large build) and on older unit netlists (small build) |
 | coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches on the RTL of 6a95aa8, but 6 points without a test or a reason and the merged table not run again, so `make coverage` fails; not in `.ci/run` (not met) |
 | testbench calls the reference model over DPI | the equalizer, FFT, front-end, resampler, tracking and synchronization testbenches do; the leaf, acquisition, echo, channel-estimate, PN-removal, scheduler and register testbenches, the correlator and acquisition traffic of the synchronization tests and the top-level testbench record files that the model checks after the run (not met) |
 | assertions in each module | every hand-written module has them |
@@ -313,22 +315,19 @@ known failure only when those checks are its only failures and each of them
 reported a verdict, so an assertion, a time-out, a seed or check that is not
 named, or a missing verdict still fails the run. The listed tests are:
 
-- `top_echo_guard`: seed 261 (FH420, -6 dB echo at 300): MER 0.152 dB below
+- `top_echo_guard`: seed 261 (FH420, -6 dB echo at 300): MER 0.147 dB below
   the double model with the long-echo path (limit 0.25 dB), but the noise
   variance reads up to 4.42 times the true noise on 2 of 8 frames (limit 2);
-  seed 262 (FH945, echo at 800): MER 0.505 dB below that model and the noise
-  variance up to 2.69 times the true noise on one frame; the window residual
-  carries whatever the estimate misses, here the error of a far slot measured
-  on few heads and a false tap of the echo's previous body that passed the
-  threshold (8 times an off-window floor that is that body), and on one head
-  of seed 262 two near lags (-1 and +2, about -24 dB) pass the fixed-point
-  threshold and not the double one, which costs frames 6 and 7 1.9 and 1.5 dB;
-  true-channel loss 1.822 and 1.363 dB (figure only).
+  seed 262 (FH945, echo at 800): MER 0.544 dB below that model and the noise
+  variance up to 3.20 times the true noise on one frame; the window residual
+  carries whatever the estimate misses (a far slot's body-data error, a false
+  tap of the echo's previous body); true-channel loss 1.483 and 1.595 dB
+  (figure only).
 - `top_echo_guard_long`: FH420, -6 dB echo at 300, 24 delivered frames: MER
-  0.117 dB below the double model with the long-echo path (limit 0.25 dB), but
-  the noise variance reads up to 4.42 times the true noise on 3 of 24 frames
-  (limit 2), as top_echo_guard; true-channel loss 1.822 dB over delivered
-  frames 1 to 8 and 0.988 dB over 17 to 24 (figures only).
+  0.147 dB below the double model with the long-echo path (limit 0.25 dB), but
+  the noise variance reads up to 4.42 times the true noise on 2 of 24 frames
+  (limit 2), as top_echo_guard; true-channel loss 1.483 dB over delivered
+  frames 1 to 8 and 0.980 dB over 17 to 24 (figures only).
 - `top_fading`: three paths, 25 dB, 50 frames: lock held and no frame lost,
   but MER 0.900, 1.449 and 0.864 dB below the double model at 100 Hz (seeds 221 to 223) and 0.831 dB at 50 Hz (seed 225), 0.080 dB at 10 Hz (seed 224),
   limit 0.25 dB, with the drift reports and the loop narrowing off at reset
@@ -337,49 +336,30 @@ named, or a missing verdict still fails the run. The listed tests are:
   above the limit at 100 Hz, with or without the drift summed over the
   retained taps only, so the loss comes from the carrier word that the
   wide-gain updates leave at narrowing, not from the noise-only lags.
-- `top_mer_sco50_t00`: MER 0.295 dB below the double model at 50 ppm and 0
-  symbol (limit 0.25 dB); before lock a search update lands about a frame
-  after its peak, so the drift in between pushes the offset past half a
-  symbol, the reference lag moves by one and the fractional reading misses the
-  whole symbol.
-- `top_mer_sco100_t00`: MER 0.465 dB below the double model at 100 ppm and 0
-  symbol (limit 0.25 dB); the timing integral is short at lock, for the same
-  pre-lock cause as at 50 ppm.
-- `top_mer_sco100_t25`: MER 0.487 dB below the double model at 100 ppm and a
-  quarter symbol (limit 0.25 dB); the timing integral is short at lock, for
-  the same pre-lock cause as at 50 ppm.
-- `top_mer_sco100_t50`: MER 0.517 dB below the double model at 100 ppm and
-  half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
-  same pre-lock cause as at 50 ppm.
-- `top_mer_scom100_t50`: MER 0.536 dB below the double model at -100 ppm and
-  half a symbol (limit 0.25 dB); the timing integral is short at lock, for the
-  same pre-lock cause as at +50 and +100 ppm.
-- `top_echo_fh420_250`: MER 0.229 dB below the double model with the long-echo
-  path (limit 0.25 dB), but the noise variance reads 2.69 times the true noise
-  on one frame (limit 2), as top_echo_guard; true-channel loss 0.952 dB
+- `top_echo_fh420_250`: MER 0.230 dB below the double model with the long-echo
+  path (limit 0.25 dB), but the noise variance reads 2.71 times the true noise
+  on one frame (limit 2), as top_echo_guard; true-channel loss 0.864 dB
   (figure only).
-- `top_echo_fh420_350`: MER 0.231 dB below the double model with the long-echo
-  path (limit 0.25 dB), but the noise variance reads up to 2.81 times the true
-  noise on 3 of 8 frames (limit 2), as top_echo_guard; true-channel loss 2.475
-  dB (figure only), because a far-slot measurement is only about 19 dB clean
-  and the first delivered frames use slots of one to eight heads.
-- `top_echo_fh420_410`: MER 0.057 dB above the double model with the long-echo
-  path, but the noise variance reads 81 to 194 times the true noise on every
+- `top_echo_fh420_350`: MER 0.166 dB below the double model with the long-echo
+  path (limit 0.25 dB), but the noise variance reads 1.56 to 3.42 times the
+  true noise, above twice on 5 of 8 frames (limit 2), as top_echo_guard;
+  true-channel loss 3.689 dB (figure only), in part from the two neighbour
+  lags that a far slot sends (about 1.2 dB at 350 in the double model).
+- `top_echo_fh420_410`: MER 0.033 dB above the double model with the long-echo
+  path, but the noise variance reads 106 to 179 times the true noise on every
   delivered frame (limit 2): the echo lies past G - m - 16 from the first
   locked head, so every residual window sample holds its previous body and no
-  head gave a clean variance to hold; true-channel loss 13.201 dB (figure
-  only), 11 dB of it from the variance.
-- `top_echo_fh945_600`: MER 0.188 dB below the double model with the long-echo
-  path (limit 0.25 dB), but the noise variance reads up to 2.84 times the true
-  noise on 3 of 8 frames (limit 2), as top_echo_guard; true-channel loss 2.949
-  dB (figure only), because the main path's body fills 383 of the 511 samples
-  of each far-slot measurement.
-- `top_echo_fh945_900`: MER 0.339 dB below the double model with the long-echo
-  path (limit 0.25 dB), the first delivered frame 0.97 dB below it, and the
-  noise variance 3.13 times the true noise on one frame (limit 2); the channel
-  estimate of the run is bit-true and its first far tap stands to the main tap
-  as in the double model within 0.1%, so the first frame's loss lies past the
-  taps and was not traced further; true-channel loss 2.342 dB (figure only).
+  head gave a clean variance to hold; true-channel loss 13.544 dB (figure
+  only), most of it from the variance.
+- `top_echo_fh945_600`: MER 0.155 dB below the double model with the long-echo
+  path (limit 0.25 dB), but the noise variance reads up to 2.34 times the true
+  noise on one frame (limit 2), as top_echo_guard; true-channel loss 2.225 dB
+  (figure only), because the main path's body fills 383 of the 511 samples of
+  each far-slot measurement.
+- `top_echo_fh945_900`: MER 0.065 dB below the double model with the long-echo
+  path (limit 0.25 dB), but the noise variance reads up to 3.20 times the true
+  noise on one frame (limit 2), as top_echo_guard; true-channel loss 1.621 dB
+  (figure only).
 - `pnr_fh420_worst`: the PN-removal job takes 19,269 cycles against its
   16,000-cycle share with 64 taps in both heads, an echo at G and margin 165,
   which the register block refuses since its margin bound of 54; margin 63
@@ -391,13 +371,13 @@ named, or a missing verdict still fails the run. The listed tests are:
   which the register block refuses since its margin bound of 54; margin 54
   fits (32,978 cycles, pnr_fh945_margin54) and 55 does not (33,042 by the
   block count).
-- `top_multipath_guard`: three static paths spread over the FH420 guard (0,
-  110.3 at -9 dB, 290.6 at -6 dB), seed 216, 25 dB, long-echo scan on: MER
-  0.007 dB below the double model with the long-echo path, but the noise
-  variance reads 14.66 to 42.15 times the true noise on all 8 frames (limit
-  2), and the true-channel loss is 14.387 dB (figure only). The RTL follows
-  the model, and the estimate with two echoes, one past the clean span, is
-  the weak part.
+- `top_multipath_guard`: Three static paths spread over the FH420 guard (0,
+  110.3 at -9 dB, 290.6 at -6 dB), seed 216, 25 dB, long-echo scan: MER 6.604
+  dB, 0.044 dB below the double model with the long-echo path (limit 0.25 dB),
+  but the noise variance reads 7.67 to 42.55 times the true noise on all 8
+  frames (limit 2), and the true-channel model gives 20.559 dB (loss 13.956
+  dB, figure only), so the estimate with two echoes, one past the clean span,
+  is the weak part and not the RTL.
 - `top_mer_iq_imbalance_s29`: the stimulus of `top_mer_iq_imbalance` (3%
   and 3 degrees, IQ correction on) on seed 29 loses 0.352 dB against the
   double model (limit 0.25 dB), because the loop pulls in only after the lock
@@ -405,35 +385,43 @@ named, or a missing verdict still fails the run. The listed tests are:
   carry part of the image. A longer pull-in or a three-step settle trades
   this seed against the others, and none of the settings tried passes all
   four runs of seeds 23 and 29 with and without the imbalance.
-- `top_echo_two_far`: two echoes past L - m, at -6 and -9 dB (FH420 at 250
-  and 350, FH945 at 600 and 850): MER 0.016 and 0.418 dB below the double
-  model with the long-echo path, the first delivered FH945 frame 3.43 dB
-  below it, and the noise variance up to 33.51 and 31.14 times the true one
-  (limit 2). The -9 dB echo sits at the scan's path threshold (-9.03 dB), so
-  it is published on some heads only and its far slot restarts each time it
-  returns. Both seeds are bit-true on every unit, so the estimate is the
-  weak part.
-- `top_echo_two_far_strong`: the same delays with both echoes at -6 dB, both
-  published on every head: 0.395 dB (FH420, seed 290) and 0.219 dB (FH945,
-  seed 291) below the double model, the noise variance up to 7.42 and 2.53
-  times the true one; seed 290 is bit-true on every unit, so the loss lies
-  between the fixed-point and the double estimate.
-- `trk_settle`: the pre-lock timing loop drops a search head that its late
-  aligning update has not reached, so the next reading spans two frames. At
-  66 to 100 ppm that drift passes half a symbol, reads with the wrong sign and
-  KI 12 takes it into I: I -116,824 at lock against +142,484 needed at 66 ppm,
-  -44,232 against +205,090 at 95 ppm, +14,440 against -215,884 at -100 ppm,
-  and locked heads up to 0.50 symbol off their lag (cases fh420_66ppm,
-  fh420_m66ppm, fh595_95ppm and fh945_m100ppm).
-- `top_prelock_sco44`: FH420, -263 Hz, 66.4 ppm of sample-clock error,
-  sampling phase 0.27 symbol, tuner gain fixed, channel average on: the first
-  alignment step clips at half a symbol, `TRK_SCO` reads 111,632 at lock
-  against 143,287 needed (22.1% short, limit 15%), and frames 0 to 8 of the
-  lock carry 7 to 121 wrong decisions against at most 14 (2.498 dB below the
-  double model over the first 8 frames).
-- `top_prelock_fh945_sco14`: FH945, -14 ppm, sampling phase 0.5 symbol:
-  `TRK_SCO` reads -19,604 at lock against -30,224 needed (35.1% short), and
-  the first 8 frames lie 0.589 dB below the double model (limit 0.25 dB).
+- `top_echo_two_far`: Two echoes past L - m in one run, at -6 and -9 dB, the
+  second at the scan's path threshold (path_thr 32 stands for -9.03 dB): seed
+  288 (FH420, 250 and 350): MER 0.019 dB below the double model with the
+  long-echo path (limit 0.25 dB), but the noise variance reads 1.68 to 32.48
+  times the true noise, above twice on 7 of 8 frames (limit 2); seed 289
+  (FH945, 600 and 850): MER 0.013 dB above that model, and the noise variance
+  1.82 to 30.81 times the true noise, above twice on 6 of 8 frames;
+  true-channel loss 10.902 and 8.012 dB (figure only); the -9 dB echo is
+  published on some scans only and every frame whose estimate lacks it reads
+  the variance many times the true one; both seeds follow the model, so the
+  estimate is the weak part.
+- `top_echo_two_far_strong`: Two -6 dB echoes past L - m in one run, both
+  published on every locked head: seed 290 (FH420, 250 and 350): MER 0.135 dB
+  below the double model with the long-echo path (limit 0.25 dB), but the
+  noise variance 0.98 to 5.70 times the true noise, above twice on 2 of 8
+  frames (limit 2); seed 291 (FH945, 600 and 850): MER 0.162 dB below that
+  model, the noise variance 1.30 to 2.76 times the true noise, above twice on
+  4 of 8 frames; true-channel loss 1.800 and 1.480 dB (figure only).
+- `top_multipath_large`: three static paths (0, 7.3 and 23.6 symbols),
+  large build, 25 dB, seed 215: MER 0.261 dB below the double model over 8
+  frames (limit 0.25 dB), frames 2 to 6 0.18 to 0.46 dB below it. The seed
+  passed at 0.247 dB before the full-gain timing loop set the integral from
+  drift pairs; the cause of the extra 0.014 dB was not traced.
+- `top_long_echo_frac`: FH420, a -6 dB echo at 300.2 symbols (0.7 rad) past
+  L - m, long-echo scan on, 25 dB: every delivered frame carries 581 to 690
+  wrong decisions (16.0 to 16.8 dB) against at most 250, while the double
+  model of the true channel makes 93 to 123 (22.3 to 22.5 dB). A far slot
+  sends its centre lag and the two neighbours that stand out of its 13-lag
+  block, and the estimating double model of that rule reads the same (15.6 to
+  16.6 dB). Every far lag of one measurement carries the main path's body data
+  at about -25 dB, so no choice of lags reaches the true channel (an exact
+  estimate of the 13 lags reads 21.6 dB in the double model).
+- `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
+  25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
+  but the first 8 frames lie 0.251 dB below the double model (limit
+  0.25 dB); the loss sits in the frames of the first two locked heads while
+  the 0.40 symbol step of the confirmation settles.
 
 Missed targets and sign-off work not done:
 
@@ -444,34 +432,23 @@ Missed targets and sign-off work not done:
   `top_echo_guard_long`, `top_echo_fh420_250/350/410`,
   `top_echo_fh945_600/900`). The far slots are averaged over the aligned heads
   with a running mean of their own, not with the near taps' coefficient.
-- A pre-lock timing loop that keeps its integral at 50 and 100 ppm: the first
-  alignment step clips at half a symbol and applies about a frame after its
-  measurement, so the drift in between decides its sign
-  (`top_mer_sco50_t00`, `top_mer_sco100_*`, `top_mer_scom100_t50`,
-  `trk_settle`, `top_prelock_sco44`, `top_prelock_fh945_sco14`). Measuring a
-  search head against the step still waiting for it mends the unit cases,
-  but with a 16-bit wrap a drift reading near half a symbol flips sign, which
-  cost three wrong frames of `top_rotating` (FH945, seed 239), so it is not
-  built. Where every search head is fresh, the integral still lies 15 to 35%
-  short at lock and the first frames settle slowly at KI 13 with the channel
-  average on. An integral set from the measured peak distance at lock, with
-  the drift between a measurement and its application removed, is the next
-  thing to try.
-- A far path at a fractional delay past L - m. A far slot measures the
-  published lag alone, while the pulse of an echo at 300.2 symbols spreads
-  over lags 299 to 301, so the neighbours' share is counted as noise and every
-  frame reads about 13.7 dB with 18 to 20% wrong decisions. Integer echoes
-  there also leave single frames with 6 to 9% wrong decisions (the third
-  delivered frame at 300 and at FH945 800). Not mended in this release.
-- A realignment at full gain on a path that has just become the reference
-  after a fade: the aligning report of the switching head is measured at the
-  old reference lag, where the faded path lies far below the new reference,
-  so two steps land inside frame bodies and two frames carry 7 to 8% wrong
-  decisions. Not mended in this release, and no test reproduces it yet.
-- The layouts and the whole-block timing below are of earlier RTL. This
-  release changes `hfs_chest`, the alias check of `hfs_acq` and the macro
-  branch of the RAM wrappers (every unit with macros), and none of them has
-  been synthesized as a whole block, laid out or signed off again.
+- A far path at a fractional delay past L - m (`top_long_echo_frac`, above).
+  Integer echoes there are mended: delivery waits until four scanned heads
+  have measured every far slot, and `top_long_echo_300`, `top_long_echo_945`
+  and `top_long_echo_two_large` pass (the last at its limit of 25 wrong
+  decisions on one frame). A cleaner far measurement, over more heads or with
+  the body data removed, is the next thing to try.
+- The layouts and the whole-block timing below are of earlier RTL, except
+  `hfs_sched_taps`. This release changes `hfs_chest`, `hfs_acq` (alias check,
+  timing fields, long-echo scan), `hfs_trk` (full-gain timing) and the macro
+  branch of the RAM wrappers. Their units were synthesized again (see the
+  synthesis notes), but the whole block was not timed and none of them was
+  laid out again: a layout of `hfs_regs_commit` did not finish, and `hfs_trk`
+  now counts 54,513 cells, above the size that this machine lays out whole.
+- The channel estimate of this release keeps 2.4 ps of setup slack at WC
+  before placement (RTL before its output-field change), against the 300 ps
+  kept for placement, on a path from the `far_paths` input through the far
+  slots' send decision to a lane's tap limit (`make synth-hfs_chest`).
 - A carrier loop for fading. The drift reports and the narrowed locked loop
   are built and tested bit for bit, but stay off at reset, because with them
   on the 100 Hz seeds still missed the limit in runs of earlier RTL
@@ -497,12 +474,14 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
-- CI time: the clean-clone `.ci/run` of 438b549 took 31 min 39 s on the
-  otherwise idle machine against about half an hour. The tests and planted
-  faults kept 97% of the 8 cores busy for 28 minutes, so the test jobs and
-  not the proofs set the length.
-- `hfs_acq` and `hfs_chest` have no gate-level check, and the gate-level
-  rows of `hfs_trk` and of the units without a change are of older netlists.
+- CI time: the clean-clone `.ci/run` of 9275ba9 took 73 min 38 s against
+  about half an hour (31 min 39 s for 438b549 on an idle machine). The tests
+  and planted faults kept 97% of the 8 cores busy for 66 minutes, each job
+  taking 1.7 to 2 times its earlier time.
+- The gate-level checks of `hfs_acq` and `hfs_chest` (`make gate-acq`,
+  `make gate-chest`) ran on netlists of d380bea only: `hfs_acq` passed, and
+  `hfs_chest` failed with its output fields unknown while their valid was low,
+  which the RTL of this release mends but no netlist of it was checked.
 - `make pnr` for most units (see Layout state below). No unit of the small
   build has been laid out. Of the 2.0 to 2.1 ps hold paths into macro pins,
   only the tap store of `hfs_sched` has been routed (`hfs_sched_taps`,
@@ -551,6 +530,31 @@ fits.
 
 Weaknesses found and left:
 
+- On rotating FH945 heads (`top_rotating` seed 227) the second search peak
+  arrives before the aligning update has applied and is not measured, a
+  search report of rotating heads carries distance 0, and the confirmation's
+  timing update misses its deadline, so the lock starts with I = 0 and the
+  first locked drift pair reads past half a symbol. The first delivered frame
+  reads 7.56 dB (14.52 dB on d380bea). The test passes, because its checks
+  match frames by index and content and do not measure MER.
+- A drift pair counts its lead from `pos`, while a reading belongs to the
+  middle of its sequence, so I lands about L/(2N) short at lock (3% at FH420,
+  5% at FH945). The peak report does not carry the sequence length.
+- A reference switch on a paired head (no miss before it) is taken at the
+  settled gains: in a hand-run case like `acq_switch_offset` the next head
+  stepped 0.110 symbol, I moved by 10.2 ppm and five frames stepped about
+  -0.025 symbol. Only the switch after a miss realigns at full gain.
+- A reference on the last lag of the tracking window never carries a timing
+  reading, so the loop then runs on I alone. The forward window must reach a
+  lag past the latest path that can become the reference.
+- With the long-echo scan on and a far echo, delivery starts three frames
+  later than before (the sixth locked head at FH420, the seventh at FH945),
+  and a change of the published list does not restart the four-head count, so
+  a slot that restarts after a scan flicker can still be delivered young.
+- Sending the two neighbours of a far lag costs integer echoes about 1.2 dB
+  at 350 and 0.3 dB at FH945 800 in the double model, against the centre lag
+  alone.
+- `rtl/hfs_chest.sv` has grown to 782 lines, past the split size.
 - A lock on rotating heads whose first heads repeat few chips now waits for
   up to 12 alias readings before it delivers, so such seeds of
   `top_alias_rotating_large` deliver their first frame after 8.25 to 10.38
