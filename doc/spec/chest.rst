@@ -417,6 +417,14 @@ beat needs samples far past the CIR window. A CIR pass that starts while the
 previous head is still being processed is dropped whole, sets the sticky
 ``overrun`` output and leaves the average as it was.
 
+The pulse fits run one slot at a time, in the order of their blocks, and a
+fit takes about 850 cycles (one lag and fraction per cycle), so four slots
+are fitted about 3,400 cycles after their last block. A CIR pass that starts
+while a fit is still waiting or running leaves that slot as its block made
+it, unfitted and with the lags used as when the fit does not hold. The blocks
+arrive near the end of the head's scan requests and the next CIR pass a frame
+later, so this does not happen in operation.
+
 A pass whose beats stop before ``last`` (a flush of the correlator) is
 abandoned when a beat of another frame arrives, and that beat starts a new
 pass. An abandoned pass leaves the average, the moves and the discard as
@@ -452,23 +460,27 @@ chips into the CIR window and does not show at all. The long-echo scan in
 ``hfs_acq`` finds both at their true delays and publishes up to four of them
 (``far_paths``). On every scanned head the unit measures a block of
 ``FAR_LAGS = 13`` lags around each published delay with linear correlations,
-averages every lag in a far slot of its own and sends the centre lag, with
-its neighbours where they stand out of the block, in place of their circular
-images.
+averages every lag in a far slot of its own, fits one pulse to the block and
+sends the fitted lags in place of their circular images.
 
 A block is needed because a path rarely lies on a whole symbol. The pulse of
 the matched-filter chain is a raised cosine of roll-off 0.05, so an echo at
 300.2 puts about 0.94, 0.23 and -0.16 of its amplitude on lags 300, 301 and
 299, and its tails fall off only as ``1 / t`` out to about ten symbols. Sent
-at lag 300 alone it leaves 12% of its power out of the estimate. The block
+at lag 300 alone it leaves 12% of its power out of the estimate, and with its
+two neighbours still 4%, about 20 dB below the main path at -6 dB. The block
 reaches ``FAR_HALF = 6`` lags either side, which a single correlator block of
-24 lags serves in the time of one lag. Only the centre and its two
-neighbours are ever sent, because every measured lag also carries the body
-data of the earlier paths, and those errors add up over the lags sent. The
-two neighbours hold two thirds of what the centre misses at 0.2 symbol, and
-on an echo that lies on a lag, sending any of the further lags costs 1 to 3
-dB of MER on some frames. The outer lags of the block serve to tell how far
-the average still lies off.
+24 lags serves in the time of one lag.
+
+The lags cannot simply be sent as measured. Every measured lag also carries
+the body data of the earlier paths (see Far slots), about 24 dB below the main
+path on one measurement, and thirteen such lags add up to more than the tails
+they would recover. We therefore fit the block with a raised-cosine pulse at one of 64
+fractions of a symbol. The fit spreads the error over the two parts of one
+amplitude instead of thirteen lags, and the pulse supplies the tails. A fit
+that explains too little of the block (two paths in one block, or the
+post-amble of a near path) falls back to the centre lag and its neighbours
+that stand out of the block.
 
 Far slots
 ~~~~~~~~~
@@ -523,18 +535,70 @@ far the average still lies off:
 The sum and the compare are exact. A lag passes at four times the mean power
 of the outer lags, so in one antenna a lag of noise alone passes about once
 in sixteen blocks, whatever the depth of the average and whatever the
-circular floor is.
-Lag k
-is used when ``L - m <= l(k) <= G``, with L, G and m of the last completed
-pass, and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
-antenna. The centre lag is the published delay, which the scan has already
-tested, so a slot always has at least one used lag. The lower bound keeps far lags off the
-circular positions, and the upper one keeps the reach of PN removal within
-G (see Budgets). For example, at FH420 with m = 20 and an echo published at
-300 the block covers 294 to 306 and can send 299 to 301. On a -6 dB echo
-at 300.2 at 25 dB SNR the slot typically uses lag 300 alone on its first
-heads and 299 to 301 once about ten heads are averaged, while on an echo at
-300.0 it uses lag 300 alone.
+circular floor is. Lag k lies *inside* when ``L - m <= l(k) <= G``, with L, G
+and m of the last completed pass. The lower bound keeps far lags off the
+circular positions, and the upper one keeps the reach of PN removal within G
+(see Budgets).
+
+Pulse fit
+~~~~~~~~~
+
+After every block the slot fits a pulse to the new averages of all antennas
+at once. The pulse table holds, for 64 fractions ``tau(j) = (j - 32) / 64``
+(j = 0 to 63) and the 13 lags of the block, the raised cosine of roll-off
+0.05 scaled to unit energy over the block:
+
+::
+
+  rc(t)  = 1                                              for t = 0
+  rc(t)  = sin(pi t) / (pi t) * cos(0.05 pi t) / (1 - (0.1 t)^2)   otherwise
+  e(j)   = sqrt(sum over k of rc(k - 6 - tau(j))^2)
+  g(j,k) = floor(16384 rc(k - 6 - tau(j)) / e(j) + 0.5)   (16-bit signed)
+
+evaluated in IEEE double precision. The table is a constant of the design,
+and ``g(32, k)`` is 16384 at k = 6 and 0 elsewhere. For every j, each
+antenna a forms per part
+
+::
+
+  A_a(j)  = sum over k of g(j,k) f(k)                    (36-bit, exact)
+  c_a(j)  = sat18(rnd(A_a(j), 14))
+  S(j)    = sum over a of (cr_a(j) >>> 2)^2 + (ci_a(j) >>> 2)^2      (34-bit)
+
+and with ``R = sum over a of R_a`` and ``E = sum over a, k of P_a(k)``, the
+slot picks its fraction in two steps:
+
+1. j* is the lowest j with the greatest S(j).
+2. If ``S(j*) <= S(32) + R``, j* becomes 32.
+
+The fit *holds* when ``4 S(j*) > 3 E``. Then every lag of every antenna takes
+the fitted value
+
+::
+
+  f(k) = sat18(rnd(c_a(j*) g(j*,k), 14))                  per part
+
+in place of its average, so the next block averages on top of the pulse, and
+lag k is used when it is inside and ``g(j*, k)`` is not 0. When the fit does
+not hold, the averages stay as they are, and lag k is used when it is inside
+and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some antenna. A
+slot always has at least one used lag, because the centre lag is the
+published delay, which the scan has already tested.
+
+The second step keeps a path that lies on a whole symbol at its centre lag.
+On the first heads the averages are young, and noise alone moves the best
+fraction by a few hundredths of a symbol, which would put false tails of up
+to 25 dB below the main path on every lag. A real fraction gains far more
+than the outer lags hold. The fit must hold three quarters of the block's
+power. A single path leaves only the noise of the block outside the pulse,
+while two comparable paths in one block, or a far lag that holds the
+post-amble of a path inside the lag range, leave much more.
+
+For example, at FH420 with m = 20 and a -6 dB echo at 300.2 at 25 dB SNR,
+the block covers 294 to 306 and the fit holds from the first block, at a
+fraction near 0.17 to 0.2, so all 13 lags are sent. An echo at 300.0 keeps
+j* = 32, and only lag 300 is sent. Without a fit the same block sends 299 to
+301 at most.
 
 Per head
 ~~~~~~~~
@@ -587,12 +651,19 @@ far value of its antenna,
 
   Pf(k) = (fr'(k) >>> 2)^2 + (fi'(k) >>> 2)^2     (33-bit)
 
-and ``P(i)`` the selection power of lag i, the far lag wins when ``Pf(k) >
-P(i)``, and lag i is then no candidate. Otherwise lag i is selected like any
-other lag, and far lag k is *lost* in this lane for this head. For example,
-at FH420 with m = 20 and an echo at 250, far lag 255 holds 83/255 of the
-main path and its image is lag 0 itself, so the main path wins there and
-lag 255 is not sent. A far lag that is not used is not estimated, so it leaves
+and ``P(i)`` the selection power of lag i, the far lag wins when ``4 Pf(k) >
+P(i)`` (35-bit compare), and lag i is then no candidate. Otherwise lag i is
+selected like any other lag, and far lag k is *lost* in this lane for this
+head. A path inside the lag range reaches the far lag with at most
+``post_len / L`` of its amplitude (0.33 at FH420, 0.42 at FH945), which is
+less than a quarter of its power, so it still wins its pair. A far path
+leaves at most ``(G - L) / L`` of its amplitude at the image (0.65 and
+0.85), and the factor lets it win even where noise and the echo's previous
+body add to the image. This matters for the small tails of a fitted pulse,
+whose images hold about as much noise as they hold pulse. For example, at
+FH420 with m = 20 and an echo at 250, far lag 255 holds 83/255 of the main
+path and its image is lag 0 itself, so the main path wins there and lag 255
+is not sent. A far lag that is not used is not estimated, so it leaves
 its image to the selection as if the slot were not there.
 
 Output order
