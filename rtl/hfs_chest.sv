@@ -343,7 +343,22 @@ module hfs_chest
 
   assign tap_max = (cfg.taps == '0 || int'(cfg.taps) > CFG.cir_taps) ? COUNT_W'(CFG.cir_taps)
       : COUNT_W'(cfg.taps);
-  assign lane_limit = tap_max - far_count_now;
+
+  // The lanes take their tap limit one cycle after setup, which keeps the send decision of the
+  // far slots off the lanes' setup paths
+  logic setup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q    <= 1'b0;
+      lane_limit <= '0;
+    end else begin
+      setup_q <= setup;
+      if (setup) begin
+        lane_limit <= tap_max - far_count_now;
+      end
+    end
+  end
 
   // A kept slot is sent while its taps and those of the sent slots below it leave room for
   // one circular tap
@@ -445,13 +460,41 @@ module hfs_chest
   localparam logic [FAR_LAGS-1:0] NEIGHBOURS = (FAR_LAGS'(1) << (FAR_HALF - 1))
       | (FAR_LAGS'(1) << (FAR_HALF + 1));
 
-  logic [ANTENNAS-1:0]               commit_valid;
-  logic [ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
-  logic [ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
-  logic [FAR_LAGS-1:0]               commit_any;
-  logic [FAR_LAGS-1:0]               commit_inside;
-  logic [FAR_LAGS-1:0]               commit_used;
-  logic [ COUNT_W-1:0]               commit_taps;
+  logic        [ ANTENNAS-1:0]               commit_valid;
+  logic        [ ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
+  logic        [ ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
+  logic        [ ANTENNAS-1:0][        36:0] commit_energy;
+  logic        [ ANTENNAS-1:0][        34:0] commit_reference;
+
+  // Pulse fit towards the far units
+  logic                                      fit_step_valid;
+  logic                                      fit_step_write;
+  logic        [   SLOT_W-1:0]               fit_step_slot;
+  logic        [FAR_LAG_W-1:0]               fit_step_lag;
+  logic signed [         15:0]               fit_step_pulse;
+  logic                                      fit_step_first;
+  logic                                      fit_step_last;
+  logic                                      fit_step_centre;
+  logic        [ ANTENNAS-1:0]               fit_score_valid;
+  logic        [ ANTENNAS-1:0][        32:0] fit_score;
+  logic                                      fit_take_best;
+  logic                                      fit_take_centre;
+  logic                                      fit_done_valid;
+  logic        [   SLOT_W-1:0]               fit_done_slot;
+  logic        [ FAR_LAGS-1:0]               fit_done_used;
+  logic        [  COUNT_W-1:0]               fit_done_taps;
+
+  always_comb begin
+    fit_done_taps = '0;
+    for (int k = 0; k < FAR_LAGS; k++) begin
+      fit_done_taps = fit_done_taps + COUNT_W'(fit_done_used[k]);
+    end
+  end
+
+  logic [FAR_LAGS-1:0] commit_any;
+  logic [FAR_LAGS-1:0] commit_inside;
+  logic [FAR_LAGS-1:0] commit_used;
+  logic [ COUNT_W-1:0] commit_taps;
 
   always_comb begin
     logic signed [LAG_W+1:0] lag;
@@ -519,6 +562,11 @@ module hfs_chest
         slot_used[commit_slot[0]] <= commit_used;
         slot_taps[commit_slot[0]] <= commit_taps;
       end
+      // A fitted slot sends the lags of its pulse; the fit never ends on the slot of a commit
+      if (fit_done_valid) begin
+        slot_used[fit_done_slot] <= fit_done_used;
+        slot_taps[fit_done_slot] <= fit_done_taps;
+      end
       if (complete) begin
         shift_used <= shift_pass;
       end
@@ -580,6 +628,7 @@ module hfs_chest
         .margin     (margin),
         .avg_shift  (cfg.avg_shift),
         .thr_factor (cfg.thr_factor),
+        .limit_load (setup_q),
         .tap_limit  (lane_limit),
         .move       (move_sum),
         .restart    (restart),
@@ -619,28 +668,71 @@ module hfs_chest
     );
 
     hfs_chest_far u_far (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .beat_valid  (block_start || block_next),
-        .beat_slot   (beat_slot),
-        .beat_lag    (beat_lag),
-        .beat_average(slot_measured[beat_slot]),
-        .beat_commit (block_commit),
-        .degree_nine (mode_used.degree != PN_DEG_W'(8)),
-        .avg_shift   (far_shift),
-        .beat_re     (corr_value[a].re),
-        .beat_im     (corr_value[a].im),
-        .rotate_valid(rotate_now),
-        .rotate_slot (rotate_slot),
-        .rotate_lag  (rotate_lag),
-        .phase_re    (lane_phase_re[a]),
-        .phase_im    (lane_phase_im[a]),
-        .value       (far_value[a]),
-        .commit_valid(commit_valid[a]),
-        .commit_slot (commit_slot[a]),
-        .commit_pass (commit_pass[a])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .beat_valid      (block_start || block_next),
+        .beat_slot       (beat_slot),
+        .beat_lag        (beat_lag),
+        .beat_average    (slot_measured[beat_slot]),
+        .beat_commit     (block_commit),
+        .degree_nine     (mode_used.degree != PN_DEG_W'(8)),
+        .avg_shift       (far_shift),
+        .beat_re         (corr_value[a].re),
+        .beat_im         (corr_value[a].im),
+        .rotate_valid    (rotate_now),
+        .rotate_slot     (rotate_slot),
+        .rotate_lag      (rotate_lag),
+        .phase_re        (lane_phase_re[a]),
+        .phase_im        (lane_phase_im[a]),
+        .fit_valid       (fit_step_valid),
+        .fit_write       (fit_step_write),
+        .fit_slot        (fit_step_slot),
+        .fit_lag         (fit_step_lag),
+        .fit_pulse       (fit_step_pulse),
+        .fit_first       (fit_step_first),
+        .fit_last        (fit_step_last),
+        .fit_centre      (fit_step_centre),
+        .take_best       (fit_take_best),
+        .take_centre     (fit_take_centre),
+        .score_valid     (fit_score_valid[a]),
+        .score           (fit_score[a]),
+        .value           (far_value[a]),
+        .commit_valid    (commit_valid[a]),
+        .commit_slot     (commit_slot[a]),
+        .commit_pass     (commit_pass[a]),
+        .commit_energy   (commit_energy[a]),
+        .commit_reference(commit_reference[a])
     );
   end
+
+  // Pulse fit of every committed block
+  hfs_chest_fit #(
+      .ANTENNAS(ANTENNAS)
+  ) u_fit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cancel          (setup),
+      .commit_valid    (commit_valid[0]),
+      .commit_slot     (commit_slot[0]),
+      .commit_inside   (commit_inside),
+      .commit_energy   (commit_energy),
+      .commit_reference(commit_reference),
+      .step_valid      (fit_step_valid),
+      .step_write      (fit_step_write),
+      .step_slot       (fit_step_slot),
+      .step_lag        (fit_step_lag),
+      .step_pulse      (fit_step_pulse),
+      .step_first      (fit_step_first),
+      .step_last       (fit_step_last),
+      .step_centre     (fit_step_centre),
+      .score_valid     (fit_score_valid),
+      .score           (fit_score),
+      .take_best       (fit_take_best),
+      .take_centre     (fit_take_centre),
+      .done_valid      (fit_done_valid),
+      .done_slot       (fit_done_slot),
+      .done_used       (fit_done_used)
+  );
 
   // Carrier drift over every path and antenna
   hfs_chest_drift #(

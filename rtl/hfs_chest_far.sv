@@ -3,8 +3,10 @@
 // Each slot holds the running averages of a block of linear correlations around a delay
 // that the long-echo scan published. The beats of a measurement block are scaled and stepped
 // towards into a buffer, and once the block is complete every lag is compared with the outer
-// lags of the block before the whole block enters its slot. Once per head the kept slots are
-// rotated by the head's phasor, one lag per cycle, so they stay aligned with the circular taps.
+// lags of the block before the whole block enters its slot. The pulse fit then reads a slot
+// one lag per cycle for its scores and writes the fitted pulse back. Once per head the kept
+// slots are rotated by the head's phasor, one lag per cycle, so they stay aligned with the
+// circular taps.
 module hfs_chest_far
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -30,12 +32,28 @@ module hfs_chest_far
     input logic signed [                      15:0] phase_re,
     input logic signed [                      15:0] phase_im,
 
+    // Pulse fit, one lag per cycle: scores of every fraction, then the fitted lags
+    input  logic                                     fit_valid,
+    input  logic                                     fit_write,
+    input  logic        [$clog2(ECHO_FAR_SLOTS)-1:0] fit_slot,
+    input  logic        [             FAR_LAG_W-1:0] fit_lag,
+    input  logic signed [                      15:0] fit_pulse,
+    input  logic                                     fit_first,
+    input  logic                                     fit_last,
+    input  logic                                     fit_centre,
+    input  logic                                     take_best,
+    input  logic                                     take_centre,
+    output logic                                     score_valid,
+    output logic        [                      32:0] score,
+
     output far_block_t [ECHO_FAR_SLOTS-1:0] value,
 
-    // A completed block, with the lags that stand out of it
+    // A completed block, with the lags that stand out of it and its powers
     output logic                              commit_valid,
     output logic [$clog2(ECHO_FAR_SLOTS)-1:0] commit_slot,
-    output logic [              FAR_LAGS-1:0] commit_pass
+    output logic [              FAR_LAGS-1:0] commit_pass,
+    output logic [                      36:0] commit_energy,
+    output logic [                      34:0] commit_reference
 );
 
   localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
@@ -80,6 +98,8 @@ module hfs_chest_far
   far_block_t                       block;
   logic        [FAR_LAGS-1:0][32:0] block_power;
   logic        [        34:0]       reference;
+  logic        [        36:0]       energy_sum;
+  logic        [        36:0]       energy;
 
   tap_t                             beat_tap_re;
   tap_t                             beat_tap_im;
@@ -155,6 +175,7 @@ module hfs_chest_far
     power      <= 33'(square_re) + 33'(square_im);
     if (power_valid) begin
       block_power[power_tag.lag] <= power;
+      energy_sum                 <= (power_tag.lag == '0) ? 37'(power) : energy_sum + 37'(power);
     end
 
     // The two outer lags at each end show how far the average still lies off
@@ -162,7 +183,10 @@ module hfs_chest_far
     reference_slot <= sum_slot;
     reference      <= 35'(block_power[0]) + 35'(block_power[1])
         + 35'(block_power[FAR_LAGS-2]) + 35'(block_power[FAR_LAGS-1]);
+    energy <= energy_sum;
     commit_slot <= reference_slot;
+    commit_energy <= energy;
+    commit_reference <= reference;
     for (int k = 0; k < FAR_LAGS; k++) begin
       commit_pass[k] <= 35'(block_power[k]) > reference;
     end
@@ -197,15 +221,119 @@ module hfs_chest_far
     product_im_re <= 34'(rotate_old.im) * 34'(phase_re);
   end
 
-  // Slot registers; a commit and a rotation never meet because beats are taken only while idle
+  // Fit scores: products with the pulse, their sum over the block, the amplitude and its power
+  logic               score_product_valid;
+  logic               score_product_first;
+  logic               score_product_last;
+  logic signed [33:0] score_product_re;
+  logic signed [33:0] score_product_im;
+  logic               sum_done;
+  logic signed [35:0] sum_re;
+  logic signed [35:0] sum_im;
+  logic               amplitude_valid;
+  tap_t               amplitude_re;
+  tap_t               amplitude_im;
+  logic               amplitude_square_valid;
+  logic        [31:0] amplitude_square_re;
+  logic        [31:0] amplitude_square_im;
+  hfs_cir_t           best_amplitude;
+  hfs_cir_t           centre_amplitude;
+  hfs_cir_t           fit_old;
+
+  assign fit_old = value[fit_slot][fit_lag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_product_valid    <= 1'b0;
+      sum_done               <= 1'b0;
+      amplitude_valid        <= 1'b0;
+      amplitude_square_valid <= 1'b0;
+      score_valid            <= 1'b0;
+    end else begin
+      score_product_valid    <= fit_valid && !fit_write;
+      sum_done               <= score_product_valid && score_product_last;
+      amplitude_valid        <= sum_done;
+      amplitude_square_valid <= amplitude_valid;
+      score_valid            <= amplitude_square_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    score_product_first <= fit_first;
+    score_product_last  <= fit_last;
+    score_product_re    <= 34'(fit_old.re) * 34'(fit_pulse);
+    score_product_im    <= 34'(fit_old.im) * 34'(fit_pulse);
+    if (score_product_valid) begin
+      sum_re <= score_product_first ? 36'(score_product_re) : sum_re + 36'(score_product_re);
+      sum_im <= score_product_first ? 36'(score_product_im) : sum_im + 36'(score_product_im);
+    end
+    if (sum_done) begin
+      amplitude_re <= round_tap(sum_re);
+      amplitude_im <= round_tap(sum_im);
+    end
+    amplitude_square_re <= 32'(32'(amplitude_re >>> 2) * 32'(amplitude_re >>> 2));
+    amplitude_square_im <= 32'(32'(amplitude_im >>> 2) * 32'(amplitude_im >>> 2));
+    score               <= 33'(amplitude_square_re) + 33'(amplitude_square_im);
+  end
+
+  // The amplitude of a fraction is still in place when its take arrives, because the next
+  // fraction's sum ends 13 cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_amplitude   <= '0;
+      centre_amplitude <= '0;
+    end else begin
+      if (take_best) begin
+        best_amplitude <= '{re: amplitude_re, im: amplitude_im};
+      end
+      if (take_centre) begin
+        centre_amplitude <= '{re: amplitude_re, im: amplitude_im};
+      end
+    end
+  end
+
+  // Fitted lags: the chosen amplitude times the pulse
+  logic                        written_valid;
+  logic        [   SLOT_W-1:0] written_slot;
+  logic        [FAR_LAG_W-1:0] written_lag;
+  logic signed [         33:0] written_re;
+  logic signed [         33:0] written_im;
+  hfs_cir_t                    chosen;
+
+  assign chosen = fit_centre ? centre_amplitude : best_amplitude;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= fit_valid && fit_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_slot <= fit_slot;
+    written_lag  <= fit_lag;
+    written_re   <= 34'(chosen.re) * 34'(fit_pulse);
+    written_im   <= 34'(chosen.im) * 34'(fit_pulse);
+  end
+
+  // Slot registers. A commit never meets a rotation, because beats are taken only while idle,
+  // and a fitted lag never lands in the slot that a commit or a rotation writes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       value <= '0;
-    end else if (commit_valid) begin
-      value[commit_slot] <= block;
-    end else if (product_valid) begin
-      value[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
-      value[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
+    end else begin
+      if (product_valid) begin
+        value[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
+        value[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
+      end
+      if (written_valid) begin
+        value[written_slot][written_lag].re <= round_tap(36'(written_re));
+        value[written_slot][written_lag].im <= round_tap(36'(written_im));
+      end
+      if (commit_valid) begin
+        value[commit_slot] <= block;
+      end
     end
   end
 
@@ -223,6 +351,17 @@ module hfs_chest_far
 
   a_commit_apart_from_rotation :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_valid && product_valid));
+
+  a_fit_apart_from_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) !(written_valid && product_valid));
+
+  a_fit_apart_from_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   written_valid && commit_valid |-> written_slot != commit_slot);
+
+  a_fit_lag_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fit_valid |-> fit_lag < FAR_LAG_W'(FAR_LAGS));
 `endif
 
 endmodule

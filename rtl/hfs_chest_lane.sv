@@ -25,6 +25,7 @@ module hfs_chest_lane
     input logic        [  MARGIN_W-1:0] margin,
     input logic        [           3:0] avg_shift,
     input logic        [           7:0] thr_factor,
+    input logic                         limit_load,
     input logic        [   TAP_IDX_W:0] tap_limit,
     input logic signed [           3:0] move,
     input logic                         restart,
@@ -155,7 +156,6 @@ module hfs_chest_lane
       end
       average_shift    <= avg_shift;
       threshold_factor <= thr_factor;
-      limit            <= (tap_limit == '0 || int'(tap_limit) > TAPS) ? COUNT_W'(TAPS) : tap_limit;
       move_used        <= move;
       restart_used     <= restart;
       align_used       <= align;
@@ -163,6 +163,13 @@ module hfs_chest_lane
       // The last SAMPLES window samples need chips from G - L - SAMPLES + 1 on
       residual_used    <= residual && (ambles >= (PN_LEN_W + 1)'(SAMPLES));
       late_used        <= late;
+    end
+  end
+
+  // The tap limit follows the far slots' send decision, which is registered after setup
+  always_ff @(posedge clk) begin
+    if (limit_load) begin
+      limit <= (tap_limit == '0 || int'(tap_limit) > TAPS) ? COUNT_W'(TAPS) : tap_limit;
     end
   end
 

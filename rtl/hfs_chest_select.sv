@@ -100,10 +100,11 @@ module hfs_chest_select
     end
   end
 
-  // A far lag and its image: the stronger one is the path, as in the long-echo scan
+  // A far lag and its image: the far lag holds the path unless the image is four times
+  // stronger, because a near path reaches the far lag with less than a quarter of its power
   assign far_power_3    = 33'(far_square_re) + 33'(far_square_im);
   assign lag_power_3    = 33'(select_square_re) + 33'(select_square_im);
-  assign select_image_3 = far_hit_3 && (far_power_3 > lag_power_3);
+  assign select_image_3 = far_hit_3 && ((35'(far_power_3) << 2) > 35'(lag_power_3));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

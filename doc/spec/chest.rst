@@ -417,13 +417,14 @@ beat needs samples far past the CIR window. A CIR pass that starts while the
 previous head is still being processed is dropped whole, sets the sticky
 ``overrun`` output and leaves the average as it was.
 
-The pulse fits run one slot at a time, in the order of their blocks, and a
-fit takes about 850 cycles (one lag and fraction per cycle), so four slots
-are fitted about 3,400 cycles after their last block. A CIR pass that starts
-while a fit is still waiting or running leaves that slot as its block made
-it, unfitted and with the lags used as when the fit does not hold. The blocks
-arrive near the end of the head's scan requests and the next CIR pass a frame
-later, so this does not happen in operation.
+The pulse fits run one slot at a time, in slot order, and a fit takes about
+860 cycles (one lag and fraction per cycle), so four slots are fitted about
+3,500 cycles after their last block. A CIR pass that starts before a fit has
+begun to write its lags leaves that slot as its block made it, unfitted and
+with the lags used as when the fit does not hold, and a fit that is writing
+finishes within 16 cycles. The blocks arrive near the end of the head's scan
+requests and the next CIR pass a frame later, so neither happens in
+operation.
 
 A pass whose beats stop before ``last`` (a flush of the correlator) is
 abandoned when a beat of another frame arrives, and that beat starts a new
