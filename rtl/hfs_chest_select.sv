@@ -70,6 +70,7 @@ module hfs_chest_select
   logic        [         32:0] lag_power_3;
   logic        [         31:0] span_threshold;
   logic                        select_past_3;
+  logic                        lag_passes_3;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -91,20 +92,20 @@ module hfs_chest_select
       select_square_valid <= 1'b0;
       select_offer        <= 1'b0;
     end else begin
-      select_read_valid <= read;
-      select_diff_valid <= select_read_valid;
+      select_read_valid   <= read;
+      select_diff_valid   <= select_read_valid;
       select_square_valid <= select_diff_valid;
-      select_offer <= select_square_valid && !select_image_3 && (select_past_3 ?
-          (select_square_re + select_square_im > span_threshold) :
-          (select_square_re + select_square_im > threshold));
+      select_offer        <= select_square_valid && !select_image_3 && lag_passes_3;
     end
   end
 
-  // A far lag and its image: the far lag holds the path unless the image is four times
-  // stronger, because a near path reaches the far lag with less than a quarter of its power
-  assign far_power_3    = 33'(far_square_re) + 33'(far_square_im);
-  assign lag_power_3    = 33'(select_square_re) + 33'(select_square_im);
-  assign select_image_3 = far_hit_3 && ((35'(far_power_3) << 2) > 35'(lag_power_3));
+  // A far lag and its image: the image keeps the pair only when it passes its threshold and
+  // is at least as strong, so a tail of a fitted pulse is not lost to the noise of its image
+  assign far_power_3 = 33'(far_square_re) + 33'(far_square_im);
+  assign lag_power_3 = 33'(select_square_re) + 33'(select_square_im);
+  assign lag_passes_3   = select_past_3 ? (select_square_re + select_square_im > span_threshold)
+      : (select_square_re + select_square_im > threshold);
+  assign select_image_3 = far_hit_3 && !(lag_passes_3 && (lag_power_3 >= far_power_3));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

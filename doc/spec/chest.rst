@@ -652,20 +652,18 @@ far value of its antenna,
 
   Pf(k) = (fr'(k) >>> 2)^2 + (fi'(k) >>> 2)^2     (33-bit)
 
-and ``P(i)`` the selection power of lag i, the far lag wins when ``4 Pf(k) >
-P(i)`` (35-bit compare), and lag i is then no candidate. Otherwise lag i is
-selected like any other lag, and far lag k is *lost* in this lane for this
-head. A path inside the lag range reaches the far lag with at most
-``post_len / L`` of its amplitude (0.33 at FH420, 0.42 at FH945), which is
-less than a quarter of its power, so it still wins its pair. A far path
-leaves at most ``(G - L) / L`` of its amplitude at the image (0.65 and
-0.85), and the factor lets it win even where noise and the echo's previous
-body add to the image. This matters for the small tails of a fitted pulse,
-whose images hold about as much noise as they hold pulse. For example, at
-FH420 with m = 20 and an echo at 250, far lag 255 holds 83/255 of the main
-path and its image is lag 0 itself, so the main path wins there and lag 255
-is not sent. A far lag that is not used is not estimated, so it leaves
-its image to the selection as if the slot were not there.
+and ``P(i)`` the selection power of lag i, lag i *holds the pair* when it
+passes its own threshold (T, or T4 past the clean span, as in Threshold and
+selection) and ``P(i) >= Pf(k)``. Lag i is then selected like any other lag,
+and far lag k is *lost* in this lane for this head. Otherwise the far lag
+wins and lag i is no candidate. An image that does not pass its threshold
+would not be retained anyway, so it never takes a far lag away. This matters
+for the small tails of a fitted pulse, whose images hold about as much noise
+as pulse. For example, at FH420 with m = 20 and an echo at 250, far lag 255
+holds 83/255 of the main path and its image is lag 0 itself, so the main path
+holds the pair and lag 255 is not sent. A far lag that is not used is not
+estimated, so it leaves its image to the selection as if the slot were not
+there.
 
 Output order
 ~~~~~~~~~~~~
