@@ -645,6 +645,7 @@ module tb_echo;
     if ($value$plusargs("far_fraction=%f", fraction) && main_at >= 0) begin
       real echo_power;
       real err;
+      real pulse_db;
       real gain_re;
       real gain_im;
       mr         = real'(last_taps[main_at].value.re);
@@ -674,7 +675,9 @@ module tb_echo;
       error_db = 10.0 * $log10(echo_power / (err + 1e-12));
       $display("far taps around %0d: %.1f dB below the echo's pulse at %0d plus %.2f", expect_far,
                error_db, expect_far, fraction);
-      tally.check(error_db > 8.0, "far taps within 8 dB of the echo's whole pulse");
+      if (!$value$plusargs("far_pulse_db=%f", pulse_db)) pulse_db = 8.0;
+      tally.check(error_db > pulse_db, $sformatf(
+                  "far taps at least %.1f dB below the echo's whole pulse", pulse_db));
     end else if (main_at >= 0 && far_at >= 0) begin
       real tr;
       real ti;

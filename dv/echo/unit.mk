@@ -107,3 +107,11 @@ $(eval $(call hfs_sim_test,echo_fh420_frac,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=300 +expect_span=1 +far_fraction=0.35,\
   $(call echo_gen,echo_fh420_frac,--taps 29 --frames 9 --seed 72 --paths 0:0:0$(comma)300.35:-6:40),\
   $(call echo_checks,echo_fh420_frac),$(ECHO_TOOLS)))
+
+# An echo 0.2 symbol past a lag: the centre lag and its two neighbours leave 3.8% of the pulse
+# out (14.2 dB at best), while a pulse fit over the block leaves only the tails past six lags
+# (0.42%, 23.8 dB), so the far taps must come within 18 dB of the echo's pulse
+$(eval $(call hfs_sim_test,echo_fh420_frac_tails,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=300 +expect_span=1 +far_fraction=0.2 +far_pulse_db=18,\
+  $(call echo_gen,echo_fh420_frac_tails,--taps 29 --frames 9 --seed 73 --paths 0:0:0$(comma)300.2:-6:40),\
+  $(call echo_checks,echo_fh420_frac_tails),$(ECHO_TOOLS)))
