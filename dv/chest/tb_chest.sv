@@ -25,6 +25,7 @@ module tb_chest;
   localparam real TRUE_GAIN = 0.5;
   // The echo lies between two lags, so its pulse covers several of the block
   localparam real TRUE_FRACTION = 0.3;
+  localparam int FIT_WAIT = 1000;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 3000.0;
   localparam real SNR_DB = 20.0;
@@ -134,6 +135,7 @@ module tb_chest;
   int  fd_beats;
   int  fd_out;
   int  fd_far;
+  real pulse_db;
   int  fd_chips;
   real true_phase   [ANTENNAS];
   real true_part;
@@ -390,8 +392,9 @@ module tb_chest;
     corr_rsp_valid = 1'b0;
     // Leave the last beat of a request behind, as every correlator request ends
     corr_rsp.last  = 1'b1;
-    // The block enters its slot a few cycles after its last beat
-    repeat (10) @(negedge clk);
+    // The block enters its slot a few cycles after its last beat, and its pulse fit takes
+    // about 860 cycles more, which the next head leaves it in operation
+    repeat (FIT_WAIT) @(negedge clk);
   endtask
 
   // Reset between heads, then a lock and the first head after it with its discard. The lock
@@ -473,6 +476,7 @@ module tb_chest;
     bit  discard;
     void'($urandom(DEGREE * 100 + ANTENNAS * 10 + 3));
     if (!$value$plusargs("long_amble=%d", long_amble)) long_amble = LONG_AMBLE;
+    if (!$value$plusargs("far_pulse_db=%f", pulse_db)) pulse_db = 9.0;
     move_clip   = $test$plusargs("move_clip");
     relock      = $test$plusargs("relock");
     clean_floor = $test$plusargs("clean_floor");
@@ -690,8 +694,8 @@ module tb_chest;
                    int'(TRUE_FRACTION * 10.0), 10.0 * $log10(echo_power / (err + 1e-9)));
           check(near_lags == 2 && at_image < 0 && at_other >= 0 && span_seen[a] == 1,
                 "far taps at the lags of the echo's pulse in place of the image, span warning");
-          check(10.0 * $log10(echo_power / (err + 1e-9)) > 9.0,
-                "far taps within 9 dB of the echo's whole pulse");
+          check(10.0 * $log10(echo_power / (err + 1e-9)) > pulse_db, $sformatf(
+                "far taps within %.1f dB of the echo's whole pulse", pulse_db));
         end else if (k == 4) begin
           check(at_true >= 0 && at_other < 0, "a slot dropped by the scan sends no tap");
           // The last head that sends a far tap, so the last one with the window residual

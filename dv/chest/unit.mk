@@ -38,3 +38,9 @@ $(eval $(call hfs_sim_test,chest_relock,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.
 $(eval $(call hfs_sim_test,chest_clean_floor,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+clean_floor,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_clean_floor,\
   $(BUILD)/model/hfs_check))
+
+# The far echo 0.3 symbol past its lag, after three measurements: the fitted pulse must come
+# within 16 dB of the echo's whole pulse, where the centre lag and its neighbours reach about 11 dB
+$(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_pulse_db=16,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_pulse,\
+  $(BUILD)/model/hfs_check))
