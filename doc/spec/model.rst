@@ -20,8 +20,9 @@ file               content
 ================== =============================================================
 ``hfs_pn.c``       the ``hfs_lfsr`` step, m-sequence, phase table and head chips
 ``hfs_fft.c``      mixed-radix transform and direct DFT in double precision
-``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, double
-                   MMSE equalizer, MER, and the reader of test-vector files
+``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, the pulse
+                   table of the far slots, double MMSE equalizer, MER, and the
+                   reader of test-vector files
 ``hfs_bittrue.c``  bit-true CORDIC, FFT, reciprocal, equalizer, CSI and MER
                    estimate with their self-tests, and the front end, resampler
                    and tracking loops as step models
@@ -168,7 +169,9 @@ the unit's designer:
   that is not aligned. A run that resets the unit while a late echo is
   published and then meets the same mode without a ``lock`` pass would need a
   marker. A ``chest_pass.txt`` without the ``lock`` field is read as a run in
-  which ``lock_gained`` never pulsed.
+  which ``lock_gained`` never pulsed. The files do not record when a pulse fit
+  ends, so every fit is taken to have written its slot before the next CIR
+  pass, as it does in operation.
 
 Stimulus generator
 ------------------
@@ -356,10 +359,17 @@ against the strongest lag within the margin around the main path (ratio
 ``--path-thr``, in units of 1/256, 32 as in the top-level runs), the pairing
 of lags L apart and the publication of up to four late paths after the last
 chunk. Each published delay is measured on every head with a 13-lag block of
-linear correlations in the units of a circular tap, averaged into its far slot with
-the weight ``2^-max(s, min(4, bitlen(c)))``, and its centre lag, with the
-neighbours that stand out of the block's outer lags, is sent on the next head
-in place of the circular image. A lag past the clean span is a candidate only above
+linear correlations in the units of a circular tap and averaged into its far slot with
+the weight ``2^-max(s, min(4, bitlen(c)))``. The block is then fitted with one
+raised-cosine pulse at the best of 64 fractions, over all antennas at once, with
+the pulse at unit energy and not rounded. When the fit holds, the slot takes the
+fitted pulse and sends every lag of it inside the far range. A lag where the
+rounded table of the channel-estimate section is 0 is not sent, so an echo kept
+at the centre fraction sends its centre lag alone. When the fit does not hold,
+the slot sends its centre lag with the neighbours that stand out of the block's
+outer lags. The far taps go out on the next head in place of their circular
+images, and an image keeps its pair only when it passes its own threshold and is
+at least as strong as the far lag. A lag past the clean span is a candidate only above
 four times the threshold, a retained circular lag there gets the gain
 ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
 has found a path past the span, the noise variance is the mean power of the
@@ -423,7 +433,8 @@ the offsets and must find the transmitted carriers (at least 50 dB MER at the
 symbol rate and 45 dB through 12 bits, 24.6 to 25.4 dB at 25 dB SNR on each of
 two antennas). The correlator, channel-estimate and PN-removal checkers are
 run on vectors built from closed forms (a clean head gives ``L A`` at its peak
-and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a head convolved
+and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a far block that
+holds the table pulse of one fraction comes back as that pulse, a head convolved
 with one tap cancels exactly) and must fail on the same vectors with one value
 off by one LSB.
 

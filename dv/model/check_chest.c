@@ -143,14 +143,53 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
       if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
     }
 
-  // The centre lag, and each neighbour of it that stands out of the block's outer lags in some
-  // antenna
+  // Pulse fit over every antenna at once
+  static double unit[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static int64_t pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static int pulse_ready;
+  if (!pulse_ready) {
+    hfs_far_pulse(unit, pulse);
+    pulse_ready = 1;
+  }
+  int64_t cr[HFS_FAR_FRACTIONS][2], ci[HFS_FAR_FRACTIONS][2], score[HFS_FAR_FRACTIONS];
+  int64_t outer = 0, total = 0;
+  for (int a = 0; a < antennas; a++) {
+    outer += edge[a];
+    for (int k = 0; k < FAR_LAGS; k++) total += power[a][k];
+  }
+  int best = 0;
+  for (int f = 0; f < HFS_FAR_FRACTIONS; f++) {
+    score[f] = 0;
+    for (int a = 0; a < antennas; a++) {
+      int64_t sr = 0, si = 0;
+      for (int k = 0; k < FAR_LAGS; k++) {
+        sr += pulse[f][k] * st->fr[a][j][k];
+        si += pulse[f][k] * st->fi[a][j][k];
+      }
+      cr[f][a] = hfs_sat(rnd(sr, 14), 18);
+      ci[f][a] = hfs_sat(rnd(si, 14), 18);
+      score[f] += (cr[f][a] >> 2) * (cr[f][a] >> 2) + (ci[f][a] >> 2) * (ci[f][a] >> 2);
+    }
+    if (score[f] > score[best]) best = f;
+  }
+  int centre = HFS_FAR_FRACTIONS / 2;
+  if (score[best] <= score[centre] + outer) best = centre;
+  int fitted = 4 * score[best] > 3 * total;
+  for (int a = 0; fitted && a < antennas; a++)
+    for (int k = 0; k < FAR_LAGS; k++) {
+      st->fr[a][j][k] = hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18);
+      st->fi[a][j][k] = hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18);
+    }
+
+  // Every lag of a fitted pulse, or else the centre lag and each neighbour of it that stands
+  // out of the block's outer lags in some antenna
   st->far_taps[j] = 0;
   for (int k = 0; k < FAR_LAGS; k++) {
     int lag = st->far_delay[j] - FAR_HALF + k, pass = k == FAR_HALF;
     int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
     for (int a = 0; a < antennas; a++)
       pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+    if (fitted) pass = pulse[best][k] != 0;
     st->far_used[j][k] = pass && lag >= len - m && lag <= head;
     st->far_taps[j] += st->far_used[j][k];
   }
@@ -258,11 +297,12 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     int64_t power = er * er + ei * ei;
     if (i > head - len && power > span_threshold) span_warn = 1;
 
-    // Of a far lag and its image the stronger one holds the path
+    // An image holds its pair only above its own threshold and the far lag's power
     if (image_slot[i] >= 0) {
       int j = image_slot[i], k = image_lag[i];
       int64_t fr16 = st->fr[a][j][k] >> 2, fi16 = st->fi[a][j][k] >> 2;
-      if (fr16 * fr16 + fi16 * fi16 > power) continue;
+      int64_t limit = i > head - len ? span_threshold : threshold;
+      if (power <= limit || power < fr16 * fr16 + fi16 * fi16) continue;
       lost[j][k] = 1;
     }
     if (power <= (i > head - len ? span_threshold : threshold)) continue;

@@ -59,6 +59,14 @@ double hfs_mer_db(const cplx *x, const cplx *ref, int n);
 double hfs_srrc_at(double t, double beta);
 double hfs_rc_at(double t, double beta);
 
+// Far-slot pulses: for every fraction (j - 32) / 64 the raised cosine of roll-off 0.05 on the 13
+// lags of a block at unit energy, and the same rounded to Q2.14. A double value is 0 where the
+// rounded one is.
+#define HFS_FAR_FRACTIONS 64
+#define HFS_FAR_BLOCK 13
+void hfs_far_pulse(double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK],
+                   int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK]);
+
 // Pulse table
 typedef struct {
   int span;

@@ -217,14 +217,16 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     }
 
   // With the long-echo path a lag past the clean span must pass four times the threshold. Of a
-  // far lag and its image the stronger one holds the path.
+  // far lag and its image, the image holds the pair only above its own threshold and the far
+  // lag's power.
   int order[HFS_PN_MAX_LEN], n = 0;
   for (int i = 0; i < len; i++) {
     cplx e = average[i] - (opt->debias ? avg_mean : 0);
     double power = creal(e * conj(e));
     if (image_slot[i] >= 0) {
       cplx f = far->echo->slot[image_slot[i]].value[far->antenna][image_lag[i]];
-      if (creal(f * conj(f)) > power) continue;
+      double limit = opt->threshold * avg * (i > head - len ? 4 : 1);
+      if (power <= limit || power < creal(f * conj(f))) continue;
       lost[image_slot[i]][image_lag[i]] = 1;
     }
     if (power > opt->threshold * avg * (far && i > head - len ? 4 : 1)) order[n++] = i;
@@ -310,12 +312,16 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, ec
   }
 }
 
-// Measurement of the lags around every published delay, averaged into its slot. A lag is used
-// when it lies past L - m and inside G, and it is the centre lag or a neighbour of it whose
-// average stands out of the block's outer lags on some antenna.
+// Measurement of the lags around every published delay, averaged into its slot and fitted with
+// one pulse. A lag is used when it lies past L - m and inside G, and it is a lag of the fitted
+// pulse or, when the fit explains too little of the block, the centre lag or a neighbour of it
+// whose average stands out of the block's outer lags on some antenna.
 static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
                         long count, long t0, const int *chips, echo_t *echo) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn);
+  static double pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static int64_t table[HFS_FAR_FRACTIONS][FAR_LAGS];
+  hfs_far_pulse(pulse, table);
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     if (!echo->valid[j] || !slot->valid || slot->delay != echo->delay[j]) continue;
@@ -332,12 +338,36 @@ static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r
         power[a][k] = creal(*f * conj(*f));
         if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
       }
+
+    // Pulse fit over every antenna at once
+    double outer = 0, total = 0, score[HFS_FAR_FRACTIONS];
+    cplx fit[HFS_FAR_FRACTIONS][MAX_ANTENNAS];
+    for (int a = 0; a < antennas; a++) {
+      outer += edge[a];
+      for (int k = 0; k < FAR_LAGS; k++) total += power[a][k];
+    }
+    int best = 0, centre = HFS_FAR_FRACTIONS / 2;
+    for (int f = 0; f < HFS_FAR_FRACTIONS; f++) {
+      score[f] = 0;
+      for (int a = 0; a < antennas; a++) {
+        fit[f][a] = 0;
+        for (int k = 0; k < FAR_LAGS; k++) fit[f][a] += pulse[f][k] * slot->value[a][k];
+        score[f] += creal(fit[f][a] * conj(fit[f][a]));
+      }
+      if (score[f] > score[best]) best = f;
+    }
+    if (score[best] <= score[centre] + outer) best = centre;
+    int fitted = 4 * score[best] > 3 * total;
+    for (int a = 0; fitted && a < antennas; a++)
+      for (int k = 0; k < FAR_LAGS; k++) slot->value[a][k] = fit[best][a] * pulse[best][k];
+
     slot->taps = 0;
     for (int k = 0; k < FAR_LAGS; k++) {
       int lag = slot->delay - FAR_HALF + k, pass = k == FAR_HALF;
       int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
       for (int a = 0; a < antennas; a++)
         pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+      if (fitted) pass = pulse[best][k] != 0;
       slot->used[k] = pass && lag >= len - opt->margin && lag <= head;
       slot->taps += slot->used[k];
     }

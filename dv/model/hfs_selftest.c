@@ -653,8 +653,8 @@ static int write_chest_fixture(const char *dir, int corrupt) {
 
 // Channel-estimate fixture with far slots: short ambles so that no head uses the window
 // residual, a silent first head that publishes delays 244, 268 and 256, one measurement block
-// per slot, a second head that sends the used far lags that beat their images, and a third head
-// with three taps, on which only the slot of 268 fits
+// per slot, a second head that sends the far lags whose images do not hold the pair, and a third
+// head with three taps, on which both slots leave room for one circular tap
 static int write_chest_far_fixture(const char *dir, int corrupt) {
   char path[1024];
   snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
@@ -733,37 +733,95 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
     }
   fclose(f);
 
-  // Second head: taps -19, -12 and -10 average to 200, 200 and 10 and take a bias of 2. Slot 244
-  // uses 243 (antenna 1 clears its outer lags of 0) and its centre, while 245 (power 100) does
-  // not exceed the outer 100 and leaves lag -10 to the selection. Slot 268 uses its centre
-  // alone, which does not stand out of its block. Lag 243 loses against its image -12 on both
-  // antennas, and 268 has no value on antenna 1.
+  // Second head: taps -19, -12 and -10 average to 200, 200 and 10 and take a bias of 2. The fit
+  // of slot 244 keeps the centre fraction, since the block holds nothing but its centre and its
+  // outer lags, and holds, so the slot sends 244 alone and clears its other lags. Lag -11 does
+  // not hold the pair against 244. The fit of slot 268 does not hold (78,125 of 229,375), and
+  // its centre lag alone is used. Its image 13 is 0, below the threshold, so 268 goes out on
+  // antenna 1 as well, with the value 0.
   snprintf(path, sizeof path, "%s/chest_out.txt", dir);
   f = fopen(path, "w");
   if (!f) return 1;
   fprintf(f, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
   fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
-  static const int far_taps[2] = {2, 1};
   static const int far_tap[2][2][3] = {{{244, 4000, -2000}, {268, 1000, 500}},
-                                       {{244, -4000, 2000}}};
+                                       {{244, -4000, 2000}, {268, 0, 0}}};
   for (int a = 0; a < 2; a++) {
     fprintf(f, "1 0 %d 0 -19 202 0 0 0 0 0\n1 0 %d 1 -12 202 0 0 0 0 0\n", a, a);
     fprintf(f, "1 0 %d 2 -10 12 0 0 0 0 0\n", a);
-    for (int k = 0; k < far_taps[a]; k++)
+    for (int k = 0; k < 2; k++)
       fprintf(f, "1 0 %d %d %d %d %d 0 0 0 0\n", a, k + 3, far_tap[a][k][0], far_tap[a][k][1],
-              far_tap[a][k][2] + (corrupt && a == 1));
-    fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, 3 + far_taps[a]);
+              far_tap[a][k][2] + (corrupt && a == 1 && k == 0));
+    fprintf(f, "1 1 %d 0 0 0 0 1 5 1 0\n", a);
   }
 
-  // Third head: slot 244 averages to 4100 - 2000j with outer lags of 49, so lag 245 (-30, power
-  // 64) now stands out. Its three used lags do not fit below three taps, and slot 268 goes out
-  // alone. Lag 9 (175 after the average) is then a candidate again but loses the second entry to
-  // -12. The phasor of z = 22 is 16383, which leaves every value here as it was. Taps -19 and
-  // -12 average to 350 and take a bias of 3.
+  // Third head: slot 244 averages to 4100 - 2000j and slot 268 keeps its unfitted average, with
+  // 900 on its outer lag 262. The phasor of z = 22 is 16383, which leaves every value here as it
+  // was. Each slot uses one lag, so one circular tap is left: -19 at 350, with a bias of 1, and
+  // -12 of equal power falls behind it.
   for (int a = 0; a < 2; a++) {
-    fprintf(f, "2 0 %d 0 -19 353 0 0 0 0 0\n2 0 %d 1 -12 353 0 0 0 0 0\n", a, a);
-    if (a == 0) fprintf(f, "2 0 0 2 268 1000 500 0 0 0 0\n");
-    fprintf(f, "2 1 %d 0 0 0 0 1 %d 1 0\n", a, a == 0 ? 3 : 2);
+    fprintf(f, "2 0 %d 0 -19 351 0 0 0 0 0\n", a);
+    fprintf(f, "2 0 %d 1 244 %d %d 0 0 0 0\n", a, a == 0 ? 4100 : -4000, a == 0 ? -2000 : 2000);
+    fprintf(f, "2 0 %d 2 268 %d %d 0 0 0 0\n", a, a == 0 ? 1000 : 0, a == 0 ? 500 : 0);
+    fprintf(f, "2 1 %d 0 0 0 0 1 3 1 0\n", a);
+  }
+  fclose(f);
+  return 0;
+}
+
+// Channel-estimate fixture of a fitted pulse: a silent head that publishes 250, one block that
+// holds the pulse of fraction 13/64 on both antennas (real on 0, imaginary on 1), and a head that
+// sends all 13 lags of the fit. Every lag of the block is the table value itself, so the fit
+// finds that fraction with the amplitude rnd(sum of g^2, 14).
+static int write_chest_pulse_fixture(const char *dir, int corrupt) {
+  static double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
+  static int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
+  hfs_far_pulse(unit, table);
+  const int fraction = 45, delay = 250;
+  char path[1024];
+  snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
+             "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
+             "delay3 lock\n");
+  for (int seq = 0; seq < 2; seq++)
+    fprintf(f, "%d %d 8 7 7 20 2 64 16 0 0 0 2 64 0 1 %d 0 0 0 0 0 0 0\n", seq, 3 + seq, delay);
+  fclose(f);
+
+  snprintf(path, sizeof path, "%s/chest_far.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq lag first last re0 im0 re1 im1\n");
+  for (int k = 0; k < HFS_FAR_BLOCK; k++)
+    fprintf(f, "0 %d %d %d %lld 0 0 %lld\n", delay - 6 + k, k == 0, k == HFS_FAR_BLOCK - 1,
+            (long long)(64 * table[fraction][k]), (long long)(64 * table[fraction][k]));
+  fclose(f);
+
+  snprintf(path, sizeof path, "%s/chest_beats.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq lag re0 im0 re1 im1\n");
+  for (int seq = 0; seq < 2; seq++)
+    for (int lag = -20; lag < 235; lag++) fprintf(f, "%d %d 0 0 0 0\n", seq, lag);
+  fclose(f);
+
+  // The empty window leaves every image below the threshold, so every far lag wins
+  int64_t energy = 0;
+  for (int k = 0; k < HFS_FAR_BLOCK; k++) energy += table[fraction][k] * table[fraction][k];
+  int64_t amplitude = (energy + 8192) >> 14;
+  snprintf(path, sizeof path, "%s/chest_out.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
+  fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
+  for (int a = 0; a < 2; a++) {
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+      long long v = (amplitude * table[fraction][k] + 8192) >> 14;
+      fprintf(f, "1 0 %d %d %d %lld %lld 0 0 0 0\n", a, k, delay - 6 + k, a == 0 ? v : 0,
+              a == 0 ? 0 : v + (corrupt && k == 7));
+    }
+    fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, HFS_FAR_BLOCK);
   }
   fclose(f);
   return 0;
@@ -875,12 +933,14 @@ int main(int argc, char **argv) {
     return write_chest_fixture(argv[2], atoi(argv[3]));
   if (argc == 4 && strcmp(argv[1], "chest-far-fixture") == 0)
     return write_chest_far_fixture(argv[2], atoi(argv[3]));
+  if (argc == 4 && strcmp(argv[1], "chest-pulse-fixture") == 0)
+    return write_chest_pulse_fixture(argv[2], atoi(argv[3]));
   if (argc == 4 && strcmp(argv[1], "pnr-fixture") == 0)
     return write_pnr_fixture(argv[2], atoi(argv[3]));
   if (argc == 5 && strcmp(argv[1], "fft") == 0) return run_fft(argv[2], argv[3], argv[4]);
   fprintf(stderr,
           "usage: hfs_selftest SCRATCH_DIR | fading | gen DIR MIN_DB [MAX_DB] |\n"
           "  metric DIR | axis-fixture GEN_DIR OUT MER_DB | fft double|bittrue IN OUT |\n"
-          "  corr-fixture|chest-fixture|chest-far-fixture|pnr-fixture DIR CORRUPT\n");
+          "  corr-fixture|chest-fixture|chest-far-fixture|chest-pulse-fixture|pnr-fixture DIR CORRUPT\n");
   return 2;
 }

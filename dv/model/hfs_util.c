@@ -104,6 +104,27 @@ double hfs_srrc_at(double t, double beta) {
          (HFS_PI * t * (1.0 - x * x));
 }
 
+void hfs_far_pulse(double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK],
+                   int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK]) {
+  int half = HFS_FAR_BLOCK / 2;
+  for (int j = 0; j < HFS_FAR_FRACTIONS; j++) {
+    double tau = (j - HFS_FAR_FRACTIONS / 2) / (double)HFS_FAR_FRACTIONS, rc[HFS_FAR_BLOCK];
+    double energy = 0;
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+      double t = (k - half) - tau;
+      rc[k] = t == 0 ? 1.0
+                     : sin(HFS_PI * t) / (HFS_PI * t) * cos(0.05 * HFS_PI * t) /
+                           (1.0 - (0.1 * t) * (0.1 * t));
+      energy += rc[k] * rc[k];
+    }
+    energy = sqrt(energy);
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+      table[j][k] = (int64_t)floor(16384.0 * rc[k] / energy + 0.5);
+      unit[j][k] = table[j][k] == 0 ? 0.0 : rc[k] / energy;
+    }
+  }
+}
+
 static double sinc(double t) { return fabs(t) < 1e-12 ? 1.0 : sin(HFS_PI * t) / (HFS_PI * t); }
 
 // Raised cosine, the SRRC after its own matched filter
