@@ -221,7 +221,13 @@ module hfs_chest_far
     product_im_re <= 34'(rotate_old.im) * 34'(phase_re);
   end
 
-  // Fit scores: products with the pulse, their sum over the block, the amplitude and its power
+  // Fit scores: the lag, its product with the pulse, the sum over the block, the amplitude and
+  // its power
+  logic               score_read_valid;
+  logic               score_read_first;
+  logic               score_read_last;
+  logic signed [15:0] score_read_pulse;
+  hfs_cir_t           score_read;
   logic               score_product_valid;
   logic               score_product_first;
   logic               score_product_last;
@@ -244,13 +250,15 @@ module hfs_chest_far
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      score_read_valid       <= 1'b0;
       score_product_valid    <= 1'b0;
       sum_done               <= 1'b0;
       amplitude_valid        <= 1'b0;
       amplitude_square_valid <= 1'b0;
       score_valid            <= 1'b0;
     end else begin
-      score_product_valid    <= fit_valid && !fit_write;
+      score_read_valid       <= fit_valid && !fit_write;
+      score_product_valid    <= score_read_valid;
       sum_done               <= score_product_valid && score_product_last;
       amplitude_valid        <= sum_done;
       amplitude_square_valid <= amplitude_valid;
@@ -259,10 +267,14 @@ module hfs_chest_far
   end
 
   always_ff @(posedge clk) begin
-    score_product_first <= fit_first;
-    score_product_last  <= fit_last;
-    score_product_re    <= 34'(fit_old.re) * 34'(fit_pulse);
-    score_product_im    <= 34'(fit_old.im) * 34'(fit_pulse);
+    score_read_first    <= fit_first;
+    score_read_last     <= fit_last;
+    score_read_pulse    <= fit_pulse;
+    score_read          <= fit_old;
+    score_product_first <= score_read_first;
+    score_product_last  <= score_read_last;
+    score_product_re    <= 34'(score_read.re) * 34'(score_read_pulse);
+    score_product_im    <= 34'(score_read.im) * 34'(score_read_pulse);
     if (score_product_valid) begin
       sum_re <= score_product_first ? 36'(score_product_re) : sum_re + 36'(score_product_re);
       sum_im <= score_product_first ? 36'(score_product_im) : sum_im + 36'(score_product_im);
