@@ -310,6 +310,7 @@ module hfs_chest
   logic [ECHO_FAR_SLOTS-1:0]               slot_valid;
   logic [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
   logic [ECHO_FAR_SLOTS-1:0]               slot_measured;
+  logic [ECHO_FAR_SLOTS-1:0]               slot_fitted;
   logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] slot_used;
   logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
   logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
@@ -524,6 +525,7 @@ module hfs_chest
       slot_valid    <= '0;
       slot_delay    <= '0;
       slot_measured <= '0;
+      slot_fitted   <= '0;
       slot_used     <= '0;
       slot_taps     <= '0;
       slot_depth    <= '0;
@@ -562,10 +564,14 @@ module hfs_chest
         slot_used[commit_slot[0]] <= commit_used;
         slot_taps[commit_slot[0]] <= commit_taps;
       end
-      // A fitted slot sends the lags of its pulse; the fit never ends on the slot of a commit
+      // A fitted slot sends the lags of its pulse until its next block is committed
+      if (commit_valid[0]) begin
+        slot_fitted[commit_slot[0]] <= 1'b0;
+      end
       if (fit_done_valid) begin
-        slot_used[fit_done_slot] <= fit_done_used;
-        slot_taps[fit_done_slot] <= fit_done_taps;
+        slot_fitted[fit_done_slot] <= 1'b1;
+        slot_used[fit_done_slot]   <= fit_done_used;
+        slot_taps[fit_done_slot]   <= fit_done_taps;
       end
       if (complete) begin
         shift_used <= shift_pass;
@@ -696,6 +702,7 @@ module hfs_chest
         .take_centre     (fit_take_centre),
         .score_valid     (fit_score_valid[a]),
         .score           (fit_score[a]),
+        .fitted          (slot_fitted),
         .value           (far_value[a]),
         .commit_valid    (commit_valid[a]),
         .commit_slot     (commit_slot[a]),

@@ -46,6 +46,8 @@ module hfs_chest_far
     output logic                                     score_valid,
     output logic        [                      32:0] score,
 
+    // Sent values: the fitted pulse of a fitted slot, else its averages
+    input  logic       [ECHO_FAR_SLOTS-1:0] fitted,
     output far_block_t [ECHO_FAR_SLOTS-1:0] value,
 
     // A completed block, with the lags that stand out of it and its powers
@@ -65,45 +67,47 @@ module hfs_chest_far
   } beat_tag_t;
 
   // Beat pipeline: scale, step towards the beat, add, square, sum
-  logic                             scaled_valid;
-  logic                             step_valid;
-  logic                             fresh_valid;
-  logic                             square_valid;
-  logic                             power_valid;
-  logic                             sum_valid;
-  logic                             reference_valid;
-  beat_tag_t                        scaled_tag;
-  beat_tag_t                        step_tag;
-  beat_tag_t                        fresh_tag;
-  beat_tag_t                        square_tag;
-  beat_tag_t                        power_tag;
-  logic        [  SLOT_W-1:0]       sum_slot;
-  logic        [  SLOT_W-1:0]       reference_slot;
-  logic                             scaled_average;
-  logic                             step_average;
-  logic        [         3:0]       scaled_shift;
-  tap_t                             scaled_re;
-  tap_t                             scaled_im;
-  tap_t                             step_fresh_re;
-  tap_t                             step_fresh_im;
-  tap_t                             step_old_re;
-  tap_t                             step_old_im;
-  logic signed [   CIR_W+1:0]       step_re;
-  logic signed [   CIR_W+1:0]       step_im;
-  tap_t                             fresh_re;
-  tap_t                             fresh_im;
-  logic        [        31:0]       square_re;
-  logic        [        31:0]       square_im;
-  logic        [        32:0]       power;
-  far_block_t                       block;
-  logic        [FAR_LAGS-1:0][32:0] block_power;
-  logic        [        34:0]       reference;
-  logic        [        36:0]       energy_sum;
-  logic        [        36:0]       energy;
+  logic                                   scaled_valid;
+  logic                                   step_valid;
+  logic                                   fresh_valid;
+  logic                                   square_valid;
+  logic                                   power_valid;
+  logic                                   sum_valid;
+  logic                                   reference_valid;
+  beat_tag_t                              scaled_tag;
+  beat_tag_t                              step_tag;
+  beat_tag_t                              fresh_tag;
+  beat_tag_t                              square_tag;
+  beat_tag_t                              power_tag;
+  logic        [        SLOT_W-1:0]       sum_slot;
+  logic        [        SLOT_W-1:0]       reference_slot;
+  logic                                   scaled_average;
+  logic                                   step_average;
+  logic        [               3:0]       scaled_shift;
+  tap_t                                   scaled_re;
+  tap_t                                   scaled_im;
+  tap_t                                   step_fresh_re;
+  tap_t                                   step_fresh_im;
+  tap_t                                   step_old_re;
+  tap_t                                   step_old_im;
+  logic signed [         CIR_W+1:0]       step_re;
+  logic signed [         CIR_W+1:0]       step_im;
+  tap_t                                   fresh_re;
+  tap_t                                   fresh_im;
+  logic        [              31:0]       square_re;
+  logic        [              31:0]       square_im;
+  logic        [              32:0]       power;
+  far_block_t                             block;
+  logic        [      FAR_LAGS-1:0][32:0] block_power;
+  logic        [              34:0]       reference;
+  logic        [              36:0]       energy_sum;
+  logic        [              36:0]       energy;
 
-  tap_t                             beat_tap_re;
-  tap_t                             beat_tap_im;
-  hfs_cir_t                         slot_old;
+  tap_t                                   beat_tap_re;
+  tap_t                                   beat_tap_im;
+  hfs_cir_t                               slot_old;
+  far_block_t  [ECHO_FAR_SLOTS-1:0]       average;
+  far_block_t  [ECHO_FAR_SLOTS-1:0]       pulse;
 
   hfs_chest_scale u_scale (
       .degree_nine(degree_nine),
@@ -113,7 +117,7 @@ module hfs_chest_far
       .tap_im     (beat_tap_im)
   );
 
-  assign slot_old = value[scaled_tag.slot][scaled_tag.lag];
+  assign slot_old = average[scaled_tag.slot][scaled_tag.lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,8 +205,14 @@ module hfs_chest_far
   logic signed [         33:0] product_re_im;
   logic signed [         33:0] product_im_re;
   hfs_cir_t                    rotate_old;
+  hfs_cir_t                    rotate_pulse_old;
+  logic signed [         33:0] pulse_re_re;
+  logic signed [         33:0] pulse_im_im;
+  logic signed [         33:0] pulse_re_im;
+  logic signed [         33:0] pulse_im_re;
 
-  assign rotate_old = value[rotate_slot][rotate_lag];
+  assign rotate_old       = average[rotate_slot][rotate_lag];
+  assign rotate_pulse_old = pulse[rotate_slot][rotate_lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,6 +229,10 @@ module hfs_chest_far
     product_im_im <= 34'(rotate_old.im) * 34'(phase_im);
     product_re_im <= 34'(rotate_old.re) * 34'(phase_im);
     product_im_re <= 34'(rotate_old.im) * 34'(phase_re);
+    pulse_re_re   <= 34'(rotate_pulse_old.re) * 34'(phase_re);
+    pulse_im_im   <= 34'(rotate_pulse_old.im) * 34'(phase_im);
+    pulse_re_im   <= 34'(rotate_pulse_old.re) * 34'(phase_im);
+    pulse_im_re   <= 34'(rotate_pulse_old.im) * 34'(phase_re);
   end
 
   // Fit scores: the lag, its product with the pulse, the sum over the block, the amplitude and
@@ -246,7 +260,7 @@ module hfs_chest_far
   hfs_cir_t           centre_amplitude;
   hfs_cir_t           fit_old;
 
-  assign fit_old = value[fit_slot][fit_lag];
+  assign fit_old = average[fit_slot][fit_lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,24 +343,33 @@ module hfs_chest_far
     written_im   <= 34'(chosen.im) * 34'(fit_pulse);
   end
 
-  // Slot registers. A commit never meets a rotation, because beats are taken only while idle,
-  // and a fitted lag never lands in the slot that a commit or a rotation writes.
+  // Slot registers. The averages stay as measured and the fitted pulse is kept beside them,
+  // because a pulse written back into the averages would hold the fraction of its first fit.
+  // A commit never meets a rotation, because beats are taken only while idle, and a fitted lag
+  // never lands during a rotation.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      value <= '0;
+      average <= '0;
+      pulse   <= '0;
     end else begin
       if (product_valid) begin
-        value[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
-        value[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
+        average[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
+        average[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
+        pulse[product_slot][product_lag].re <= round_tap(36'(pulse_re_re) - 36'(pulse_im_im));
+        pulse[product_slot][product_lag].im <= round_tap(36'(pulse_re_im) + 36'(pulse_im_re));
       end
       if (written_valid) begin
-        value[written_slot][written_lag].re <= round_tap(36'(written_re));
-        value[written_slot][written_lag].im <= round_tap(36'(written_im));
+        pulse[written_slot][written_lag].re <= round_tap(36'(written_re));
+        pulse[written_slot][written_lag].im <= round_tap(36'(written_im));
       end
       if (commit_valid) begin
-        value[commit_slot] <= block;
+        average[commit_slot] <= block;
       end
     end
+  end
+
+  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_sent
+    assign value[j] = fitted[j] ? pulse[j] : average[j];
   end
 
 `ifndef SYNTHESIS
@@ -367,9 +390,6 @@ module hfs_chest_far
   a_fit_apart_from_rotation :
   assert property (@(posedge clk) disable iff (!rst_n) !(written_valid && product_valid));
 
-  a_fit_apart_from_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   written_valid && commit_valid |-> written_slot != commit_slot);
 
   a_fit_lag_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)

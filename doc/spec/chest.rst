@@ -225,7 +225,7 @@ With the estimate
 ::
 
   y(i) = h'(i)  retained lag, the output value with bias and gain
-  y(i) = f'(k)  image lag of a far tap sent by this antenna, its rotated value
+  y(i) = v'(k)  image lag of a far tap sent by this antenna, its rotated sent value
   y(i) = 0      every other lag
 
 and ``c(k)`` the LFSR output bit of head chip k (bit 0 of the state, starting
@@ -489,8 +489,12 @@ Far slots
 Each antenna has four far slots, one per entry of ``hfs_echo_far_t``. A slot
 holds a delay p, a valid bit, a measured bit, a count c of its measurements
 (saturating at 15), and for each of its 13 lags ``l(k) = p - 6 + k`` (k = 0
-to 12) an average ``f(k)`` (18-bit parts) and a used bit, together with the
-number ``t`` of its used lags. All but ``f`` are shared by the antennas.
+to 12) an average ``f(k)``, a sent value ``v(k)`` (both with 18-bit parts)
+and a used bit, together with the number ``t`` of its used lags and a fitted
+bit. All but ``f`` and ``v`` are shared by the antennas. The sent value is
+what the estimate uses of the slot. It is the fitted pulse after a fit that
+holds (see Pulse fit) and the average itself otherwise, so ``v(k) = f(k)``
+whenever the fitted bit is clear.
 
 A measurement block is a run of 13 consecutive correlator beats with
 ``pass`` equal to ``HFS_PASS_TRACK``, all taken while the unit is idle, whose
@@ -516,7 +520,7 @@ with s the ``avg_shift`` of the last completed pass, every lag becomes
   f(k) = sat18(f(k) + rnd(x(k) - f(k), s'))     otherwise
 
 and c becomes 1 when the slot was not measured and ``min(15, n + 1)``
-otherwise. The slot is then measured. The linear correlation carries no
+otherwise. The slot is then measured and not fitted. The linear correlation carries no
 m-sequence bias, so nothing is added to ``f`` later. It does carry the data
 of the earlier paths, which at FH420 with an echo at 300 fill 217 of the 255
 samples, so one measurement of a -6 dB echo is only about 19 dB clean. The
@@ -572,19 +576,25 @@ slot picks its fraction in two steps:
 1. j* is the lowest j with the greatest S(j).
 2. If ``S(j*) <= S(32) + R``, j* becomes 32.
 
-The fit *holds* when ``4 S(j*) > 3 E``. Then every lag of every antenna takes
-the fitted value
+The fit *holds* when ``4 S(j*) > 3 E``. Then the slot becomes fitted, every
+lag of every antenna takes the sent value
 
 ::
 
-  f(k) = sat18(rnd(c_a(j*) g(j*,k), 14))                  per part
+  v(k) = sat18(rnd(c_a(j*) g(j*,k), 14))                  per part
 
-in place of its average, so the next block averages on top of the pulse, and
-lag k is used when it is inside and ``g(j*, k)`` is not 0. When the fit does
-not hold, the averages stay as they are, and lag k is used when it is inside
-and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some antenna. A
-slot always has at least one used lag, because the centre lag is the
-published delay, which the scan has already tested.
+and lag k is used when it is inside and ``g(j*, k)`` is not 0. The averages
+stay as measured, and the next block is fitted afresh. When the fit does not
+hold, the slot stays unfitted (``v(k) = f(k)``), and lag k is used when it is
+inside and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
+antenna. A slot always has at least one used lag, because the centre lag is
+the published delay, which the scan has already tested.
+
+The pulse is kept beside the averages rather than written into them. With an
+average step of 2^-4, a block moves a written-back pulse by too little to
+shift its fraction, so a slot would keep the fraction of its first, young fit
+(for example 0.14 instead of 0.2), and an echo whose first fit held the
+centre fraction would lose its neighbours.
 
 The second step keeps a path that lies on a whole symbol at its centre lag.
 On the first heads the averages are young, and noise alone moves the best
@@ -621,12 +631,16 @@ leave the first delivered frame with the partial circular image.
 
 The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
 slot that is not kept is no longer measured. Once the phasor w of the head
-is known, every lag of every kept slot is rotated like the average:
+is known, the average and the sent value of every lag of every kept slot
+are rotated like the average of the lanes, for example
 
 ::
 
   fr'(k) = sat18(rnd(fr(k) wr - fi(k) wi, 14))
   fi'(k) = sat18(rnd(fr(k) wi + fi(k) wr, 14))
+
+and the same for ``v``, so a fitted slot is rotated as a whole and an
+unfitted one keeps ``v' = f'``.
 
 Slot j is *sent* when it is kept and its t used lags fit with those of the
 sent slots below it, so that their sum stays below ``n_max``. With ``k_far``
@@ -646,11 +660,11 @@ Every used far lag k of a sent slot has the circular image
 its image, while a path inside the lag range shows in full at i and in part
 at the far lag, through the repeat of its post-amble. The lane therefore
 decides each pair in its selection pass, as the scan does. With the rotated
-far value of its antenna,
+sent value of its antenna,
 
 ::
 
-  Pf(k) = (fr'(k) >>> 2)^2 + (fi'(k) >>> 2)^2     (33-bit)
+  Pf(k) = (vr'(k) >>> 2)^2 + (vi'(k) >>> 2)^2     (33-bit)
 
 and ``P(i)`` the selection power of lag i, lag i *holds the pair* when it
 passes its own threshold (T, or T4 past the clean span, as in Threshold and
@@ -670,14 +684,14 @@ Output order
 
 After its n circular taps, an antenna sends the used lags of its sent slots
 that are not lost in its lane, in slot order and within a slot in ascending
-k, with ``index`` from n up, ``pos = l(k)`` and ``value = f'(k)`` of that
+k, with ``index`` from n up, ``pos = l(k)`` and ``value = v'(k)`` of that
 antenna. ``last`` is set on the final tap of the burst and ``cir_done.taps``
 counts the circular and far taps of the antenna. Every far tap lies past the
 clean span, so a head that sends a slot sets ``span_warn``, even if all its
 lags are lost.
 
 In the window residual, the estimate at the image lag of every far tap that
-is sent is its rotated value ``f'(k)``, and every other lag follows the rule
+is sent is its rotated sent value ``v'(k)``, and every other lag follows the rule
 of that section.
 
 Test vectors
