@@ -81,6 +81,7 @@ typedef struct {
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
   int64_t fr[2][FAR_SLOTS][FAR_LAGS], fi[2][FAR_SLOTS][FAR_LAGS];
+  int64_t vr[2][FAR_SLOTS][FAR_LAGS], vi[2][FAR_SLOTS][FAR_LAGS];
   int far_used[FAR_SLOTS][FAR_LAGS], far_taps[FAR_SLOTS];
   int held_valid[2];
   int64_t held_noise[2];
@@ -143,7 +144,7 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
       if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
     }
 
-  // Pulse fit over every antenna at once
+  // Pulse fit over every antenna at once, sent beside the averages
   static double unit[HFS_FAR_FRACTIONS][FAR_LAGS];
   static int64_t pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
   static int pulse_ready;
@@ -175,10 +176,12 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
   int centre = HFS_FAR_FRACTIONS / 2;
   if (score[best] <= score[centre] + outer) best = centre;
   int fitted = 4 * score[best] > 3 * total;
-  for (int a = 0; fitted && a < antennas; a++)
+  for (int a = 0; a < antennas; a++)
     for (int k = 0; k < FAR_LAGS; k++) {
-      st->fr[a][j][k] = hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18);
-      st->fi[a][j][k] = hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18);
+      st->vr[a][j][k] = fitted ? hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18)
+                               : st->fr[a][j][k];
+      st->vi[a][j][k] = fitted ? hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18)
+                               : st->fi[a][j][k];
     }
 
   // Every lag of a fitted pulse, or else the centre lag and each neighbour of it that stands
@@ -235,8 +238,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       if (!kept_far[j]) continue;
       for (int k = 0; k < FAR_LAGS; k++) {
         int64_t fr = st->fr[a][j][k], fi = st->fi[a][j][k];
+        int64_t vr = st->vr[a][j][k], vi = st->vi[a][j][k];
         st->fr[a][j][k] = hfs_sat(rnd(fr * wr - fi * wi, 14), 18);
         st->fi[a][j][k] = hfs_sat(rnd(fr * wi + fi * wr, 14), 18);
+        st->vr[a][j][k] = hfs_sat(rnd(vr * wr - vi * wi, 14), 18);
+        st->vi[a][j][k] = hfs_sat(rnd(vr * wi + vi * wr, 14), 18);
       }
     }
   }
@@ -300,9 +306,9 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     // An image holds its pair only above its own threshold and the far lag's power
     if (image_slot[i] >= 0) {
       int j = image_slot[i], k = image_lag[i];
-      int64_t fr16 = st->fr[a][j][k] >> 2, fi16 = st->fi[a][j][k] >> 2;
+      int64_t vr16 = st->vr[a][j][k] >> 2, vi16 = st->vi[a][j][k] >> 2;
       int64_t limit = i > head - len ? span_threshold : threshold;
-      if (power <= limit || power < fr16 * fr16 + fi16 * fi16) continue;
+      if (power <= limit || power < vr16 * vr16 + vi16 * vi16) continue;
       lost[j][k] = 1;
     }
     if (power <= (i > head - len ? span_threshold : threshold)) continue;
@@ -356,8 +362,8 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
         if (!st->far_used[j][k] || lost[j][k]) continue;
         int i = p->far_delay[j] - FAR_HALF + k - len + m;
-        model_r[i] = st->fr[a][j][k];
-        model_i[i] = st->fi[a][j][k];
+        model_r[i] = st->vr[a][j][k];
+        model_i[i] = st->vi[a][j][k];
       }
     noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
 
@@ -381,7 +387,7 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     for (int k = 0; k < FAR_LAGS; k++)
       if (st->far_used[j][k] && !lost[j][k])
         out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_HALF + k,
-                                 st->fr[a][j][k], st->fi[a][j][k], 0, 0, 0, 0};
+                                 st->vr[a][j][k], st->vi[a][j][k], 0, 0, 0, 0};
   }
   out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
   return records;

@@ -52,10 +52,11 @@ typedef struct {
 } cir_t;
 
 // Far slots of the long-echo path: shared delays and lag choice, and per antenna one average
-// for each lag from delay - FAR_HALF to delay + FAR_HALF
+// and one sent value (the fitted pulse, or the average) for each lag from delay - FAR_HALF to
+// delay + FAR_HALF
 typedef struct {
   int valid, delay, measured, count;
-  cplx value[MAX_ANTENNAS][FAR_LAGS];
+  cplx value[MAX_ANTENNAS][FAR_LAGS], sent[MAX_ANTENNAS][FAR_LAGS];
   int used[FAR_LAGS], taps;
 } far_slot_t;
 
@@ -179,8 +180,10 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cplx w = cabs(z) > 0 ? z / cabs(z) : 1;
     for (int i = 0; i < len; i++) average[i] *= w;
     for (int j = 0; j < FAR_SLOTS; j++)
-      for (int k = 0; far->kept[j] && k < FAR_LAGS; k++)
+      for (int k = 0; far->kept[j] && k < FAR_LAGS; k++) {
         far->echo->slot[j].value[far->antenna][k] *= w;
+        far->echo->slot[j].sent[far->antenna][k] *= w;
+      }
   }
 
   double weight = ldexp(1.0, -opt->avg_shift);
@@ -224,7 +227,7 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cplx e = average[i] - (opt->debias ? avg_mean : 0);
     double power = creal(e * conj(e));
     if (image_slot[i] >= 0) {
-      cplx f = far->echo->slot[image_slot[i]].value[far->antenna][image_lag[i]];
+      cplx f = far->echo->slot[image_slot[i]].sent[far->antenna][image_lag[i]];
       double limit = opt->threshold * avg * (i > head - len ? 4 : 1);
       if (power <= limit || power < creal(f * conj(f))) continue;
       lost[image_slot[i]][image_lag[i]] = 1;
@@ -268,9 +271,9 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
       const far_slot_t *slot = &far->echo->slot[j];
       if (!slot->used[k] || lost[j][k]) continue;
       cir->pos[cir->count] = slot->delay - FAR_HALF + k;
-      cir->value[cir->count] = slot->value[far->antenna][k];
+      cir->value[cir->count] = slot->sent[far->antenna][k];
       cir->count++;
-      estimate[slot->delay - FAR_HALF + k - len + m] = slot->value[far->antenna][k];
+      estimate[slot->delay - FAR_HALF + k - len + m] = slot->sent[far->antenna][k];
     }
   if (!far->aligned) *far->held_valid = 0;
   if ((far->any_sent || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
@@ -313,7 +316,7 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, ec
 }
 
 // Measurement of the lags around every published delay, averaged into its slot and fitted with
-// one pulse. A lag is used when it lies past L - m and inside G, and it is a lag of the fitted
+// one pulse, which is sent in place of the averages when it holds. A lag is used when it lies past L - m and inside G, and it is a lag of the fitted
 // pulse or, when the fit explains too little of the block, the centre lag or a neighbour of it
 // whose average stands out of the block's outer lags on some antenna.
 static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
@@ -358,8 +361,9 @@ static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r
     }
     if (score[best] <= score[centre] + outer) best = centre;
     int fitted = 4 * score[best] > 3 * total;
-    for (int a = 0; fitted && a < antennas; a++)
-      for (int k = 0; k < FAR_LAGS; k++) slot->value[a][k] = fit[best][a] * pulse[best][k];
+    for (int a = 0; a < antennas; a++)
+      for (int k = 0; k < FAR_LAGS; k++)
+        slot->sent[a][k] = fitted ? fit[best][a] * pulse[best][k] : slot->value[a][k];
 
     slot->taps = 0;
     for (int k = 0; k < FAR_LAGS; k++) {

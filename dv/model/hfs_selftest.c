@@ -734,9 +734,9 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
   fclose(f);
 
   // Second head: taps -19, -12 and -10 average to 200, 200 and 10 and take a bias of 2. The fit
-  // of slot 244 keeps the centre fraction, since the block holds nothing but its centre and its
-  // outer lags, and holds, so the slot sends 244 alone and clears its other lags. Lag -11 does
-  // not hold the pair against 244. The fit of slot 268 does not hold (78,125 of 229,375), and
+  // of slot 244 keeps the centre fraction, since no other fraction gains more than the outer
+  // lags hold, and it holds, so the slot sends 244 alone and keeps its other averages beside the
+  // pulse. Lag -11 does not hold the pair against 244. The fit of slot 268 does not hold (78,125 of 229,375), and
   // its centre lag alone is used. Its image 13 is 0, below the threshold, so 268 goes out on
   // antenna 1 as well, with the value 0.
   snprintf(path, sizeof path, "%s/chest_out.txt", dir);
@@ -755,8 +755,9 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
     fprintf(f, "1 1 %d 0 0 0 0 1 5 1 0\n", a);
   }
 
-  // Third head: slot 244 averages to 4100 - 2000j and slot 268 keeps its unfitted average, with
-  // 900 on its outer lag 262. The phasor of z = 22 is 16383, which leaves every value here as it
+  // Third head: slot 244 averages to 4100 - 2000j, with 30 or less on its other lags, and fits
+  // at the centre fraction again, and slot 268 keeps its unfitted average, with 900 on its outer
+  // lag 262. The phasor of z = 22 is 16383, which leaves every value here as it
   // was. Each slot uses one lag, so one circular tap is left: -19 at 350, with a bias of 1, and
   // -12 of equal power falls behind it.
   for (int a = 0; a < 2; a++) {
