@@ -362,8 +362,9 @@ chunk. Each published delay is measured on every head with a 13-lag block of
 linear correlations in the units of a circular tap and averaged into its far slot with
 the weight ``2^-max(s, min(4, bitlen(c)))``. The block is then fitted with one
 raised-cosine pulse at the best of 64 fractions, over all antennas at once, with
-the pulse at unit energy and not rounded. When the fit holds, the slot takes the
-fitted pulse and sends every lag of it inside the far range. A lag where the
+the pulse at unit energy and not rounded. When the fit holds, the slot sends the
+fitted pulse on every lag of it inside the far range and keeps its averages as
+measured, so every block is fitted afresh. A lag where the
 rounded table of the channel-estimate section is 0 is not sent, so an echo kept
 at the centre fraction sends its centre lag alone. When the fit does not hold,
 the slot sends its centre lag with the neighbours that stand out of the block's
