@@ -108,8 +108,8 @@ last nonzero one, which the passes skip. Rows 0 to m - 1 and rows from
 With every tap inside the lag range, P is at most ``L - m`` and R is L. A
 tap past ``L - m`` comes from the far slots of the channel estimate (an echo
 inside the guard, see the channel estimation section) and lengthens both
-passes to cover it. For example, at FH420 with m = 20 and an echo at 300, R
-is 320. The store holds every row that an echo at G can reach with any
+passes to cover it. For example, at FH420 with m = 20 and an echo at 300.2,
+whose fitted pulse reaches lag 306, R is 326. The store holds every row that an echo at G can reach with any
 margin up to ``pre_len + post_len`` (434 at FH945), so the clip to
 ``STORE_ROWS - 3780`` only matters for a tap past G. The register block
 accepts margins up to 54, so at FH945 with m = 54 and an echo at 945, R is
