@@ -471,7 +471,10 @@ and one 0.8 dB worse than the double chain (must fail), and on two antennas at
 25 and 15 dB over three paths, whose combination must reach at least the MER
 of the better antenna alone. It also runs clean -6 dB echoes at 300 (FH420)
 and 800 (FH945) symbols over frames 20 to 28, which must reach 25 dB with the
-long-echo path and stay below 10 dB without it.
+long-echo path and stay below 10 dB without it. A third echo at 300.2 (FH420)
+must reach 22 dB with the long-echo path, which it does only with the pulse
+fit, because the centre lag and its two neighbours leave 4% of the echo's
+power out and read 17.6 dB there.
 
 Measured results
 ----------------
@@ -502,7 +505,9 @@ double chain, three paths, antenna 0 alone (25 dB)   model_chain           21.68
 double chain, same run, both antennas (25, 15 dB)    model_chain           22.79 dB
 clean echo at 300 (FH420), with and without the      model_chain           28.53 and
 long-echo path                                                             6.27 dB
-clean echo at 800 (FH945), with and without the      model_chain           30.10 and
+clean echo at 800 (FH945), with and without the      model_chain           30.01 and
 long-echo path                                                             6.49 dB
+clean echo at 300.2 (FH420), with and without the    model_chain           24.56 and
+long-echo path                                                             6.29 dB
 head correlation loss at 10 kHz (formula 1.691 dB)   model_selftest        1.691 dB
 ==================================================== ===================== ==========

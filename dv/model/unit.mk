@@ -63,19 +63,22 @@ $(eval $(call hfs_cmd_test,model_selftest,ls $(MODEL_TOOLS),\
 # Double-precision chain: clean three-path and pre-echo cases, AWGN at 25 dB, the output-stream comparison on
 # streams above and below the double MER, two antennas at 25 and 15 dB whose combination must
 # beat the better antenna alone, and clean echoes at 300 (FH420) and 800 (FH945) that need the
-# long-echo path
+# long-echo path. A clean echo at 300.2 (FH420) spreads over the far block, so it must reach 22 dB
+# there only with the fitted pulse (the centre lag and its neighbours read 17.6 dB).
 MODEL_CHAIN_DIR := $(BUILD)/model_chain
 MODEL_THREE_PATHS := 0:0:0,7:-6:120,23:-12:-60
 MODEL_PRE_ECHO := -15:-3:45,0:0:0,40:-9:100
 MODEL_ECHO_CHAIN = $(MODEL_OUT)/hfs_gen --out $(MODEL_CHAIN_DIR)/$(1) --frames 30 --seed $(2) \
   --head $(3) --paths 0:0:0,$(4):-6:45 && echo 0 >$(MODEL_CHAIN_DIR)/$(1)/lock.txt && \
   $(MODEL_OUT)/hfs_ref $(MODEL_CHAIN_DIR)/$(1) --first-frame 20 --scan 1 \
-    --lock-file $(MODEL_CHAIN_DIR)/$(1)/lock.txt --mer-min 25 && \
+    --lock-file $(MODEL_CHAIN_DIR)/$(1)/lock.txt --mer-min $(or $(5),25) && \
   $(MODEL_OUT)/hfs_ref $(MODEL_CHAIN_DIR)/$(1) --first-frame 20 --mer-max 10
 $(eval $(call hfs_cmd_test,model_chain,ls $(MODEL_TOOLS),\
   mkdir -p $(MODEL_CHAIN_DIR)/clean $(MODEL_CHAIN_DIR)/pre $(MODEL_CHAIN_DIR)/awgn \
-    $(MODEL_CHAIN_DIR)/mrc $(MODEL_CHAIN_DIR)/echo420 $(MODEL_CHAIN_DIR)/echo945 && \
+    $(MODEL_CHAIN_DIR)/mrc $(MODEL_CHAIN_DIR)/echo420 $(MODEL_CHAIN_DIR)/echo945 \
+    $(MODEL_CHAIN_DIR)/echo420_frac && \
   $(call MODEL_ECHO_CHAIN,echo420,11,420,300) && $(call MODEL_ECHO_CHAIN,echo945,12,945,800) && \
+  $(call MODEL_ECHO_CHAIN,echo420_frac,13,420,300.2,22) && \
   $(MODEL_OUT)/hfs_gen --out $(MODEL_CHAIN_DIR)/clean --frames 5 --seed 4 --cfo 200000 --sco 50 \
     --timing 0.3 --paths $(MODEL_THREE_PATHS) && \
   $(MODEL_OUT)/hfs_ref $(MODEL_CHAIN_DIR)/clean --mer-min 55 && \
