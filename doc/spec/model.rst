@@ -421,8 +421,10 @@ the generator by round trips. The closed forms are the m-sequence balance and
 two-level autocorrelation, the shift-and-add property at D = 10 and 50, the
 head layout, the LFSR example of the leaves section, the transform against a
 direct DFT at six sizes, the CORDIC bounds of the leaves section over 20,000
-random inputs, the reciprocal bound over every input, the MMSE formula, and
-the power and autocorrelation of the fading process (J0 at 1 ms and at its
+random inputs, the reciprocal bound over every input, the MMSE formula, the
+pulse table of the far slots (a unit impulse at the centre fraction, unit
+energy within the rounding on every fraction, and fractions ``32 + d`` and
+``32 - d`` mirrored), and the power and autocorrelation of the fading process (J0 at 1 ms and at its
 first zero for 100 Hz). A symbol-rate run at a 10 kHz offset must lose
 ``sin(pi f T L) / (L sin(pi f T))`` in head correlation within 0.1 dB, which
 is 1.69 dB at L = 255. The bit-true FFT must reach 62 dB SQNR on full-scale

@@ -215,6 +215,28 @@ static void test_fading(void) {
   }
 }
 
+// Pulse table of the far slots: the centre fraction is a unit impulse, every fraction has unit
+// energy within its rounding, and fraction 32 + d mirrors fraction 32 - d
+static void test_far_pulse(void) {
+  static double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
+  static int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
+  hfs_far_pulse(unit, table);
+  int centre = HFS_FAR_FRACTIONS / 2, impulse = 1, energy = 1, mirror = 1;
+  for (int k = 0; k < HFS_FAR_BLOCK; k++)
+    impulse &= table[centre][k] == (k == HFS_FAR_BLOCK / 2 ? 16384 : 0);
+  for (int j = 0; j < HFS_FAR_FRACTIONS; j++) {
+    int64_t sum = 0;
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) sum += table[j][k] * table[j][k];
+    energy &= fabs((double)sum - 268435456.0) <= sqrt((double)HFS_FAR_BLOCK) * 16384.0 + 4.0;
+  }
+  for (int d = 1; d < centre; d++)
+    for (int k = 0; k < HFS_FAR_BLOCK; k++)
+      mirror &= table[centre + d][k] == table[centre - d][HFS_FAR_BLOCK - 1 - k];
+  expect(impulse, "far pulse at the centre fraction is 16384 on lag 6 alone");
+  expect(energy, "far pulse energy 2^28 within rounding on every fraction");
+  expect(mirror, "far pulse fractions mirror about the centre");
+}
+
 static int run_closed_forms(const char *dir) {
   test_mseq(8, 0x63);
   test_mseq(9, 0x59);
@@ -228,6 +250,7 @@ static int run_closed_forms(const char *dir) {
   static const int sizes[] = {4, 12, 60, 105, 420, 3780};
   for (unsigned i = 0; i < sizeof sizes / sizeof sizes[0]; i++) test_fft(sizes[i], &rng);
   test_eq();
+  test_far_pulse();
   test_fading();
   test_vec(dir);
   hfs_bittrue_selftest(expect);
