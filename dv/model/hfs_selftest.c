@@ -793,15 +793,21 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
   return 0;
 }
 
-// Channel-estimate fixture of a fitted pulse: a silent head that publishes 250, one block that
-// holds the pulse of fraction 13/64 on both antennas (real on 0, imaginary on 1), and a head that
-// sends all 13 lags of the fit. Every lag of the block is the table value itself, so the fit
-// finds that fraction with the amplitude rnd(sum of g^2, 14).
+// Channel-estimate fixture of a fitted pulse: a silent head that publishes 250, a block that
+// holds the pulse g of fraction 13/64 plus a part o orthogonal to it on lags 247 and 253 (real
+// on antenna 0, imaginary on 1), a head that sends all 13 lags of the fit, a block of g + 5 o and
+// a head that sends the lags of an unfitted slot. The average then holds g + 2 o, whose fit
+// leaves too much of the block out, while an average replaced by the first fit would hold only
+// g + 1.25 o and fit again.
 static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   static double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
   static int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
   hfs_far_pulse(unit, table);
   const int fraction = 45, delay = 250;
+  const int64_t *g = table[fraction];
+  int64_t o[HFS_FAR_BLOCK] = {0};
+  o[3] = 4 * g[9];
+  o[9] = -4 * g[3];
   char path[1024];
   snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
   FILE *f = fopen(path, "w");
@@ -809,7 +815,7 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
              "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
              "delay3 lock\n");
-  for (int seq = 0; seq < 2; seq++)
+  for (int seq = 0; seq < 3; seq++)
     fprintf(f, "%d %d 8 7 7 20 2 64 16 0 0 0 2 64 0 1 %d 0 0 0 0 0 0 0\n", seq, 3 + seq, delay);
   fclose(f);
 
@@ -817,22 +823,28 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   f = fopen(path, "w");
   if (!f) return 1;
   fprintf(f, "# seq lag first last re0 im0 re1 im1\n");
-  for (int k = 0; k < HFS_FAR_BLOCK; k++)
-    fprintf(f, "0 %d %d %d %lld 0 0 %lld\n", delay - 6 + k, k == 0, k == HFS_FAR_BLOCK - 1,
-            (long long)(64 * table[fraction][k]), (long long)(64 * table[fraction][k]));
+  for (int seq = 0; seq < 2; seq++)
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+      long long x = 64 * (g[k] + (seq == 0 ? 1 : 5) * o[k]);
+      fprintf(f, "%d %d %d %d %lld 0 0 %lld\n", seq, delay - 6 + k, k == 0,
+              k == HFS_FAR_BLOCK - 1, x, x);
+    }
   fclose(f);
 
   snprintf(path, sizeof path, "%s/chest_beats.txt", dir);
   f = fopen(path, "w");
   if (!f) return 1;
   fprintf(f, "# seq lag re0 im0 re1 im1\n");
-  for (int seq = 0; seq < 2; seq++)
+  for (int seq = 0; seq < 3; seq++)
     for (int lag = -20; lag < 235; lag++) fprintf(f, "%d %d 0 0 0 0\n", seq, lag);
   fclose(f);
 
-  // The empty window leaves every image below the threshold, so every far lag wins
+  // The first fit finds g with the amplitude rnd(sum of g^2, 14), since o adds nothing to it.
+  // The second slot is unfitted and sends its centre and both neighbours, which stand out of the
+  // outer lags, at their averages g. The empty window leaves every image below the threshold, so
+  // every far lag wins.
   int64_t energy = 0;
-  for (int k = 0; k < HFS_FAR_BLOCK; k++) energy += table[fraction][k] * table[fraction][k];
+  for (int k = 0; k < HFS_FAR_BLOCK; k++) energy += g[k] * g[k];
   int64_t amplitude = (energy + 8192) >> 14;
   snprintf(path, sizeof path, "%s/chest_out.txt", dir);
   f = fopen(path, "w");
@@ -841,11 +853,19 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
   for (int a = 0; a < 2; a++) {
     for (int k = 0; k < HFS_FAR_BLOCK; k++) {
-      long long v = (amplitude * table[fraction][k] + 8192) >> 14;
+      long long v = (amplitude * g[k] + 8192) >> 14;
       fprintf(f, "1 0 %d %d %d %lld %lld 0 0 0 0\n", a, k, delay - 6 + k, a == 0 ? v : 0,
-              a == 0 ? 0 : v + (corrupt && k == 7));
+              a == 0 ? 0 : v);
     }
     fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, HFS_FAR_BLOCK);
+  }
+  for (int a = 0; a < 2; a++) {
+    for (int k = 5; k <= 7; k++) {
+      long long v = g[k] + (corrupt && a == 1 && k == 7);
+      fprintf(f, "2 0 %d %d %d %lld %lld 0 0 0 0\n", a, k - 5, delay - 6 + k, a == 0 ? v : 0,
+              a == 0 ? 0 : v);
+    }
+    fprintf(f, "2 1 %d 0 0 0 0 1 3 1 0\n", a);
   }
   fclose(f);
   return 0;
