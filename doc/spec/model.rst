@@ -437,11 +437,11 @@ symbol rate and 45 dB through 12 bits, 24.6 to 25.4 dB at 25 dB SNR on each of
 two antennas). The correlator, channel-estimate and PN-removal checkers are
 run on vectors built from closed forms (a clean head gives ``L A`` at its peak
 and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a far block that
-holds the table pulse of one fraction comes back as that pulse, and a second
-block that leaves too much of itself outside the pulse goes out as its
-averages, which the first fit must have left as measured, a head convolved
-with one tap cancels exactly) and must fail on the same vectors with one value
-off by one LSB.
+holds the table pulse of one fraction comes back as that pulse, a head
+convolved with one tap cancels exactly) and must fail on the same vectors with
+one value off by one LSB. A second far block of the pulse fixture leaves too
+much of itself outside the pulse and must go out as its averages, which a fit
+written into the averages would have changed.
 
 ``make test-model_fading`` measures the fading process over 2,000
 realisations at each of 10, 50 and 100 Hz, 20 instants each, with a second
