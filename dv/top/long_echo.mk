@@ -16,13 +16,18 @@ decisions_run = { $(call top_run_on,$(2),$(1),$(abspath $(BUILD)/$(1))/seed$(3),
 define long_echo_case
 $$(eval $$(call hfs_cmd_test,$(1),$$(call top_build_on,$(2)),\
   $$(call decisions_run,$(1),$(2),$(3),$(4) $$(call channel_profile,$(strip $(5))),$(6),echo_sweep,\
-    $$(subst --taps 32,--taps $$(TOP_TAPS_$(2)),$$(CHANNEL_REF_SCAN)) \
+    $$(subst --taps 32,--taps $$(TOP_TAPS_$(2)),$$(LONG_ECHO_REF)) \
     --lock-file $$(BUILD)/$(1)/seed$(3)/lock.txt) && \
   $$(TOP_EVAL) channel $$(BUILD)/$(1) decisions $(7) $(3)))
 LONG_ECHO_TESTS += $(1)
 endef
 
 LONG_ECHO_SETTING := +frames=8 +scan_enable=1 $(LOCK_SETTING)
+
+# The lock setting averages the channel estimate, so the estimating double model takes the
+# same avg_shift. Its count of wrong decisions is printed beside the RTL's and is no limit.
+LONG_ECHO_AVG_SHIFT := $(patsubst +avg_shift=%,%,$(filter +avg_shift=%,$(LOCK_SETTING)))
+LONG_ECHO_REF := $(subst --avg-shift 0,--avg-shift $(LONG_ECHO_AVG_SHIFT),$(CHANNEL_REF_SCAN))
 LONG_ECHO_TESTS :=
 
 # Wrong decisions allowed per delivered frame, at least twice the most that the double model of
@@ -47,4 +52,27 @@ $(eval $(call long_echo_case,top_long_echo_two_large,large,404,$(LOCK_FH420) --f
   two_far_strong_420,+max_frames=22 +far_delays=250:350 $(LONG_ECHO_SETTING),\
   $(LONG_ECHO_WRONG_LARGE)))
 
-$(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_TESTS))): $(MODEL_TOOLS)
+# The 300.2 echo on three more seeds, one part per seed. The fitted pulse is sensitive to
+# the fraction it picks (1/64 symbol costs about 30 wrong decisions per frame here), which
+# one seed does not show.
+long_echo_seed = xargs -I@ sh -c '$(call top_run_on,$(2),$(1),$(abspath $(BUILD)/$(1))/seed@,\
+  --seed @ $(3),+test=$(strip $(5)) +seed=@ $(4)) >$(abspath $(BUILD)/$(1))/seed@.log 2>&1; \
+  cd $(CURDIR) && $(TOP_EVAL) lockframe $(BUILD)/$(1)/seed@ $(BUILD)/$(1)/seed@/lock.txt && \
+  $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed@/gen $(6) --lock-file $(BUILD)/$(1)/seed@/lock.txt \
+    >$(BUILD)/$(1)/seed@/ref.txt && \
+  $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed@/gen --channel true --margin 20 \
+    --taps $(TOP_TAPS_$(2)) --first-frame 1 >$(BUILD)/$(1)/seed@/ref_true.txt; true'
+
+# Seed 414 is left out because its true-channel model makes 126 wrong decisions on one frame,
+# more than half the limit, so no receiver could pass it.
+LONG_ECHO_FRAC_SEEDS := 412 413 415
+$(eval $(call hfs_joined_test,top_long_echo_frac_seeds,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_frac_seeds decisions $(LONG_ECHO_WRONG_420) \
+    $(LONG_ECHO_FRAC_SEEDS)))
+$(eval $(call hfs_test_part,top_long_echo_frac_seeds,$(LONG_ECHO_FRAC_SEEDS),\
+  $(call long_echo_seed,top_long_echo_frac_seeds,small,$(LOCK_FH420) --frames 22 \
+    $(call channel_profile,echo_frac_420),+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),\
+    echo_sweep,$(LONG_ECHO_REF))))
+
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_TESTS) \
+  $(addprefix top_long_echo_frac_seeds.,$(LONG_ECHO_FRAC_SEEDS)))): $(MODEL_TOOLS)
