@@ -225,7 +225,7 @@ With the estimate
 ::
 
   y(i) = h'(i)  retained lag, the output value with bias and gain
-  y(i) = f'(k)  image lag of a far tap sent by this antenna, its rotated value
+  y(i) = v'(k)  image lag of a far tap sent by this antenna, its rotated sent value
   y(i) = 0      every other lag
 
 and ``c(k)`` the LFSR output bit of head chip k (bit 0 of the state, starting
@@ -417,6 +417,15 @@ beat needs samples far past the CIR window. A CIR pass that starts while the
 previous head is still being processed is dropped whole, sets the sticky
 ``overrun`` output and leaves the average as it was.
 
+The pulse fits run one slot at a time, in slot order, and a fit takes about
+860 cycles (one lag and fraction per cycle), so four slots are fitted about
+3,500 cycles after their last block. A CIR pass that starts before a fit has
+begun to write its lags leaves that slot as its block made it, unfitted and
+with the lags used as when the fit does not hold, and a fit that is writing
+finishes within 16 cycles. The blocks arrive near the end of the head's scan
+requests and the next CIR pass a frame later, so neither happens in
+operation.
+
 A pass whose beats stop before ``last`` (a flush of the correlator) is
 abandoned when a beat of another frame arrives, and that beat starts a new
 pass. An abandoned pass leaves the average, the moves and the discard as
@@ -452,23 +461,27 @@ chips into the CIR window and does not show at all. The long-echo scan in
 ``hfs_acq`` finds both at their true delays and publishes up to four of them
 (``far_paths``). On every scanned head the unit measures a block of
 ``FAR_LAGS = 13`` lags around each published delay with linear correlations,
-averages every lag in a far slot of its own and sends the centre lag, with
-its neighbours where they stand out of the block, in place of their circular
-images.
+averages every lag in a far slot of its own, fits one pulse to the block and
+sends the fitted lags in place of their circular images.
 
 A block is needed because a path rarely lies on a whole symbol. The pulse of
 the matched-filter chain is a raised cosine of roll-off 0.05, so an echo at
 300.2 puts about 0.94, 0.23 and -0.16 of its amplitude on lags 300, 301 and
 299, and its tails fall off only as ``1 / t`` out to about ten symbols. Sent
-at lag 300 alone it leaves 12% of its power out of the estimate. The block
+at lag 300 alone it leaves 12% of its power out of the estimate, and with its
+two neighbours still 4%, about 20 dB below the main path at -6 dB. The block
 reaches ``FAR_HALF = 6`` lags either side, which a single correlator block of
-24 lags serves in the time of one lag. Only the centre and its two
-neighbours are ever sent, because every measured lag also carries the body
-data of the earlier paths, and those errors add up over the lags sent. The
-two neighbours hold two thirds of what the centre misses at 0.2 symbol, and
-on an echo that lies on a lag, sending any of the further lags costs 1 to 3
-dB of MER on some frames. The outer lags of the block serve to tell how far
-the average still lies off.
+24 lags serves in the time of one lag.
+
+The lags cannot simply be sent as measured. Every measured lag also carries
+the body data of the earlier paths (see Far slots), about 24 dB below the main
+path on one measurement, and thirteen such lags add up to more than the tails
+they would recover. We therefore fit the block with a raised-cosine pulse at one of 64
+fractions of a symbol. The fit spreads the error over the two parts of one
+amplitude instead of thirteen lags, and the pulse supplies the tails. A fit
+that explains too little of the block (two paths in one block, or the
+post-amble of a near path) falls back to the centre lag and its neighbours
+that stand out of the block.
 
 Far slots
 ~~~~~~~~~
@@ -476,8 +489,12 @@ Far slots
 Each antenna has four far slots, one per entry of ``hfs_echo_far_t``. A slot
 holds a delay p, a valid bit, a measured bit, a count c of its measurements
 (saturating at 15), and for each of its 13 lags ``l(k) = p - 6 + k`` (k = 0
-to 12) an average ``f(k)`` (18-bit parts) and a used bit, together with the
-number ``t`` of its used lags. All but ``f`` are shared by the antennas.
+to 12) an average ``f(k)``, a sent value ``v(k)`` (both with 18-bit parts)
+and a used bit, together with the number ``t`` of its used lags and a fitted
+bit. All but ``f`` and ``v`` are shared by the antennas. The sent value is
+what the estimate uses of the slot. It is the fitted pulse after a fit that
+holds (see Pulse fit) and the average itself otherwise, so ``v(k) = f(k)``
+whenever the fitted bit is clear.
 
 A measurement block is a run of 13 consecutive correlator beats with
 ``pass`` equal to ``HFS_PASS_TRACK``, all taken while the unit is idle, whose
@@ -503,7 +520,7 @@ with s the ``avg_shift`` of the last completed pass, every lag becomes
   f(k) = sat18(f(k) + rnd(x(k) - f(k), s'))     otherwise
 
 and c becomes 1 when the slot was not measured and ``min(15, n + 1)``
-otherwise. The slot is then measured. The linear correlation carries no
+otherwise. The slot is then measured and not fitted. The linear correlation carries no
 m-sequence bias, so nothing is added to ``f`` later. It does carry the data
 of the earlier paths, which at FH420 with an echo at 300 fill 217 of the 255
 samples, so one measurement of a -6 dB echo is only about 19 dB clean. The
@@ -523,18 +540,76 @@ far the average still lies off:
 The sum and the compare are exact. A lag passes at four times the mean power
 of the outer lags, so in one antenna a lag of noise alone passes about once
 in sixteen blocks, whatever the depth of the average and whatever the
-circular floor is.
-Lag k
-is used when ``L - m <= l(k) <= G``, with L, G and m of the last completed
-pass, and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
-antenna. The centre lag is the published delay, which the scan has already
-tested, so a slot always has at least one used lag. The lower bound keeps far lags off the
-circular positions, and the upper one keeps the reach of PN removal within
-G (see Budgets). For example, at FH420 with m = 20 and an echo published at
-300 the block covers 294 to 306 and can send 299 to 301. On a -6 dB echo
-at 300.2 at 25 dB SNR the slot typically uses lag 300 alone on its first
-heads and 299 to 301 once about ten heads are averaged, while on an echo at
-300.0 it uses lag 300 alone.
+circular floor is. Lag k lies *inside* when ``L - m <= l(k) <= G``, with L, G
+and m of the last completed pass. The lower bound keeps far lags off the
+circular positions, and the upper one keeps the reach of PN removal within G
+(see Budgets).
+
+Pulse fit
+~~~~~~~~~
+
+After every block the slot fits a pulse to the new averages of all antennas
+at once. The pulse table holds, for 64 fractions ``tau(j) = (j - 32) / 64``
+(j = 0 to 63) and the 13 lags of the block, the raised cosine of roll-off
+0.05 scaled to unit energy over the block:
+
+::
+
+  rc(t)  = 1                                              for t = 0
+  rc(t)  = sin(pi t) / (pi t) * cos(0.05 pi t) / (1 - (0.1 t)^2)   otherwise
+  e(j)   = sqrt(sum over k of rc(k - 6 - tau(j))^2)
+  g(j,k) = floor(16384 rc(k - 6 - tau(j)) / e(j) + 0.5)   (16-bit signed)
+
+evaluated in IEEE double precision. The table is a constant of the design,
+and ``g(32, k)`` is 16384 at k = 6 and 0 elsewhere. For every j, each
+antenna a forms per part
+
+::
+
+  A_a(j)  = sum over k of g(j,k) f(k)                    (36-bit, exact)
+  c_a(j)  = sat18(rnd(A_a(j), 14))
+  S(j)    = sum over a of (cr_a(j) >>> 2)^2 + (ci_a(j) >>> 2)^2      (34-bit)
+
+and with ``R = sum over a of R_a`` and ``E = sum over a, k of P_a(k)``, the
+slot picks its fraction in two steps:
+
+1. j* is the lowest j with the greatest S(j).
+2. If ``S(j*) <= S(32) + R``, j* becomes 32.
+
+The fit *holds* when ``4 S(j*) > 3 E``. Then the slot becomes fitted, every
+lag of every antenna takes the sent value
+
+::
+
+  v(k) = sat18(rnd(c_a(j*) g(j*,k), 14))                  per part
+
+and lag k is used when it is inside and ``g(j*, k)`` is not 0. The averages
+stay as measured, and the next block is fitted afresh. When the fit does not
+hold, the slot stays unfitted (``v(k) = f(k)``), and lag k is used when it is
+inside and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
+antenna. A slot always has at least one used lag, because the centre lag is
+the published delay, which the scan has already tested.
+
+The pulse is kept beside the averages rather than written into them. With an
+average step of 2^-4, a block moves a written-back pulse by too little to
+shift its fraction, so a slot would keep the fraction of its first, young fit
+(for example 0.14 instead of 0.2), and an echo whose first fit held the
+centre fraction would lose its neighbours.
+
+The second step keeps a path that lies on a whole symbol at its centre lag.
+On the first heads the averages are young, and noise alone moves the best
+fraction by a few hundredths of a symbol, which would put false tails of up
+to 25 dB below the main path on every lag. A real fraction gains far more
+than the outer lags hold. The fit must hold three quarters of the block's
+power. A single path leaves only the noise of the block outside the pulse,
+while two comparable paths in one block, or a far lag that holds the
+post-amble of a path inside the lag range, leave much more.
+
+For example, at FH420 with m = 20 and a -6 dB echo at 300.2 at 25 dB SNR,
+the block covers 294 to 306 and the fit holds from the first block, at a
+fraction near 0.17 to 0.2, so all 13 lags are sent. An echo at 300.0 keeps
+j* = 32, and only lag 300 is sent. Without a fit the same block sends 299 to
+301 at most.
 
 Per head
 ~~~~~~~~
@@ -556,12 +631,16 @@ leave the first delivered frame with the partial circular image.
 
 The slot then takes ``far_paths.valid[j]`` and ``far_paths.delay[j]``, and a
 slot that is not kept is no longer measured. Once the phasor w of the head
-is known, every lag of every kept slot is rotated like the average:
+is known, the average and the sent value of every lag of every kept slot
+are rotated like the average of the lanes, for example
 
 ::
 
   fr'(k) = sat18(rnd(fr(k) wr - fi(k) wi, 14))
   fi'(k) = sat18(rnd(fr(k) wi + fi(k) wr, 14))
+
+and the same for ``v``, so a fitted slot is rotated as a whole and an
+unfitted one keeps ``v' = f'``.
 
 Slot j is *sent* when it is kept and its t used lags fit with those of the
 sent slots below it, so that their sum stays below ``n_max``. With ``k_far``
@@ -581,33 +660,38 @@ Every used far lag k of a sent slot has the circular image
 its image, while a path inside the lag range shows in full at i and in part
 at the far lag, through the repeat of its post-amble. The lane therefore
 decides each pair in its selection pass, as the scan does. With the rotated
-far value of its antenna,
+sent value of its antenna,
 
 ::
 
-  Pf(k) = (fr'(k) >>> 2)^2 + (fi'(k) >>> 2)^2     (33-bit)
+  Pf(k) = (vr'(k) >>> 2)^2 + (vi'(k) >>> 2)^2     (33-bit)
 
-and ``P(i)`` the selection power of lag i, the far lag wins when ``Pf(k) >
-P(i)``, and lag i is then no candidate. Otherwise lag i is selected like any
-other lag, and far lag k is *lost* in this lane for this head. For example,
-at FH420 with m = 20 and an echo at 250, far lag 255 holds 83/255 of the
-main path and its image is lag 0 itself, so the main path wins there and
-lag 255 is not sent. A far lag that is not used is not estimated, so it leaves
-its image to the selection as if the slot were not there.
+and ``P(i)`` the selection power of lag i, lag i *holds the pair* when it
+passes its own threshold (T, or T4 past the clean span, as in Threshold and
+selection) and ``P(i) >= Pf(k)``. Lag i is then selected like any other lag,
+and far lag k is *lost* in this lane for this head. Otherwise the far lag
+wins and lag i is no candidate. An image that does not pass its threshold
+would not be retained anyway, so it never takes a far lag away. This matters
+for the small tails of a fitted pulse, whose images hold about as much noise
+as pulse. For example, at FH420 with m = 20 and an echo at 250, far lag 255
+holds 83/255 of the main path and its image is lag 0 itself, so the main path
+holds the pair and lag 255 is not sent. A far lag that is not used is not
+estimated, so it leaves its image to the selection as if the slot were not
+there.
 
 Output order
 ~~~~~~~~~~~~
 
 After its n circular taps, an antenna sends the used lags of its sent slots
 that are not lost in its lane, in slot order and within a slot in ascending
-k, with ``index`` from n up, ``pos = l(k)`` and ``value = f'(k)`` of that
+k, with ``index`` from n up, ``pos = l(k)`` and ``value = v'(k)`` of that
 antenna. ``last`` is set on the final tap of the burst and ``cir_done.taps``
 counts the circular and far taps of the antenna. Every far tap lies past the
 clean span, so a head that sends a slot sets ``span_warn``, even if all its
 lags are lost.
 
 In the window residual, the estimate at the image lag of every far tap that
-is sent is its rotated value ``f'(k)``, and every other lag follows the rule
+is sent is its rotated sent value ``v'(k)``, and every other lag follows the rule
 of that section.
 
 Test vectors

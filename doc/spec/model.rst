@@ -20,8 +20,9 @@ file               content
 ================== =============================================================
 ``hfs_pn.c``       the ``hfs_lfsr`` step, m-sequence, phase table and head chips
 ``hfs_fft.c``      mixed-radix transform and direct DFT in double precision
-``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, double
-                   MMSE equalizer, MER, and the reader of test-vector files
+``hfs_util.c``     random numbers, 64QAM, SRRC and raised-cosine pulses, the pulse
+                   table of the far slots, double MMSE equalizer, MER, and the
+                   reader of test-vector files
 ``hfs_bittrue.c``  bit-true CORDIC, FFT, reciprocal, equalizer, CSI and MER
                    estimate with their self-tests, and the front end, resampler
                    and tracking loops as step models
@@ -168,7 +169,9 @@ the unit's designer:
   that is not aligned. A run that resets the unit while a late echo is
   published and then meets the same mode without a ``lock`` pass would need a
   marker. A ``chest_pass.txt`` without the ``lock`` field is read as a run in
-  which ``lock_gained`` never pulsed.
+  which ``lock_gained`` never pulsed. The files do not record when a pulse fit
+  ends, so every fit is taken to have written its slot before the next CIR
+  pass, as it does in operation.
 
 Stimulus generator
 ------------------
@@ -356,10 +359,18 @@ against the strongest lag within the margin around the main path (ratio
 ``--path-thr``, in units of 1/256, 32 as in the top-level runs), the pairing
 of lags L apart and the publication of up to four late paths after the last
 chunk. Each published delay is measured on every head with a 13-lag block of
-linear correlations in the units of a circular tap, averaged into its far slot with
-the weight ``2^-max(s, min(4, bitlen(c)))``, and its centre lag, with the
-neighbours that stand out of the block's outer lags, is sent on the next head
-in place of the circular image. A lag past the clean span is a candidate only above
+linear correlations in the units of a circular tap and averaged into its far slot with
+the weight ``2^-max(s, min(4, bitlen(c)))``. The block is then fitted with one
+raised-cosine pulse at the best of 64 fractions, over all antennas at once, with
+the pulse at unit energy and not rounded. When the fit holds, the slot sends the
+fitted pulse on every lag of it inside the far range and keeps its averages as
+measured, so every block is fitted afresh. A lag where the
+rounded table of the channel-estimate section is 0 is not sent, so an echo kept
+at the centre fraction sends its centre lag alone. When the fit does not hold,
+the slot sends its centre lag with the neighbours that stand out of the block's
+outer lags. The far taps go out on the next head in place of their circular
+images, and an image keeps its pair only when it passes its own threshold and is
+at least as strong as the far lag. A lag past the clean span is a candidate only above
 four times the threshold, a retained circular lag there gets the gain
 ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
 has found a path past the span, the noise variance is the mean power of the
@@ -410,8 +421,10 @@ the generator by round trips. The closed forms are the m-sequence balance and
 two-level autocorrelation, the shift-and-add property at D = 10 and 50, the
 head layout, the LFSR example of the leaves section, the transform against a
 direct DFT at six sizes, the CORDIC bounds of the leaves section over 20,000
-random inputs, the reciprocal bound over every input, the MMSE formula, and
-the power and autocorrelation of the fading process (J0 at 1 ms and at its
+random inputs, the reciprocal bound over every input, the MMSE formula, the
+pulse table of the far slots (a unit impulse at the centre fraction, unit
+energy within the rounding on every fraction, and fractions ``32 + d`` and
+``32 - d`` mirrored), and the power and autocorrelation of the fading process (J0 at 1 ms and at its
 first zero for 100 Hz). A symbol-rate run at a 10 kHz offset must lose
 ``sin(pi f T L) / (L sin(pi f T))`` in head correlation within 0.1 dB, which
 is 1.69 dB at L = 255. The bit-true FFT must reach 62 dB SQNR on full-scale
@@ -423,9 +436,12 @@ the offsets and must find the transmitted carriers (at least 50 dB MER at the
 symbol rate and 45 dB through 12 bits, 24.6 to 25.4 dB at 25 dB SNR on each of
 two antennas). The correlator, channel-estimate and PN-removal checkers are
 run on vectors built from closed forms (a clean head gives ``L A`` at its peak
-and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a head convolved
-with one tap cancels exactly) and must fail on the same vectors with one value
-off by one LSB.
+and ``-A`` elsewhere, a path of amplitude A gives the tap 4A, a far block that
+holds the table pulse of one fraction comes back as that pulse, a head
+convolved with one tap cancels exactly) and must fail on the same vectors with
+one value off by one LSB. A second far block of the pulse fixture leaves too
+much of itself outside the pulse and must go out as its averages, which a fit
+written into the averages would have changed.
 
 ``make test-model_fading`` measures the fading process over 2,000
 realisations at each of 10, 50 and 100 Hz, 20 instants each, with a second
@@ -459,7 +475,10 @@ and one 0.8 dB worse than the double chain (must fail), and on two antennas at
 25 and 15 dB over three paths, whose combination must reach at least the MER
 of the better antenna alone. It also runs clean -6 dB echoes at 300 (FH420)
 and 800 (FH945) symbols over frames 20 to 28, which must reach 25 dB with the
-long-echo path and stay below 10 dB without it.
+long-echo path and stay below 10 dB without it. A third echo at 300.2 (FH420)
+must reach 22 dB with the long-echo path, which it does only with the pulse
+fit, because the centre lag and its two neighbours leave 4% of the echo's
+power out and read 17.6 dB there.
 
 Measured results
 ----------------
@@ -490,7 +509,9 @@ double chain, three paths, antenna 0 alone (25 dB)   model_chain           21.68
 double chain, same run, both antennas (25, 15 dB)    model_chain           22.79 dB
 clean echo at 300 (FH420), with and without the      model_chain           28.53 and
 long-echo path                                                             6.27 dB
-clean echo at 800 (FH945), with and without the      model_chain           30.10 and
+clean echo at 800 (FH945), with and without the      model_chain           30.01 and
 long-echo path                                                             6.49 dB
+clean echo at 300.2 (FH420), with and without the    model_chain           24.56 and
+long-echo path                                                             6.29 dB
 head correlation loss at 10 kHz (formula 1.691 dB)   model_selftest        1.691 dB
 ==================================================== ===================== ==========

@@ -4,7 +4,8 @@ CHEST_RTL := rtl/hfs_pkg.sv rtl/hfs_chest_pkg.sv \
   rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv rtl/hfs_chest_phasor.sv rtl/hfs_chest_scale.sv \
   rtl/hfs_chest_gain.sv rtl/hfs_chest_gain_rom.sv rtl/hfs_chest_sweep.sv rtl/hfs_chest_align.sv \
   rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
-  rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
+  rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_fit.sv rtl/hfs_chest_pulse_rom.sv \
+  rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
   rtl/hfs_chest.sv
 
 $(eval $(call hfs_sim_test,chest_small,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
@@ -36,4 +37,10 @@ $(eval $(call hfs_sim_test,chest_relock,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.
 # One clean path at 25 dB with averaging, threshold factor 128
 $(eval $(call hfs_sim_test,chest_clean_floor,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+clean_floor,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_clean_floor,\
+  $(BUILD)/model/hfs_check))
+
+# The far echo 0.3 symbol past its lag, after three measurements: the fitted pulse must come
+# within 16 dB of the echo's whole pulse, where the centre lag and its neighbours reach about 11 dB
+$(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_pulse_db=16,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_pulse,\
   $(BUILD)/model/hfs_check))

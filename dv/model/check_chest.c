@@ -81,6 +81,7 @@ typedef struct {
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
   int64_t fr[2][FAR_SLOTS][FAR_LAGS], fi[2][FAR_SLOTS][FAR_LAGS];
+  int64_t vr[2][FAR_SLOTS][FAR_LAGS], vi[2][FAR_SLOTS][FAR_LAGS];
   int far_used[FAR_SLOTS][FAR_LAGS], far_taps[FAR_SLOTS];
   int held_valid[2];
   int64_t held_noise[2];
@@ -143,14 +144,55 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
       if (k < FAR_EDGE || k >= FAR_LAGS - FAR_EDGE) edge[a] += power[a][k];
     }
 
-  // The centre lag, and each neighbour of it that stands out of the block's outer lags in some
-  // antenna
+  // Pulse fit over every antenna at once, sent beside the averages
+  static double unit[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static int64_t pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static int pulse_ready;
+  if (!pulse_ready) {
+    hfs_far_pulse(unit, pulse);
+    pulse_ready = 1;
+  }
+  int64_t cr[HFS_FAR_FRACTIONS][2], ci[HFS_FAR_FRACTIONS][2], score[HFS_FAR_FRACTIONS];
+  int64_t outer = 0, total = 0;
+  for (int a = 0; a < antennas; a++) {
+    outer += edge[a];
+    for (int k = 0; k < FAR_LAGS; k++) total += power[a][k];
+  }
+  int best = 0;
+  for (int f = 0; f < HFS_FAR_FRACTIONS; f++) {
+    score[f] = 0;
+    for (int a = 0; a < antennas; a++) {
+      int64_t sr = 0, si = 0;
+      for (int k = 0; k < FAR_LAGS; k++) {
+        sr += pulse[f][k] * st->fr[a][j][k];
+        si += pulse[f][k] * st->fi[a][j][k];
+      }
+      cr[f][a] = hfs_sat(rnd(sr, 14), 18);
+      ci[f][a] = hfs_sat(rnd(si, 14), 18);
+      score[f] += (cr[f][a] >> 2) * (cr[f][a] >> 2) + (ci[f][a] >> 2) * (ci[f][a] >> 2);
+    }
+    if (score[f] > score[best]) best = f;
+  }
+  int centre = HFS_FAR_FRACTIONS / 2;
+  if (score[best] <= score[centre] + outer) best = centre;
+  int fitted = 4 * score[best] > 3 * total;
+  for (int a = 0; a < antennas; a++)
+    for (int k = 0; k < FAR_LAGS; k++) {
+      st->vr[a][j][k] = fitted ? hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18)
+                               : st->fr[a][j][k];
+      st->vi[a][j][k] = fitted ? hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18)
+                               : st->fi[a][j][k];
+    }
+
+  // Every lag of a fitted pulse, or else the centre lag and each neighbour of it that stands
+  // out of the block's outer lags in some antenna
   st->far_taps[j] = 0;
   for (int k = 0; k < FAR_LAGS; k++) {
     int lag = st->far_delay[j] - FAR_HALF + k, pass = k == FAR_HALF;
     int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
     for (int a = 0; a < antennas; a++)
       pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+    if (fitted) pass = pulse[best][k] != 0;
     st->far_used[j][k] = pass && lag >= len - m && lag <= head;
     st->far_taps[j] += st->far_used[j][k];
   }
@@ -196,8 +238,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       if (!kept_far[j]) continue;
       for (int k = 0; k < FAR_LAGS; k++) {
         int64_t fr = st->fr[a][j][k], fi = st->fi[a][j][k];
+        int64_t vr = st->vr[a][j][k], vi = st->vi[a][j][k];
         st->fr[a][j][k] = hfs_sat(rnd(fr * wr - fi * wi, 14), 18);
         st->fi[a][j][k] = hfs_sat(rnd(fr * wi + fi * wr, 14), 18);
+        st->vr[a][j][k] = hfs_sat(rnd(vr * wr - vi * wi, 14), 18);
+        st->vi[a][j][k] = hfs_sat(rnd(vr * wi + vi * wr, 14), 18);
       }
     }
   }
@@ -258,11 +303,12 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     int64_t power = er * er + ei * ei;
     if (i > head - len && power > span_threshold) span_warn = 1;
 
-    // Of a far lag and its image the stronger one holds the path
+    // An image holds its pair only above its own threshold and the far lag's power
     if (image_slot[i] >= 0) {
       int j = image_slot[i], k = image_lag[i];
-      int64_t fr16 = st->fr[a][j][k] >> 2, fi16 = st->fi[a][j][k] >> 2;
-      if (fr16 * fr16 + fi16 * fi16 > power) continue;
+      int64_t vr16 = st->vr[a][j][k] >> 2, vi16 = st->vi[a][j][k] >> 2;
+      int64_t limit = i > head - len ? span_threshold : threshold;
+      if (power <= limit || power < vr16 * vr16 + vi16 * vi16) continue;
       lost[j][k] = 1;
     }
     if (power <= (i > head - len ? span_threshold : threshold)) continue;
@@ -316,8 +362,8 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
         if (!st->far_used[j][k] || lost[j][k]) continue;
         int i = p->far_delay[j] - FAR_HALF + k - len + m;
-        model_r[i] = st->fr[a][j][k];
-        model_i[i] = st->fi[a][j][k];
+        model_r[i] = st->vr[a][j][k];
+        model_i[i] = st->vi[a][j][k];
       }
     noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
 
@@ -341,7 +387,7 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     for (int k = 0; k < FAR_LAGS; k++)
       if (st->far_used[j][k] && !lost[j][k])
         out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_HALF + k,
-                                 st->fr[a][j][k], st->fi[a][j][k], 0, 0, 0, 0};
+                                 st->vr[a][j][k], st->vi[a][j][k], 0, 0, 0, 0};
   }
   out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
   return records;
