@@ -278,10 +278,17 @@ occur.
 The peak report of a window whose lookup starts waits for the lookup, and its
 ``pair`` bit is set when the lookup hits (unique or ambiguous), so ``hfs_trk``
 runs both loops on plausible pairs only. It measures with the true distance
-``u - u'``, which holds the slip. The search and IDENT reports of rotating
-heads carry ``distance = 0``, because the slip is known only after the
-lookup. For a one-entry table none of this runs and the pairing rule of code
-search applies.
+``u - u'``, which holds the slip. A report whose lookup hits also carries
+``distance = F + slip``, with ``slip`` the rounded value whose map entry was
+read, because the heads of the two peaks start one frame apart and their
+peaks lie ``o_k - o_(k-1) = slip`` apart within the heads. Every other search
+and IDENT report of rotating heads carries ``distance = 0``. The timing loop
+needs the distance of the second peak even when it does not measure that peak,
+because the drift pair of the confirmation then spans both frames. For
+example, in seed 227 of ``make test-top_rotating`` (FH945, ``F = 4725``) the
+peaks at 12768 and 17458 give ``slip = -35``, so the second report carries
+``distance = 4690``. For a one-entry table none of this runs and the pairing
+rule of code search applies.
 
 Confirm
 -------
@@ -314,6 +321,27 @@ timing fields are 0, because ``H(ls + 1)`` lies outside it. The first
 confirmation report after code search carries ``distance = t + pre_len - u``,
 where ``u`` is the position of the last search report, and every later one
 carries ``F``.
+
+The first confirmation after code search can find its data already in the
+sample ring. Its request goes out only when the search window closes, at the
+last search report's ``last_idx = S``, and with rotating heads the predicted
+head can lie so close behind the search peak that the TRACK window began
+before ``S``. The correlator then reads its blocks back to back, about 47
+symbols for 81 lags at FH945, so the window closes well after its own last
+symbol and its update would miss the deadline. That report therefore carries
+
+::
+
+  last_idx = max(t + pre_len + fsw + L - 1, S + bsw + fsw + L - 1)
+
+as if its window had begun at ``S`` (unsigned 32-bit indices, compared as the
+signed difference of the two). Every later confirmation and every locked head
+is requested a frame ahead of its data and keeps ``t0 + pre_len + fsw + L - 1``.
+In ``make test-top_rotating`` at FH945, seed 227, the search window closes at
+``S = 22552`` and the TRACK window spans 21987 to 22577, so the confirmation
+carries ``last_idx = 23142``. With 22577 the engine would finish its timing
+update at symbol 22612, past the deadline, and the lock would start with
+``I = 0``.
 
 Locked
 ------

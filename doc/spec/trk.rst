@@ -426,9 +426,11 @@ Every peak report carries ``distance``, its nominal distance in symbols from
 the previous peak report, which the acquisition section gives: the frame
 length between tracked heads and between paired search peaks, and for the
 first tracked head after code search the distance from the search peak to
-the head's own ``pos`` origin (``t + pre_len``). It is 0 where no distance is
-known, as for search peaks with rotating heads. Alias reports carry none and
-never touch the timing loop.
+the head's own ``pos`` origin (``t + pre_len``). With rotating heads a search
+peak carries the frame length plus the slip of its lookup when the lookup
+hits. It is 0 where no distance is known, as for a search peak of rotating
+heads without a hit. Alias reports carry none and never touch the timing
+loop.
 
 The loop keeps a reference report with these fields, all 0 after reset:
 
