@@ -18,17 +18,19 @@ HEADS_SEEDS_420 := $(shell seq 201 220)
 HEADS_SEEDS_945 := $(shell seq 221 240)
 HEADS_ROT := $(abspath $(BUILD))/top_rotating
 
-# One seed from an input line 'fh<mode> <seed>', with the table size and frame limit of its mode
+# One seed from an input line 'fh<mode> <seed>', with the table size and frame limit of its mode,
+# and the double model of its stimulus for the decision limit of every delivered frame
 heads_seed = sh -c 'if [ \$$$$0 = fh420 ]; then set -- \$$$$1 420 225 14; \
     else set -- \$$$$1 945 200 16; fi; seed=\$$$$1; \
-    log=$(abspath $(BUILD))/$(1)/fh\$$$$2/seed\$$$$seed.log; \
+    run=$(abspath $(BUILD))/$(1)/fh\$$$$2/seed\$$$$seed; log=\$$$$run.log; \
     if [ $(HEADS_RESUME) = 1 ] && [ \$$$$log -nt $(abspath $(TOP_SIM_small)) ] && \
-      grep -q ^RESULT: \$$$$log; then exit 0; fi; \
-    $(call top_run,$(1),$(abspath $(BUILD))/$(1)/fh\$$$$2/seed\$$$$seed,--head \$$$$2 \
+      grep -q ^RESULT: \$$$$log && [ -s \$$$$run/ref.txt ]; then exit 0; fi; \
+    $(call top_run,$(1),\$$$$run,--head \$$$$2 \
       --phase-file $(HEADS_CASES)/phases_fh\$$$$2_\$$$$3.txt --phase-first \$$$$((seed * 53 % \$$$$3)) \
       --frames 14 --seed \$$$$seed $(HEADS_OFFSETS) --lead \$$$$((1000 + seed * 397 % 4200)) \
       --timing 0.\$$$$((seed % 10)),+test=rotating +seed=\$$$$seed +frames=1 +max_frames=\$$$$4) \
-      >\$$$$log 2>&1; true'
+      >\$$$$log 2>&1; $(abspath $(MODEL_OUT))/hfs_ref \$$$$run/gen $(CHANNEL_REF) \
+      >\$$$$run/ref.txt 2>\$$$$run/ref.log; true'
 
 # Both modes of the long run in one pool: test, FH420 seeds, FH945 seeds. The longer FH945 runs
 # go first, so the pool does not end on one of them.

@@ -476,23 +476,33 @@ static int eval_acq(const char *dir, int seeds, char **names) {
   return verdict(seeds == 20 && within >= 19, "top_acq");
 }
 
-// Rotating heads over many seeds: first valid frame and the phase of every delivered frame
+static int seed_check(int pass, const char *check, const char *seed);
+static int channel_frames_check(const char *run, int wanted, int last_lock_only);
+static int prelock_sco(const char *run);
+
+// Rotating heads over many seeds: first valid frame and the phase of every delivered frame, then
+// per seed every delivered frame within its decision limit and TRK_SCO at the first locked head
 static int eval_rotating(const char *name, const char *dir, int seeds, char **names) {
-  int within = 0, bad_frames = 0, delivered = 0;
+  int within = 0, bad_frames = 0, delivered = 0, status = 0;
   for (int s = 0; s < seeds; s++) {
     int clean;
     long cycles;
     double frames;
     heads_result_t res;
+    char run[900];
     int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
     bad_frames += res.unmatched + res.wrong_phase + res.wrong_order + (loaded ? 0 : 1);
     delivered += res.delivered;
     if (loaded && cycles >= 0 && frames <= 12.0 && clean) within++;
+
+    snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
+    status |= !seed_check(loaded && channel_frames_check(run, 0, 0), "frames", names[s]);
+    status |= !seed_check(loaded && prelock_sco(run), "sco", names[s]);
   }
   printf("%s: first valid frame within 12 frames in %d of %d seeds (limit 95%%, %d), %d of %d "
          "delivered frames wrong\n",
          name, within, seeds, (19 * seeds + 19) / 20, bad_frames, delivered);
-  return verdict(seeds >= 20 && 20 * within >= 19 * seeds && bad_frames == 0, name);
+  return verdict(seeds >= 20 && 20 * within >= 19 * seeds && bad_frames == 0, name) | status;
 }
 
 // A move of the carrier word by a frame rate lies far outside this while locked
@@ -545,8 +555,6 @@ static int locked_carrier(const char *path, const char *seed) {
          seed, locks, exits, worst, polls.records, LOCKED_CARRIER_HZ, beyond);
   return locks >= 1 && exits == 0 && beyond == 0;
 }
-
-static int seed_check(int pass, const char *check, const char *seed);
 
 // Rotating heads with the alias check on: every delivered frame right on every seed, and the
 // carrier word of every lock where the generator put it
@@ -1314,7 +1322,7 @@ static int channel_frames_check(const char *run, int wanted, int last_lock_only)
   if (last_lock_only) {
     if (in_last < wanted) printf("%s: %d frames in the last lock, %d wanted\n", run, in_last, wanted);
     pass = pass && locks >= 2 && in_last >= wanted;
-  } else {
+  } else if (wanted > 0) {
     double loss = first_covered == wanted
                       ? -10.0 * log10(ref_error / wanted) - 10.0 * log10(signal / error)
                       : 99;
