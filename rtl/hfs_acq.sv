@@ -432,13 +432,14 @@ module hfs_acq
   );
 
   // Head-phase identification
-  logic                    ident_lookup;
-  logic                    ident_done;
-  logic                    ident_hit;
-  logic                    ident_unique;
-  logic [ PHASE_IDX_W-1:0] ident_index;
-  logic [   SYM_IDX_W-1:0] ident_t0;
-  logic [PEAK_POWER_W-1:0] ident_power;
+  logic                           ident_lookup;
+  logic                           ident_done;
+  logic                           ident_hit;
+  logic                           ident_unique;
+  logic        [ PHASE_IDX_W-1:0] ident_index;
+  logic        [   SYM_IDX_W-1:0] ident_t0;
+  logic        [PEAK_POWER_W-1:0] ident_power;
+  logic signed [      PN_LEN_W:0] ident_slip;
 
   hfs_acq_ident #(
       .READ_LATENCY(READ_LATENCY),
@@ -469,7 +470,8 @@ module hfs_acq
       .unique_hit  (ident_unique),
       .index       (ident_index),
       .head_t0     (ident_t0),
-      .power       (ident_power)
+      .power       (ident_power),
+      .hit_slip    (ident_slip)
   );
 
   // Decisions at each window close
@@ -780,6 +782,7 @@ module hfs_acq
       .ident_index     (ident_index),
       .ident_t0        (ident_t0),
       .ident_power     (ident_power),
+      .ident_slip      (ident_slip),
       .alias_beat      (alias_beat),
       .beat_value      (beat_value),
       .alias_report    (alias_report),

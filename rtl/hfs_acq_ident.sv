@@ -5,7 +5,8 @@
 // a peak, the slip between the two, with the drift seen so far removed, is
 // rounded to whole symbols and looked up in the slip map. A reading that lies
 // exactly halfway between two slips is refused. A unique entry gives the index
-// of the later head, and the shift table then gives its start.
+// of the later head, and the shift table then gives its start. A hit also gives
+// the slip, which is the nominal distance of the two peaks less the frame.
 module hfs_acq_ident
   import hfs_pkg::*;
 #(
@@ -14,31 +15,32 @@ module hfs_acq_ident
     parameter  type         SLIP_RSP_T   = hfs_slip_rsp_t,
     localparam int unsigned FRAME_W      = 13
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         clear,
-    input  logic      [      PN_LEN_W:0] seq_len,
-    input  logic      [    HEAD_LEN_W:0] head_len,
-    input  logic      [     FRAME_W-1:0] frame_len,
-    input  logic                         window_close,
-    input  logic                         window_found,
-    input  logic      [   SYM_IDX_W-1:0] window_pos,
-    input  logic      [PEAK_POWER_W-1:0] window_early,
-    input  logic      [PEAK_POWER_W-1:0] window_power,
-    input  logic      [PEAK_POWER_W-1:0] window_late,
-    output logic                         lookup_start,
-    output SLIP_RD_T                     slip_rd,
-    input  SLIP_RSP_T                    slip_rsp,
-    output logic                         tbl_active,
-    output logic      [ PHASE_IDX_W-1:0] tbl_index,
-    input  logic                         tbl_valid,
-    input  logic      [    PN_LEN_W-1:0] tbl_shift,
-    output logic                         done,
-    output logic                         hit,
-    output logic                         unique_hit,
-    output logic      [ PHASE_IDX_W-1:0] index,
-    output logic      [   SYM_IDX_W-1:0] head_t0,
-    output logic      [PEAK_POWER_W-1:0] power
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           clear,
+    input  logic        [      PN_LEN_W:0] seq_len,
+    input  logic        [    HEAD_LEN_W:0] head_len,
+    input  logic        [     FRAME_W-1:0] frame_len,
+    input  logic                           window_close,
+    input  logic                           window_found,
+    input  logic        [   SYM_IDX_W-1:0] window_pos,
+    input  logic        [PEAK_POWER_W-1:0] window_early,
+    input  logic        [PEAK_POWER_W-1:0] window_power,
+    input  logic        [PEAK_POWER_W-1:0] window_late,
+    output logic                           lookup_start,
+    output SLIP_RD_T                       slip_rd,
+    input  SLIP_RSP_T                      slip_rsp,
+    output logic                           tbl_active,
+    output logic        [ PHASE_IDX_W-1:0] tbl_index,
+    input  logic                           tbl_valid,
+    input  logic        [    PN_LEN_W-1:0] tbl_shift,
+    output logic                           done,
+    output logic                           hit,
+    output logic                           unique_hit,
+    output logic        [ PHASE_IDX_W-1:0] index,
+    output logic        [   SYM_IDX_W-1:0] head_t0,
+    output logic        [PEAK_POWER_W-1:0] power,
+    output logic signed [      PN_LEN_W:0] hit_slip
 );
 
   localparam int unsigned WIDE_W = PEAK_POWER_W + 6;
@@ -137,6 +139,7 @@ module hfs_acq_ident
       index          <= '0;
       head_t0        <= '0;
       peak_offset    <= '0;
+      hit_slip       <= '0;
     end else if (clear) begin
       state     <= ST_IDLE;
       have_prev <= 1'b0;
@@ -237,7 +240,8 @@ module hfs_acq_ident
             index      <= slip_rsp.index;
             tbl_index  <= slip_rsp.index;
             if (slip_found) begin
-              drift <= residual_clamped;
+              drift    <= residual_clamped;
+              hit_slip <= (PN_LEN_W + 1)'(slip);
             end
             if (slip_found && !slip_rsp.ambiguous) begin
               state <= ST_SHIFT;

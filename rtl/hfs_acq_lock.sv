@@ -68,6 +68,7 @@ module hfs_acq_lock
     input  logic             [ PHASE_IDX_W-1:0] ident_index,
     input  logic             [   SYM_IDX_W-1:0] ident_t0,
     input  logic             [PEAK_POWER_W-1:0] ident_power,
+    input  logic signed      [      PN_LEN_W:0] ident_slip,
     input  logic                                alias_beat,
     input  hfs_acc_t         [CFG.antennas-1:0] beat_value,
     input  logic                                alias_report,
@@ -421,6 +422,25 @@ module hfs_acq_lock
     end
   end
 
+  // Last index of the first confirmation when its window is counted from the search close.
+  // The peak register still holds the last search report until the confirmation replaces it.
+  logic [SYM_IDX_W-1:0] window_span;
+  logic [SYM_IDX_W-1:0] window_tail;
+  logic [SYM_IDX_W-1:0] window_last;
+  logic [SYM_IDX_W-1:0] late_last;
+  logic [SYM_IDX_W-1:0] late_lead;
+  logic                 late_window;
+
+  assign late_lead = late_last - window_last;
+
+  always_ff @(posedge clk) begin
+    window_span <= SYM_IDX_W'(cfg.bsw) + SYM_IDX_W'(cfg.fsw) + SYM_IDX_W'(seq_len) - 1'b1;
+    window_tail <= SYM_IDX_W'(cfg.mode.pre_len) + SYM_IDX_W'(cfg.fsw) + SYM_IDX_W'(seq_len) - 1'b1;
+    window_last <= head_t0 + window_tail;
+    late_last   <= peak.last_idx + window_span;
+    late_window <= $signed(late_lead) > 0;
+  end
+
   // Peak reports
   logic                     report_held;
   logic                     search_reported;
@@ -531,8 +551,10 @@ module hfs_acq_lock
             end
           end
           if (ident_done) begin
-            peak_valid  <= report_held;
-            peak.pair   <= ident_hit;
+            peak_valid <= report_held;
+            peak.pair <= ident_hit;
+            peak.distance <= ident_hit ? (FRAME_LEN_W + 1)'(frame_len)
+                + (FRAME_LEN_W + 1)'(ident_slip) : '0;
             report_held <= 1'b0;
           end
         end
@@ -633,6 +655,13 @@ module hfs_acq_lock
     peak.distance <= search_reported ? (FRAME_LEN_W + 1)'(origin - peak.pos)
         : (FRAME_LEN_W + 1)'(frame_len);
     search_reported <= 1'b0;
+
+    // The request of the first confirmation goes out at the search window close, which can
+    // come after its window began. The correlator then reads the ring back to back and closes
+    // late, so the report counts its window from the close to keep its update in time.
+    if (search_reported && late_window) begin
+      peak.last_idx <= late_last;
+    end
     if (state == HFS_ACQ_CONFIRM) begin
       peak.pos      <= origin + SYM_IDX_W'($signed(best_lag));
       peak.pos_next <= origin + SYM_IDX_W'($signed(best_lag));
