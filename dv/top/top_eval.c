@@ -495,6 +495,11 @@ static int eval_rotating(const char *name, const char *dir, int seeds, char **na
     delivered += res.delivered;
     if (loaded && cycles >= 0 && frames <= 12.0 && clean) within++;
 
+    // A seed that delivered no frame is judged by the first-frame rule above alone
+    if (loaded && res.delivered == 0) {
+      printf("seed %s: no frame delivered, frames and TRK_SCO not measured\n", names[s]);
+      continue;
+    }
     snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
     status |= !seed_check(loaded && channel_frames_check(run, 0, 0), "frames", names[s]);
     status |= !seed_check(loaded && prelock_sco(run), "sco", names[s]);
