@@ -847,6 +847,12 @@ test               stimulus                           checks
 acq_rotate         200 kHz, eight-entry table with    first locked head by 10.4 frames, the
                    distinct differences,              index wraps to 0, lock held
                    ``alias_exit = 4``
+acq_rotate_late    FH945, 200 kHz, the 200-entry      ``I`` at the first frame event between
+                   table of ``top_rotating``,         half and one and a half times the clock
+                   ``apply_offset = 32``, the search  error, no update skipped before lock,
+                   window of the identified head      lock held
+                   closes 565 symbols after the
+                   predicted TRACK window begins
 acq_ambiguous      100 kHz, table 0, 10, 20, 30       ambiguous lookups retried in IDENT and
                    (three differences of 10),         counted, lock on the right phases
                    ``ident_retries = 4``

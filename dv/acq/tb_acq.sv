@@ -34,6 +34,7 @@ module tb_acq;
       acq_cfg.mer_floor  = MER_W'(MER_FLOOR);
     end
     trk_cfg = loop_trk_cfg();
+    if ($value$plusargs("apply_offset=%d", value)) trk_cfg.apply_offset = 10'(value);
     if (mode == "alias_twice" || mode == "alias_limit" || mode == "mer_bypass"
         || mode == "mer_saturate" || mode == "alias_below") begin
       acq_cfg.coarse_bypass = 1'b1;
@@ -215,6 +216,23 @@ module tb_acq;
         $display("symbol %0d: reference moves by %0d symbols", sym_index,
                  int'(peak.pos_next - peak.pos));
       end
+    end
+  end
+
+  // Timing loop at the start of the first lock: updates skipped before it, and the integral
+  // at its first frame event
+  int     misses_before_lock;
+  longint lock_integral;
+  bit     lock_integral_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && deadline_miss && !lock_integral_seen) begin
+      misses_before_lock++;
+      $display("symbol %0d: update skipped for its deadline before lock", sym_index);
+    end
+    if (rst_n && frame_valid && !lock_integral_seen) begin
+      lock_integral      = longint'($signed(trk_status.sco));
+      lock_integral_seen = 1'b1;
     end
   end
 
@@ -512,6 +530,9 @@ module tb_acq;
     coarse_held_used    = 0;
     coarse2_under_hold  = 0;
     bypass_exit_due     = 1'b0;
+    misses_before_lock  = 0;
+    lock_integral       = 0;
+    lock_integral_seen  = 1'b0;
 
     foreach (moves[from, to]) moves[from][to] = 0;
 
@@ -661,6 +682,17 @@ module tb_acq;
                   "first locked head within 10.4 frames");
       tally.check(wraps >= 1, "the phase index wrapped from the table end to entry 0");
       tally.check(lock_losses == 0, "the lock held");
+      tally.expected += 4;
+    end else if (mode == "rotate_late") begin
+      real lock_share;
+      lock_share = real'(lock_integral) / (stimulus.sco * 1.0e-6 * real'(TNCO_NOMINAL));
+      $display("integral at the first frame event %0d, %.3f of the clock error", lock_integral,
+               lock_share);
+      tally.check(locked_events >= 6, "locked for at least six frame events");
+      tally.check(lock_losses == 0, "the lock held");
+      tally.check(misses_before_lock == 0, "no update skipped for its deadline before lock");
+      tally.check(lock_share > 0.5 && lock_share < 1.5,
+                  "integral at the first frame event within half the clock error of it");
       tally.expected += 4;
     end else if (mode == "ambiguous") begin
       tally.check(locked_events >= 4, "locked after the ambiguous slips");

@@ -218,3 +218,13 @@ $(eval $(call hfs_sim_test,acq_ref_edge,tb_acq,$(ACQ_SOURCES),,\
   $(call acq_gen,acq_ref_edge,--frames 21 --seed 60 --cfo 200000 --phases const --snr 30 \
     --sco 0 --paths 0:-6:0$(comma)16:0:40),\
   $(call acq_checks,acq_ref_edge),$(ACQ_TOOLS)))
+
+# FH945 rotating heads with the loop settings of the top level. The identified head's
+# base-sequence peak lies 393 symbols into the head and 140 lags into its search window, so
+# that window closes 565 symbols after the TRACK window of the predicted head has begun.
+$(eval $(call hfs_sim_test,acq_rotate_late,tb_acq,$(ACQ_SOURCES),,\
+  +mode=rotate_late +frames=14 +alias_heads=2 +bsw=20 +fsw=60 +apply_offset=32,\
+  mkdir -p $(BUILD)/acq_rotate_late/gen && $(BUILD)/model/hfs_gen --out $(BUILD)/acq_rotate_late/gen \
+    --rate sym --head 945 --phase-file dv/tests/cases/phases_fh945_200.txt --phase-first 31 \
+    --frames 15 --seed 227 --snr 20 --cfo 200000 --sco 50 --lead 1054 --timing 0.7,\
+  $(call acq_checks,acq_rotate_late),$(ACQ_TOOLS)))
