@@ -525,6 +525,16 @@ case. Without the inverse curve the same pair would read 1 - 0.5 + 0.5 -
 symbol rms at 20 dB, and ``m`` holds two of them, so a pair one frame long
 reads the rate to about 1 ppm.
 
+With echoes a search peak reads less well than a tracked head. With constant
+heads its window begins at the head start, so an echo of ``d`` symbols brings
+``d`` samples of the previous body into its values and half values, while a
+tracking window begins at ``t0 + pre_len`` and sees head chips for every echo
+up to ``pre_len``. The error depends on the data and differs from head to
+head. In ``make test-top_multipath_large`` (paths at 0, 7.3 and 23.6 symbols)
+the aligning search peak reads 0.0066 symbol low even at 60 dB, so the pair of
+the two search peaks sets ``I`` 1.5 ppm off with no clock error, and the
+confirmation pair and the first locked head bring it back within 0.5 ppm.
+
 Note that a reading belongs to the middle of its sequence, about ``L / 2``
 symbols after ``pos``, so the lead of a pair counts ``L / 2`` symbols too
 many, and the next pair reads the rate short by ``L / (2 N)`` of the rate
