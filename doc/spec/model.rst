@@ -100,9 +100,12 @@ peaks, and compares every coarse measurement and search peak report in
 ``trk_in.txt``. With rotating heads it replays the slip lookup of every pair
 as the acquisition specification gives it (Head-phase identification), with
 the drift, the second lookup at zero drift and the refusal of a reading
-halfway between two slips. The hit sets ``pair`` of the search report, and a
-unique hit predicts the start and the phase-table state of the confirmation
-request that follows. From lock on it replays the significance test, the
+halfway between two slips. The hit sets ``pair`` of the search report and
+its distance to ``F`` plus the slip, and a unique hit predicts the start and
+the phase-table state of the confirmation request that follows. The report of
+the last confirmation is found by its ``last_idx``, which for the first
+confirmation after code search counts from the close of the search window
+when that comes later. From lock on it replays the significance test, the
 earliest path, the reference switch, the anchor and the boundary moves head by
 head, and compares the move and spacing of every frame event and every field
 of the locked peak reports. The path level at lock starts from the strongest

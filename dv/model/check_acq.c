@@ -525,9 +525,9 @@ static int peak_offset(const acq_files_t *in, int entry) {
 
 // Coarse windows into coarse measurements, search windows into peak reports, up to lock_req.
 // confirm_distance is the distance from the peak that moved to confirm to the origin of the
-// confirmation's pos, -1 when no peak did.
+// confirmation's pos, -1 when no peak did, and search_end the last_idx of the last search report.
 static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock_req, long *coarse,
-                          long *search, int64_t *confirm_distance) {
+                          long *search, int64_t *confirm_distance, int64_t *search_end) {
   long per_window = (in->frame_len + 23) / 24;
   long coarse_row = 0, peak_row = 0;
   int windows = 0;
@@ -540,6 +540,7 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
   ident_t ident = {0, 0, -1, 0, 0};
   static window_t w;
   *confirm_distance = -1;
+  *search_end = -1;
 
   for (long q = 0; q + per_window <= lock_req;) {
     int pass = (int)hfs_vec_at(in->req, q, in->qf[1]);
@@ -642,7 +643,9 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
         int32_t slip = (int32_t)(u - previous_u - (uint32_t)in->frame_len);
         int pair = previous_peak && slip >= -2 && slip <= 2;
         *confirm_distance = pair ? in->frame_len + in->pre - peak_offset(in, 0) : -1;
+        int64_t distance = in->frame_len;
         if (rotating) {
+          distance = 0;
           *confirm_distance = -1;
           int64_t early = best > 0 ? w.power[best - 1] : 0;
           int64_t late = best + 1 < w.lags ? w.power[best + 1] : 0;
@@ -666,6 +669,7 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
               int residual = measured - 4 * rounded;
               ident.drift = residual > 7 ? 7 : residual < -8 ? -8 : residual;
               pair = 1;
+              distance = in->frame_len + rounded;
               if (!in->table->ambiguous[diff]) {
                 int k = in->table->index[diff];
                 int shift = in->table->shift[k];
@@ -687,11 +691,11 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
           hfs_error(report, "no peak report for the search window ending at %u", end);
         } else {
           // A peak on the last beat has no late half value, so it carries no timing reading.
-          // Search peaks of rotating heads carry no distance.
+          // Search peaks of rotating heads carry a distance only when their lookup hits.
           int timing = best + 1 < w.lags;
           int64_t want[20] = {end, pair, u, u, timing && best > 0 ? w.power[best - 1] : 0,
                               timing ? w.power[best] : 0, timing ? w.power[best + 1] : 0};
-          want[19] = rotating ? 0 : in->frame_len;
+          want[19] = distance;
           for (int a = 0; a < 2; a++) {
             int in_range = a < in->antennas;
             want[7 + 2 * a] = in_range ? w.re[best][a] : 0;
@@ -711,6 +715,7 @@ static void check_prelock(hfs_report_t *report, const acq_files_t *in, long lock
           peak_row++;
           (*search)++;
         }
+        *search_end = end;
         previous_u = u;
       }
       previous_peak = best >= 0;
@@ -822,9 +827,9 @@ int hfs_check_acq(const char *dir) {
   if (first_locked < 0) {
     acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
     long coarse_checked = 0, search_checked = 0;
-    int64_t confirm_distance;
+    int64_t confirm_distance, search_end;
     check_prelock(&report, &files, req.records, &coarse_checked, &search_checked,
-                  &confirm_distance);
+                  &confirm_distance, &search_end);
     printf("acq: %ld coarse measurements, %ld search peaks, no locked head\n", coarse_checked,
            search_checked);
     return hfs_report_finish(&report);
@@ -833,9 +838,9 @@ int hfs_check_acq(const char *dir) {
   long track = find_track(&req, qf, t0 + (uint32_t)pre, 0);
   acq_files_t files = {&req, &rsp, &trk, qf, rf, tf, antennas, degree, len, frame_len, pre, &cfg, &table};
   long coarse_checked = 0, search_checked = 0;
-  int64_t confirm_distance;
+  int64_t confirm_distance, search_end;
   check_prelock(&report, &files, track < 0 ? req.records : track, &coarse_checked, &search_checked,
-                &confirm_distance);
+                &confirm_distance, &search_end);
   long confirm = -1;
   for (long r = 0; r < (track < 0 ? req.records : track); r++)
     if (hfs_vec_at(&req, r, qf[1]) == PASS_TRACK) confirm = r;
@@ -861,8 +866,23 @@ int hfs_check_acq(const char *dir) {
 
   // Report of the last confirmation: the strongest lag and its two neighbours
   {
+    // A confirmation that follows another one lies a frame after it
+    int after_confirm = 0;
+    for (long r = confirm - 1; r >= 0; r--) {
+      int pass = (int)hfs_vec_at(&req, r, qf[1]);
+      int window = pass == 0 || (pass == PASS_SEARCH && hfs_vec_at(&req, r, qf[4]) > 1);
+      after_confirm = pass == PASS_TRACK;
+      if (after_confirm || window) break;
+    }
+
+    // The first confirmation after code search counts its window from the close of the search
+    // window when that comes later, because its data may already be in the ring
     uint32_t origin = (uint32_t)hfs_vec_at(&req, confirm, qf[2]);
     uint32_t end = origin + (uint32_t)(cfg.fsw + len - 1);
+    if (!after_confirm && search_end >= 0) {
+      uint32_t from_search = (uint32_t)search_end + (uint32_t)(cfg.bsw + cfg.fsw + len - 1);
+      if ((int32_t)(from_search - end) > 0) end = from_search;
+    }
     long row = 0;
     while (row < trk.records && !(hfs_vec_at(&trk, row, tf[1]) == 2 &&
                                   (uint32_t)hfs_vec_at(&trk, row, tf[2]) == end))
@@ -870,14 +890,6 @@ int hfs_check_acq(const char *dir) {
     if (row >= trk.records) {
       hfs_error(&report, "no peak report for the confirmation ending at %u", end);
     } else {
-      // A confirmation that follows another one lies a frame after it
-      int after_confirm = 0;
-      for (long r = confirm - 1; r >= 0; r--) {
-        int pass = (int)hfs_vec_at(&req, r, qf[1]);
-        int window = pass == 0 || (pass == PASS_SEARCH && hfs_vec_at(&req, r, qf[4]) > 1);
-        after_confirm = pass == PASS_TRACK;
-        if (after_confirm || window) break;
-      }
       int64_t distance = after_confirm ? frame_len : confirm_distance;
       if (distance < 0)
         hfs_error(&report, "no search peak moved to the confirmation at %u", origin);
