@@ -538,10 +538,14 @@ confirmation pair and the first locked head bring it back within 0.5 ppm.
 Note that a reading belongs to the middle of its sequence, about ``L / 2``
 symbols after ``pos``, so the lead of a pair counts ``L / 2`` symbols too
 many, and the next pair reads the rate short by ``L / (2 N)`` of the rate
-that went into ``I`` (3 % at FH420, 5 % at FH945). At top level ``I`` lies 2
-to 5 % short of the clock error at lock at 50 and 100 ppm, and 10 % at
-FH945 and 14 ppm, and the settled gains remove the rest over the first
-locked frames.
+that went into ``I`` (3 % at FH420, 5 % at FH945). At top level ``I`` lies
+up to 6.5 % short of the clock error at the first locked head at 50 and
+100 ppm, and 10 % at FH945 and 14 ppm, and the settled gains remove the rest
+over the first locked frames. The largest shortfalls come at FH945 when the
+confirmation pair puts the whole rate into ``I``, because the first locked
+head then reads 5 % of it back. In seed 227 of ``make test-top_rotating`` the
+confirmation sets ``I`` to 99.7 % of the clock error and the first locked
+head takes it to 95.0 %.
 
 Detector response
 ~~~~~~~~~~~~~~~~~
