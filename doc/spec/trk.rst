@@ -426,9 +426,11 @@ Every peak report carries ``distance``, its nominal distance in symbols from
 the previous peak report, which the acquisition section gives: the frame
 length between tracked heads and between paired search peaks, and for the
 first tracked head after code search the distance from the search peak to
-the head's own ``pos`` origin (``t + pre_len``). It is 0 where no distance is
-known, as for search peaks with rotating heads. Alias reports carry none and
-never touch the timing loop.
+the head's own ``pos`` origin (``t + pre_len``). With rotating heads a search
+peak carries the frame length plus the slip of its lookup when the lookup
+hits. It is 0 where no distance is known, as for a search peak of rotating
+heads without a hit. Alias reports carry none and never touch the timing
+loop.
 
 The loop keeps a reference report with these fields, all 0 after reset:
 
@@ -523,13 +525,27 @@ case. Without the inverse curve the same pair would read 1 - 0.5 + 0.5 -
 symbol rms at 20 dB, and ``m`` holds two of them, so a pair one frame long
 reads the rate to about 1 ppm.
 
+With echoes a search peak reads less well than a tracked head. With constant
+heads its window begins at the head start, so an echo of ``d`` symbols brings
+``d`` samples of the previous body into its values and half values, while a
+tracking window begins at ``t0 + pre_len`` and sees head chips for every echo
+up to ``pre_len``. The error depends on the data and differs from head to
+head. In ``make test-top_multipath_large`` (paths at 0, 7.3 and 23.6 symbols)
+the aligning search peak reads 0.0066 symbol low even at 60 dB, so the pair of
+the two search peaks sets ``I`` 1.5 ppm off with no clock error, and the
+confirmation pair and the first locked head bring it back within 0.5 ppm.
+
 Note that a reading belongs to the middle of its sequence, about ``L / 2``
 symbols after ``pos``, so the lead of a pair counts ``L / 2`` symbols too
 many, and the next pair reads the rate short by ``L / (2 N)`` of the rate
-that went into ``I`` (3 % at FH420, 5 % at FH945). At top level ``I`` lies 2
-to 5 % short of the clock error at lock at 50 and 100 ppm, and 10 % at
-FH945 and 14 ppm, and the settled gains remove the rest over the first
-locked frames.
+that went into ``I`` (3 % at FH420, 5 % at FH945). At top level ``I`` lies
+up to 6.5 % short of the clock error at the first locked head at 50 and
+100 ppm, and 10 % at FH945 and 14 ppm, and the settled gains remove the rest
+over the first locked frames. The largest shortfalls come at FH945 when the
+confirmation pair puts the whole rate into ``I``, because the first locked
+head then reads 5 % of it back. In seed 227 of ``make test-top_rotating`` the
+confirmation sets ``I`` to 99.7 % of the clock error and the first locked
+head takes it to 95.0 %.
 
 Detector response
 ~~~~~~~~~~~~~~~~~
