@@ -674,18 +674,25 @@ static int write_chest_fixture(const char *dir, int corrupt) {
   return 0;
 }
 
+// Pass file of a far-slot fixture, opened with its field line
+static FILE *open_far_pass(const char *dir, char *path, size_t size) {
+  snprintf(path, size, "%s/chest_pass.txt", dir);
+  FILE *f = fopen(path, "w");
+  if (f)
+    fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard "
+               "long_echo antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 "
+               "valid3 delay3 lock\n");
+  return f;
+}
+
 // Channel-estimate fixture with far slots: short ambles so that no head uses the window
 // residual, a silent first head that publishes delays 244, 268 and 256, one measurement block
 // per slot, a second head that sends the far lags whose images do not hold the pair, and a third
 // head with three taps, on which both slots leave room for one circular tap
 static int write_chest_far_fixture(const char *dir, int corrupt) {
   char path[1024];
-  snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
-  FILE *f = fopen(path, "w");
+  FILE *f = open_far_pass(dir, path, sizeof path);
   if (!f) return 1;
-  fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-             "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
-             "delay3 lock\n");
   static const int pass_taps[3] = {2, 8, 3};
   for (int seq = 0; seq < 3; seq++)
     fprintf(f, "%d %d 8 7 7 20 2 64 %d 0 0 0 2 64 0 1 244 1 268 1 256 0 0 0\n", seq, 3 + seq,
@@ -809,12 +816,8 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   o[3] = 4 * g[9];
   o[9] = -4 * g[3];
   char path[1024];
-  snprintf(path, sizeof path, "%s/chest_pass.txt", dir);
-  FILE *f = fopen(path, "w");
+  FILE *f = open_far_pass(dir, path, sizeof path);
   if (!f) return 1;
-  fprintf(f, "# seq frame degree pre post margin avg_shift thr_factor taps move discard long_echo "
-             "antennas cir_taps span_echo valid0 delay0 valid1 delay1 valid2 delay2 valid3 "
-             "delay3 lock\n");
   for (int seq = 0; seq < 3; seq++)
     fprintf(f, "%d %d 8 7 7 20 2 64 16 0 0 0 2 64 0 1 %d 0 0 0 0 0 0 0\n", seq, 3 + seq, delay);
   fclose(f);
