@@ -37,9 +37,12 @@ LONG_ECHO_WRONG_420 := 250
 LONG_ECHO_WRONG_945 := 300
 LONG_ECHO_WRONG_LARGE := 25
 
-# FH420 with the echo at 300.2 and at 300.0 symbols
+# FH420 with the echo at 300.2, 300.5 and 300.0 symbols
 $(eval $(call long_echo_case,top_long_echo_frac,small,401,$(LOCK_FH420) --frames 22,\
   echo_frac_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
+# Halfway between two lags the pulse stands out at both, and the scan may publish the pair
+$(eval $(call long_echo_case,top_long_echo_half,small,405,$(LOCK_FH420) --frames 22,\
+  echo_half_420,+max_frames=22 +far_delays=300:301 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
 $(eval $(call long_echo_case,top_long_echo_300,small,402,$(LOCK_FH420) --frames 22,\
   echo_int_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
 
@@ -63,9 +66,9 @@ long_echo_seed = xargs -I@ sh -c '$(call top_run_on,$(2),$(1),$(abspath $(BUILD)
   $(MODEL_OUT)/hfs_ref $(BUILD)/$(1)/seed@/gen --channel true --margin 20 \
     --taps $(TOP_TAPS_$(2)) --first-frame 1 >$(BUILD)/$(1)/seed@/ref_true.txt; true'
 
-# Seed 414 is left out because its true-channel model makes 126 wrong decisions on one frame,
-# more than half the limit, so no receiver could pass it.
-LONG_ECHO_FRAC_SEEDS := 412 413 415
+# The true-channel model of seed 414 makes 126 wrong decisions on one frame, so there the fixed
+# limit is a little under twice its worst frame.
+LONG_ECHO_FRAC_SEEDS := 412 413 414 415
 $(eval $(call hfs_joined_test,top_long_echo_frac_seeds,$(call top_build_on,small),\
   $(TOP_EVAL) channel $(BUILD)/top_long_echo_frac_seeds decisions $(LONG_ECHO_WRONG_420) \
     $(LONG_ECHO_FRAC_SEEDS)))
