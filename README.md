@@ -109,6 +109,10 @@ and come from one RTL tree through the configuration struct.
   chunk per locked head. It raises the span warning and the long-echo flag with
   their interrupts, publishes the true delays of up to four paths beyond
   L - m, and measures each of them every head over a block of 13 lags.
+  A rotating search report whose slip lookup hits carries its nominal peak
+  distance, and a first confirmation whose window closes late counts its
+  window from the close of the search window, so the timing loop pairs the
+  search peaks on rotating heads as on constant ones.
 - Correlator half values: each ring entry holds its symbol and the off-time
   2-sps sample half a symbol before it, and the search and tracking passes
   also return the correlation half a symbol before each lag.
@@ -134,8 +138,13 @@ and come from one RTL tree through the configuration struct.
   lock, a noise floor formed from the exact sums (the mean power less the
   power of the mean, rounded once), threshold and streaming top-N
   selection, noise variance and the span warning, and four far slots per
-  antenna that send a long echo's tap at its true delay in place of its
-  circular image. When a path may lie past the clean span, the noise
+  antenna that send a long echo's taps at their true delays in place of its
+  circular image. A far slot fits one raised-cosine pulse at 64 fractions of
+  a symbol to the averages of its 13 lags (jointly over the antennas, the
+  centre kept unless another fraction beats it by the block's outer-lag
+  power, and the fit used only when it holds three quarters of the block's
+  power) and sends every lag of the fitted pulse, with the centre lag and
+  the neighbours that stand out as the fallback. When a path may lie past the clean span, the noise
   variance comes from the window residual (the last 16 window samples less
   the estimate rebuilt from the head's chips) instead of the off-window
   floor, and a lag past the span raises the span warning and is kept only
@@ -198,35 +207,35 @@ runs in CI.
 
 ## Measured results
 
-Each figure names the make target that measured it. The figures of the MER,
-SCO, pre-lock, realignment, echo and long-echo rows, and of the listed
-failures of those rows, come from the clean-clone `.ci/run` of 9275ba9 on this 8-core
-machine (2026-12-23), in which every test passed or failed only on its listed
-checks; the unit-level figures of the pre-lock and realignment rows come
-from runs of the same RTL. The other rows of `make test` keep the figures of
-earlier runs; their tests passed again in that run, but their figures were
-not compared one by one. Rows outside `make test` name their own runs.
+Each figure names the make target that measured it. The figures of the
+first-frame, MER, multipath, CFO, rotating-head, echo and long-echo rows, and
+of the listed failures of those rows, come from runs of their targets on the
+RTL of this release (2026-12-23); the pre-lock, SCO and realignment rows
+gave the same figures there as in the clean-clone `.ci/run` of 9275ba9, which
+the other rows of `make test` keep. Every test passed, or failed only on its
+listed checks, in the clean-clone `.ci/run` named in the CI-time row. Rows
+outside `make test` name their own runs.
 
 | figure | requirement | measured | make target |
 | --- | --- | --- | --- |
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
-| First valid frame, 200 kHz, 50 ppm, 20 dB, every delivered frame matched to its generated frame | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.994 frames, first frames 18.13 to 19.70 dB); 20 of 20 on the large build (7.288 to 8.234 frames) | `make test-top_acq`, `make test-top_acq_large` |
-| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.058 dB (24.628 against 24.686 dB); 0.122 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
+| First valid frame, 200 kHz, 50 ppm, 20 dB, every delivered frame matched to its generated frame | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.993 frames, first frames 19.31 to 19.87 dB); 20 of 20 on the large build (7.288 to 8.234 frames, run of 9275ba9) | `make test-top_acq`, `make test-top_acq_large` |
+| MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.059 dB; 0.132 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
 | The same over 50 frames, lock never left | at most 0.25 dB | 0.118 dB, one lock | `make test-top_mer_long` |
 | The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.131, 0.178 and 0.138 dB at 0 ppm; 0.198, 0.119 and 0.099 dB at 50 ppm; 0.125, 0.137 and 0.165 dB at 100 ppm; 0.227 dB at -100 ppm and 0.5 symbol | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
 | MER loss, FH945 | at most 0.25 dB | 0.067 dB | `make test-top_fh945` |
-| MER loss, static three paths | at most 0.25 dB | 0.057, 0.118 and 0.186 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB; on the large build 0.261 dB (seed 215, fail) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
-| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.044 dB against the double model with the long-echo path, but the noise variance reads 7.67 to 42.55 times the true one (fail); against the true channel 13.956 dB | `make test-top_multipath_guard` |
+| MER loss, static three paths | at most 0.25 dB | 0.061, 0.113 and 0.192 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB (run of 9275ba9); on the large build 0.261 dB (seed 215, fail) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
+| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.043 dB against the double model with the long-echo path, but the noise variance reads 3.67 to 42.54 times the true one (fail); against the true channel 13.801 dB | `make test-top_multipath_guard` |
 | MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.051 dB over 30 frames | `make test-top_prepath_fade` |
 | MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.133 dB, none at a wrong index | `make test-top_prepath_strong` |
 | MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.080 dB at 10 Hz; 0.831 dB at 50 Hz and 0.864 to 1.449 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
-| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.147 and 0.544 dB, noise variance up to 4.42 and 3.20 times the true one (fail); against the true channel 1.483 and 1.595 dB | `make test-top_echo_guard` |
-| The same at 300 over 24 delivered frames | as above | 0.147 dB, noise variance up to 4.42 times on 2 frames (fail); against the true channel 1.483 dB over frames 1 to 8 and 0.980 dB over frames 17 to 24 | `make test-top_echo_guard_long` |
-| The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.108, 0.230, 0.166, -0.033; 0.098, 0.155, 0.065 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.34 to 3.42 times elsewhere and 106 to 179 times at 410 (fail); against the true channel 0.277, 0.864, 3.689, 13.544; 0.137, 2.225, 1.621 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
+| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.147 and 0.637 dB, noise variance up to 4.42 and 2.71 times the true one (fail); against the true channel 1.483 and 1.286 dB | `make test-top_echo_guard` |
+| The same at 300 over 24 delivered frames | as above | 0.147 dB, noise variance up to 4.42 times on 2 frames (fail); against the true channel 1.483 dB over frames 1 to 8 and 0.980 dB over frames 17 to 24 (run of 9275ba9) | `make test-top_echo_guard_long` |
+| The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.108, 0.230, 0.242, -0.034; 0.098, 0.155, 0.065 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.34 to 2.82 times elsewhere and 106 to 179 times at 410 (fail); against the true channel 0.277, 0.864, 2.349, 13.544; 0.137, 2.225, 1.621 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
 | Two echoes past the clean span in one run, FH420 at 250 and 350, FH945 at 600 and 850 symbols | as above, both delays published | at -6 and -9 dB 0.019 and -0.013 dB, noise variance up to 32.48 and 30.81 times the true one, the -9 dB echo at the scan's path threshold and published on some heads only (fail); both at -6 dB 0.135 and 0.162 dB, noise variance up to 5.70 and 2.76 times (fail); against the true channel 10.902, 8.012, 1.800 and 1.480 dB | `make test-top_echo_two_far`, `make test-top_echo_two_far_strong` |
 | All paths fading together | lock held through a 15 dB common fade and a three-head fade, and after an eight-head fade the first valid frame within 12 frames of the signal's return | lock held (worst locked residual 55.5 Hz), first valid frame 5.90 frames after the return (both seeds) | `make test-top_fade_all` |
-| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 2.051 Hz (worst 5.766 Hz); 1.688 Hz on the large build; 2.314 Hz at FH945 | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
+| Residual CFO, first 16 locked frames, 20 dB | at most 3 Hz RMS | 1.486 Hz (worst 4.273 Hz); 1.688 Hz on the large build and 2.314 Hz at FH945 (run of 9275ba9) | `make test-top_cfo`, `make test-top_cfo_large`, `make test-top_fh945` |
 | Lock one frame rate (1,800 Hz) off | dropped, relock right | dropped at frame 6.39 by the alias exit rule, the held carrier moved by the frame rate read (0.0 Hz off after the drop), worst residual 0.9 Hz after the relock from code search | `make test-top_false_lock` |
 | Two locks one frame rate off in a row | each left, final lock within 3 Hz | both left by code search (re-acquisition limit 3), final lock 0.422 Hz RMS; unit level: both left after 3 locked events, third lock within 1.3 Hz | `make test-top_alias_twice`, `make test-acq_alias_twice` |
 | Three locks one frame rate off, re-acquisition limit 3 | every exit moves the carrier word by the frame rate, the third exit goes to the first coarse stage, final lock within 3 Hz | word 2.1, -1.6 and -1.1 Hz off after the exits, states SEARCH, SEARCH, COARSE1, final lock 0.947 Hz RMS | `make test-top_alias_limit`, `make test-acq_alias_limit` |
@@ -237,8 +246,8 @@ not compared one by one. Rows outside `make test` name their own runs.
 | PN removal, 64 taps in both heads, echo at 800, FH945 | within 33,000 cycles | 27,282 cycles (32,594 with an echo at 945 and a margin of 40) | `make test-pnr_fh945_full`, `make test-pnr_fh945_guard_full` |
 | PN removal, 64 taps in both heads, echo at G, largest margin within the bound | within the mode's share (16,000 at FH420, 33,000 at FH945) | 15,941 cycles at FH420 margin 63, 32,978 at FH945 margin 54; margins 165 and 76, which the register block now refuses, take 19,269 and 33,746 (listed) | `make test-pnr_fh420_margin63`, `make test-pnr_fh945_margin54`, `make test-pnr_fh420_worst`, `make test-pnr_fh945_worst` |
 | Frame-rate alias check on rotating heads, large build, 256-entry tables with repeats down to 83 chips, 22 dB, 151 Hz, 14 seeds | no right lock moved, no lock left, every delivered frame right | every word within 10 Hz of the offset while locked (worst residual 5.5 Hz), no lock left, none of 182 frames wrong; first frame after 8.25 to 10.38 frames on the seeds whose lock meets the shortest repeats | `make test-top_alias_rotating_large` |
-| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right | FH420 19 of 20, none of 103 frames wrong; FH945 20 of 20, none of 120 frames wrong (seed 240 at 9.325 frames) | `make test-top_rotating` |
-| The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | FH420 39 of 40 (seed 427 at 12.003 frames), none of 231 frames wrong; FH945 40 of 40, none of 237 frames wrong; run on the RTL of 6a95aa8, before the held alias move and the IQ hold of this release | `make test-top_rotating_long` |
+| Rotating heads, 225-entry FH420 and 200-entry FH945 tables, 20 seeds each | first valid frame within 12 frames in 19 of 20, every delivered frame right and within its decision limit, `TRK_SCO` within 15% of the clock error at the first locked head | FH420 19 of 20 (8.043 to 11.735 frames, seed 205 delivers none in 14), none of 103 frames wrong; FH945 20 of 20 (8.121 to 9.325 frames), none of 120 wrong; every frame of the 39 seeds that deliver within its limit (worst 0.141 and 0.142 dB below the double model), `TRK_SCO` 1.8% over to 4.4% short (FH420) and 0.9 to 6.4% short (FH945) at lock | `make test-top_rotating` |
+| The same over 40 seeds per head mode (outside `make test`) | first valid frame within 12 frames in 95% of the seeds, no wrong frame | FH420 39 of 40 (seed 427 at 12.003 frames), none of 231 frames wrong; FH945 40 of 40, none of 237 frames wrong; run on the RTL of 6a95aa8, before the held alias move and the IQ hold; on this release seeds 401 and 441 alone, both within the decision and `TRK_SCO` limits | `make test-top_rotating_long` |
 | Ambiguous slip map | no frame with a wrong index | 8 frames, none wrong | `make test-top_table_ambiguous` |
 | Head-mode commits while locked | relock within 12 frames, discards counted, timing within 0.1 symbol and MER within 0.25 dB after each commit | relock after 5.54, 5.40 and 7.38 frames; every missing frame counted as a discard or as held by the alias check; every locked frame's timing error within 0.1 symbol, MER loss 0.088, 0.097 and 0.113 dB | `make test-top_mode_change` |
 | Phase index wrap, 256-entry table | every frame's TUSER phase | passes, phases 250 to 255, 0, 1, 2 | `make test-top_table_wrap` |
@@ -252,7 +261,7 @@ not compared one by one. Rows outside `make test` name their own runs.
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
 | Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
-| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 241 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 581 to 690 on every frame, 16.0 to 16.8 dB against 22.3 to 22.5 dB for the true channel (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 3,108 to 3,237 on every frame (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -294,7 +303,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: an echo at a fractional delay past L - m is delivered with 581 to 690 wrong decisions per frame (`top_long_echo_frac`); on rotating FH945 heads a lock whose confirmation gave no timing update can deliver its first frame at 7.56 dB (`top_rotating` seed 227, whose checks do not measure MER); with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| no known data corruption or hang | not met: an echo past L - m at 300.2 symbols is delivered with up to 479 wrong decisions per frame on three of five seeds (`top_long_echo_frac_seeds`), and one halfway between two lags with about 3,200 (`top_long_echo_half`); with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; not met for the other units, and the units this release changes are not laid out again (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | `hfs_fe`, `hfs_sched`, `hfs_regs`, `hfs_corr`, `hfs_pnr`, `hfs_acq` (netlists of d380bea) and `hfs_trk` (its RTL of this release) pass, `hfs_eq`, `hfs_rsmp` and `hfs_fft` passed on earlier netlists of unchanged RTL; `hfs_chest` fails on its netlist of d380bea (output fields unknown while their valid is low, mended in the RTL since), and `hfs_acq` and `hfs_chest` were not run on the RTL of this release (not met) |
@@ -405,23 +414,37 @@ named, or a missing verdict still fails the run. The listed tests are:
   4 of 8 frames; true-channel loss 1.800 and 1.480 dB (figure only).
 - `top_multipath_large`: three static paths (0, 7.3 and 23.6 symbols),
   large build, 25 dB, seed 215: MER 0.261 dB below the double model over 8
-  frames (limit 0.25 dB), frames 2 to 6 0.18 to 0.46 dB below it. The seed
-  passed at 0.247 dB before the full-gain timing loop set the integral from
-  drift pairs; the cause of the extra 0.014 dB was not traced.
-- `top_long_echo_frac`: FH420, a -6 dB echo at 300.2 symbols (0.7 rad) past
-  L - m, long-echo scan on, 25 dB: every delivered frame carries 581 to 690
-  wrong decisions (16.0 to 16.8 dB) against at most 250, while the double
-  model of the true channel makes 93 to 123 (22.3 to 22.5 dB). A far slot
-  sends its centre lag and the two neighbours that stand out of its 13-lag
-  block, and the estimating double model of that rule reads the same (15.6 to
-  16.6 dB). Every far lag of one measurement carries the main path's body data
-  at about -25 dB, so no choice of lags reaches the true channel (an exact
-  estimate of the 13 lags reads 21.6 dB in the double model).
+  frames (limit 0.25 dB), frames 2 to 6 0.18 to 0.46 dB below it. With the
+  front end's DC loop off the same run loses 0.063 dB, so most of the loss is
+  the DC loop (see the weaknesses below). The seed passed at 0.247 dB before
+  the full-gain timing loop set the integral from drift pairs, and that
+  0.014 dB moves with the sampling phase of the stimulus (0.231 to 0.268 dB
+  over four phases, on the RTL before and after that change alike), through
+  two precursor taps that lie about 1 dB above the tap threshold.
+- `top_long_echo_frac_seeds`: the channel of `top_long_echo_frac` (FH420, a
+  -6 dB echo at 300.2 symbols past L - m, long-echo scan on, 25 dB) on seeds
+  412 to 415. Seed 413 stays within 201 wrong decisions per frame, but seeds
+  412, 414 and 415 deliver 5 of 8 frames over the limit of 250 (at most 315,
+  319 and 479, against at most 108, 126 and 118 for the true-channel model).
+  The pulse fit must pick the fraction within 1/64 symbol, each step off
+  costing about 30 decisions per frame, and the estimating double model of
+  the rule fails seed 415 too. On seed 412 the RTL picks a fraction one or two
+  steps below the double model's, which the bit-true model has not been run
+  on.
+- `top_long_echo_half`: the same channel with the echo at 300.5 symbols,
+  halfway between two lags: every frame carries 3,108 to 3,237 wrong
+  decisions (5.6 to 6.3 dB), as in the estimating double model, against at
+  most 111 for the true-channel model. The echo stands at about -9.9 dB on
+  each of its lags against the scan's path threshold of -9.03 dB, so the scan
+  publishes it on a few heads only, and a far slot that is not published is
+  dropped and leaves the circular image.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
   0.25 dB); the loss sits in the frames of the first two locked heads while
-  the 0.40 symbol step of the confirmation settles.
+  the 0.40 symbol step of the confirmation settles. With the DC loop off the
+  run loses 0.123 dB, and a timing lead counted from the middle of the
+  sequence gave 0.159 dB in a trial (not built, see the weaknesses below).
 
 Missed targets and sign-off work not done:
 
@@ -432,12 +455,16 @@ Missed targets and sign-off work not done:
   `top_echo_guard_long`, `top_echo_fh420_250/350/410`,
   `top_echo_fh945_600/900`). The far slots are averaged over the aligned heads
   with a running mean of their own, not with the near taps' coefficient.
-- A far path at a fractional delay past L - m (`top_long_echo_frac`, above).
-  Integer echoes there are mended: delivery waits until four scanned heads
-  have measured every far slot, and `top_long_echo_300`, `top_long_echo_945`
-  and `top_long_echo_two_large` pass (the last at its limit of 25 wrong
-  decisions on one frame). A cleaner far measurement, over more heads or with
-  the body data removed, is the next thing to try.
+- A far path at a fractional delay past L - m on every seed, and one
+  halfway between two lags (`top_long_echo_frac_seeds`, `top_long_echo_half`,
+  above). The fitted pulse mends `top_long_echo_frac` (185 to 212 wrong
+  decisions per frame, 581 to 690 before), and the integer echoes of
+  `top_long_echo_300`, `top_long_echo_945` and `top_long_echo_two_large`
+  still pass. In the double model a block of 23 lags with the fraction chosen
+  on the five centre lags kept seeds 401 and 412 to 414 within 225, which
+  needs a longer pulse table and more taps per slot than a 32-tap build can
+  send, and a half-symbol echo needs a scan rule that keeps a slot over a
+  missed publication or tests the pair of lags together.
 - The layouts and the whole-block timing below are of earlier RTL, except
   `hfs_sched_taps`. This release changes `hfs_chest`, `hfs_acq` (alias check,
   timing fields, long-echo scan), `hfs_trk` (full-gain timing) and the macro
@@ -530,16 +557,25 @@ fits.
 
 Weaknesses found and left:
 
-- On rotating FH945 heads (`top_rotating` seed 227) the second search peak
-  arrives before the aligning update has applied and is not measured, a
-  search report of rotating heads carries distance 0, and the confirmation's
-  timing update misses its deadline, so the lock starts with I = 0 and the
-  first locked drift pair reads past half a symbol. The first delivered frame
-  reads 7.56 dB (14.52 dB on d380bea). The test passes, because its checks
-  match frames by index and content and do not measure MER.
+- The front end's DC loop at the testbench's DC shift of 15 (a corner near
+  150 Hz) follows the data of carrier 0, which holds still for a whole frame
+  body, and spreads the error onto its neighbours. With the loop off
+  `top_multipath_large` seed 215 loses 0.063 dB instead of 0.261 dB and
+  `top_mer` 0.011 dB instead of 0.059 dB, and leaving carriers -2 to 2 out of
+  the MER takes every frame of seed 215 to 0.06 to 0.13 dB. The double model
+  has no DC loop. A DC estimate that does not follow carrier 0 needs a time
+  constant above about 2^20 samples (a wider shift field and accumulator) or
+  an estimate taken over the heads only (found by a probe, not built).
 - A drift pair counts its lead from `pos`, while a reading belongs to the
   middle of its sequence, so I lands about L/(2N) short at lock (3% at FH420,
-  5% at FH945). The peak report does not carry the sequence length.
+  5% at FH945; FH945 seeds 228, 238 and 239 of `top_rotating` lock 5.2 to
+  6.4% short). The peak report does not carry the sequence length. Counted
+  from the middle, a trial locked 0.5% short in `top_prelock_sco44_t00`.
+- A search peak's timing reading is biased by the echoes, because a search
+  window begins at the head start and takes in the previous body's spill
+  through the later paths (0.1037 symbol read for 0.1105 in
+  `top_multipath_large` seed 215, the same at 60 dB), and a drift pair counts
+  that bias as drift.
 - A reference switch on a paired head (no miss before it) is taken at the
   settled gains: in a hand-run case like `acq_switch_offset` the next head
   stepped 0.110 symbol, I moved by 10.2 ppm and five frames stepped about
@@ -551,10 +587,11 @@ Weaknesses found and left:
   later than before (the sixth locked head at FH420, the seventh at FH945),
   and a change of the published list does not restart the four-head count, so
   a slot that restarts after a scan flicker can still be delivered young.
-- Sending the two neighbours of a far lag costs integer echoes about 1.2 dB
-  at 350 and 0.3 dB at FH945 800 in the double model, against the centre lag
-  alone.
-- `rtl/hfs_chest.sv` has grown to 782 lines, past the split size.
+- On young averages the pulse fit can take a fraction off the centre for an
+  echo that lies on a lag (1/32 on one head of `top_echo_guard` seed 262),
+  and a slot then sends 13 lags. A fitted slot takes 13 taps, so a 32-tap
+  build sends no third fractional far echo.
+- `rtl/hfs_chest.sv` has grown to 881 lines, past the split size.
 - A lock on rotating heads whose first heads repeat few chips now waits for
   up to 12 alias readings before it delivers, so such seeds of
   `top_alias_rotating_large` deliver their first frame after 8.25 to 10.38
