@@ -550,11 +550,17 @@ target                  stimulus                                    pass figure
 ``top_rotating``        FH420 with 225 entries (seeds 201 to 220)   first valid frame within 12
                         and FH945 with 200 entries (seeds 221 to    frames in 19 of 20 seeds of
                         240), 20 dB, 200 kHz, 50 ppm                each mode, every delivered
-                                                                    frame with its own phase
+                                                                    frame with its own phase and
+                                                                    within its decision limit,
+                                                                    ``TRK_SCO`` within 15% of the
+                                                                    clock error at the first
+                                                                    locked head of every seed
+                                                                    that delivers
 ``top_rotating_long``   as ``top_rotating`` with seeds 401 to 440   first valid frame within 12
                         (FH420) and 441 to 480 (FH945), run on      frames in 38 of 40 seeds of
-                        request only                                each mode, every delivered
-                                                                    frame with its own phase
+                        request only                                each mode, the per-frame and
+                                                                    per-seed checks of
+                                                                    ``top_rotating``
 ``top_fh945``           FH945, one entry: seed 31 at 25 dB without  MER loss at most 0.25 dB over
                         offsets, seed 32 at 20 dB, 200 kHz, 50 ppm  8 locked frames, at most 3 Hz
                                                                     RMS over 16 locked frames
@@ -683,23 +689,27 @@ model runs its long-echo path from the run's first locked head, as in the
 channel tests below. Its far slots follow the rule of the design, so it is
 printed for comparison and is not a bound.
 
-=========================== ======================================================= =====
-test                        stimulus                                                limit
-=========================== ======================================================= =====
-``top_long_echo_frac``      FH420, paths at 0 and 300.2 symbols (-6 dB, 0.7 rad),   250
-                            long-echo scan on, seed 401 (true channel at most 123)
-``top_long_echo_300``       the same with the echo at 300, seed 402 (at most 120)   250
-``top_long_echo_945``       FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
-                            seed 403 (at most 146)
-``top_long_echo_two_large`` large build, FH420, -6 dB echoes at 250 and 350         25
-                            symbols, long-echo scan on, seed 404 (at most 11)
-``top_realign_fade``        FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
-                            ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
-                            averaging off, seed 411. The path at 0 steps to -15 dB
-                            in the first 80 symbols of head 7 and to -30 dB in
-                            those of head 8, so the path at +100 becomes the
-                            reference at an effective 25 dB (at most 5)
-=========================== ======================================================= =====
+============================ ======================================================= =====
+test                         stimulus                                                limit
+============================ ======================================================= =====
+``top_long_echo_frac``       FH420, paths at 0 and 300.2 symbols (-6 dB, 0.7 rad),   250
+                             long-echo scan on, seed 401 (true channel at most 123)
+``top_long_echo_frac_seeds`` the same on seeds 412 to 415 (at most 108, 118, 126     250
+                             and 118)
+``top_long_echo_half``       the same with the echo at 300.5, seed 405 (at most      250
+                             111); the scan may publish 300 and 301
+``top_long_echo_300``        the same with the echo at 300, seed 402 (at most 120)   250
+``top_long_echo_945``        FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
+                             seed 403 (at most 146)
+``top_long_echo_two_large``  large build, FH420, -6 dB echoes at 250 and 350         25
+                             symbols, long-echo scan on, seed 404 (at most 11)
+``top_realign_fade``         FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
+                             ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
+                             averaging off, seed 411. The path at 0 steps to -15 dB
+                             in the first 80 symbols of head 7 and to -30 dB in
+                             those of head 8, so the path at +100 becomes the
+                             reference at an effective 25 dB (at most 5)
+============================ ======================================================= =====
 
 The echo tests run the ``echo_sweep`` scenario of the channel tests, which
 also requires one lock held, the span warning and each echo's delay published
