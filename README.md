@@ -213,7 +213,7 @@ of the listed failures of those rows, come from runs of their targets on the
 RTL of this release (2026-12-23); the pre-lock, SCO and realignment rows
 gave the same figures there as in the clean-clone `.ci/run` of 9275ba9, which
 the other rows of `make test` keep. Every test passed, or failed only on its
-listed checks, in the clean-clone `.ci/run` named in the CI-time row. Rows
+listed checks, in the clean-clone `.ci/run` of 1af1c0b named in the CI-time row, whose tree differs from this one in documents only. Rows
 outside `make test` name their own runs.
 
 | figure | requirement | measured | make target |
@@ -291,7 +291,7 @@ outside `make test` name their own runs.
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_regs` (9,015 cycles), `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270), `hfs_pnr` (11,284) and `hfs_acq` (24,995) pass on netlists of d380bea, `hfs_trk` (99,995) on its RTL of this release; `hfs_chest` fails on its netlist of d380bea (`tap` and `cir_done` unknown while their valid is low, 4,986 of 7,995 cycles, every valid beat right), mended in the RTL of this release but not run on it (fail); `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores | about half an hour | 73 min 38 s for `.ci/run` of 9275ba9 on 2026-12-23 (lint, elaboration and the proofs beside 258 passing tests, 17 listed failures once `top_multipath_large` is listed, and 42 planted-fault rows; 30,743 processor seconds in the test and fault jobs, 2,791 in 53 model builds, 12 GB of disk), with a synthesis at the lowest priority beside it; the same tests ran about 1.7 to 2 times as long per job as in the run of 438b549 (31 min 39 s), so this machine ran slower than then, and the run misses the half hour (fail) | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 64 min 14 s for `.ci/run` of 1af1c0b on 2026-12-23 (lint, elaboration and the proofs beside 262 passing tests, 18 listed failures and 42 planted-fault rows; 24,408 processor seconds in 442 test and fault jobs, 2,399 in 53 model builds, 12 GB of disk), with two syntheses and a layout at low priority beside it; the run misses the half hour (fail) | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
@@ -501,10 +501,10 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
-- CI time: the clean-clone `.ci/run` of 9275ba9 took 73 min 38 s against
+- CI time: the clean-clone `.ci/run` of 1af1c0b took 64 min 14 s against
   about half an hour (31 min 39 s for 438b549 on an idle machine). The tests
-  and planted faults kept 97% of the 8 cores busy for 66 minutes, each job
-  taking 1.7 to 2 times its earlier time.
+  and planted faults kept 88% of the 8 cores busy for 58 minutes, beside two
+  unit syntheses and a layout at low priority.
 - The gate-level checks of `hfs_acq` and `hfs_chest` (`make gate-acq`,
   `make gate-chest`) ran on netlists of d380bea only: `hfs_acq` passed, and
   `hfs_chest` failed with its output fields unknown while their valid was low,
