@@ -167,33 +167,34 @@ behind a waiting carrier update, and the large build's ``hfs_acq`` row is of
 (the small build's row is still that of 6a95aa8).
 No endpoint has negative slack or is left unconstrained in any row.
 
-The units that this release changes were synthesized again for the large build
-(``make synth-<unit>``). The RAM-wrapper and earlier units ran on d380bea, the
-tracking, acquisition and channel-estimate units on the RTL of this release,
-except that the ``hfs_chest`` netlist predates the change that drives its
-output fields to 0 without their valid. Slack is in ps before placement:
+Every unit of the large build was synthesized again on the RTL of this release
+(``make synth-<unit>``, RTL of e8c681f, whose ``rtl/`` is that of this
+release). Slack is in ps before placement:
 
-==================== ========= ======= ======== ======== ======= =======
-unit                 RTL       cells   setup WC setup BC hold BC hold WC
-==================== ========= ======= ======== ======== ======= =======
-``hfs_regs``         d380bea   73,871  456.7    1,167.0  2.0     52.6
-``hfs_sched``        d380bea   30,067  1,041.7  1,334.8  2.1     2.1
-``hfs_corr``         d380bea   168,788 718.6    1,436.7  2.1     2.1
-``hfs_fe``           d380bea   17,492  1,364.4  1,604.3  30.8    67.2
-``hfs_acq``          d380bea   93,819  402.6    852.1    32.3    33.2
-``hfs_chest``        d380bea   224,343 614.5    1,027.4  17.9    33.2
-``hfs_acq``          release   93,279  320.1    859.7    32.3    33.2
-``hfs_acq_lock``     release   14,124  614.0    886.2    36.7    33.2
-``hfs_acq_peak``     release   5,473   1,249.6
-``hfs_acq_echo``     release   16,848  956.2
-``hfs_trk``          release   54,513  454.1    1,325.4  28.3    33.2
-``hfs_chest``        release   287,500 2.4      957.2    13.3    33.2
-==================== ========= ======= ======== ======== ======= =======
+============= ======= ======== ======== ======= ======= ================ =================
+unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in logic
+============= ======= ======== ======== ======= ======= ================ =================
+``hfs_fe``    17,492  1,364.4  1,604.3  30.8    67.2    1 (400 bits)     2 (640 bits)
+``hfs_rsmp``  162,205 684.3    873.0    30.8    33.2    23 (6,128 bits)  none
+``hfs_corr``  168,788 718.6    1,436.7  2.1     2.1     9 (4,546 bits)   none
+``hfs_acq``   95,532  341.7    809.4    32.3    33.2    29 (3,642 bits)  none
+``hfs_trk``   54,513  454.1    1,325.4  28.3    33.2    3 (2,560 bits)   none
+``hfs_chest`` 392,104 -118.5   897.0    13.3    33.2    4 (1,920 bits)   20 (37,376 bits)
+``hfs_pnr``   35,165  823.9    1,345.5  30.8    34.7    none             none
+``hfs_fft``   64,943  1,033.9  1,493.2  30.8    62.7    none             30 (24,320 bits)
+``hfs_eq``    60,825  630.3    1,256.3  30.8    34.7    none             1 (960 bits)
+``hfs_sched`` 30,067  1,041.7  1,334.8  2.1     2.1     1 (296 bits)     none
+``hfs_regs``  73,871  456.7    1,167.0  2.0     52.6    3 (7,248 bits)   none
+============= ======= ======== ======== ======= ======= ================ =================
 
-The ``hfs_chest`` path of 2.4 ps runs from the ``far_paths`` input through the
-far slots' send decision to a lane's tap limit, well under the 300 ps kept for
-placement. ``hfs_trk`` grew from 42,565 to 54,513 cells with the drift-pair
-arithmetic, past the size that is laid out whole here.
+``hfs_chest`` fails at WC by 118.5 ps at 5 endpoints, on the path from the
+``margin`` input (behind its 30% input budget) through the keep and send
+decisions of the four far slots into the lanes' tap limit ``lane_limit``,
+which is registered at setup. The pulse fit of the far slots and its table
+(20 ROMs in logic) add about 105,000 cells to the 287,500 of the previous
+round. ``hfs_acq`` keeps 341.7 ps, on the
+path from ``cfg[234]`` into ``u_lock.peak``. The rows below are of earlier RTL
+and keep their figures for comparison.
 
 The large build:
 
@@ -319,8 +320,20 @@ of that, and the rest is the timing run. The units themselves took from about
 ``hfs_fft`` took 43 minutes on 4e1eb9f against 9 minutes for the small one
 here.
 
-The large build was timed over the unit netlists of the tables above, so its
-figures are of the RTL of a2afdad (``make synth-hfs_top``). The small build
+On the RTL of this release the large build was timed again over the unit
+netlists of the first table above (``make synth-hfs_top``). It meets every
+check: 1,174,109 cells and 234,017 um2, setup 381.7 ps at WC and 1,167.0 ps at
+BC, hold 2.0 ps at BC and 55.7 ps at WC at ``clk_core``, 2,439.7 ps and
+30.8 ps at ``clk_adc``, no failing or unconstrained endpoint, and 751
+crossings, all of a known kind. Its worst core path runs between units, from
+``u_chest/far_left[3]`` into ``u_regs/u_snap.taps_q[59][18]`` (the CIR
+snapshot). The ``margin`` path that fails in ``hfs_chest`` alone starts at a
+register of ``hfs_regs`` in the block rather than behind the 30% input budget,
+and keeps more than 381.7 ps there. The worst hold path is the reader-table
+write data of ``hfs_regs`` as before.
+
+The earlier large-build figures below are of the RTL of a2afdad (``make
+synth-hfs_top``). The small build
 was timed over its netlists of c41a832 (``make synth-hfs_top
 HFS_BUILD=small``), whose ``hfs_rsmp``, ``hfs_corr``, ``hfs_acq`` and
 ``hfs_fft`` are still those of 6a95aa8, before the resets and the two
@@ -909,7 +922,24 @@ unit                RTL     make target                    ended in             
 ``hfs_regs_snap``   6a95aa8 ``pnr-hfs_regs_snap``          final report           routed, every check met (Results)
 ``hfs_fft_kernel5`` 6a95aa8 ``pnr-hfs_fft_kernel5``        final report           routed, every check met (Results)
 ``hfs_fft_kernel7`` 6a95aa8 ``pnr-hfs_fft_kernel7``        final report           routed, every check met (Results)
+``hfs_regs_commit`` 4395782 ``pnr-hfs_regs_commit``        final report           routed, 0 DRC, no unrouted net, 41,821
+                                                                                  cells, setup at WC -3.3 ps at 2 endpoints,
+                                                                                  hold at BC -15.2 ps at 8 macro pins
 =================== ======= ============================== ====================== ==========================================
+
+The layout of ``hfs_regs_commit`` (the reader tables and phase-table banks of
+``hfs_regs``, with their six macros) ran on the RTL of the RAM wrappers that
+hold their read data, which has not changed since. An earlier attempt on the
+same wrappers did not finish. It routed
+without a violation at 42.1% utilization, but misses setup at WC by 3.3 ps on
+two paths from the input port ``shadow[200]`` into ``u_slip_index.rdata``,
+a port-to-register path that gets 70% of the cycle here and meets a register
+of ``hfs_regs`` inside the unit, and misses hold at BC on eight write-data
+pins of the two reader-table macros (worst -15.2 ps, from
+``lookup_state_q[3]`` into ``u_pnr_table`` pin ``wd_in[12]``). The macro
+models carry one corner, so the hold repair sees the 50 ps macro hold time
+at BC as at WC, where the same pins keep 62.3 ps. With two layouts tried,
+this is listed as a miss with these figures.
 
 Two more runs on 2c66ec1 are left out of the table. The first runs of
 ``make pnr-hfs_trk`` and ``make pnr-hfs_acq_peak`` had a virtual clock that
@@ -1086,6 +1116,8 @@ gate-pnr   d380bea ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-acq   d380bea ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass
 gate-chest d380bea ``chest_large``, first 8,000 cycles        7,995  fail, ``tap`` (1,414 cycles) and ``cir_done`` (3,572) unknown while their valid is low, every valid beat known and equal
 gate-trk   ed3366a ``corr_vectors_two``, first 200 us         99,995 pass, tracking RTL of this release
+gate-acq   e8c681f ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models, RTL of this release
+gate-chest e8c681f ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models, RTL of this release
 ========== ======= ========================================== ====== ===========================================================
 
 The rows of 9a1dea9 ran on netlists of that RTL with macro models that follow
@@ -1173,7 +1205,9 @@ filter output (120 cycles) and known after that. On the netlists of a2afdad
 What was not run
 ----------------
 
-Nine units and sub-units have been laid out to the end with every check met.
+Nine units and sub-units have been laid out to the end with every check met,
+and ``hfs_regs_commit`` was routed without a violation but misses setup and
+hold by a few ps (Attempts).
 ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e) and of the
 first port constraints, ``hfs_trk`` is of 2c66ec1 and meets every check when
 timed again under the present constraints, and ``hfs_acq_lock``,
@@ -1206,6 +1240,5 @@ The gate-level check ran in this round on the netlists of ``hfs_fe``,
 ``hfs_sched``, ``hfs_regs`` and ``hfs_eq`` of 6a95aa8, of ``hfs_pnr`` of
 a2ef11b, and for the first time on ``hfs_rsmp``, ``hfs_corr`` and
 ``hfs_fft``, which failed on 6a95aa8 and pass on a2afdad (see Gate-level
-reset check). ``gate-trk`` was not run on the tracking RTL of this release.
-``hfs_acq`` and ``hfs_chest`` have no gate-level check, and no top-level test
-was run on a netlist.
+reset check). ``gate-acq`` and ``gate-chest`` ran on netlists of this
+release and pass. No top-level test was run on a netlist.
