@@ -412,6 +412,7 @@
 #define HFS_TRK_CTRL_RESET 0x00000000u
 #define HFS_TRK_CTRL_FINE_ENABLE_SHIFT 0u
 #define HFS_TRK_CTRL_FINE_ENABLE_MASK 0x00000001u
+/* TIMING_ENABLE: With the timing loop off, a sample-clock error is followed by the boundary moves alone, and at large offsets the lock can be lost. */
 #define HFS_TRK_CTRL_TIMING_ENABLE_SHIFT 1u
 #define HFS_TRK_CTRL_TIMING_ENABLE_MASK 0x00000002u
 #define HFS_TRK_CTRL_NCO_HOLD_SHIFT 2u

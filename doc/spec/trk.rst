@@ -292,6 +292,8 @@ Before that the loop runs at full gain, with ``kp = 0`` and ``I`` set from
 the drift between two measured peaks instead (see Full-gain timing below).
 A delta of one symbol is two 2-sps samples, so ``kp = 0`` removes the whole
 measured offset in one step, and the clip keeps a step within half a symbol.
+With the timing loop off, a sample-clock error is followed by the boundary
+moves alone, and at large offsets the lock can be lost.
 
 Fresh measurements
 ~~~~~~~~~~~~~~~~~~
