@@ -219,11 +219,34 @@ with the same margin (20), tap count (32), threshold (8) and no averaging.
 of the first delivered frame. Seed n also places the first head at
 ``1000 + (397 n mod 4200)`` symbols and starts the sampling at ``(n mod 10) /
 10`` symbol, so the seeds differ in head position and sampling phase as well
-as in noise and data. A seed counts only if its run passed its own checks and
-every frame it delivered fits a generated frame with that frame's phase, by the
-rule of the rotating tests below. The block marks every frame it delivers as
-valid, so a seed whose first frame is wrong fails even if a right frame
-follows within 12 frames. A run without a frame ends at its 14-frame limit.
+as in noise and data. A run ends one frame after its first delivered frame,
+or at its 14-frame limit if no frame comes.
+
+The block marks every frame it delivers as valid, so the first delivered
+frame counts as the first valid frame only if it and every frame after it are
+right. A seed therefore counts only if its run passed its own checks and every
+delivered frame meets the frame limits below. A seed whose first frame misses
+them fails even if a right frame follows within 12 frames. After its
+simulation each seed runs ``hfs_ref`` on its own stimulus (margin 20, 32 taps
+on the small build and 64 on the large one, threshold 8, no averaging), and
+``top_eval`` compares every delivered frame with its generated frame and with
+that double model:
+
+- the frame carries the generated frame's phase and follows the frames before
+  it in stimulus order, by the 3 dB match of the rotating tests below, which
+  only places the frame,
+- its MER lies at most 0.5 dB below the double model's MER for the same
+  generated frame,
+- its wrong 64QAM decisions number at most E + 6 sqrt(E) + 6, where E is the
+  count that the double model's MER predicts for Gaussian noise. A carrier
+  counts once when its I or Q decision differs from the sent symbol.
+
+At 20 dB the double model gives 19.55 to 19.91 dB on the small build, which
+puts the decision limit between 290 and 350 of the 3,780 carriers. A frame at
+5 dB MER carries more than 3,000 wrong decisions, so it fails both limits
+although it passes the 3 dB match. ``top_eval acq`` prints for every seed the
+first frame's MER and wrong decisions against its limit, the frame with the
+least decision margin and the largest MER loss.
 
 The ten ``top_mer_scoS_tT`` targets (``dv/top/timing.mk``) run the
 ``top_mer`` measurement with a sample-clock error and an initial sampling
@@ -640,12 +663,10 @@ away.
 The tests of ``dv/top/lock.mk`` program the tuner gain fixed (AGC off at word
 2048), the coarse stages bypassed and the channel average on (shift 2,
 threshold factor 128), with code search, window, switch, loss and loop
-settings given there as testbench arguments. ``top_eval channel`` compares
-every delivered frame with its generated frame. A frame may lie at most 0.5
-dB below the double model of the same frame (``hfs_ref`` without averaging),
-and its wrong 64QAM decisions may not exceed E + 6 sqrt(E) + 6, where E is
-the count that the model's MER predicts for Gaussian noise. The first 8 frames
-of a lock must also meet the 0.25 dB limit of the requirements.
+settings given there as testbench arguments. ``top_eval channel`` holds
+every delivered frame to the MER and decision limits of ``top_acq``, against
+``hfs_ref`` without averaging. The first 8 frames of a lock must also meet the
+0.25 dB limit of the requirements.
 
 =========================== ===================================================================
 test                        stimulus and added checks
@@ -1074,7 +1095,7 @@ Measured results
 
 These are the results of the targets above, each run alone. The model runs
 about 40,000 core cycles per processor second, about 5 s per frame.
-``top_acq`` was run with ``NPROC=2``, which changes only how many seeds run
+``top_acq`` was run with ``NPROC=3``, which changes only how many seeds run
 at a time. The ``top_mer`` and ``top_cfo`` rows, and ``top_multipath`` among
 the channel results, come from the tree in which alias exits count toward the
 re-acquisition limit.
@@ -1097,7 +1118,12 @@ target                   measured                                     verdict
                          sent the echo as a tap at 300.
 ``top_mer``              24.636 dB against 24.686 dB, loss 0.050 dB   pass
 ``top_mer_scom100_t50``  24.111 dB against 24.645 dB, loss 0.534 dB   fail
-``top_acq``              20 of 20 seeds, from 7.05 to 7.99 frames     pass
+``top_acq``              20 of 20 seeds, from 7.05 to 7.99 frames.    pass
+                         First frames 19.31 to 19.87 dB with 195 to
+                         285 wrong decisions. Every frame lies at
+                         least 64 decisions inside its limit (seed
+                         102 with 285 against 349) and at most
+                         0.248 dB below the double model.
 ``top_cfo``              2.051 Hz RMS, worst 5.766 Hz                 pass
 ``top_stall``            0.9 and 1.6 frames: no drop, 2.2 frames: one pass
                          drop and one index gap, 64,260 streamed

@@ -21,7 +21,8 @@ $(eval $(call hfs_joined_test,top_acq_large,$(TOP_BUILD_LARGE),\
   $(TOP_EVAL) acq $(BUILD)/top_acq_large $(TOP_ACQ_SEEDS)))
 $(eval $(call hfs_test_part,top_acq_large,$(TOP_ACQ_SEEDS),xargs -I@ sh -c '$(call top_run_large,top_acq_large,\
     $(abspath $(BUILD))/top_acq_large/seed@,$(TOP_AWGN) --frames 14 --seed @ --snr 20 --cfo 200000 \
-    --sco 50 $(TOP_ACQ_PLACE),+test=acq +seed=@ +max_frames=14) >$(abspath $(BUILD))/top_acq_large/seed@.log 2>&1; true'))
+    --sco 50 $(TOP_ACQ_PLACE),+test=acq +seed=@ +max_frames=14) >$(abspath $(BUILD))/top_acq_large/seed@.log 2>&1; \
+    $(call top_acq_ref,$(abspath $(BUILD))/top_acq_large/seed@,$(TOP_TAPS_large)); true'))
 
 $(eval $(call hfs_cmd_test,top_stall_large,$(TOP_BUILD_LARGE),\
   $(call top_run_large,top_stall_large,$(BUILD)/top_stall_large,$(TOP_AWGN) --frames 32 --seed 25 --snr 25,\

@@ -457,27 +457,16 @@ static int seed_frames(const char *dir, const char *seed, long *cycles, double *
   return loaded;
 }
 
-// The first delivered frame of a seed is its first valid frame only if it and every frame after
-// it match the generated frames, because the block marks each frame it delivers as valid.
-static int eval_acq(const char *dir, int seeds, char **names) {
-  int within = 0;
-  for (int s = 0; s < seeds; s++) {
-    int clean;
-    long cycles;
-    double frames;
-    heads_result_t res;
-    int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
-    int right = loaded && res.checked >= 1 && res.unmatched + res.wrong_phase + res.wrong_order == 0;
-    if (loaded && !right) printf("seed %s: a delivered frame is wrong, no valid frame\n", names[s]);
-    if (right && cycles >= 0 && frames <= 12.0 && clean) within++;
-  }
-  printf("top_acq: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20)\n", within,
-         seeds);
-  return verdict(seeds == 20 && within >= 19, "top_acq");
-}
+// A seed's delivered frames against their limits: the first frame, the frame with the least
+// decision margin and the largest MER loss against the double model
+typedef struct {
+  int frames, first_index, first_wrong, worst_index, worst_wrong, loss_index;
+  double first_mer, first_model, first_limit, worst_limit, loss;
+} frames_margin_t;
 
 static int seed_check(int pass, const char *check, const char *seed);
-static int channel_frames_check(const char *run, int wanted, int last_lock_only);
+static int channel_frames_check(const char *run, int wanted, int last_lock_only,
+                                frames_margin_t *margin);
 static int prelock_sco(const char *run);
 
 // Rotating heads over many seeds: first valid frame and the phase of every delivered frame, then
@@ -501,7 +490,7 @@ static int eval_rotating(const char *name, const char *dir, int seeds, char **na
       continue;
     }
     snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
-    status |= !seed_check(loaded && channel_frames_check(run, 0, 0), "frames", names[s]);
+    status |= !seed_check(loaded && channel_frames_check(run, 0, 0, NULL), "frames", names[s]);
     status |= !seed_check(loaded && prelock_sco(run), "sco", names[s]);
   }
   printf("%s: first valid frame within 12 frames in %d of %d seeds (limit 95%%, %d), %d of %d "
@@ -1271,7 +1260,8 @@ static void place_locks(const hfs_vec_t *carriers, const delivered_t *got, const
   }
 }
 
-static int channel_frames_check(const char *run, int wanted, int last_lock_only) {
+static int channel_frames_check(const char *run, int wanted, int last_lock_only,
+                                frames_margin_t *margin) {
   char gen[960];
   hfs_vec_t carriers, sent, ref, frames, polls;
   delivered_t got;
@@ -1310,6 +1300,25 @@ static int channel_frames_check(const char *run, int wanted, int last_lock_only)
     checked++;
     failed += !ok;
     if (l == locks - 1) in_last++;
+    if (margin) {
+      if (margin->frames == 0) {
+        margin->first_index = got.index[n];
+        margin->first_mer = mer;
+        margin->first_model = model;
+        margin->first_wrong = wrong;
+        margin->first_limit = limit;
+      }
+      if (margin->frames == 0 || wrong - limit > margin->worst_wrong - margin->worst_limit) {
+        margin->worst_index = got.index[n];
+        margin->worst_wrong = wrong;
+        margin->worst_limit = limit;
+      }
+      if (margin->frames == 0 || model - mer > margin->loss) {
+        margin->loss_index = got.index[n];
+        margin->loss = model - mer;
+      }
+      margin->frames++;
+    }
     if (l == 0 && first_counted < wanted) {
       signal += s;
       error += e;
@@ -1341,6 +1350,42 @@ static int channel_frames_check(const char *run, int wanted, int last_lock_only)
   hfs_vec_free(&frames);
   hfs_vec_free(&polls);
   return pass;
+}
+
+// The block marks every frame it delivers as valid, so a seed's first delivered frame is its first
+// valid frame only if it and every frame after it keep their phase and order and meet the frame
+// limits of the rotating seeds
+static int eval_acq(const char *dir, int seeds, char **names) {
+  int within = 0;
+  for (int s = 0; s < seeds; s++) {
+    int clean;
+    long cycles;
+    double frames;
+    heads_result_t res;
+    frames_margin_t margin = {0};
+    char run[900];
+    int loaded = seed_frames(dir, names[s], &cycles, &frames, &clean, &res);
+    int placed = loaded && res.checked >= 1 &&
+                 res.unmatched + res.wrong_phase + res.wrong_order == 0;
+    snprintf(run, sizeof run, "%s/seed%s", dir, names[s]);
+    int measured = loaded && res.delivered > 0;
+    int limits = measured && channel_frames_check(run, 0, 0, &margin);
+    if (margin.frames > 0)
+      printf("seed %s: first frame %d at %.3f dB (double model %.3f dB) with %d wrong decisions "
+             "(limit %.0f), least margin at frame %d with %d (limit %.0f), largest loss %.3f dB "
+             "at frame %d (limit %.2f dB)\n",
+             names[s], margin.first_index, margin.first_mer, margin.first_model,
+             margin.first_wrong, margin.first_limit, margin.worst_index, margin.worst_wrong,
+             margin.worst_limit, margin.loss, margin.loss_index, FRAME_LOSS_MAX);
+    if (loaded && !placed)
+      printf("seed %s: a delivered frame is misplaced, no valid frame\n", names[s]);
+    if (measured && !limits)
+      printf("seed %s: a delivered frame is outside its limits, no valid frame\n", names[s]);
+    if (placed && limits && cycles >= 0 && frames <= 12.0 && clean) within++;
+  }
+  printf("top_acq: first valid frame within 12 frames in %d of %d seeds (limit 19 of 20)\n", within,
+         seeds);
+  return verdict(seeds == 20 && within >= 19, "top_acq");
 }
 
 // Every delivered frame against a fixed count of wrong decisions, which the double model of the
@@ -1477,10 +1522,10 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     if (strcmp(kind, "switch") == 0)
       ok = seed_check(channel_switch(run, wanted), "switch", seed) && ok;
     if (strcmp(kind, "frames") == 0 || strcmp(kind, "prelock") == 0)
-      ok = seed_check(channel_frames_check(run, wanted, 0), "frames", seed) && ok;
+      ok = seed_check(channel_frames_check(run, wanted, 0, NULL), "frames", seed) && ok;
     if (strcmp(kind, "prelock") == 0) ok = seed_check(prelock_sco(run), "sco", seed) && ok;
     if (strcmp(kind, "relock") == 0)
-      ok = seed_check(channel_frames_check(run, wanted, 1), "frames", seed) && ok;
+      ok = seed_check(channel_frames_check(run, wanted, 1, NULL), "frames", seed) && ok;
     if (strcmp(kind, "decisions") == 0)
       ok = seed_check(channel_decisions(run, wanted), "frames", seed) && ok;
     if (echo || echo_long) {

@@ -93,13 +93,18 @@ $(eval $(call hfs_cmd_test,top_cfo,$(TOP_BUILD),\
     --cfo 200000 --sco 50,+test=cfo +seed=24 +frames=15 +max_frames=30) && \
   cd $(CURDIR) && $(TOP_EVAL) cfo $(BUILD)/top_cfo 16))
 
-# Twenty seeds, each a job of its own with its own head position and sampling phase
+# Twenty seeds, each a job of its own with its own head position and sampling phase, and the
+# double model of its stimulus for the decision limit of every delivered frame: run directory,
+# tap count
 TOP_ACQ_SEEDS := $(shell seq 101 120)
 TOP_ACQ_PLACE := --lead \$$$$((1000 + @ * 397 % 4200)) --timing 0.\$$$$((@ % 10))
+top_acq_ref = $(abspath $(MODEL_OUT))/hfs_ref $(1)/gen --margin 20 --taps $(2) --threshold 8 \
+  --avg-shift 0 --first-frame 1 >$(1)/ref.txt 2>$(1)/ref.log
 $(eval $(call hfs_joined_test,top_acq,$(TOP_BUILD),$(TOP_EVAL) acq $(BUILD)/top_acq $(TOP_ACQ_SEEDS)))
 $(eval $(call hfs_test_part,top_acq,$(TOP_ACQ_SEEDS),xargs -I@ sh -c '$(call top_run,top_acq,\
     $(abspath $(BUILD))/top_acq/seed@,$(TOP_AWGN) --frames 14 --seed @ --snr 20 --cfo 200000 \
-    --sco 50 $(TOP_ACQ_PLACE),+test=acq +seed=@ +max_frames=14) >$(abspath $(BUILD))/top_acq/seed@.log 2>&1; true'))
+    --sco 50 $(TOP_ACQ_PLACE),+test=acq +seed=@ +max_frames=14) >$(abspath $(BUILD))/top_acq/seed@.log 2>&1; \
+    $(call top_acq_ref,$(abspath $(BUILD))/top_acq/seed@,$(TOP_TAPS_small)); true'))
 
 $(eval $(call hfs_cmd_test,top_stall,$(TOP_BUILD),\
   $(call top_run,top_stall,$(BUILD)/top_stall,$(TOP_AWGN) --frames 32 --seed 25 --snr 25,\

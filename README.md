@@ -220,7 +220,7 @@ outside `make test` name their own runs.
 | --- | --- | --- | --- |
 | FFT SQNR, full-scale random 12-bit input | at least 62 dB | 66.38 dB minimum over 17 transforms | `make test-fft_sqnr` |
 | FFT cycles per transform | about 22,700 | 22,818 | `make test-fft_sqnr` |
-| First valid frame, 200 kHz, 50 ppm, 20 dB, every delivered frame matched to its generated frame | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.993 frames, first frames 19.31 to 19.87 dB); 20 of 20 on the large build (7.288 to 8.234 frames, run of 9275ba9) | `make test-top_acq`, `make test-top_acq_large` |
+| First valid frame, 200 kHz, 50 ppm, 20 dB, the first delivered frame and every frame after it at most 0.5 dB below the double model and within its decision limit | within 12 frames in 19 of 20 seeds | 20 of 20 (7.048 to 7.993 frames, first frames 19.31 to 19.87 dB with 195 to 285 wrong decisions against limits of 292 to 349, least margin 64 decisions on seed 102, largest loss 0.248 dB); 20 of 20 on the large build (7.288 to 8.233 frames, first frames 22.30 to 22.64 dB with 12 to 36 wrong decisions against limits of 48 to 59, least margin 14 decisions on seed 106, largest loss 0.451 dB) | `make test-top_acq`, `make test-top_acq_large` |
 | MER loss against the double model, 25 dB, 64QAM, AWGN, 8 frames | at most 0.25 dB | 0.059 dB; 0.132 dB on the large build | `make test-top_mer`, `make test-top_mer_large` |
 | The same over 50 frames, lock never left | at most 0.25 dB | 0.118 dB, one lock | `make test-top_mer_long` |
 | The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.131, 0.178 and 0.138 dB at 0 ppm; 0.198, 0.119 and 0.099 dB at 50 ppm; 0.125, 0.137 and 0.165 dB at 100 ppm; 0.227 dB at -100 ppm and 0.5 symbol | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
