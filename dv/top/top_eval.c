@@ -1441,6 +1441,138 @@ static int channel_decisions(const char *run, int limit) {
   return counted > 0 && failed == 0;
 }
 
+// Far paths of the stimulus against the delays that the scan publishes. Every path past L - m
+// must be published within one symbol, and nothing else, at the heads of every delivered frame
+// and of the frame after it. Between the publication that the first delivered frame relies on
+// and that frame's head, FAR_SETTLE heads must measure the far slots.
+#define ECHO_MARGIN 20
+#define FAR_SETTLE 4
+#define FAR_REACH 1.0
+
+static int pn_length(const char *gen) {
+  char path[1024], key[64];
+  double value;
+  int length = 0;
+  snprintf(path, sizeof path, "%s/params.txt", gen);
+  FILE *file = fopen(path, "r");
+  if (!file) return 0;
+  while (fscanf(file, "%63s", key) == 1)
+    if (strcmp(key, "pn_len") == 0 && fscanf(file, "%lf", &value) == 1) length = (int)value;
+  fclose(file);
+  return length;
+}
+
+static int far_covered(const hfs_vec_t *far, long row, const double *wanted, int count) {
+  if (row < 0) return 0;
+  int fv = hfs_vec_field(far, "valid");
+  int valid = (int)hfs_vec_at(far, row, fv);
+  for (int w = 0; w < count; w++) {
+    int found = 0;
+    for (int j = 0; j < 4; j++) {
+      double delay = (double)hfs_vec_at(far, row, fv + 1 + j);
+      if ((valid >> j & 1) && fabs(delay - wanted[w]) <= FAR_REACH) found = 1;
+    }
+    if (!found) return 0;
+  }
+  for (int j = 0; j < 4; j++) {
+    if (!(valid >> j & 1)) continue;
+    int near = 0;
+    double delay = (double)hfs_vec_at(far, row, fv + 1 + j);
+    for (int w = 0; w < count; w++)
+      if (fabs(delay - wanted[w]) <= FAR_REACH) near = 1;
+    if (!near) return 0;
+  }
+  return 1;
+}
+
+// Last change of the published list at or before a cycle
+static long far_row_at(const hfs_vec_t *far, long cycle) {
+  int fc = hfs_vec_field(far, "cycle");
+  long row = -1;
+  for (long r = 0; r < far->records && hfs_vec_at(far, r, fc) <= cycle; r++) row = r;
+  return row;
+}
+
+static long event_cycle(const hfs_vec_t *events, int frame) {
+  int fc = hfs_vec_field(events, "cycle"), ff = hfs_vec_field(events, "frame");
+  for (long r = 0; r < events->records; r++)
+    if ((uint16_t)hfs_vec_at(events, r, ff) == (uint16_t)frame) return (long)hfs_vec_at(events, r, fc);
+  return -1;
+}
+
+static int channel_far_placed(const char *run) {
+  char gen[960];
+  hfs_vec_t carriers, events, far;
+  hfs_params_t params;
+  delivered_t got;
+  snprintf(gen, sizeof gen, "%s/gen", run);
+  if (load(&carriers, run, "top_carriers.txt") || load(&events, run, "top_events.txt") ||
+      load(&far, run, "top_far.txt"))
+    return 0;
+  int length = pn_length(gen);
+  if (hfs_params_read(gen, &params) != 0 || length == 0) {
+    printf("%s: no generator parameters\n", run);
+    return 0;
+  }
+  double wanted[8];
+  int count = 0;
+  for (int p = 0; p < params.antenna_paths[0]; p++)
+    if (params.delay[0][p] > length - ECHO_MARGIN) wanted[count++] = params.delay[0][p];
+  if (count == 0 || count > 4) {
+    printf("%s: %d paths past L - m in the stimulus, 1 to 4 wanted\n", run, count);
+    return 0;
+  }
+  if (delivered_frames(&carriers, &got) == 0) {
+    printf("%s: no delivered frame\n", run);
+    return 0;
+  }
+
+  int failed = 0;
+  for (int n = 0; n < got.count; n++)
+    for (int next = 0; next < 2; next++) {
+      long at = event_cycle(&events, got.index[n] + next);
+      if (at < 0) {
+        printf("frame %d: no event of frame %d\n", got.index[n], got.index[n] + next);
+        failed++;
+      } else if (!far_covered(&far, far_row_at(&far, at), wanted, count)) {
+        printf("frame %d: the far paths are not published at the head of frame %d FAIL\n",
+               got.index[n], got.index[n] + next);
+        failed++;
+      }
+    }
+
+  // Heads between the publication and the first delivered head
+  int fc = hfs_vec_field(&far, "cycle"), ec = hfs_vec_field(&events, "cycle");
+  long first = event_cycle(&events, got.index[0]), since = -1;
+  long row = first >= 0 ? far_row_at(&far, first) : -1;
+  if (far_covered(&far, row, wanted, count)) {
+    while (row > 0 && far_covered(&far, row - 1, wanted, count)) row--;
+    since = (long)hfs_vec_at(&far, row, fc);
+  }
+  int heads = 0, lock_heads = 0;
+  for (long r = 0; r < events.records; r++) {
+    long cycle = (long)hfs_vec_at(&events, r, ec);
+    if (cycle >= first) break;
+    lock_heads++;
+    if (since >= 0 && cycle > since) heads++;
+  }
+  int settled = since >= 0 && heads >= FAR_SETTLE;
+  printf("%s: first delivered frame %d after %d frame events; ", run, got.index[0], lock_heads);
+  if (since >= 0)
+    printf("far paths published at cycle %ld, %d heads before the first delivered head (at least "
+           "%d)%s\n",
+           since, heads, FAR_SETTLE, settled ? "" : " FAIL");
+  else
+    printf("far paths not published at its head FAIL\n");
+  printf("%s: %d delivered frames, %d heads without every far path of", run, got.count, failed);
+  for (int w = 0; w < count; w++) printf(" %.2f", wanted[w]);
+  printf(" published within %.0f symbol\n", FAR_REACH);
+  hfs_vec_free(&carriers);
+  hfs_vec_free(&events);
+  hfs_vec_free(&far);
+  return settled && failed == 0;
+}
+
 static int seed_check(int pass, const char *check, const char *seed) {
   char what[96];
   snprintf(what, sizeof what, "%s/%s", check, seed);
@@ -1481,8 +1613,10 @@ static int eval_channel(const char *dir, const char *kind, int wanted, int seeds
     if (strcmp(kind, "prelock") == 0) ok = seed_check(prelock_sco(run), "sco", seed) && ok;
     if (strcmp(kind, "relock") == 0)
       ok = seed_check(channel_frames_check(run, wanted, 1), "frames", seed) && ok;
-    if (strcmp(kind, "decisions") == 0)
+    if (strcmp(kind, "decisions") == 0 || strcmp(kind, "placed") == 0)
       ok = seed_check(channel_decisions(run, wanted), "frames", seed) && ok;
+    if (strcmp(kind, "placed") == 0)
+      ok = seed_check(channel_far_placed(run), "placed", seed) && ok;
     if (echo || echo_long) {
       placed = channel_echo(run, wanted, 1, 8, echo_long ? 17 : 0, echo_long ? 24 : -1, &loss,
                             &noise_over);
@@ -2053,7 +2187,7 @@ int main(int argc, char **argv) {
                   "       heads|relock NAME RUN SEGMENT... | rotating NAME DIR SEED...\n"
                   "       mrc|fade RUN N | frontend NAME IMPAIRED CLEAN N\n"
                   "       channel DIR mer|every|frames|prelock|relock|echo|echolong|prepath|switch|span|none\n"
-                  "         N SEED... | channel DIR decisions WRONG_MAX SEED...\n"
+                  "         N SEED... | channel DIR decisions|placed WRONG_MAX SEED...\n"
                   "       lockframe RUN FILE | reset RUN | overflow RUN ANTENNAS\n"
                   "       iqhold RUN MARGIN HEADS\n");
   return 2;

@@ -2187,6 +2187,19 @@ module top_far_probe
     input hfs_echo_far_t far_paths
 );
 
+  int              file;
+  longint unsigned cycle;
+  hfs_echo_far_t   previous;
+
+  // Cycles counted as in top_events.txt, so the evaluation can order the two
+  initial begin
+    cycle    = 0;
+    previous = '0;
+    file     = top_probe_pkg::open_log("top_far.txt", "# cycle valid delay0 delay1 delay2 delay3");
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
   always @(posedge clk) begin
     int count;
     if (rst_n) begin
@@ -2198,6 +2211,15 @@ module top_far_probe
         top_tb_pkg::far_delay[j] = far_paths.valid[j] ? int'(far_paths.delay[j]) : -1;
       end
     end
+    if (far_paths != previous) begin
+      $fwrite(file, "%0d %0d", cycle, far_paths.valid);
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++)
+      $fwrite(file, " %0d", far_paths.valid[j] ? int'(far_paths.delay[j]) : -1);
+      $fwrite(file, "\n");
+      previous = far_paths;
+    end
   end
+
+  final $fclose(file);
 
 endmodule
