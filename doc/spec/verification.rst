@@ -703,6 +703,13 @@ test                         stimulus                                           
                              seed 403 (at most 146)
 ``top_long_echo_two_large``  large build, FH420, -6 dB echoes at 250 and 350         25
                              symbols, long-echo scan on, seed 404 (at most 11)
+``top_long_echo_half_large`` large build, FH420, a -6 dB echo at 300.5 symbols      25
+                             (0.7 rad), seed 406 (none)
+``top_long_echo_frac_sweep`` FH420, the same echo at 300.25, 300.75, 240.5 and       250
+                             380.5 on seeds 421, 426, 423 and 424 (at most 116,
+                             119, 112 and 123)
+``top_long_echo_945_seeds``  FH945, a -6 dB echo at 800.5 symbols on seed 434 and    300
+                             at 800 on seeds 432 and 433 (at most 149, 146 and 149)
 ``top_realign_fade``         FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
                              ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
                              averaging off, seed 411. The path at 0 steps to -15 dB
@@ -717,6 +724,19 @@ by the scan within one symbol. ``top_realign_fade`` runs the ``switch``
 scenario to frame 20 with the lock held throughout. Its limit is E + 6 sqrt(E)
 + 6 of the frame check above at the 24.3 dB that both double models give
 after the fade (E = 2.27).
+
+``top_long_echo_half_large``, ``top_long_echo_frac_sweep`` and
+``top_long_echo_945_seeds`` also check that the far paths are placed before
+delivery (``top_eval channel DIR placed LIMIT SEED``). The testbench records every
+change of ``far_paths`` at ``hfs_chest`` in ``top_far.txt``, on the cycle count
+of the frame events. Every path of the stimulus past ``L - m`` must be
+published within one symbol, and no other delay may be published, at the head
+of every delivered frame and at the head after it. The first delivered frame
+must also come at least ``FAR_SETTLE`` (4) heads after the publication it
+relies on, because those heads measure the far slots. A frame delivered with
+the circular image in its estimate therefore fails, and so does a run that
+delivers nothing. These tests leave the published lags themselves to this
+check, since an echo between two lags may be published at one or both.
 
 ``top_mode_change`` sends four generator runs of 16 frames back to back:
 FH420 with one entry (seed 61), FH945 with 200 entries from index 190

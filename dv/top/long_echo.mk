@@ -79,3 +79,44 @@ $(eval $(call hfs_test_part,top_long_echo_frac_seeds,$(LONG_ECHO_FRAC_SEEDS),\
 
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_TESTS) \
   $(addprefix top_long_echo_frac_seeds.,$(LONG_ECHO_FRAC_SEEDS)))): $(MODEL_TOOLS)
+
+# Echoes between two lags, with the far paths placed before the first delivered frame. These
+# parts set no +far_delays, because the placed check already covers the published lags and an
+# echo between two lags may be published at one of them or at both. One part per seed: name,
+# seed, build, generator flags, channel profile, plusargs.
+long_echo_placed_part = $(eval $(call hfs_test_part,$(1),$(2),\
+  $(call long_echo_seed,$(1),$(3),$(4) $(call channel_profile,$(strip $(5))),$(6) $(LONG_ECHO_SETTING),\
+    echo_sweep,$(subst --taps 32,--taps $(TOP_TAPS_$(3)),$(LONG_ECHO_REF)))))
+LONG_ECHO_PLACED_PARTS :=
+
+# FH420 with the echo at 300.5 on the large build (the true-channel model makes none)
+$(eval $(call hfs_joined_test,top_long_echo_half_large,$(call top_build_on,large),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_half_large placed $(LONG_ECHO_WRONG_LARGE) 406))
+$(call long_echo_placed_part,top_long_echo_half_large,406,large,$(LOCK_FH420) --frames 22,\
+  echo_half_420,+max_frames=22)
+LONG_ECHO_PLACED_PARTS += top_long_echo_half_large.406
+
+# FH420 on the small build at 300.25 (seed 421), 300.75 (426), 240.5 just past L - m (423) and
+# 380.5 (424). The true-channel model makes at most 116, 119, 112 and 123 wrong decisions.
+LONG_ECHO_SWEEP := 421:echo_quarter_420 426:echo_three_quarter_420 423:echo_near_half_420 \
+  424:echo_late_half_420
+$(eval $(call hfs_joined_test,top_long_echo_frac_sweep,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_frac_sweep placed $(LONG_ECHO_WRONG_420) \
+    $(foreach case,$(LONG_ECHO_SWEEP),$(word 1,$(subst :, ,$(case))))))
+$(foreach case,$(LONG_ECHO_SWEEP),$(call long_echo_placed_part,top_long_echo_frac_sweep,\
+  $(word 1,$(subst :, ,$(case))),small,$(LOCK_FH420) --frames 22,$(word 2,$(subst :, ,$(case))),\
+  +max_frames=22))
+LONG_ECHO_PLACED_PARTS += $(foreach case,$(LONG_ECHO_SWEEP),\
+  top_long_echo_frac_sweep.$(word 1,$(subst :, ,$(case))))
+
+# FH945 with the echo at 800.5 (seed 434) and at 800 (seeds 432 and 433). The true-channel
+# model makes at most 149, 146 and 149 wrong decisions.
+$(eval $(call hfs_joined_test,top_long_echo_945_seeds,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_945_seeds placed $(LONG_ECHO_WRONG_945) 434 432 433))
+$(call long_echo_placed_part,top_long_echo_945_seeds,434,small,$(LOCK_FH945) --frames 22,\
+  echo_half_945,+max_frames=25)
+$(call long_echo_placed_part,top_long_echo_945_seeds,432 433,small,$(LOCK_FH945) --frames 22,\
+  echo_guard_945,+max_frames=25)
+LONG_ECHO_PLACED_PARTS += $(addprefix top_long_echo_945_seeds.,434 432 433)
+
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_PLACED_PARTS))): $(MODEL_TOOLS)

@@ -261,7 +261,7 @@ outside `make test` name their own runs.
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
 | Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
-| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 3,108 to 3,237 on every frame (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 3,108 to 3,237 on every frame (fail), 1,168 to 1,357 on the large build (fail); 300.25 and 300.75: up to 315 and 495 (fail); 240.5, 380.5 and 800.5: about 3,100 on every frame, delivered with the circular image (fail); 800 on two more seeds: at most 489 and 205 (fail on one) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half`, `make test-top_long_echo_half_large`, `make test-top_long_echo_frac_sweep`, `make test-top_long_echo_945_seeds` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -438,6 +438,21 @@ named, or a missing verdict still fails the run. The listed tests are:
   each of its lags against the scan's path threshold of -9.03 dB, so the scan
   publishes it on a few heads only, and a far slot that is not published is
   dropped and leaves the circular image.
+- `top_long_echo_half_large`: the echo of `top_long_echo_half` on the large
+  build, seed 406. The scan never publishes it, the first delivered frame is
+  that of the second locked head, and every frame carries 1,168 to 1,357
+  wrong decisions against none for the true-channel model (limit 25).
+- `top_long_echo_frac_sweep`: the same channel with the echo at 300.25,
+  300.75, 240.5 and 380.5 symbols. At 300.25 and 300.75 the far path is
+  placed before delivery, but the first frame carries 315 and 495 wrong
+  decisions and the 300.75 echo stays at 266 to 388 on later frames (limit
+  250, true-channel model at most 119). At 240.5 and 380.5 the first
+  complete scan publishes nothing, delivery starts at the second locked head
+  with the circular image, and every frame carries about 3,100.
+- `top_long_echo_945_seeds`: FH945 with the echo at 800.5 (seed 434) and at
+  800 (seeds 432 and 433). At 800.5 the scan never publishes the echo and
+  every frame carries about 3,170 wrong decisions. At 800 seed 432 delivers
+  its first two frames with 489 and 305 (limit 300), while seed 433 passes.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
