@@ -291,105 +291,208 @@ module hfs_acq_echo
       .out_pass_adapt(power_adapt)
   );
 
-  // Near rank, and at L = 255 the far rank for the third: the strongest passing lags
-  logic             far_rank;
-  logic             third_rank;
-  logic [      1:0] rank;
+  // Lag pairs: every scan decision takes P(u - 1) + P(u) at the pair's upper lag u, so a path
+  // between two lags counts with its whole power. The first lag of a rank pairs with nothing.
+  localparam int unsigned PAIR_W = PEAK_POWER_W + 1;
+  localparam int unsigned LIMIT_W = ENERGY_W + 8;
+
+  logic [               1:0] rank;
+  logic                      rank_open;
+  logic [  PEAK_POWER_W-1:0] power_before;
+  logic [  PEAK_POWER_W-1:0] power_lower;
+  logic [ECHO_FAR_SLOTS-1:0] held_upper;
+  logic [ECHO_FAR_SLOTS-1:0] held_lower;
+
+  assign power_lower = rank_open ? power_before : '0;
+
+  for (genvar f = 0; f < ECHO_FAR_SLOTS; f++) begin : g_held
+    assign held_upper[f] = far_paths.valid[f] && (far_paths.delay[f] == LAG_W'(power_rsp.lag));
+    assign held_lower[f] = far_paths.valid[f] && rank_open
+        && (far_paths.delay[f] == LAG_W'(power_rsp.lag) - 1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank      <= '0;
+      rank_open <= 1'b0;
+    end else if (clear || head_taken) begin
+      rank      <= '0;
+      rank_open <= 1'b0;
+    end else if (power_valid) begin
+      rank      <= rank + 2'(power_rsp.last);
+      rank_open <= !power_rsp.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid) begin
+      power_before <= power;
+    end
+  end
+
+  logic                     pair_valid;
+  logic        [       1:0] pair_rank;
+  logic signed [ LAG_W-1:0] pair_lag;
+  logic                     pair_last;
+  logic        [PAIR_W-1:0] pair_power;
+  logic                     pair_upper;
+  logic                     pair_held_upper;
+  logic                     pair_held_lower;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= power_valid && !clear;
+    end
+  end
+
+  // Published delays are looked for in the far rank only
+  always_ff @(posedge clk) begin
+    pair_rank       <= rank;
+    pair_lag        <= power_rsp.lag;
+    pair_last       <= power_rsp.last;
+    pair_power      <= PAIR_W'(power_lower) + PAIR_W'(power);
+    pair_upper      <= (power >= power_lower);
+    pair_held_upper <= (rank == 2'd1) && (held_upper != '0);
+    pair_held_lower <= (rank == 2'd1) && (held_lower != '0);
+  end
+
+  // Pair test against the head's level. A pair that holds a published delay passes at half
+  // the level, so a marginal echo stays published instead of dropping out for one scan.
+  logic [        7:0] path_thr_q;
+  logic [LIMIT_W-1:0] path_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_thr_q <= '0;
+      path_limit <= '0;
+    end else begin
+      path_thr_q <= cfg.path_thr;
+      path_limit <= LIMIT_W'(path_thr_q) * LIMIT_W'(level);
+    end
+  end
+
+  logic                     test_valid;
+  logic        [       1:0] test_rank;
+  logic signed [ LAG_W-1:0] test_lag;
+  logic                     test_last;
+  logic        [PAIR_W-1:0] test_power;
+  logic signed [ LAG_W-1:0] test_delay;
+  logic                     test_sticky;
+  logic                     test_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_valid <= 1'b0;
+    end else begin
+      test_valid <= pair_valid && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    test_rank <= pair_rank;
+    test_lag <= pair_lag;
+    test_last <= pair_last;
+    test_power <= pair_power;
+    test_delay  <= (pair_held_upper || (!pair_held_lower && pair_upper)) ? pair_lag : pair_lag - 1'b1;
+    test_sticky <= pair_held_upper || pair_held_lower;
+    test_pass   <= ((LIMIT_W'(pair_power) << 8) >= path_limit)
+        || ((pair_held_upper || pair_held_lower) && ((LIMIT_W'(pair_power) << 9) >= path_limit));
+  end
+
+  // Near rank, and at L = 255 the far rank for the third: the strongest passing pairs
   logic [LAG_W-1:0] partner;
   logic             offer;
   logic             far_offer;
   logic [SLOTS-1:0] near_holds;
   logic [SLOTS-1:0] far_holds;
 
-  assign far_rank   = (rank == 2'd1);
-  assign third_rank = (rank == 2'd2);
-  assign offer      = power_valid && (rank == 2'd0) && power_pass;
-  assign far_offer  = power_valid && far_rank && power_pass && cycle_three_ranks;
-  assign partner    = LAG_W'(WIDE_W'(power_rsp.lag) + cycle_len);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank <= '0;
-    end else if (clear || head_taken) begin
-      rank <= '0;
-    end else if (power_valid && power_rsp.last) begin
-      rank <= rank + 2'd1;
-    end
-  end
+  assign offer     = test_valid && (test_rank == 2'd0) && test_pass;
+  assign far_offer = test_valid && (test_rank == 2'd1) && test_pass && cycle_three_ranks;
+  assign partner   = LAG_W'(WIDE_W'(test_lag) + cycle_len);
 
   hfs_acq_echo_rank #(
-      .SLOTS(SLOTS)
+      .SLOTS  (SLOTS),
+      .POWER_W(PAIR_W)
   ) u_near_rank (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear || head_taken),
       .offer      (offer),
-      .power      (power),
+      .power      (test_power),
       .partner    (partner),
-      .probe_lag  (LAG_W'(power_rsp.lag)),
-      .probe_power(power),
+      .probe_lag  (LAG_W'(test_lag)),
+      .probe_power(test_power),
       .holds      (near_holds)
   );
 
   hfs_acq_echo_rank #(
-      .SLOTS(SLOTS)
+      .SLOTS  (SLOTS),
+      .POWER_W(PAIR_W)
   ) u_far_rank (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (clear || head_taken),
       .offer      (far_offer),
-      .power      (power),
+      .power      (test_power),
       .partner    (partner),
-      .probe_lag  (LAG_W'(power_rsp.lag)),
-      .probe_power(power),
+      .probe_lag  (LAG_W'(test_lag)),
+      .probe_power(test_power),
       .holds      (far_holds)
   );
 
-  // Third rank: each beat against its far partner
-  logic                    third_valid;
-  logic                    third_last;
-  logic signed [LAG_W-1:0] third_lag;
-  logic                    third_pass;
-  logic        [SLOTS-1:0] third_far_holds;
-  logic                    third_wins;
+  // Third rank: each pair against its far partner
+  logic                     third_valid;
+  logic                     third_last;
+  logic signed [WIDE_W-1:0] third_delay;
+  logic signed [WIDE_W-1:0] third_image_upper;
+  logic                     third_pass;
+  logic        [ SLOTS-1:0] third_far_holds;
+  logic                     third_wins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       third_valid <= 1'b0;
     end else begin
-      third_valid <= power_valid && third_rank && !clear;
+      third_valid <= test_valid && (test_rank == 2'd2) && !clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    third_last      <= power_rsp.last;
-    third_lag       <= power_rsp.lag;
-    third_pass      <= power_pass;
-    third_far_holds <= far_holds;
+    third_last        <= test_last;
+    third_delay       <= WIDE_W'(test_delay);
+    third_image_upper <= WIDE_W'(test_lag) - cycle_len;
+    third_pass        <= test_pass;
+    third_far_holds   <= far_holds;
   end
 
   assign third_wins = third_valid && third_pass && (third_far_holds == '0);
 
-  // Far rank: compare each beat with its near partner
-  logic                    pair_valid;
-  logic                    pair_last;
-  logic signed [LAG_W-1:0] pair_lag;
-  logic                    pair_pass;
-  logic        [SLOTS-1:0] pair_near_wins;
+  // Far rank: compare each pair with its near partner
+  logic                     far_valid;
+  logic                     far_last;
+  logic signed [WIDE_W-1:0] far_delay;
+  logic        [PAIR_W-1:0] far_power;
+  logic                     far_sticky;
+  logic                     far_pass;
+  logic        [ SLOTS-1:0] far_near_wins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_valid <= 1'b0;
+      far_valid <= 1'b0;
     end else begin
-      pair_valid <= power_valid && far_rank && !clear;
+      far_valid <= test_valid && (test_rank == 2'd1) && !clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    pair_last      <= power_rsp.last;
-    pair_lag       <= power_rsp.lag;
-    pair_pass      <= power_pass;
-    pair_near_wins <= near_holds;
+    far_last      <= test_last;
+    far_delay     <= WIDE_W'(test_delay);
+    far_power     <= test_power;
+    far_sticky    <= test_sticky;
+    far_pass      <= test_pass;
+    far_near_wins <= near_holds;
   end
 
   // Findings of the cycle
@@ -407,14 +510,47 @@ module hfs_acq_echo
   logic        [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] found_delay;
   logic        [ECHO_FAR_SLOTS-1:0]            found_span_late;
 
-  assign near_wins = |pair_near_wins;
-  assign far_wins = pair_pass && !near_wins;
-  assign late_hit = far_wins && (WIDE_W'(pair_lag) <= cycle_head);
-  assign span_hit = (late_hit && (WIDE_W'(pair_lag) > cycle_span_end))
-      || (near_wins && (WIDE_W'(pair_lag) > cycle_late_end));
-  assign path_delay = near_wins ? WIDE_W'(pair_lag) - cycle_len : WIDE_W'(pair_lag);
-  assign chunk_end = (pair_valid && pair_last && !cycle_three_ranks) || (third_valid && third_last);
+  assign near_wins = |far_near_wins;
+  assign far_wins = far_pass && !near_wins;
+  assign late_hit = far_wins && (far_delay <= cycle_head);
+  assign span_hit = (late_hit && (far_delay > cycle_span_end))
+      || (near_wins && (far_delay > cycle_late_end));
+  assign path_delay = near_wins ? far_delay - cycle_len : far_delay;
+  assign chunk_end = (far_valid && far_last && !cycle_three_ranks) || (third_valid && third_last);
   assign cycle_end = chunk || !cycle_two_chunks;
+
+  // One pulse, one entry: late pairs in a row share the entry of the first, which takes the
+  // delay of the strongest of them, or the published delay that one of them holds
+  logic                      run_open;
+  logic [ECHO_FAR_SLOTS-1:0] run_entry;
+  logic [        PAIR_W-1:0] run_best;
+  logic                      run_sticky;
+  logic                      run_better;
+  logic [ECHO_FAR_SLOTS-1:0] entry;
+
+  assign run_better = !run_open
+      || (far_sticky ? !run_sticky : (!run_sticky && (far_power > run_best)));
+  assign entry = run_open ? run_entry : next_free();
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_open <= 1'b0;
+    end else if (clear || head_taken) begin
+      run_open <= 1'b0;
+    end else if (far_valid) begin
+      run_open <= late_hit && !far_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (far_valid && late_hit && !run_open) begin
+      run_entry <= next_free();
+    end
+    if (far_valid && late_hit && run_better) begin
+      run_best   <= far_power;
+      run_sticky <= far_sticky;
+    end
+  end
 
   // A third path's pre-amble shows L earlier in the far rank, where it may have passed as a
   // late path of its own, so that entry is dropped again
@@ -422,10 +558,11 @@ module hfs_acq_echo
 
   for (genvar f = 0; f < ECHO_FAR_SLOTS; f++) begin : g_third_image
     assign third_image[f] = found_valid[f]
-        && (WIDE_W'(found_delay[f]) == WIDE_W'(third_lag) - cycle_len);
+        && ((WIDE_W'(found_delay[f]) == third_image_upper)
+        || (WIDE_W'(found_delay[f]) == third_image_upper - 1'b1));
   end
 
-  // Results are published the cycle after the last beat, once it has been counted
+  // Results are published the cycle after the last pair, once it has been counted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       publish     <= 1'b0;
@@ -460,15 +597,15 @@ module hfs_acq_echo
       end else if (third_wins) begin
         found_any   <= 1'b1;
         found_valid <= found_valid & ~third_image;
-      end else if (pair_valid) begin
+      end else if (far_valid) begin
         if (near_wins || far_wins) begin
           found_any <= 1'b1;
         end
         // A late path keeps its own span bit, so it goes when the path leaves the list
-        if (span_hit && !(late_hit && (next_free() != '0))) begin
+        if (span_hit && !(late_hit && (entry != '0))) begin
           found_span <= 1'b1;
         end
-        if (late_hit) begin
+        if (late_hit && !run_open) begin
           found_valid <= found_valid | next_free();
         end
       end
@@ -476,7 +613,7 @@ module hfs_acq_echo
   end
 
   always_ff @(posedge clk) begin
-    if (pair_valid && (near_wins || far_wins)) begin
+    if (far_valid && (near_wins || far_wins)) begin
       if (!found_any || (path_delay < found_first)) begin
         found_first <= path_delay;
       end
@@ -485,17 +622,17 @@ module hfs_acq_echo
       end
     end
     if (third_wins) begin
-      if (!found_any || (WIDE_W'(third_lag) < found_first)) begin
-        found_first <= WIDE_W'(third_lag);
+      if (!found_any || (third_delay < found_first)) begin
+        found_first <= third_delay;
       end
-      if (!found_any || (WIDE_W'(third_lag) > found_last)) begin
-        found_last <= WIDE_W'(third_lag);
+      if (!found_any || (third_delay > found_last)) begin
+        found_last <= third_delay;
       end
     end
-    if (pair_valid && late_hit) begin
+    if (far_valid && late_hit && run_better) begin
       for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
-        if (next_free() [f]) begin
-          found_delay[f]     <= pair_lag;
+        if (entry[f]) begin
+          found_delay[f]     <= LAG_W'(far_delay);
           found_span_late[f] <= span_hit;
         end
       end

@@ -1,28 +1,29 @@
-// Sorted list of the passing lags of one scan rank, each kept with its partner lag
+// Sorted list of the passing lag pairs of one scan rank, each kept with its partner lag
 module hfs_acq_echo_rank
   import hfs_pkg::*;
 #(
-    parameter int unsigned SLOTS = 8
+    parameter int unsigned SLOTS   = 8,
+    parameter int unsigned POWER_W = PEAK_POWER_W + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
     // Insertion behind every entry of equal or greater power
-    input logic                    offer,
-    input logic [PEAK_POWER_W-1:0] power,
-    input logic [       LAG_W-1:0] partner,
+    input logic               offer,
+    input logic [POWER_W-1:0] power,
+    input logic [  LAG_W-1:0] partner,
 
     // Entries whose partner is the probe lag and whose power is at least the probe power
-    input  logic [       LAG_W-1:0] probe_lag,
-    input  logic [PEAK_POWER_W-1:0] probe_power,
-    output logic [       SLOTS-1:0] holds
+    input  logic [  LAG_W-1:0] probe_lag,
+    input  logic [POWER_W-1:0] probe_power,
+    output logic [  SLOTS-1:0] holds
 );
 
-  logic [SLOTS-1:0]                   slot_valid;
-  logic [SLOTS-1:0][       LAG_W-1:0] slot_partner;
-  logic [SLOTS-1:0][PEAK_POWER_W-1:0] slot_power;
-  logic [SLOTS-1:0]                   slot_stays;
+  logic [SLOTS-1:0]              slot_valid;
+  logic [SLOTS-1:0][  LAG_W-1:0] slot_partner;
+  logic [SLOTS-1:0][POWER_W-1:0] slot_power;
+  logic [SLOTS-1:0]              slot_stays;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_stays
     assign slot_stays[s] = slot_valid[s] && (slot_power[s] >= power);

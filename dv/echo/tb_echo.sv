@@ -255,6 +255,31 @@ module tb_echo;
       $fwrite(fd_out, " %0d %0d", far_paths.valid[f], far_paths.delay[f]);
     end
     $fwrite(fd_out, "\n");
+    count_far_scan(index);
+  endtask
+
+  // With +far_true, every result after the first complete scan must hold a far path within
+  // one lag of that delay, and at the same lag as the result before it
+  real far_true;
+  int  far_scans;
+  int  far_misses;
+  int  far_moves;
+  int  far_last = -1;
+
+  task automatic count_far_scan(int index);
+    int held;
+    if (!$value$plusargs("far_true=%f", far_true)) return;
+    if (index < ((seq_len > 11 * CORR_LANES) ? 2 : 1)) return;
+    held = -1;
+    for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
+      if (far_paths.valid[f] && (real'(far_paths.delay[f]) - far_true) ** 2 < 1.0) begin
+        held = int'(far_paths.delay[f]);
+      end
+    end
+    far_scans++;
+    if (held < 0) far_misses++;
+    if (held >= 0 && far_last >= 0 && held != far_last) far_moves++;
+    if (held >= 0) far_last = held;
   endtask
 
   // Correlator time of the scan, counted while the oldest open request is a scan request
@@ -520,6 +545,16 @@ module tb_echo;
       found = 1'b0;
       for (int f = 0; f < ECHO_FAR_SLOTS; f++) begin
         if (far_paths.valid[f] && (int'(far_paths.delay[f]) == expect_far)) found = 1'b1;
+      end
+      if ($value$plusargs("far_true=%f", far_true)) begin
+        found = (far_last >= 0);
+        tally.check(far_scans >= 4 && far_misses == 0, $sformatf(
+                    "far path within one lag of %.2f on %0d of %0d complete scans",
+                    far_true,
+                    far_scans - far_misses,
+                    far_scans
+                    ));
+        tally.check(far_moves == 0, $sformatf("published far delay moved %0d times", far_moves));
       end
       if (expect_far != 0) begin
         tally.check(found, $sformatf("a path is placed at its true delay %0d", expect_far));

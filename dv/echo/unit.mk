@@ -115,3 +115,11 @@ $(eval $(call hfs_sim_test,echo_fh420_frac_tails,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=300 +expect_span=1 +far_fraction=0.2 +far_pulse_db=18,\
   $(call echo_gen,echo_fh420_frac_tails,--taps 29 --frames 9 --seed 73 --paths 0:0:0$(comma)300.2:-6:40),\
   $(call echo_checks,echo_fh420_frac_tails),$(ECHO_TOOLS)))
+
+# An echo halfway between two lags stands about 3.9 dB below its power on each of them, under
+# the path threshold at -6 dB. The lag pair must still find it on every complete scan, at one
+# of its two lags, and the far taps must follow its whole pulse.
+$(eval $(call hfs_sim_test,echo_fh420_half,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=300 +far_true=300.5 +expect_span=1 +far_fraction=0.5 +far_pulse_db=18,\
+  $(call echo_gen,echo_fh420_half,--taps 29 --frames 9 --seed 74 --paths 0:0:0$(comma)300.5:-6:40),\
+  $(call echo_checks,echo_fh420_half),$(ECHO_TOOLS)))

@@ -368,7 +368,7 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
 }
 
 // Long-echo scan of the locked heads, as far as frame delivery waits for it
-#define SCAN_CHUNK 264
+#define SCAN_CHUNK HFS_SCAN_CHUNK
 #define SCAN_LIST 8
 #define SCAN_SLOTS 4
 #define SCAN_FAR_HALF 6
@@ -378,11 +378,11 @@ static int check_alias_head(hfs_report_t *report, const acq_files_t *in, alias_s
 typedef struct {
   int enabled, chunk, settled, pending, measuring_heads;
   int valid[SCAN_SLOTS], delay[SCAN_SLOTS];
-  int found_valid[SCAN_SLOTS], found_delay[SCAN_SLOTS];
+  hfs_scan_found_t found;
   long scanned, measures;
 } scan_state_t;
 
-HFS_RANKED_LIST(scan, int64_t, SCAN_LIST)
+HFS_PAIR_SCAN(scan, int64_t, SCAN_LIST)
 
 // Scan requests of one locked head follow its CIR request, at first = t0 + pre_len: the ranks
 // of the chunk, then one request of SCAN_FAR_LAGS lags around each delay published when the head
@@ -472,32 +472,13 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
       return -1;
   }
 
-  // Near paths, far paths against their partners, and at L = 255 the third rank
-  if (scan->chunk == 0) memset(scan->found_valid, 0, sizeof scan->found_valid);
-  scan_list_t near = {0}, far = {0};
-  for (int i = 0; i < lags; i++)
-    if (beats[0].power[i] * 256 >= (int64_t)in->cfg->path_thr * level)
-      scan_offer(&near, first_lag + len + i, beats[0].power[i]);
-  for (int i = 0; i < lags; i++) {
-    int lag = first_lag + len + i;
-    int64_t p = beats[1].power[i];
-    int pass = p * 256 >= (int64_t)in->cfg->path_thr * level;
-    if (ranks == 3 && pass) scan_offer(&far, lag + len, p);
-    if (!pass || scan_holds(&near, lag, p) || lag > head) continue;
-    for (int j = 0; j < SCAN_SLOTS; j++)
-      if (!scan->found_valid[j]) {
-        scan->found_valid[j] = 1;
-        scan->found_delay[j] = lag;
-        break;
-      }
-  }
-  for (int i = 0; ranks == 3 && i < lags; i++) {
-    int lag = first_lag + 2 * len + i;
-    int64_t p = beats[2].power[i];
-    if (p * 256 < (int64_t)in->cfg->path_thr * level || scan_holds(&far, lag, p)) continue;
-    for (int j = 0; j < SCAN_SLOTS; j++)
-      if (scan->found_valid[j] && scan->found_delay[j] == lag - len) scan->found_valid[j] = 0;
-  }
+  // The pair rule on the ranks' powers
+  if (scan->chunk == 0) memset(&scan->found, 0, sizeof scan->found);
+  static int64_t power[3][HFS_SCAN_CHUNK];
+  for (int k = 0; k < ranks; k++)
+    for (int i = 0; i < lags; i++) power[k][i] = beats[k].power[i];
+  hfs_scan_chunk_t geometry = {ranks, lags, first_lag, len, head, margin, scan->valid, scan->delay};
+  scan_chunk(&geometry, power, (int64_t)in->cfg->path_thr * level, &scan->found);
   scan->scanned++;
   if (++scan->chunk < chunks) return 0;
 
@@ -505,8 +486,8 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
   scan->chunk = 0;
   int any = 0;
   for (int j = 0; j < SCAN_SLOTS; j++) {
-    scan->valid[j] = scan->found_valid[j];
-    scan->delay[j] = scan->found_delay[j];
+    scan->valid[j] = scan->found.valid[j];
+    scan->delay[j] = scan->found.delay[j];
     any |= scan->valid[j];
   }
   if (!scan->settled && !scan->pending) {

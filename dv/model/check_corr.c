@@ -336,7 +336,7 @@ done:
 }
 
 // Long-echo scan of hfs_acq_echo
-#define ECHO_CHUNK 264
+#define ECHO_CHUNK HFS_SCAN_CHUNK
 #define ECHO_SLOTS 8
 #define ECHO_FAR_SLOTS 4
 #define ECHO_FAR_HALF 6
@@ -347,7 +347,7 @@ typedef struct {
   int64_t delay[ECHO_FAR_SLOTS];
 } echo_result_t;
 
-HFS_RANKED_LIST(echo, uint64_t, ECHO_SLOTS)
+HFS_PAIR_SCAN(echo, uint64_t, ECHO_SLOTS)
 
 // Beat power as hfs_acq_metric forms it, from the top 16 bits of each part
 static uint64_t echo_power(const beat_t *beat, int antennas) {
@@ -387,12 +387,10 @@ int hfs_check_echo(const char *dir) {
 
   int len = hfs_pn_len(&pn);
   int head_len = pn.pre_len + len + pn.post_len;
-  int span_end = head_len - len - margin;
   int chunks = len > ECHO_CHUNK ? 2 : 1;
 
-  echo_result_t published = {0}, found = {0};
-  int span_late[ECHO_FAR_SLOTS] = {0};
-  int any = 0, first_path = 0, last_path = 0;
+  echo_result_t published = {0};
+  hfs_scan_found_t found = {0};
   int chunk = 0;
   long next_out = 0;
   long scanned = 0;
@@ -501,13 +499,10 @@ int hfs_check_echo(const char *dir) {
       hfs_error(&report, "head %lld: scan state is not on the sequence", (long long)index);
       continue;
     }
-    if (chunk == 0) {
-      memset(&found, 0, sizeof found);
-      any = 0;
-    }
+    if (chunk == 0) memset(&found, 0, sizeof found);
 
-    // Near rank into the list, then each far lag against its partner
-    echo_list_t list = {0}, far_list = {0};
+    // Beat powers of the ranks, then the pair rule on them
+    static uint64_t power[3][HFS_SCAN_CHUNK];
     int missing = 0;
     for (int rank = 0; rank < ranks && !missing; rank++) {
       for (int i = 0; i < lags; i++) {
@@ -518,56 +513,26 @@ int hfs_check_echo(const char *dir) {
           missing = 1;
           break;
         }
-        uint64_t power = echo_power(&beat, antennas);
-        int pass = (power << 8) >= path_thr * level;
-        if (rank == 0) {
-          if (pass) echo_offer(&list, lag + len, power);
-          continue;
-        }
-        if (rank == 2) {
-          // A third-rank path counts only for the spread of the paths
-          if (pass && !echo_holds(&far_list, lag, power)) {
-            if (!any || lag < first_path) first_path = lag;
-            if (!any || lag > last_path) last_path = lag;
-            any = 1;
-            // Its pre-amble image in the far rank is no late path of its own
-            for (int f = 0; f < ECHO_FAR_SLOTS; f++)
-              if (found.valid[f] && found.delay[f] == lag - len) found.valid[f] = 0;
-          }
-          continue;
-        }
-        if (ranks == 3 && pass) echo_offer(&far_list, lag + len, power);
-        int near_wins = echo_holds(&list, lag, power);
-        int far_wins = pass && !near_wins;
-        int late_hit = far_wins && lag <= head_len;
-        if (near_wins || far_wins) {
-          int delay = near_wins ? lag - len : lag;
-          if (!any || delay < first_path) first_path = delay;
-          if (!any || delay > last_path) last_path = delay;
-          any = 1;
-        }
-        // A late path keeps its own span bit, so it goes when the path leaves the list
-        int span_hit = (late_hit && lag > span_end) || (near_wins && lag > head_len - margin);
-        int placed = 0;
-        if (late_hit)
-          for (int f = 0; f < ECHO_FAR_SLOTS; f++)
-            if (!found.valid[f]) {
-              found.valid[f] = 1;
-              found.delay[f] = lag;
-              span_late[f] = span_hit;
-              placed = 1;
-              break;
-            }
-        if (span_hit && !placed) found.span_echo = 1;
+        power[rank][i] = echo_power(&beat, antennas);
       }
+    }
+    if (!missing) {
+      int published_delay[ECHO_FAR_SLOTS];
+      for (int f = 0; f < ECHO_FAR_SLOTS; f++) published_delay[f] = (int)published.delay[f];
+      hfs_scan_chunk_t geometry = {ranks,      lags,          first_lag,      len,
+                                   head_len,   margin,        published.valid, published_delay};
+      echo_chunk(&geometry, power, path_thr * level, &found);
     }
     if (missing) continue;
     scanned++;
     if (++chunk == chunks) {
-      found.long_echo = any && last_path - first_path > head_len;
-      for (int f = 0; f < ECHO_FAR_SLOTS; f++)
-        if (found.valid[f] && span_late[f]) found.span_echo = 1;
-      published = found;
+      published.long_echo = found.any && found.last - found.first > head_len;
+      published.span_echo = found.span_found;
+      for (int f = 0; f < ECHO_FAR_SLOTS; f++) {
+        published.valid[f] = found.valid[f];
+        published.delay[f] = found.delay[f];
+        if (found.valid[f] && found.span[f]) published.span_echo = 1;
+      }
       chunk = 0;
     }
   }

@@ -162,4 +162,102 @@ int hfs_pn_read(const char *dir, hfs_pn_t *pn, int *phase_first);
     return 0;                                                                                   \
   }
 
+// One chunk of the long-echo scan on lag pairs
+// The power of pair u is P(u - 1) + P(u), and the first lag of a rank pairs with nothing. The
+// results go into found, and a pair holding a published delay keeps it at half the path level.
+#define HFS_SCAN_FAR_SLOTS 4
+#define HFS_SCAN_CHUNK 264
+
+typedef struct {
+  int ranks, lags, first_lag, len, head, margin;
+  const int *published_valid, *published_delay;
+} hfs_scan_chunk_t;
+
+typedef struct {
+  int valid[HFS_SCAN_FAR_SLOTS], delay[HFS_SCAN_FAR_SLOTS], span[HFS_SCAN_FAR_SLOTS];
+  int span_found, any, first, last;
+} hfs_scan_found_t;
+
+static inline void hfs_scan_path(hfs_scan_found_t *found, int delay) {
+  if (!found->any || delay < found->first) found->first = delay;
+  if (!found->any || delay > found->last) found->last = delay;
+  found->any = 1;
+}
+
+#define HFS_PAIR_SCAN(name, power_type, size)                                                   \
+  HFS_RANKED_LIST(name, power_type, size)                                                       \
+                                                                                                \
+  static inline void name##_chunk(const hfs_scan_chunk_t *c,                                    \
+                                  power_type (*power)[HFS_SCAN_CHUNK], power_type limit,        \
+                                  hfs_scan_found_t *found) {                                    \
+    static power_type pair[3][HFS_SCAN_CHUNK];                                                  \
+    static int upper[3][HFS_SCAN_CHUNK];                                                        \
+    for (int rank = 0; rank < c->ranks; rank++)                                                 \
+      for (int i = 0; i < c->lags; i++) {                                                       \
+        power_type before = i > 0 ? power[rank][i - 1] : 0;                                     \
+        pair[rank][i] = before + power[rank][i];                                                \
+        upper[rank][i] = power[rank][i] >= before;                                              \
+      }                                                                                         \
+    int len = c->len, span_end = c->head - len - c->margin, late_end = c->head - c->margin;    \
+                                                                                                \
+    name##_list_t near = {0}, far = {0};                                                        \
+    for (int i = 0; i < c->lags; i++)                                                           \
+      if (pair[0][i] * 256 >= limit) name##_offer(&near, c->first_lag + len + i, pair[0][i]);   \
+                                                                                                \
+    int run = 0, run_slot = -1, run_sticky = 0;                                                 \
+    power_type run_best = 0;                                                                    \
+    for (int i = 0; i < c->lags; i++) {                                                         \
+      int lag = c->first_lag + len + i, sticky = 0;                                             \
+      power_type q = pair[1][i];                                                                \
+      int delay = upper[1][i] ? lag : lag - 1;                                                  \
+      for (int j = HFS_SCAN_FAR_SLOTS - 1; j >= 0; j--)                                         \
+        if (c->published_valid[j] && i > 0 && c->published_delay[j] == lag - 1) {              \
+          sticky = 1;                                                                           \
+          delay = lag - 1;                                                                      \
+        }                                                                                       \
+      for (int j = HFS_SCAN_FAR_SLOTS - 1; j >= 0; j--)                                         \
+        if (c->published_valid[j] && c->published_delay[j] == lag) {                            \
+          sticky = 1;                                                                           \
+          delay = lag;                                                                          \
+        }                                                                                       \
+      int pass = q * 256 >= limit || (sticky && q * 512 >= limit);                              \
+      if (c->ranks == 3 && pass) name##_offer(&far, lag + len, q);                              \
+      int near_wins = name##_holds(&near, lag, q), far_wins = pass && !near_wins;               \
+      if (near_wins || far_wins) hfs_scan_path(found, near_wins ? delay - len : delay);         \
+      int late = far_wins && delay <= c->head;                                                  \
+      int span = (late && delay > span_end) || (near_wins && delay > late_end);                 \
+      if (!late) {                                                                              \
+        run = 0;                                                                                \
+        if (span) found->span_found = 1;                                                        \
+        continue;                                                                               \
+      }                                                                                         \
+      int better = !run || (sticky ? !run_sticky : !run_sticky && q > run_best);                \
+      if (!run) {                                                                               \
+        run_slot = -1;                                                                          \
+        for (int j = 0; j < HFS_SCAN_FAR_SLOTS && run_slot < 0; j++)                            \
+          if (!found->valid[j]) run_slot = j;                                                   \
+        if (run_slot >= 0) found->valid[run_slot] = 1;                                          \
+      }                                                                                         \
+      run = 1;                                                                                  \
+      if (run_slot < 0 && span) found->span_found = 1;                                          \
+      if (!better) continue;                                                                    \
+      run_best = q;                                                                             \
+      run_sticky = sticky;                                                                      \
+      if (run_slot < 0) continue;                                                               \
+      found->delay[run_slot] = delay;                                                           \
+      found->span[run_slot] = span;                                                             \
+    }                                                                                           \
+                                                                                                \
+    for (int i = 0; c->ranks == 3 && i < c->lags; i++) {                                        \
+      int lag = c->first_lag + 2 * len + i;                                                     \
+      power_type q = pair[2][i];                                                                \
+      if (q * 256 < limit || name##_holds(&far, lag, q)) continue;                              \
+      hfs_scan_path(found, upper[2][i] ? lag : lag - 1);                                        \
+      for (int j = 0; j < HFS_SCAN_FAR_SLOTS; j++)                                              \
+        if (found->valid[j] &&                                                                  \
+            (found->delay[j] == lag - len || found->delay[j] == lag - 1 - len))                 \
+          found->valid[j] = 0;                                                                  \
+    }                                                                                           \
+  }
+
 #endif

@@ -13,7 +13,7 @@
 #define FAR_LAGS (2 * FAR_HALF + 1)
 #define FAR_EDGE 2
 #define FAR_EDGE_WEIGHT 1
-#define SCAN_CHUNK 264
+#define SCAN_CHUNK HFS_SCAN_CHUNK
 #define SCAN_LIST 8
 #define RESID_SAMPLES 16
 
@@ -63,8 +63,8 @@ typedef struct {
 // Results of the last complete scan and the scan in progress
 typedef struct {
   int valid[FAR_SLOTS], delay[FAR_SLOTS], span_echo;
-  int chunk, any, first, last, span_found;
-  int found_valid[FAR_SLOTS], found_delay[FAR_SLOTS], found_span[FAR_SLOTS];
+  int chunk;
+  hfs_scan_found_t found;
   far_slot_t slot[FAR_SLOTS];
 } echo_t;
 
@@ -380,20 +380,13 @@ static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r
   }
 }
 
-HFS_RANKED_LIST(scan, double, SCAN_LIST)
-
-static void scan_path(echo_t *echo, int delay) {
-  if (!echo->any || delay < echo->first) echo->first = delay;
-  if (!echo->any || delay > echo->last) echo->last = delay;
-  echo->any = 1;
-}
+HFS_PAIR_SCAN(scan, double, SCAN_LIST)
 
 // One chunk of the long-echo scan on a head, with the linear correlations in double
 static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
                       long count, long t0, const int *chips, echo_t *echo) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn), m = opt->margin;
   int chunks = len > SCAN_CHUNK ? 2 : 1, ranks = chunks == 1 ? 3 : 2;
-  int span_end = head - len - m;
   static double power[3][SCAN_CHUNK];
 
   // The main path's power sets the level, as the tracking window sees it
@@ -406,13 +399,8 @@ static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, 
     }
     if (p > level) level = p;
   }
-  double threshold = level * opt->path_thr / 256.0;
 
-  if (echo->chunk == 0) {
-    memset(echo->found_valid, 0, sizeof echo->found_valid);
-    memset(echo->found_span, 0, sizeof echo->found_span);
-    echo->any = echo->span_found = 0;
-  }
+  if (echo->chunk == 0) memset(&echo->found, 0, sizeof echo->found);
   int first_lag = -m + SCAN_CHUNK * echo->chunk;
   int lags = len - SCAN_CHUNK * echo->chunk < SCAN_CHUNK ? len - SCAN_CHUNK * echo->chunk
                                                           : SCAN_CHUNK;
@@ -425,44 +413,16 @@ static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, 
         power[rank][i] += creal(v * conj(v));
       }
     }
-
-  scan_list_t near = {0}, far = {0};
-  for (int i = 0; i < lags; i++)
-    if (power[0][i] >= threshold) scan_offer(&near, first_lag + i + len, power[0][i]);
-  for (int i = 0; i < lags; i++) {
-    int lag = first_lag + len + i;
-    double p = power[1][i];
-    int pass = p >= threshold;
-    if (ranks == 3 && pass) scan_offer(&far, lag + len, p);
-    int near_wins = scan_holds(&near, lag, p), far_wins = pass && !near_wins;
-    if (near_wins || far_wins) scan_path(echo, near_wins ? lag - len : lag);
-    int late = far_wins && lag <= head;
-    int span = (late && lag > span_end) || (near_wins && lag > head - m);
-    int placed = 0;
-    for (int j = 0; late && j < FAR_SLOTS && !placed; j++)
-      if (!echo->found_valid[j]) {
-        echo->found_valid[j] = 1;
-        echo->found_delay[j] = lag;
-        echo->found_span[j] = span;
-        placed = 1;
-      }
-    if (span && !placed) echo->span_found = 1;
-  }
-  for (int i = 0; ranks == 3 && i < lags; i++) {
-    int lag = first_lag + 2 * len + i;
-    if (power[2][i] < threshold || scan_holds(&far, lag, power[2][i])) continue;
-    scan_path(echo, lag);
-    for (int j = 0; j < FAR_SLOTS; j++)
-      if (echo->found_valid[j] && echo->found_delay[j] == lag - len) echo->found_valid[j] = 0;
-  }
+  hfs_scan_chunk_t geometry = {ranks, lags, first_lag, len, head, m, echo->valid, echo->delay};
+  scan_chunk(&geometry, power, level * opt->path_thr, &echo->found);
 
   if (++echo->chunk < chunks) return;
   echo->chunk = 0;
-  echo->span_echo = echo->span_found;
+  echo->span_echo = echo->found.span_found;
   for (int j = 0; j < FAR_SLOTS; j++) {
-    echo->valid[j] = echo->found_valid[j];
-    echo->delay[j] = echo->found_delay[j];
-    if (echo->found_valid[j] && echo->found_span[j]) echo->span_echo = 1;
+    echo->valid[j] = echo->found.valid[j];
+    echo->delay[j] = echo->found.delay[j];
+    if (echo->found.valid[j] && echo->found.span[j]) echo->span_echo = 1;
   }
 }
 
