@@ -2,11 +2,12 @@
 //
 // Per locked head we ask the correlator for linear correlations of the head's
 // own PN section: one chunk of the circular lag range and the same chunk moved
-// by L (and by 2L at L = 255). A path shows in full at its true lag and only in
-// part at the lag L away, so of every pair above the path threshold the stronger
-// one is the path. The circular range is covered in one or two heads, after
-// which the paths found beyond the clean span or beyond G, and the true delays
-// of the paths past L - m, are published until the next complete scan. Each
+// by L (and by 2L at L = 255). We test the power of two neighbouring lags, so a
+// path between them counts in full. A path shows in full at its true lag and
+// only in part L away, so of two partners the stronger one is the path. The
+// circular range is covered in one or two heads, after which the paths found
+// beyond the clean span or beyond G, and the true delays of the paths past
+// L - m, are published until the next complete scan. Each
 // scanned head also measures the lags around the published delays, and
 // the scan counts as settled once FAR_SETTLE heads have measured what the
 // first complete scan published.

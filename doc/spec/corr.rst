@@ -220,36 +220,58 @@ chunk c. At L = 255 a third rank follows, lags ``p0 + 2L`` to ``p0 + 2L + n -
 scanned. The first chunk takes the mode and margin for the whole scan, and a
 head with another mode or margin restarts at chunk 0.
 
-Every beat gets the power and the path test of ``hfs_acq_metric``: ``P`` is
-the sum over antennas of ``(re >>> 8)^2 + (im >>> 8)^2`` and the beat passes
-when ``256 P >= path_thr * level``, with ``level`` the ``path_level`` input
-sampled on the head's CIR ``last`` beat.
+Every beat gets the power of ``hfs_acq_metric``: ``P`` is the sum over
+antennas of ``(re >>> 8)^2 + (im >>> 8)^2``. The scan decides on lag pairs
+rather than on single lags, because a path between two lags splits its power
+over both. A -6 dB echo halfway between two lags reads about -9.9 dB on each
+of them, under the path threshold of 32 (-9.03 dB), but -6.9 dB on the pair.
+The pair at lag u is the lags ``u - 1`` and u of one rank, with the power
+``Q(u) = P(u - 1) + P(u)``. The first lag of a rank pairs with nothing, so
+there ``Q(u) = P(u)``. A pair passes when ``256 Q >= path_thr * level``, with
+``level`` the ``path_level`` input sampled on the head's CIR ``last`` beat.
+The delay of a pair is the stronger of its two lags, u when
+``P(u) >= P(u - 1)``. A path on a lag passes the two pairs on either side of
+it, and both name that lag.
 
-Near beats that pass go into an insertion register of eight entries in
-descending P, each kept with its partner lag ``lag + L``. A beat goes in
-behind every entry of equal or greater P, and what falls past the eighth
-entry is lost. Each far beat at lag l is then compared with the entry whose
-partner is l:
+Near pairs that pass go into an insertion register of eight entries in
+descending Q, each kept with its partner ``u + L``. A pair goes in behind
+every entry of equal or greater Q, and what falls past the eighth entry is
+lost. Each far pair at u is then compared with the entry whose partner is u:
 
-* the near path wins when that entry exists and its P is at least the far
-  beat's P,
-* the far path wins when the far beat passes and the near path does not win.
+* the near path wins when that entry exists and its Q is at least the far
+  pair's Q,
+* the far path wins when the far pair passes and the near path does not win.
 
-A path's delay is ``l - L`` when the near path wins and l when the far path
-wins. With a third rank, every passing far beat also goes into a second
-insertion register of eight entries, kept with its partner ``lag + L`` by
-the same rule, and each third-rank beat at lag l is compared with the entry
-whose partner is l. The third path wins when its beat passes and no such
-entry has a P at least as large, and its delay is then l. A late path already
-listed at ``l - L`` is then taken off the true-delay list again, because it
-was the third path's pre-amble, and its span finding goes with it. A far path
-with ``l <= G`` is a late path, and its lag is added to the true-delay list
-(up to four, in the order found). A late path with ``l > G - L - m``, or a
-near path whose delay exceeds ``G - L - m``, is beyond the clean span. The
-scan keeps the first and the last delay of all paths (third paths included),
-and a long echo is found when the last lies more than G after the first. A third path lies past G, so it counts only there.
+A path's delay is the far pair's delay less L when the near path wins, and
+the far pair's delay when the far path wins. A far path with a delay of at
+most G is a late path. Late pairs in a row belong to one pulse, which takes
+one entry of the true-delay list (up to four, in the order found). The entry
+holds the delay of the strongest pair of the run, the first one on equal Q.
 
-In the cycle after the last beat of the last rank of the last chunk the unit publishes
+A published delay is kept while its echo lasts. A far pair that holds a
+delay of ``far_paths`` among its two lags takes that delay as its own and
+passes already when ``512 Q >= path_thr * level``, half the path level. In
+its run it wins over every pair that holds no published delay, whatever
+their Q, so the pulse keeps the delay it was published at. When both lags of
+a pair are published, the upper one is taken. Without this, a -6 dB echo
+halfway between two lags would be published at 300 on one scan and at 301 on
+the next, or miss a scan on noise, and every such change drops the far slot
+of the channel estimate.
+
+With a third rank, every passing far pair also goes into a second insertion
+register of eight entries, kept with its partner ``u + L`` by the same rule,
+and each third-rank pair at u is compared with the entry whose partner is u.
+The third path wins when its pair passes the path level and no such entry
+has a Q at least as large. Its delay is that of its pair. A late path already
+listed at ``u - L`` or ``u - 1 - L`` is then taken off the true-delay list
+again, because it was the third path's pre-amble, and its span finding goes
+with it. A late path with a delay past ``G - L - m``, or a near path whose
+delay exceeds ``G - L - m``, is beyond the clean span. The scan keeps the
+first and the last delay of all paths (third paths included), and a long
+echo is found when the last lies more than G after the first. A third path
+lies past G, so it counts only there.
+
+In the cycle after the last pair of the last rank of the last chunk the unit publishes
 ``long_echo``, ``span_echo`` and ``far_paths``, which then hold until the
 next complete scan, and starts again at chunk 0. ``clear``, and a head with
 ``scan_enable`` clear, reset the published results to 0.
@@ -260,10 +282,15 @@ holds just its 82 pre-amble chips. It is found at 500, which is more than G
 after the main path, so ``long_echo`` is set.
 
 At FH420 with m = 20, a main path at 0 and a -6 dB echo at 250,
-the far beat at 250 carries the whole echo while the near beat at -5 sees
-only 82 of its chips, so the echo is published as a late path at 250 and
-``span_echo`` is set. The main path's own partial image at lag 255 loses
-against its near beat at 0.
+the far pairs at 250 and 251 carry the whole echo while the near pairs at -5
+and -4 see only 82 of its chips, so the echo is published as a late path at
+250 and ``span_echo`` is set. The main path's own partial image in the pairs
+at 255 and 256 loses against the near pairs at 0 and 1.
+
+With the echo at 300.5 instead, only the far pair at 301 passes, and the
+echo is published at 300 or 301, whichever lag reads stronger on the first
+complete scan. Later scans keep that delay, and the pulse fit of the far slot
+places the echo at the fraction +0.48 or -0.5 of it.
 
 True-delay measurements
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,9 +321,7 @@ later heads have been scanned. Such a head counts when it issues the
 measurement request of its last published delay, or as it is accepted when
 the list it finds is empty, so a later scan that publishes no delay does not
 raise ``settled`` at once. A change of the list does not start the count
-again. A fractional echo is often published at two neighbouring lags, one of
-them on some scans only, and the channel estimate measures it in the block
-of the lower one anyway. The next CIR pass then
+again. The next CIR pass then
 finds every slot measured on four heads and sends the far taps, and so does
 every head after it. One measurement of a -6 dB echo at 300 is only about
 19 dB clean (see the channel estimation section), and a frame delivered on a
@@ -312,7 +337,7 @@ Cost and limits
 A chunk costs two requests of 11 blocks (three at L = 255) and one block
 per published delay. The testbench counts the correlator's busy
 cycles while a scan request is the oldest open one and measures at most
-9,956 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,189
+9,968 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,201
 at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles that the
 correlator budget gives the scan. The far rank reads samples up to ``t0 +
 pre_len + 3L - m - 2``, about 1,730 symbols after the head at FH945, and the
@@ -324,10 +349,13 @@ with m = 20) and ``2L - m - 1`` at FH945 (1,001). A pre-echo earlier than
 ``-m`` is not
 scanned, so it does not count for the long echo. It wraps to ``p + L`` in the
 circular CIR, past the clean span, and ``hfs_chest`` warns about it there.
-Two paths exactly L apart fall on one pair and only the
-stronger one is found. With more than eight passing near lags in a chunk the
-weakest are dropped, so an image of a dropped path can be taken for a far
-path.
+Two paths exactly L apart fall on one pair of partners and only the
+stronger one is found. Two late paths closer than two lags form one run and
+are published once. A path on a lag takes two near entries, so with more than
+eight passing near pairs in a chunk the weakest are dropped, and an image of
+a dropped path can be taken for a far path. A path within half a lag of the
+border between two ranks (``L - m - 0.5`` at FH420) is seen on one lag only,
+as before the pair rule.
 
 Test vectors
 ~~~~~~~~~~~~
@@ -356,7 +384,9 @@ estimation section) are checked by ``hfs_check chest``. The testbench itself
 checks the result against the generator's channel. Where a late path is
 published, the last head's taps must hold it at its true delay and none at
 its image, with a gain against the main path tap within 15 dB of the
-channel's ratio. Every case runs at 25 dB SNR with m =
+channel's ratio. For an echo between two lags (``+far_true``), every
+result after the first complete scan must hold a far path within one lag of
+the true delay, always at the same lag. Every case runs at 25 dB SNR with m =
 20 and ``path_thr`` = 32:
 
 ===================== ======== ============================== ==========================
@@ -373,6 +403,8 @@ test                  mode     paths (delay:dB)               published
 ``echo_fh420_clean``  FH420    0:0, 100:-6                    nothing
 ``echo_fh945_off``    FH945    0:0, 700:-6, scan off from     nothing at the end
                                head 5
+``echo_fh420_half``   FH420    0:0, 300.5:-6                  late path 300 or 301 on
+                                                              every complete scan, span
 ===================== ======== ============================== ==========================
 
 Ordering, timing and throughput

@@ -358,10 +358,10 @@ A path past the clean span needs the long-echo path of the receiver, and
 head given by ``--lock-frame`` (or the first number of ``--lock-file``) on,
 every head takes the next chunk of the scan: the near, far and, at L = 255,
 third ranks of linear correlations of the head's PN section, the path test
-against the strongest lag within the margin around the main path (ratio
-``--path-thr``, in units of 1/256, 32 as in the top-level runs), the pairing
-of lags L apart and the publication of up to four late paths after the last
-chunk. Each published delay is measured on every head with a 13-lag block of
+of every lag pair against the strongest lag within the margin around the main
+path (ratio ``--path-thr``, in units of 1/256, 32 as in the top-level runs),
+the partners L apart, the kept published delays and the publication of up to
+four late paths after the last chunk. Each published delay is measured on every head with a 13-lag block of
 linear correlations in the units of a circular tap and averaged into its far slot with
 the weight ``2^-max(s, min(4, bitlen(c)))``. The block is then fitted with one
 raised-cosine pulse at the best of 64 fractions, over all antennas at once, with
