@@ -40,9 +40,9 @@ LONG_ECHO_WRONG_LARGE := 25
 # FH420 with the echo at 300.2, 300.5 and 300.0 symbols
 $(eval $(call long_echo_case,top_long_echo_frac,small,401,$(LOCK_FH420) --frames 22,\
   echo_frac_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
-# Halfway between two lags the pulse stands out at both, and the scan may publish the pair
+# Halfway between two lags: the scan publishes the pulse once, at 300 or 301
 $(eval $(call long_echo_case,top_long_echo_half,small,405,$(LOCK_FH420) --frames 22,\
-  echo_half_420,+max_frames=22 +far_delays=300:301 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
+  echo_half_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
 $(eval $(call long_echo_case,top_long_echo_300,small,402,$(LOCK_FH420) --frames 22,\
   echo_int_420,+max_frames=22 +far_delays=300 $(LONG_ECHO_SETTING),$(LONG_ECHO_WRONG_420)))
 
