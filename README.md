@@ -261,7 +261,7 @@ outside `make test` name their own runs.
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
 | Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
-| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 3,108 to 3,237 on every frame (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 267 to 364 on every frame (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -279,7 +279,7 @@ outside `make test` name their own runs.
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
 | Half-symbol timing detector, unit level | bias at most 0.02 symbol with a -6 dB path at 1.5 symbols, slope within 5% of 1, noise as the formula | bias 0.00003 symbol, slope 1.0043, noise 0.00243 and 0.00767 symbol at 20 and 10 dB against 0.00246 and 0.00777 | `make test-trk_ted` |
 | Correlator throughput, L = 511 | one full correlation per symbol within about 50 cycles | 41.5% of the search time, about 21 of the 50.79 cycles per symbol | `make test-acq_fh945` |
-| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,956 and 13,189 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
+| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,968 and 13,201 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
 | Two antennas at 25 and 15 dB, equalizer alone | at least the better antenna | 25.36 dB against 24.94 dB | `make test-eq_large` |
 | Output stall | nothing lost up to the stall limit of the interface document (about 1.66 frames small, 1.35 large at FH420), whole frames dropped and counted beyond it | small build: 0.9 and 1.6 frames none lost, 2.2 frames one frame dropped; large build: 0.9 frames none, 1.6 frames one, 2.2 frames two; every index gap counted | `make test-top_stall`, `make test-top_stall_large` |
 | Fading statistics at 10, 50 and 100 Hz (J0 within 0.03, Rayleigh KS within 0.02) | | 0.0098, 0.0040, 0.0027, KS 0.0105 | `make test-model_fading` |
@@ -303,7 +303,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: an echo past L - m at 300.2 symbols is delivered with up to 479 wrong decisions per frame on three of five seeds (`top_long_echo_frac_seeds`), and one halfway between two lags with about 3,200 (`top_long_echo_half`); with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| no known data corruption or hang | not met: an echo past L - m at 300.2 symbols is delivered with up to 479 wrong decisions per frame on three of five seeds (`top_long_echo_frac_seeds`), and one halfway between two lags with up to 364 (`top_long_echo_half`), both from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_regs_commit` routed on the RTL of this release but misses setup and hold by a few ps; not met for the other units, and the other units this release changes are not laid out again (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq` and `hfs_chest` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
@@ -395,16 +395,16 @@ named, or a missing verdict still fails the run. The listed tests are:
   this seed against the others, and none of the settings tried passes all
   four runs of seeds 23 and 29 with and without the imbalance.
 - `top_echo_two_far`: Two echoes past L - m in one run, at -6 and -9 dB, the
-  second at the scan's path threshold (path_thr 32 stands for -9.03 dB): seed
-  288 (FH420, 250 and 350): MER 0.019 dB below the double model with the
-  long-echo path (limit 0.25 dB), but the noise variance reads 1.68 to 32.48
-  times the true noise, above twice on 7 of 8 frames (limit 2); seed 289
-  (FH945, 600 and 850): MER 0.013 dB above that model, and the noise variance
-  1.82 to 30.81 times the true noise, above twice on 6 of 8 frames;
-  true-channel loss 10.902 and 8.012 dB (figure only); the -9 dB echo is
-  published on some scans only and every frame whose estimate lacks it reads
-  the variance many times the true one; both seeds follow the model, so the
-  estimate is the weak part.
+  second near the scan's path threshold (path_thr 32 stands for -9.03 dB):
+  seed 288 (FH420, 250 and 350): MER 0.216 dB below the double model with the
+  long-echo path (limit 0.25 dB), but the noise variance reads 0.98 to 3.26
+  times the true noise, above twice on 2 of 8 frames (limit 2); seed 289
+  (FH945, 600 and 850): MER 0.043 dB below that model, and the noise variance
+  1.38 to 3.93 times the true noise, above twice on 3 of 8 frames;
+  true-channel loss 2.491 and 2.946 dB (figure only). A published delay now
+  stays while its pair passes half the path level, so the -9 dB echo is no
+  longer lost between scans, and what remains is the variance of young far
+  slots, as in `top_echo_two_far_strong`.
 - `top_echo_two_far_strong`: Two -6 dB echoes past L - m in one run, both
   published on every locked head: seed 290 (FH420, 250 and 350): MER 0.135 dB
   below the double model with the long-echo path (limit 0.25 dB), but the
@@ -426,18 +426,21 @@ named, or a missing verdict still fails the run. The listed tests are:
   412 to 415. Seed 413 stays within 201 wrong decisions per frame, but seeds
   412, 414 and 415 deliver 5 of 8 frames over the limit of 250 (at most 315,
   319 and 479, against at most 108, 126 and 118 for the true-channel model).
-  The pulse fit must pick the fraction within 1/64 symbol, each step off
+  The lag-pair scan leaves these figures as they were, so the misses come
+  from the far-slot estimate. The pulse fit must pick the fraction within
+  1/64 symbol, each step off
   costing about 30 decisions per frame, and the estimating double model of
   the rule fails seed 415 too. On seed 412 the RTL picks a fraction one or two
   steps below the double model's, which the bit-true model has not been run
   on.
 - `top_long_echo_half`: the same channel with the echo at 300.5 symbols,
-  halfway between two lags: every frame carries 3,108 to 3,237 wrong
-  decisions (5.6 to 6.3 dB), as in the estimating double model, against at
-  most 111 for the true-channel model. The echo stands at about -9.9 dB on
-  each of its lags against the scan's path threshold of -9.03 dB, so the scan
-  publishes it on a few heads only, and a far slot that is not published is
-  dropped and leaves the circular image.
+  halfway between two lags. The scan publishes it at 301 from the first
+  complete scan on, but every delivered frame carries 267 to 364 wrong
+  decisions (18.9 to 19.8 dB) against at most 111 for the true-channel model
+  (limit 250). The estimating double model with the same publication makes
+  254 to 366, so the rest is the far-slot estimate. The 13-lag block leaves
+  1.26% of a half-lag pulse outside it (25.0 dB below the main path), and
+  the slot's averages add their own noise.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
@@ -463,8 +466,8 @@ Missed targets and sign-off work not done:
   still pass. In the double model a block of 23 lags with the fraction chosen
   on the five centre lags kept seeds 401 and 412 to 414 within 225, which
   needs a longer pulse table and more taps per slot than a 32-tap build can
-  send, and a half-symbol echo needs a scan rule that keeps a slot over a
-  missed publication or tests the pair of lags together.
+  send. The scan now finds a half-symbol echo on every scan, and its
+  remaining error is that of the far-slot estimate.
 - Layouts of the RTL of this release. This release changes `hfs_chest`,
   `hfs_acq` (alias check, timing fields, long-echo scan, rotating search
   distance), `hfs_trk` (full-gain timing) and the macro branch of the RAM
