@@ -717,6 +717,16 @@ module hfs_acq_echo
   ))
   else $error("hfs_acq_echo settled without a complete scan");
 
+  // Runs of late pairs are at least one pair apart, so no two entries share a delay
+  for (genvar f = 1; f < ECHO_FAR_SLOTS; f++) begin : g_distinct
+    for (genvar g = 0; g < f; g++) begin : g_pair
+      a_delays_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          far_paths.valid[f] && far_paths.valid[g] |-> far_paths.delay[f] != far_paths.delay[g])
+      else $error("hfs_acq_echo published one delay twice");
+    end
+  end
+
   a_ready_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ready |-> scan_valid)
   else $error("hfs_acq_echo request taken while none was asked");
