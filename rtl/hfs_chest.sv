@@ -477,7 +477,7 @@ module hfs_chest
   logic                                      fit_step_last;
   logic                                      fit_step_centre;
   logic        [ ANTENNAS-1:0]               fit_score_valid;
-  logic        [ ANTENNAS-1:0][        32:0] fit_score;
+  logic        [ ANTENNAS-1:0][        35:0] fit_score;
   logic                                      fit_take_best;
   logic                                      fit_take_centre;
   logic                                      fit_done_valid;

@@ -44,7 +44,7 @@ module hfs_chest_far
     input  logic                                     take_best,
     input  logic                                     take_centre,
     output logic                                     score_valid,
-    output logic        [                      32:0] score,
+    output logic        [                      35:0] score,
 
     // Sent values: the fitted pulse of a fitted slot, else its averages
     input  logic       [ECHO_FAR_SLOTS-1:0] fitted,
@@ -254,8 +254,15 @@ module hfs_chest_far
   tap_t               amplitude_re;
   tap_t               amplitude_im;
   logic               amplitude_square_valid;
-  logic        [31:0] amplitude_square_re;
-  logic        [31:0] amplitude_square_im;
+  logic        [31:0] high_square_re;
+  logic        [31:0] high_square_im;
+  logic signed [17:0] cross_re;
+  logic signed [17:0] cross_im;
+  logic        [ 3:0] low_square_re;
+  logic        [ 3:0] low_square_im;
+  logic               part_valid;
+  logic        [34:0] part_re;
+  logic        [34:0] part_im;
   hfs_cir_t           best_amplitude;
   hfs_cir_t           centre_amplitude;
   hfs_cir_t           fit_old;
@@ -269,6 +276,7 @@ module hfs_chest_far
       sum_done               <= 1'b0;
       amplitude_valid        <= 1'b0;
       amplitude_square_valid <= 1'b0;
+      part_valid             <= 1'b0;
       score_valid            <= 1'b0;
     end else begin
       score_read_valid       <= fit_valid && !fit_write;
@@ -276,7 +284,8 @@ module hfs_chest_far
       sum_done               <= score_product_valid && score_product_last;
       amplitude_valid        <= sum_done;
       amplitude_square_valid <= amplitude_valid;
-      score_valid            <= amplitude_square_valid;
+      part_valid             <= amplitude_square_valid;
+      score_valid            <= part_valid;
     end
   end
 
@@ -297,9 +306,18 @@ module hfs_chest_far
       amplitude_re <= round_tap(sum_re);
       amplitude_im <= round_tap(sum_im);
     end
-    amplitude_square_re <= 32'(32'(amplitude_re >>> 2) * 32'(amplitude_re >>> 2));
-    amplitude_square_im <= 32'(32'(amplitude_im >>> 2) * 32'(amplitude_im >>> 2));
-    score               <= 33'(amplitude_square_re) + 33'(amplitude_square_im);
+
+    // Square of the whole amplitude from its top 16 bits h and low 2 bits l, as
+    // 16 h^2 + 8 h l + l^2, to keep every multiply within 16 by 16 bits
+    high_square_re <= 32'(32'(amplitude_re >>> 2) * 32'(amplitude_re >>> 2));
+    high_square_im <= 32'(32'(amplitude_im >>> 2) * 32'(amplitude_im >>> 2));
+    cross_re       <= 18'(18'(amplitude_re >>> 2) * 18'($signed({1'b0, amplitude_re[1:0]})));
+    cross_im       <= 18'(18'(amplitude_im >>> 2) * 18'($signed({1'b0, amplitude_im[1:0]})));
+    low_square_re  <= 4'(amplitude_re[1:0] * amplitude_re[1:0]);
+    low_square_im  <= 4'(amplitude_im[1:0] * amplitude_im[1:0]);
+    part_re        <= 35'((37'(high_square_re) << 4) + (37'(cross_re) <<< 3) + 37'(low_square_re));
+    part_im        <= 35'((37'(high_square_im) << 4) + (37'(cross_im) <<< 3) + 37'(low_square_im));
+    score          <= 36'(part_re) + 36'(part_im);
   end
 
   // The amplitude of a fraction is still in place when its take arrives, because the next

@@ -4,7 +4,7 @@
 // each of 64 fractions, one lag per cycle, and keep the fraction whose amplitude has the most
 // power over the antennas. The centre fraction stands unless another one gains more than the
 // outer lags of the block hold, and when the pulse holds three quarters of the block's power
-// a write pass replaces the averages by the fitted pulse. Slots wait their turn in slot order.
+// a write pass stores the fitted pulse beside the averages. Slots wait their turn in slot order.
 module hfs_chest_fit
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -36,7 +36,7 @@ module hfs_chest_fit
 
     // Amplitude powers of the antennas, one per fraction
     input  logic [ANTENNAS-1:0]       score_valid,
-    input  logic [ANTENNAS-1:0][32:0] score,
+    input  logic [ANTENNAS-1:0][35:0] score,
     output logic                      take_best,
     output logic                      take_centre,
 
@@ -50,9 +50,11 @@ module hfs_chest_fit
   localparam int unsigned FRACTIONS = 64;
   localparam int unsigned CENTRE = FRACTIONS / 2;
   localparam int unsigned FRACTION_W = $clog2(FRACTIONS);
-  localparam int unsigned SCORE_W = 34;
+  localparam int unsigned SCORE_W = 37;
   localparam int unsigned FIT_ENERGY_W = 38;
   localparam int unsigned REFERENCE_W = 36;
+  localparam int unsigned CENTRE_MARGIN_W = REFERENCE_W + 5;
+  localparam int unsigned CHECK_W = FIT_ENERGY_W + 6;
 
   typedef enum logic [2:0] {
     FIT_IDLE,
@@ -66,30 +68,30 @@ module hfs_chest_fit
   } fit_state_e;
 
   // Blocks waiting for their fit
-  logic        [ECHO_FAR_SLOTS-1:0]                   pending;
-  logic        [ECHO_FAR_SLOTS-1:0][FIT_ENERGY_W-1:0] slot_energy;
-  logic        [ECHO_FAR_SLOTS-1:0][ REFERENCE_W-1:0] slot_reference;
-  logic        [ECHO_FAR_SLOTS-1:0][    FAR_LAGS-1:0] slot_inside;
-  logic        [        SLOT_W-1:0]                   next_slot;
-  logic        [  FIT_ENERGY_W-1:0]                   energy_now;
-  logic        [   REFERENCE_W-1:0]                   reference_now;
+  logic        [ ECHO_FAR_SLOTS-1:0]                   pending;
+  logic        [ ECHO_FAR_SLOTS-1:0][FIT_ENERGY_W-1:0] slot_energy;
+  logic        [ ECHO_FAR_SLOTS-1:0][ REFERENCE_W-1:0] slot_reference;
+  logic        [ ECHO_FAR_SLOTS-1:0][    FAR_LAGS-1:0] slot_inside;
+  logic        [         SLOT_W-1:0]                   next_slot;
+  logic        [   FIT_ENERGY_W-1:0]                   energy_now;
+  logic        [    REFERENCE_W-1:0]                   reference_now;
 
-  fit_state_e                                         state;
-  logic        [        SLOT_W-1:0]                   slot;
-  logic        [    FRACTION_W-1:0]                   fraction;
-  logic        [     FAR_LAG_W-1:0]                   lag;
-  logic        [      FRACTION_W:0]                   scored;
-  logic        [    FRACTION_W-1:0]                   best_fraction;
-  logic        [       SCORE_W-1:0]                   best_score;
-  logic        [       SCORE_W-1:0]                   centre_score;
-  logic        [       SCORE_W-1:0]                   final_score;
-  logic        [    FRACTION_W-1:0]                   final_fraction;
-  logic                                               final_centre;
-  logic        [  FIT_ENERGY_W+1:0]                   energy_three;
-  logic        [         SCORE_W:0]                   centre_margin;
-  logic        [      FAR_LAGS-1:0]                   shape;
-  logic        [               2:0]                   drain;
-  logic signed [              15:0]                   pulse;
+  fit_state_e                                          state;
+  logic        [         SLOT_W-1:0]                   slot;
+  logic        [     FRACTION_W-1:0]                   fraction;
+  logic        [      FAR_LAG_W-1:0]                   lag;
+  logic        [       FRACTION_W:0]                   scored;
+  logic        [     FRACTION_W-1:0]                   best_fraction;
+  logic        [        SCORE_W-1:0]                   best_score;
+  logic        [        SCORE_W-1:0]                   centre_score;
+  logic        [        SCORE_W-1:0]                   final_score;
+  logic        [     FRACTION_W-1:0]                   final_fraction;
+  logic                                                final_centre;
+  logic        [        CHECK_W-1:0]                   energy_three;
+  logic        [CENTRE_MARGIN_W-1:0]                   centre_margin;
+  logic        [       FAR_LAGS-1:0]                   shape;
+  logic        [                2:0]                   drain;
+  logic signed [               15:0]                   pulse;
 
   always_comb begin
     next_slot = '0;
@@ -223,15 +225,15 @@ module hfs_chest_fit
           end
         end
         FIT_MARGIN: begin
-          centre_margin <= (SCORE_W + 1)'(centre_score) + (SCORE_W + 1)'(slot_reference[slot]);
-          energy_three <= (FIT_ENERGY_W + 2)'(slot_energy[slot])
-              + ((FIT_ENERGY_W + 2)'(slot_energy[slot]) << 1);
+          // The reference and the energy are powers of the amplitude's top 16 bits
+          centre_margin <= CENTRE_MARGIN_W'(centre_score) + (CENTRE_MARGIN_W'(slot_reference[slot]) << 4);
+          energy_three <= (CHECK_W'(slot_energy[slot]) << 4) + (CHECK_W'(slot_energy[slot]) << 5);
           state <= FIT_CHOOSE;
         end
         // The centre stands unless another fraction gains more than the outer lags hold
         FIT_CHOOSE: begin
-          final_centre <= (SCORE_W + 1)'(best_score) <= centre_margin;
-          if ((SCORE_W + 1)'(best_score) <= centre_margin) begin
+          final_centre <= CENTRE_MARGIN_W'(best_score) <= centre_margin;
+          if (CENTRE_MARGIN_W'(best_score) <= centre_margin) begin
             final_fraction <= FRACTION_W'(CENTRE);
             final_score    <= centre_score;
           end else begin
@@ -242,7 +244,7 @@ module hfs_chest_fit
         end
         FIT_CHECK: begin
           shape <= '0;
-          state <= (((FIT_ENERGY_W + 2)'(final_score) << 2) > energy_three) ? FIT_WRITE : FIT_IDLE;
+          state <= ((CHECK_W'(final_score) << 2) > energy_three) ? FIT_WRITE : FIT_IDLE;
         end
         FIT_WRITE: begin
           step_valid  <= 1'b1;

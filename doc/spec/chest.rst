@@ -568,15 +568,15 @@ antenna a forms per part
 
   A_a(j)  = sum over k of g(j,k) f(k)                    (36-bit, exact)
   c_a(j)  = sat18(rnd(A_a(j), 14))
-  S(j)    = sum over a of (cr_a(j) >>> 2)^2 + (ci_a(j) >>> 2)^2      (34-bit)
+  S(j)    = sum over a of cr_a(j)^2 + ci_a(j)^2          (37-bit)
 
 and with ``R = sum over a of R_a`` and ``E = sum over a, k of P_a(k)``, the
 slot picks its fraction in two steps:
 
 1. j* is the lowest j with the greatest S(j).
-2. If ``S(j*) <= S(32) + R``, j* becomes 32.
+2. If ``S(j*) <= S(32) + 16 R``, j* becomes 32.
 
-The fit *holds* when ``4 S(j*) > 3 E``. Then the slot becomes fitted, every
+The fit *holds* when ``4 S(j*) > 48 E``. Then the slot becomes fitted, every
 lag of every antenna takes the sent value
 
 ::
@@ -595,6 +595,12 @@ average step of 2^-4, a block moves a written-back pulse by too little to
 shift its fraction, so a slot would keep the fraction of its first, young fit
 (for example 0.14 instead of 0.2), and an echo whose first fit held the
 centre fraction would lose its neighbours.
+
+The score uses the whole 18-bit amplitude. Near its peak S(j) changes by
+only about 0.1% from one fraction to the next, and with the amplitude cut to
+its top 16 bits several fractions would tie and the lowest of them would win,
+which puts the fraction low. ``R`` and ``E`` are in the units of ``P_a``,
+hence the factor 16 on both.
 
 The second step keeps a path that lies on a whole symbol at its centre lag.
 On the first heads the averages are young, and noise alone moves the best

@@ -129,6 +129,7 @@ module tb_chest;
   bit  move_clip;
   bit  relock;
   bit  clean_floor;
+  bit  far_fraction;
   bit  lock_open;
 
   int  fd_pass;
@@ -477,9 +478,10 @@ module tb_chest;
     void'($urandom(DEGREE * 100 + ANTENNAS * 10 + 3));
     if (!$value$plusargs("long_amble=%d", long_amble)) long_amble = LONG_AMBLE;
     if (!$value$plusargs("far_pulse_db=%f", pulse_db)) pulse_db = 9.0;
-    move_clip   = $test$plusargs("move_clip");
-    relock      = $test$plusargs("relock");
-    clean_floor = $test$plusargs("clean_floor");
+    move_clip    = $test$plusargs("move_clip");
+    relock       = $test$plusargs("relock");
+    clean_floor  = $test$plusargs("clean_floor");
+    far_fraction = $test$plusargs("far_fraction");
     make_sequence();
     fd_pass  = $fopen("chest_pass.txt", "w");
     fd_beats = $fopen("chest_beats.txt", "w");
@@ -663,6 +665,40 @@ module tb_chest;
           if (tap_pos[a][t] == TRUE_DELAY - shift) at_true = t;
           if (tap_pos[a][t] == TRUE_DELAY - L - shift) at_image = t;
           if (tap_pos[a][t] == TRUE_OTHER - shift) at_other = t;
+        end
+        // The sent pulse must have the table fraction nearest the echo's
+        if (far_fraction && k >= 1 && k <= 4) begin
+          int  sent_fraction;
+          real best_fit;
+          sent_fraction = -1;
+          best_fit      = -1.0;
+          for (int j = 0; j < 64; j++) begin
+            real fit_re;
+            real fit_im;
+            real energy;
+            fit_re = 0.0;
+            fit_im = 0.0;
+            energy = 0.0;
+            for (int d = -int'(FAR_HALF); d <= int'(FAR_HALF); d++) begin
+              real shape;
+              shape = pulse(real'(d) - real'(j - 32) / 64.0);
+              energy += shape * shape;
+              foreach (tap_pos[a][t]) begin
+                if (tap_pos[a][t] == TRUE_DELAY + d - shift) begin
+                  fit_re += shape * tap_re[a][t];
+                  fit_im += shape * tap_im[a][t];
+                end
+              end
+            end
+            if ((fit_re * fit_re + fit_im * fit_im) / energy > best_fit) begin
+              best_fit      = (fit_re * fit_re + fit_im * fit_im) / energy;
+              sent_fraction = j;
+            end
+          end
+          $display("antenna %0d, pass %0d: far pulse sent at fraction %0d/64", a, k,
+                   sent_fraction - 32);
+          check(sent_fraction == 32 + int'($floor(64.0 * TRUE_FRACTION + 0.5)), $sformatf(
+                "pass %0d: far pulse at the table fraction nearest %.2f", k, TRUE_FRACTION));
         end
         if (k == 0) begin
           check(at_true < 0 && at_image >= 0,
@@ -896,7 +932,7 @@ module tb_chest;
     $fclose(fd_chips);
     if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15 +
         (move_clip ? 2 * (1 + ANTENNAS) : 0) + (relock ? 12 + 3 * ANTENNAS : 0) +
-        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0)) begin
+        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

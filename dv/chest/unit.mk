@@ -44,3 +44,8 @@ $(eval $(call hfs_sim_test,chest_clean_floor,tb_chest,$(CHEST_RTL) dv/chest/tb_c
 $(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_pulse_db=16,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_pulse,\
   $(BUILD)/model/hfs_check))
+
+# The same echo: every head that sends its pulse must send it at the table fraction nearest 0.3
+$(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
+  $(BUILD)/model/hfs_check))

@@ -169,13 +169,13 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
       }
       cr[f][a] = hfs_sat(rnd(sr, 14), 18);
       ci[f][a] = hfs_sat(rnd(si, 14), 18);
-      score[f] += (cr[f][a] >> 2) * (cr[f][a] >> 2) + (ci[f][a] >> 2) * (ci[f][a] >> 2);
+      score[f] += cr[f][a] * cr[f][a] + ci[f][a] * ci[f][a];
     }
     if (score[f] > score[best]) best = f;
   }
   int centre = HFS_FAR_FRACTIONS / 2;
-  if (score[best] <= score[centre] + outer) best = centre;
-  int fitted = 4 * score[best] > 3 * total;
+  if (score[best] <= score[centre] + 16 * outer) best = centre;
+  int fitted = 4 * score[best] > 48 * total;
   for (int a = 0; a < antennas; a++)
     for (int k = 0; k < FAR_LAGS; k++) {
       st->vr[a][j][k] = fitted ? hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18)
