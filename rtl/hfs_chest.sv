@@ -315,12 +315,9 @@ module hfs_chest
   logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
   logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
   logic [ECHO_FAR_SLOTS-1:0]               keep_now;
-  logic [ECHO_FAR_SLOTS-1:0]               send_now;
-  logic [ECHO_FAR_SLOTS-1:0]               image_valid;
   logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
   logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
   logic [       COUNT_W-1:0]               tap_max;
-  logic [       COUNT_W-1:0]               far_count_now;
   logic [       COUNT_W-1:0]               lane_limit;
   logic                                    previous_last;
   logic [               3:0]               shift_pass;
@@ -345,45 +342,28 @@ module hfs_chest
   assign tap_max = (cfg.taps == '0 || int'(cfg.taps) > CFG.cir_taps) ? COUNT_W'(CFG.cir_taps)
       : COUNT_W'(cfg.taps);
 
-  // The lanes take their tap limit one cycle after setup, which keeps the send decision of the
-  // far slots off the lanes' setup paths
-  logic setup_q;
+  // Keep and send decisions, the send decision a cycle after setup
+  logic send_any;
+  logic limit_load;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_q    <= 1'b0;
-      lane_limit <= '0;
-    end else begin
-      setup_q <= setup;
-      if (setup) begin
-        lane_limit <= tap_max - far_count_now;
-      end
-    end
-  end
-
-  // A kept slot is sent while its taps and those of the sent slots below it leave room for
-  // one circular tap
-  always_comb begin
-    logic [COUNT_W:0] below;
-    below         = '0;
-    far_count_now = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      keep_now[j] = align && (move_sum == '0) && far_paths.valid[j] && slot_valid[j]
-          && slot_measured[j] && (far_paths.delay[j] == slot_delay[j]);
-      // Two published delays of one pulse: the lower slot's block already holds it
-      for (int i = 0; i < j; i++) begin
-        if (far_paths.valid[i] && (far_paths.delay[i] + LAG_W'(2 * FAR_HALF) >= far_paths.delay[j])
-            && (far_paths.delay[j] + LAG_W'(2 * FAR_HALF) >= far_paths.delay[i])) begin
-          keep_now[j] = 1'b0;
-        end
-      end
-      send_now[j] = keep_now[j] && (below + (COUNT_W + 1)'(slot_taps[j]) < (COUNT_W + 1)'(tap_max));
-      if (send_now[j]) begin
-        below = below + (COUNT_W + 1)'(slot_taps[j]);
-      end
-    end
-    far_count_now = COUNT_W'(below);
-  end
+  hfs_chest_send u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .setup        (setup),
+      .align        (align),
+      .move         (move_sum),
+      .far_paths    (far_paths),
+      .slot_valid   (slot_valid),
+      .slot_measured(slot_measured),
+      .slot_delay   (slot_delay),
+      .slot_taps    (slot_taps),
+      .tap_max      (tap_max),
+      .keep         (keep_now),
+      .send_any     (send_any),
+      .sent         (far_sent),
+      .limit_load   (limit_load),
+      .lane_limit   (lane_limit)
+  );
 
   // Measurement blocks: FAR_LAGS beats of one TRACK request, the first one at the slot's
   // delay less FAR_HALF and only the last one marked last
@@ -530,9 +510,6 @@ module hfs_chest
       slot_taps     <= '0;
       slot_depth    <= '0;
       far_kept      <= '0;
-      far_sent      <= '0;
-      far_mask      <= '0;
-      image_valid   <= '0;
       image_first   <= '0;
       image_used    <= '0;
       shift_pass    <= '0;
@@ -546,11 +523,8 @@ module hfs_chest
         slot_delay    <= far_paths.delay;
         slot_measured <= keep_now;
         far_kept      <= keep_now;
-        far_sent      <= send_now;
-        image_valid   <= send_now;
         image_used    <= slot_used;
         for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          far_mask[j*FAR_LAGS+:FAR_LAGS] <= send_now[j] ? slot_used[j] : '0;
           // The image of the block's first lag may lie below lag 0, so it wraps at PN_LEN_W bits
           image_first[j] <= PN_LEN_W'(far_paths.delay[j]) - PN_LEN_W'(FAR_HALF)
               + PN_LEN_W'(margin)
@@ -634,16 +608,16 @@ module hfs_chest
         .margin     (margin),
         .avg_shift  (cfg.avg_shift),
         .thr_factor (cfg.thr_factor),
-        .limit_load (setup_q),
+        .limit_load (limit_load),
         .tap_limit  (lane_limit),
         .move       (move_sum),
         .restart    (restart),
         .align      (align),
-        .residual   ((send_now != '0) || span_echo),
+        .residual   (send_any || span_echo),
         .late       (late_now),
         .chip_taps  (pn_taps),
         .chip_state (cir_state),
-        .image_valid(image_valid),
+        .image_valid(far_sent),
         .image_first(image_first),
         .image_used (image_used),
         .far_ready  (state == ST_PROCESS),
@@ -778,6 +752,11 @@ module hfs_chest
     end
     return count;
   endfunction
+
+  // Used lags of the sent slots, as they stood on the first beat
+  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_mask
+    assign far_mask[j*FAR_LAGS+:FAR_LAGS] = far_sent[j] ? image_used[j] : '0;
+  end
 
   assign far_pick = far_left & (~far_left + 1'b1);
   assign far_emit = (far_left != '0)
