@@ -179,7 +179,7 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_corr``  168,788 718.6    1,436.7  2.1     2.1     9 (4,546 bits)   none
 ``hfs_acq``   95,532  341.7    809.4    32.3    33.2    29 (3,642 bits)  none
 ``hfs_trk``   54,513  454.1    1,325.4  28.3    33.2    3 (2,560 bits)   none
-``hfs_chest`` 392,104 -118.5   897.0    13.3    33.2    4 (1,920 bits)   20 (37,376 bits)
+``hfs_chest`` 390,764 308.0    982.1    7.6     33.2    4 (1,920 bits)   20 (37,376 bits)
 ``hfs_pnr``   35,165  823.9    1,345.5  30.8    34.7    none             none
 ``hfs_fft``   64,943  1,033.9  1,493.2  30.8    62.7    none             30 (24,320 bits)
 ``hfs_eq``    60,825  630.3    1,256.3  30.8    34.7    none             1 (960 bits)
@@ -187,12 +187,17 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_regs``  73,871  456.7    1,167.0  2.0     52.6    3 (7,248 bits)   none
 ============= ======= ======== ======== ======= ======= ================ =================
 
-``hfs_chest`` fails at WC by 118.5 ps at 5 endpoints, on the path from the
-``margin`` input (behind its 30% input budget) through the keep and send
-decisions of the four far slots into the lanes' tap limit ``lane_limit``,
-which is registered at setup. The pulse fit of the far slots and its table
-(20 ROMs in logic) add about 105,000 cells to the 287,500 of the previous
-round. ``hfs_acq`` keeps 341.7 ps, on the
+The ``hfs_chest`` row is of the RTL of 7400891, which decides the sends of the
+far slots one cycle after the first beat of a head (``u_send``). Its worst
+path at WC runs from ``g_lane[1].u_lane.u_select.u_topn.entry_valid[63]``
+through a chain of 21 fanout buffers and the tap count into ``cir_done[8]``,
+behind the 30% output budget. The send decision into the lanes' tap limit
+``lane_limit`` starts at the copies that ``u_send`` takes on the first beat,
+so no path from the ``margin`` input passes through it, and none of its paths
+is among the 20 worst. The hold slack at BC is that of the bank
+select of ``g_lane[1]`` at the address pin of its average macro. The pulse fit
+of the far slots and its table (20 ROMs in logic) add about 105,000 cells to
+the 287,500 of the previous round. ``hfs_acq`` keeps 341.7 ps, on the
 path from ``cfg[234]`` into ``u_lock.peak``. The rows below are of earlier RTL
 and keep their figures for comparison.
 

@@ -286,7 +286,7 @@ outside `make test` name their own runs.
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build, unit netlists of the RTL of this release: core 381.7 ps setup at WC (`u_chest/far_left` into `u_regs/u_snap.taps_q`), 1,167.0 ps at BC, hold 2.0 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; 1,174,109 cells, none unconstrained, 751 crossings all of a known kind; small build (units' netlists of c41a832 and older): core 461.3 ps setup at WC, hold 2.0 ps, 376 crossings | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` -118.5 ps at 5 endpoints (fail), from the `margin` input through the far slots' send decision into the lanes' tap limit; `hfs_acq` 341.7 ps, `hfs_trk` 454.1 ps, `hfs_regs` 456.7 ps, the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 308.0 ps (RTL of 7400891, from the lanes' tap count into the `cir_done` port); `hfs_acq` 341.7 ps, `hfs_trk` 454.1 ps, `hfs_regs` 456.7 ps, the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
 | Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) on the RAM-wrapper RTL of this release (d380bea): setup 531.3 ps (WC), hold 1.2 ps (BC, at a macro's read enable), 3,939 cells, 0 DRC; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros, RTL of 4395782, unchanged since): routed, 0 DRC, 41,821 cells, but setup -3.3 ps at WC (2 paths from the input `shadow[200]`) and hold -15.2 ps at BC (8 reader-table write-data pins), a miss after two attempts (fail); earlier `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_commit`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_acq` (24,995 cycles) and `hfs_chest` (7,995) pass on netlists of the RTL of this release, `hfs_trk` (99,995) on its RTL of this release (unchanged since), `hfs_regs` (9,015), `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270) and `hfs_pnr` (11,284) on netlists of d380bea, whose RTL of these units is that of this release; `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
@@ -307,7 +307,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_regs_commit` routed on the RTL of this release but misses setup and hold by a few ps; not met for the other units, and the other units this release changes are not laid out again (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq` and `hfs_chest` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
-| full-size design synthesized and timed | met for the large build on the RTL of this release (`make synth-hfs_top`, 381.7 ps at WC), although `hfs_chest` alone misses under its port budgets; the small build last ran on older unit netlists |
+| full-size design synthesized and timed | met for the large build on the RTL of this release (`make synth-hfs_top`, 381.7 ps at WC); the small build last ran on older unit netlists |
 | coverage of 90% of lines and branches per unit, and the cover points | every unit above 97% of blocks and branches on the RTL of 6a95aa8, but 6 points without a test or a reason and the merged table not run again, so `make coverage` fails; not in `.ci/run` (not met) |
 | testbench calls the reference model over DPI | the equalizer, FFT, front-end, resampler, tracking and synchronization testbenches do; the leaf, acquisition, echo, channel-estimate, PN-removal, scheduler and register testbenches, the correlator and acquisition traffic of the synchronization tests and the top-level testbench record files that the model checks after the run (not met) |
 | assertions in each module | every hand-written module has them |
@@ -475,13 +475,6 @@ Missed targets and sign-off work not done:
   15.2 ps at eight reader-table write-data pins, a miss after two attempts.
   `hfs_trk` counts 54,513 cells, above the size that this machine lays out
   whole, and the acquisition sub-units were not laid out again.
-- The channel estimate alone misses setup at WC by 118.5 ps before placement
-  (`make synth-hfs_chest`, 5 endpoints), on the path from the `margin` input
-  behind its 30% budget through the far slots' keep and send decisions into
-  the lanes' tap limit (2.4 ps on the previous RTL), a miss after two
-  attempts. In the whole block the same path starts at a register and meets
-  timing (381.7 ps is the block's worst). A register stage on the send
-  decision before setup is the next thing to try.
 - A carrier loop for fading. The drift reports and the narrowed locked loop
   are built and tested bit for bit, but stay off at reset, because with them
   on the 100 Hz seeds still missed the limit in runs of earlier RTL
@@ -595,7 +588,11 @@ Weaknesses found and left:
   echo that lies on a lag (1/32 on one head of `top_echo_guard` seed 262),
   and a slot then sends 13 lags. A fitted slot takes 13 taps, so a 32-tap
   build sends no third fractional far echo.
-- `rtl/hfs_chest.sv` has grown to 881 lines, past the split size.
+- `rtl/hfs_chest.sv` holds 860 lines, past the split size.
+- `hfs_chest` keeps only 8.0 ps over the 300 ps before placement. Its worst
+  path starts at the last valid bit of a lane's insertion register, which
+  synthesis buffers through a chain of 21 buffers before the tap count reaches
+  the `cir_done` port.
 - A lock on rotating heads whose first heads repeat few chips now waits for
   up to 12 alias readings before it delivers, so such seeds of
   `top_alias_rotating_large` deliver their first frame after 8.25 to 10.38
