@@ -103,6 +103,12 @@ module hfs_regs_commit
   logic   [PHASE_COUNT_W-1:0] amb_run_q;
   logic                       no_unique_q;
 
+  // The walk, the refill and the run search take the period and the entry
+  // count latched in CHECK, which keeps the shadow port off the slip-map write
+  // path. The shadow set is frozen while a commit is busy, so they match it.
+  logic   [     PN_LEN_W-1:0] length_q;
+  logic   [      ENTRY_W-1:0] count_q;
+
   // Shadow head mode
   logic                       deg9;
   logic   [     PN_LEN_W-1:0] length;
@@ -169,7 +175,7 @@ module hfs_regs_commit
   logic                  walk_chip;
 
   assign walk_load = (state_q == ST_CHECK);
-  assign walk_last = (walk_step_q == STEP_W'(length));
+  assign walk_last = (walk_step_q == STEP_W'(length_q));
   assign walk_step = (state_q == ST_WALK) && !walk_last;
 
   hfs_lfsr u_lfsr (
@@ -205,7 +211,7 @@ module hfs_regs_commit
   logic       [PHASE_IDX_W-1:0] read_index_q;
   logic       [PHASE_IDX_W-1:0] run_next;
 
-  assign run_next = (issue_q + ENTRY_W'(1) == count) ? '0 : PHASE_IDX_W'(issue_q + ENTRY_W'(1));
+  assign run_next = (issue_q + ENTRY_W'(1) == count_q) ? '0 : PHASE_IDX_W'(issue_q + ENTRY_W'(1));
 
   always_comb begin
     seq_read       = 1'b0;
@@ -214,7 +220,7 @@ module hfs_regs_commit
       ST_PENDING: seq_read = mode_q && apply_now;
       ST_ENTRIES: seq_read = (issue_q < ENTRY_W'(ENTRIES));
       ST_WRAP, ST_RUNS: begin
-        seq_read       = (issue_q < count);
+        seq_read       = (issue_q < count_q);
         seq_read_index = run_next;
       end
       default:    seq_read = 1'b0;
@@ -298,7 +304,7 @@ module hfs_regs_commit
     end
   end
 
-  assign lookup_counted = (ENTRY_W'(lookup_index_q) < count);
+  assign lookup_counted = (ENTRY_W'(lookup_index_q) < count_q);
   assign entry_shift    = lookup_counted ? PN_LEN_W'(rev_rdata) : '0;
   assign entries_last   = lookup_valid_q && (lookup_index_q == PHASE_IDX_W'(ENTRIES - 1));
 
@@ -336,11 +342,11 @@ module hfs_regs_commit
 
   always_comb begin
     insert       = 1'b0;
-    insert_diff  = mod_diff(entry_shift, prev_shift_q, length);
+    insert_diff  = mod_diff(entry_shift, prev_shift_q, length_q);
     insert_index = lookup_index_q;
     if (state_q == ST_WRAP) begin
       insert       = 1'b1;
-      insert_diff  = mod_diff(first_shift_q, prev_shift_q, length);
+      insert_diff  = mod_diff(first_shift_q, prev_shift_q, length_q);
       insert_index = '0;
     end else if (lookup_valid_q && (lookup_index_q != '0) && lookup_counted) begin
       insert = 1'b1;
@@ -356,9 +362,9 @@ module hfs_regs_commit
   logic                run_last;
 
   assign run_arrive = read_valid_q && (state_q == ST_RUNS);
-  assign run_diff   = mod_diff(bank_rdata.shift, prev_shift_q, length);
+  assign run_diff   = mod_diff(bank_rdata.shift, prev_shift_q, length_q);
   assign run_amb    = slip_amb_q[run_diff];
-  assign run_last   = run_arrive && (run_index_q == count - ENTRY_W'(1));
+  assign run_last   = run_arrive && (run_index_q == count_q - ENTRY_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,6 +381,8 @@ module hfs_regs_commit
       err_count_q  <= 1'b0;
       amb_run_q    <= '0;
       no_unique_q  <= 1'b0;
+      length_q     <= PN_LEN_W'(255);
+      count_q      <= '0;
     end else begin
       if (seq_fire) begin
         issue_q <= issue_q + ENTRY_W'(1);
@@ -393,6 +401,8 @@ module hfs_regs_commit
           err_count_q  <= err_count;
           err_entry_q  <= err_entry;
           err_poly_q   <= 1'b0;
+          length_q     <= length;
+          count_q      <= count;
           mode_q       <= mode_change;
           walk_step_q  <= '0;
           walk_bad_q   <= 1'b0;
@@ -443,7 +453,7 @@ module hfs_regs_commit
 
         ST_DONE: begin
           if (lead_open_q) begin
-            amb_run_q   <= PHASE_COUNT_W'(count);
+            amb_run_q   <= PHASE_COUNT_W'(count_q);
             no_unique_q <= 1'b1;
           end else begin
             amb_run_q <= PHASE_COUNT_W'(
@@ -755,6 +765,11 @@ module hfs_regs_commit
   a_slip_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) slip_read |-> tables_valid_q && !insert_first)
   else $error("slip index read while the slip map is rebuilt");
+
+  a_latched_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && (state_q != ST_CHECK) |->
+      (length_q == length) && (count_q == count))
+  else $error("shadow head mode changed after CHECK");
 
   a_bank_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(lookup_valid_q && stage_we))
