@@ -448,6 +448,7 @@ hfs_chest  ``hfs_chest_lane`` (one per antenna, the same module), then the rest
 hfs_regs   ``hfs_regs_commit``, ``hfs_regs_snap``, then the rest
 hfs_acq    ``hfs_acq_echo``, ``hfs_acq_lock``, ``hfs_acq_peak``, then the rest
 hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
+hfs_trk    ``hfs_trk_timing``, ``hfs_trk_carrier``, ``hfs_trk_intake``, then the rest
 ========== ===============================================================================
 
 The sub-units of the large build were synthesized by ``make synth-<part>`` on
@@ -455,7 +456,8 @@ The sub-units of the large build were synthesized by ``make synth-<part>`` on
 timed again by ``make sta-<part>`` with the present constraint file, which
 gave the same figures. The rows of bff8746 are of the previous round and of
 the earlier constraint file. ``hfs_corr_lanes`` has changed since (f798ea9),
-and of ``hfs_rsmp_mf`` only the shared package has:
+and of ``hfs_rsmp_mf`` only the shared package has. The rows of e8c681f are of
+the RTL of this release:
 
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
@@ -470,6 +472,10 @@ sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC
 ``hfs_corr_lanes``  bff8746 138,530 16,505     728.1    1310.4   38.5    42.5    3 (8,000 bits)
 ``hfs_rsmp_mf``     bff8746 90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
 ``hfs_chest_lane``  4e1eb9f 94,448  15,282     819.3    1445.4   20.2    34.7    2 (960 bits)
+``hfs_acq_lock``    e8c681f 15,207  1,940      681.5    905.6    37.3    33.2    none
+``hfs_trk_timing``  e8c681f 22,110  2,688      -659.0   226.3    38.2    33.2    none
+``hfs_trk_carrier`` e8c681f 8,820   1,139      -120.1   484.9    28.3    62.7    none
+``hfs_trk_intake``  e8c681f 3,261   567        907.8    974.7    38.5    58.7    none
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 
 Every sub-unit of ``hfs_acq`` and ``hfs_fft``, and ``hfs_regs_snap``, is below
@@ -480,6 +486,34 @@ unit they do not face. ``hfs_regs_commit`` holds the six reader-table macros
 of ``hfs_regs``. Its worst setup path runs from its input ``shadow[247]`` to
 its output ``rejected_pulse`` and is such a port-to-port path, which is why it
 keeps less than 300 ps as a top.
+
+The tracking sub-units are the three loop modules of ``hfs_trk``, and the
+engine with its CORDIC and divider stays in the rest. Two of them fail at WC
+as tops, and only on paths that run straight from an input to an output and
+so get 40% of the cycle (1,041.6 ps). In ``hfs_trk_timing`` these are 26 bits
+of ``ted_dividend`` (worst -659.0 ps from ``peak_q[449]`` to
+``ted_dividend[34]``), and in ``hfs_trk_carrier`` the single output
+``fine_ok`` (-120.1 ps from ``work[1]``). Inside ``hfs_trk`` both ends are
+flops of the engine. The report ``peak_q`` and the engine state ``work`` are
+registers, ``ted_dividend`` is loaded into the divider's ``dividend`` and
+``fine_ok`` steers the next engine state, so the path has the whole cycle
+less the engine's own load logic. This is the worst path of ``hfs_trk``
+synthesized whole (``peak_q`` into ``dividend``, 454.1 ps). Timed by path
+kind at WC, the timing module keeps 775.2 ps between its own flops, 163.8 ps
+from a flop to an output (``timing_num[15]`` to ``ted_dividend[34]``) and
+112.4 ps from an input to a flop (``peak_q[9]`` to ``timing_part_re[32]``),
+which is again a path from an engine register and below the 300 ps that we
+keep before placement. The carrier module keeps 1,025.9 ps, 617.7 ps and
+357.4 ps on the same kinds.
+
+These port lists need a budget that the constraint file does not give. The
+inputs ``peak_q`` and ``work`` would take the clock-to-output delay of an
+engine flop, and the outputs ``ted_dividend`` and ``fine_ok`` the load logic
+and setup of the engine flops behind them, in place of 30% of the cycle on
+each side. The constraint file keeps its budgets, so both sub-units are laid
+out under them and their port-to-port paths are expected to fail there. The
+linked rest below times the same paths through both netlists with the real
+flops at each end.
 
 The remainders of the large build were synthesized by ``make
 synth-<unit>-rest`` on 4e1eb9f and timed again in this round by ``make
@@ -496,6 +530,7 @@ remainder         RTL     own cells linked cells unit whole setup WC setup BC ho
 ``hfs_acq-rest``  4e1eb9f 42,982    79,397       69,485     560.8    843.0    32.3    33.2
 ``hfs_fft-rest``  4e1eb9f 24,201    66,793       64,217     1152.6   1510.7   30.8    62.7
 ``hfs_regs-rest`` 4e1eb9f 18,366    76,044       71,708     260.7    1065.1   1.4     44.6
+``hfs_trk-rest``  e8c681f 25,929    60,117       54,513     504.9    1282.5   28.3    33.2
 ================= ======= ========= ============ ========== ======== ======== ======= =======
 
 ``hfs_acq`` is thus covered by four layouts of 4,829, 14,671, 16,918 and
@@ -517,6 +552,14 @@ needs that path looked at first, for example with a register at the boundary,
 and the RTL was not changed for it. The worst hold path is the commit walk
 driving the write data of the ``u_acq_table`` macro (1.4 ps), as in
 ``hfs_regs_commit`` alone.
+
+``hfs_trk`` is covered by 22,110, 8,820, 3,261 and 25,929 cells, and every
+part is below 40,000. Linked, it keeps 504.9 ps at WC against 454.1 ps for
+the unit synthesized whole, so the split costs it no margin. Its worst path
+runs from the engine's ``antenna`` register into
+``u_timing/timing_part_im[31]``, and the paths that fail in the two loop
+modules alone keep at least that much with the engine flops at both ends.
+The rest holds the engine, the CORDIC and the divider.
 
 A layout of a remainder needs the flow to take its sub-units as black boxes
 without a layout view, which has not been tried.
@@ -629,6 +672,7 @@ unit                RTL     WC (ps)        BC (ps)
 =================== ======= ============== ==============
 ``hfs_trk``         2c66ec1 207.2 to 243.0 123.9 to 152.7
 ``hfs_acq_lock``    6a95aa8 147.1 to 187.0 82.6 to 106.3
+``hfs_acq_lock``    e8c681f 155.0 to 183.2 87.5 to 105.6
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
@@ -661,6 +705,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_pnr``         600052e 279.2    1,051.3  60.5    24.9    0   0        36,769 4,288      41.7%       9.21  14.70
 ``hfs_trk``         2c66ec1 70.0     1,250.1  57.4    22.6    0   0        45,982 6,028      42.5%       18.50 30.90
 ``hfs_acq_lock``    6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
+``hfs_acq_lock``    e8c681f 374.2    839.6    38.2    37.4    0   0        18,921 2,184      45.2%       3.38  5.47
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
@@ -711,6 +756,20 @@ violations after its first pass to none after the fifth, and took 33 of the
 from the input ``ref_power[7]`` into ``switch_greater``, and a path from an
 input has only 70% of the cycle here. The worst hold path at BC is
 a flop that holds its own value (``lock_frame[10]``).
+
+``hfs_acq_lock`` was laid out again on the RTL of e8c681f (``make
+pnr-hfs_acq_lock``), which adds the alias exit on sure heads and the timing
+fields of the reports. The netlist grows from 14,671 to 15,207 instances, and
+``make synth-hfs_acq_lock`` gives it 681.5 ps of setup at WC before placement.
+The floorplan put it on a die of 71.6 um square with 2,527 pins and added
+1,263 TIEHI and 6 TIELO cells. Again the hold repair found nothing to fix
+after the clock tree or after global routing, which left no overflow.
+Detailed routing went from 4,506 violations after its first pass to none
+after the fifth and took 20 of the 28 minutes of the run. The worst setup
+path at WC is still the one from ``ref_power`` (bit 10 now) into
+``switch_greater``, and it keeps 374.2 ps against 345.8 ps before. The worst
+hold path at BC is again a flop that holds its own value (``peak[548]``), and
+the worst at WC is the removal check of ``rst_n`` at ``frame_event[6]``.
 
 ``hfs_acq_echo`` (RTL of 6a95aa8, ``make pnr-hfs_acq_echo``) is its first
 layout. Its floorplan held 16,918 instances on a die of 76.9 um square with
@@ -912,6 +971,7 @@ unit                RTL     make target                    ended in             
                             ``CORE_UTILIZATION=20``                               -50.1 ps left
 ``hfs_acq_lock``    2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
 ``hfs_acq_lock``    6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
+``hfs_acq_lock``    e8c681f ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
