@@ -673,6 +673,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_trk``         2c66ec1 207.2 to 243.0 123.9 to 152.7
 ``hfs_acq_lock``    6a95aa8 147.1 to 187.0 82.6 to 106.3
 ``hfs_acq_lock``    e8c681f 155.0 to 183.2 87.5 to 105.6
+``hfs_trk_timing``  e8c681f 125.6 to 157.4 71.8 to 94.2
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
@@ -706,6 +707,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_trk``         2c66ec1 70.0     1,250.1  57.4    22.6    0   0        45,982 6,028      42.5%       18.50 30.90
 ``hfs_acq_lock``    6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
 ``hfs_acq_lock``    e8c681f 374.2    839.6    38.2    37.4    0   0        18,921 2,184      45.2%       3.38  5.47
+``hfs_trk_timing``  e8c681f -661.9   250.4    40.3    37.1    0   0        24,916 2,863      42.7%       16.50 27.80
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
@@ -770,6 +772,27 @@ path at WC is still the one from ``ref_power`` (bit 10 now) into
 ``switch_greater``, and it keeps 374.2 ps against 345.8 ps before. The worst
 hold path at BC is again a flop that holds its own value (``peak[548]``), and
 the worst at WC is the removal check of ``rst_n`` at ``frame_event[6]``.
+
+``hfs_trk_timing`` (RTL of e8c681f, ``make pnr-hfs_trk_timing``) is the
+timing loop of ``hfs_trk`` in its first layout. Its floorplan held 22,110
+instances on a die of 84.0 um square with 1,054 pins, and added 884 TIEHI and
+22 TIELO cells. The setup repair after the clock tree started from 30 failing
+endpoints (worst -740.8 ps) and left 29 at -672.3 ps with 47 buffers, and
+after global routing it added 46 more without clearing them. The hold repair
+found nothing at either step, and global routing left no overflow. Detailed
+routing went from 3,823 violations after its first pass to none after the
+fifth and took 28 of the 45 minutes of the run.
+
+The module is routed with no DRC violation and meets hold at both corners
+and setup at BC, but it fails setup at WC at 29 endpoints, every one a bit of
+``ted_dividend``. The worst runs from ``peak_q[449]`` to ``ted_dividend[34]``
+(-661.9 ps). These are the input-to-output paths of Sub-units, which get 40%
+of the cycle here and run between two engine flops inside ``hfs_trk``. By
+path kind at WC the routed module keeps 546.3 ps between its own flops,
+145.0 ps from a flop to an output and 41.7 ps from an input to a flop
+(``peak_q`` into ``timing_part_re[32]``). A second attempt was not run. The
+failing paths lose 60% of the cycle to the port budgets before a cell is
+placed, and no change of the layout can give that back.
 
 ``hfs_acq_echo`` (RTL of 6a95aa8, ``make pnr-hfs_acq_echo``) is its first
 layout. Its floorplan held 16,918 instances on a die of 76.9 um square with
@@ -972,6 +995,8 @@ unit                RTL     make target                    ended in             
 ``hfs_acq_lock``    2c66ec1 ``pnr-hfs_acq_lock``           detailed routing       stopped to free memory
 ``hfs_acq_lock``    6a95aa8 ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
 ``hfs_acq_lock``    e8c681f ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
+``hfs_trk_timing``  e8c681f ``pnr-hfs_trk_timing``         final report           routed, 0 DRC, setup at WC -661.9 ps at
+                                                                                  29 input-to-output paths (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
