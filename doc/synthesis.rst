@@ -1203,6 +1203,7 @@ gate-chest d380bea ``chest_large``, first 8,000 cycles        7,995  fail, ``tap
 gate-trk   ed3366a ``corr_vectors_two``, first 200 us         99,995 pass, tracking RTL of this release
 gate-acq   e8c681f ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models, RTL of this release
 gate-chest e8c681f ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models, RTL of this release
+gate-trk   e8c681f ``corr_vectors_two``, first 200 us         99,995 pass, netlist of ``make synth-hfs_trk`` on this release
 ========== ======= ========================================== ====== ===========================================================
 
 The rows of 9a1dea9 ran on netlists of that RTL with macro models that follow
