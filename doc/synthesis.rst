@@ -674,6 +674,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_acq_lock``    6a95aa8 147.1 to 187.0 82.6 to 106.3
 ``hfs_acq_lock``    e8c681f 155.0 to 183.2 87.5 to 105.6
 ``hfs_trk_timing``  e8c681f 125.6 to 157.4 71.8 to 94.2
+``hfs_trk_carrier`` e8c681f 117.0 to 142.9 64.5 to 80.9
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
@@ -708,6 +709,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_acq_lock``    6a95aa8 345.8    809.2    45.0    37.4    0   0        18,275 2,050      45.3%       2.85  4.60
 ``hfs_acq_lock``    e8c681f 374.2    839.6    38.2    37.4    0   0        18,921 2,184      45.2%       3.38  5.47
 ``hfs_trk_timing``  e8c681f -661.9   250.4    40.3    37.1    0   0        24,916 2,863      42.7%       16.50 27.80
+``hfs_trk_carrier`` e8c681f -101.1   502.8    46.0    36.1    0   0        10,756 1,255      44.3%       4.24  7.07
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
@@ -793,6 +795,24 @@ path kind at WC the routed module keeps 546.3 ps between its own flops,
 (``peak_q`` into ``timing_part_re[32]``). A second attempt was not run. The
 failing paths lose 60% of the cycle to the port budgets before a cell is
 placed, and no change of the layout can give that back.
+
+``hfs_trk_carrier`` (RTL of e8c681f, ``make pnr-hfs_trk_carrier``) is the
+carrier loop of ``hfs_trk`` in its first layout. Its floorplan held 8,820
+instances on a die of 55.4 um square with 1,376 pins, and added 783 TIEHI
+cells. The setup repair after the clock tree found the one failing endpoint
+of its synthesis (``fine_ok``, -130.1 ps) and left it at -114.2 ps, and the
+hold repair found nothing after the clock tree or after global routing,
+which left no overflow. Detailed routing went from 1,984 violations after its
+first pass to none after the sixth and took 10 of the 15 minutes of the run.
+It is routed with no DRC violation and meets hold at both corners and setup
+at BC. At WC it fails at that one endpoint, by 101.1 ps from ``work[0]`` to
+``fine_ok``, which is again a path between two engine flops in ``hfs_trk``.
+By path kind at WC it keeps 699.9 ps between its own flops, 598.7 ps from a
+flop to an output and 143.0 ps from an input to a flop (into
+``cnco_upd[63]``). The worst hold path at BC is a register pair
+(``carrier_span[11]`` to ``span[11]``), and the worst at WC is the removal
+check of ``rst_n`` at ``fine_num[15]``. For the reason given for the timing
+loop, a second attempt was not run.
 
 ``hfs_acq_echo`` (RTL of 6a95aa8, ``make pnr-hfs_acq_echo``) is its first
 layout. Its floorplan held 16,918 instances on a die of 76.9 um square with
@@ -997,6 +1017,8 @@ unit                RTL     make target                    ended in             
 ``hfs_acq_lock``    e8c681f ``pnr-hfs_acq_lock``           final report           routed, every check met (Results)
 ``hfs_trk_timing``  e8c681f ``pnr-hfs_trk_timing``         final report           routed, 0 DRC, setup at WC -661.9 ps at
                                                                                   29 input-to-output paths (Results)
+``hfs_trk_carrier`` e8c681f ``pnr-hfs_trk_carrier``        final report           routed, 0 DRC, setup at WC -101.1 ps at
+                                                                                  the input-to-output path into ``fine_ok``
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
