@@ -675,6 +675,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_acq_lock``    e8c681f 155.0 to 183.2 87.5 to 105.6
 ``hfs_trk_timing``  e8c681f 125.6 to 157.4 71.8 to 94.2
 ``hfs_trk_carrier`` e8c681f 117.0 to 142.9 64.5 to 80.9
+``hfs_trk_intake``  e8c681f 131.7 to 151.9 66.5 to 78.5
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
@@ -710,6 +711,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_acq_lock``    e8c681f 374.2    839.6    38.2    37.4    0   0        18,921 2,184      45.2%       3.38  5.47
 ``hfs_trk_timing``  e8c681f -661.9   250.4    40.3    37.1    0   0        24,916 2,863      42.7%       16.50 27.80
 ``hfs_trk_carrier`` e8c681f -101.1   502.8    46.0    36.1    0   0        10,756 1,255      44.3%       4.24  7.07
+``hfs_trk_intake``  e8c681f 791.3    927.6    50.2    46.5    0   0        5,642  718        50.9%       1.16  1.85
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
@@ -813,6 +815,20 @@ flop to an output and 143.0 ps from an input to a flop (into
 (``carrier_span[11]`` to ``span[11]``), and the worst at WC is the removal
 check of ``rst_n`` at ``fine_num[15]``. For the reason given for the timing
 loop, a second attempt was not run.
+
+``hfs_trk_intake`` (RTL of e8c681f, ``make pnr-hfs_trk_intake``) holds the two
+measurement slots of ``hfs_trk`` and meets every check at its first layout.
+Its floorplan held 3,261 instances on a die of 39.7 um square with 1,467
+pins, and added 731 TIEHI cells, one for each flop. The die is sized for 40%
+of the synthesized area, so the tie cells and the placement buffers bring
+the utilization to 50.9%. Neither repair found a setup or hold violation
+after the clock tree or after global routing, which left no overflow.
+Detailed routing went from 841 violations after its first pass to none after
+the fourth, and the run took 9 minutes. The worst setup path at WC runs from
+the input ``engine_idle`` straight to the output ``take_coarse`` and keeps
+791.3 ps of its 40%. The worst hold path at BC is a flop that holds its own
+value (``held_coarse[45]``), and the worst at WC is the removal check of
+``rst_n`` at ``held_peak[216]``.
 
 ``hfs_acq_echo`` (RTL of 6a95aa8, ``make pnr-hfs_acq_echo``) is its first
 layout. Its floorplan held 16,918 instances on a die of 76.9 um square with
@@ -1019,6 +1035,7 @@ unit                RTL     make target                    ended in             
                                                                                   29 input-to-output paths (Results)
 ``hfs_trk_carrier`` e8c681f ``pnr-hfs_trk_carrier``        final report           routed, 0 DRC, setup at WC -101.1 ps at
                                                                                   the input-to-output path into ``fine_ok``
+``hfs_trk_intake``  e8c681f ``pnr-hfs_trk_intake``         final report           routed, every check met (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
