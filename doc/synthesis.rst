@@ -498,8 +498,9 @@ flops of the engine. The report ``peak_q`` and the engine state ``work`` are
 registers, ``ted_dividend`` is loaded into the divider's ``dividend`` and
 ``fine_ok`` steers the next engine state, so the path has the whole cycle
 less the engine's own load logic. This is the worst path of ``hfs_trk``
-synthesized whole (``peak_q`` into ``dividend``, 454.1 ps). Timed by path
-kind at WC, the timing module keeps 775.2 ps between its own flops, 163.8 ps
+synthesized whole (``peak_q`` into ``dividend``, 454.1 ps). We also timed
+each netlist by path kind at WC, in an OpenSTA run of our own that no make
+target repeats. The timing module keeps 775.2 ps between its own flops, 163.8 ps
 from a flop to an output (``timing_num[15]`` to ``ted_dividend[34]``) and
 112.4 ps from an input to a flop (``peak_q[9]`` to ``timing_part_re[32]``),
 which is again a path from an engine register and below the 300 ps that we
@@ -510,9 +511,9 @@ These port lists need a budget that the constraint file does not give. The
 inputs ``peak_q`` and ``work`` would take the clock-to-output delay of an
 engine flop, and the outputs ``ted_dividend`` and ``fine_ok`` the load logic
 and setup of the engine flops behind them, in place of 30% of the cycle on
-each side. The constraint file keeps its budgets, so both sub-units are laid
-out under them and their port-to-port paths are expected to fail there. The
-linked rest below times the same paths through both netlists with the real
+each side. The constraint file keeps its budgets, so both sub-units were laid
+out under them and fail there on the same paths (see Layout, Results). The
+linked rest below times these paths through both netlists with the real
 flops at each end.
 
 The remainders of the large build were synthesized by ``make
@@ -562,7 +563,12 @@ modules alone keep at least that much with the engine flops at both ends.
 The rest holds the engine, the CORDIC and the divider.
 
 A layout of a remainder needs the flow to take its sub-units as black boxes
-without a layout view, which has not been tried.
+without a layout view, which has not been tried. The rest of ``hfs_trk``
+(25,929 cells) is small enough for this machine, and its three sub-units are
+routed, so it could be laid out with abstract views (LEF and timing models)
+of their layouts in place of the boxes. The flow can write such views from a
+routed block, but the project has no target for it, and the failing port
+paths of the two loop modules would then be timed through their views.
 
 The lane bank and the matched filter contain no module below them that could
 be synthesized on its own. ``hfs_corr_lanes`` builds its 24 lanes in one
@@ -790,9 +796,10 @@ fifth and took 28 of the 45 minutes of the run.
 The module is routed with no DRC violation and meets hold at both corners
 and setup at BC, but it fails setup at WC at 29 endpoints, every one a bit of
 ``ted_dividend``. The worst runs from ``peak_q[449]`` to ``ted_dividend[34]``
-(-661.9 ps). These are the input-to-output paths of Sub-units, which get 40%
-of the cycle here and run between two engine flops inside ``hfs_trk``. By
-path kind at WC the routed module keeps 546.3 ps between its own flops,
+(-661.9 ps). These are the input-to-output paths described under Sub-units,
+which get 40% of the cycle here and run between two engine flops inside
+``hfs_trk``. Timed by path kind as under Sub-units, at WC on the routed design
+with its parasitics, the module keeps 546.3 ps between its own flops,
 145.0 ps from a flop to an output and 41.7 ps from an input to a flop
 (``peak_q`` into ``timing_part_re[32]``). A second attempt was not run. The
 failing paths lose 60% of the cycle to the port budgets before a cell is
@@ -809,7 +816,7 @@ first pass to none after the sixth and took 10 of the 15 minutes of the run.
 It is routed with no DRC violation and meets hold at both corners and setup
 at BC. At WC it fails at that one endpoint, by 101.1 ps from ``work[0]`` to
 ``fine_ok``, which is again a path between two engine flops in ``hfs_trk``.
-By path kind at WC it keeps 699.9 ps between its own flops, 598.7 ps from a
+Timed by path kind in the same way at WC, it keeps 699.9 ps between its own flops, 598.7 ps from a
 flop to an output and 143.0 ps from an input to a flop (into
 ``cnco_upd[63]``). The worst hold path at BC is a register pair
 (``carrier_span[11]`` to ``span[11]``), and the worst at WC is the removal
@@ -1330,13 +1337,17 @@ filter output (120 cycles) and known after that. On the netlists of a2afdad
 What was not run
 ----------------
 
-Nine units and sub-units have been laid out to the end with every check met,
+Ten units and sub-units have been laid out to the end with every check met,
 and ``hfs_regs_commit`` was routed without a violation but misses setup and
-hold by a few ps (Attempts).
+hold by a few ps (Attempts). ``hfs_acq_lock`` and ``hfs_trk_intake`` are of
+the RTL of this release. ``hfs_trk_timing`` and ``hfs_trk_carrier`` are
+routed on it with no DRC violation but fail setup at WC on their
+input-to-output paths under the port budgets (-661.9 ps and -101.1 ps), and
+the rest of ``hfs_trk`` has not been laid out.
 ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e) and of the
-first port constraints, ``hfs_trk`` is of 2c66ec1 and meets every check when
-timed again under the present constraints, and ``hfs_acq_lock``,
-``hfs_acq_echo``, ``hfs_sched_taps``, ``hfs_regs_snap``, ``hfs_fft_kernel5``
+first port constraints, ``hfs_trk`` whole is of 2c66ec1 and meets every check
+when timed again under the present constraints, and ``hfs_acq_lock`` (its
+earlier layout), ``hfs_acq_echo``, ``hfs_sched_taps``, ``hfs_regs_snap``, ``hfs_fft_kernel5``
 and ``hfs_fft_kernel7`` are of 6a95aa8. ``hfs_sched`` is a miss after three
 attempts, the last of which was placed and stopped in detailed routing for
 lack of memory, and ``hfs_acq_peak`` has not been routed to the end in three
