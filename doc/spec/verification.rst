@@ -718,7 +718,7 @@ test                         stimulus                                           
 ``top_long_echo_frac_seeds`` the same on seeds 412 to 415 (at most 108, 118, 126     250
                              and 118)
 ``top_long_echo_half``       the same with the echo at 300.5, seed 405 (at most      250
-                             111); the scan may publish 300 and 301
+                             111), published at one of 300 and 301
 ``top_long_echo_300``        the same with the echo at 300, seed 402 (at most 120)   250
 ``top_long_echo_945``        FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
                              seed 403 (at most 146)
@@ -756,8 +756,8 @@ of every delivered frame and at the head after it. The first delivered frame
 must also come at least ``FAR_SETTLE`` (4) heads after the publication it
 relies on, because those heads measure the far slots. A frame delivered with
 the circular image in its estimate therefore fails, and so does a run that
-delivers nothing. These tests leave the published lags themselves to this
-check, since an echo between two lags may be published at one or both.
+delivers nothing. These tests leave the published lag of an echo between
+two lags to this check, which takes either lag.
 
 ``top_mode_change`` sends four generator runs of 16 frames back to back:
 FH420 with one entry (seed 61), FH945 with 200 entries from index 190

@@ -261,7 +261,7 @@ outside `make test` name their own runs.
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
 | Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
-| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800) and 25 (large, 250 and 350); fractional echo at 300.2: 185 to 212 (20.41 to 20.72 dB against 22.3 to 22.5 dB for the true channel) on seed 401, at most 201 on seed 413, but at most 315, 319 and 479 on seeds 412, 414 and 415 (fail); echo at 300.5: 267 to 364 on every frame (fail) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame, every far path placed before delivery | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800 on seed 403), 25 (large, 250 and 350); 300.2: 215 on seed 401, 201 on seed 413, but 278, 297 and 488 on seeds 412, 414 and 415 (fail); 300.5: 267 to 364 (fail), on the large build 1 to 5 (pass); 300.25, 300.75, 240.5 and 380.5: up to 315, 461, 792 and 327 (fail); FH945 800.5 up to 349, 800 up to 489 on seed 432 (fail) and 205 on seed 433; every echo placed before the first delivered frame | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half`, `make test-top_long_echo_half_large`, `make test-top_long_echo_frac_sweep`, `make test-top_long_echo_945_seeds` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -303,7 +303,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: an echo past L - m at 300.2 symbols is delivered with up to 479 wrong decisions per frame on three of five seeds (`top_long_echo_frac_seeds`), and one halfway between two lags with up to 364 (`top_long_echo_half`), both from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| no known data corruption or hang | not met: every echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_regs_commit` routed on the RTL of this release but misses setup and hold by a few ps; not met for the other units, and the other units this release changes are not laid out again (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq` and `hfs_chest` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
@@ -424,38 +424,30 @@ named, or a missing verdict still fails the run. The listed tests are:
 - `top_long_echo_frac_seeds`: the channel of `top_long_echo_frac` (FH420, a
   -6 dB echo at 300.2 symbols past L - m, long-echo scan on, 25 dB) on seeds
   412 to 415. Seed 413 stays within 201 wrong decisions per frame, but seeds
-  412, 414 and 415 deliver 5 of 8 frames over the limit of 250 (at most 315,
-  319 and 479, against at most 108, 126 and 118 for the true-channel model).
-  The lag-pair scan leaves these figures as they were, so the misses come
-  from the far-slot estimate. The pulse fit must pick the fraction within
-  1/64 symbol, each step off
-  costing about 30 decisions per frame, and the estimating double model of
-  the rule fails seed 415 too. On seed 412 the RTL picks a fraction one or two
-  steps below the double model's, which the bit-true model has not been run
-  on.
+  412, 414 and 415 deliver 5 of 8 frames over the limit of 250 (at most 278,
+  297 and 488, against at most 108, 126 and 118 for the true-channel model).
+  The estimating double model of the same rule gives about the same, so the
+  far-slot estimate is short. Its 13-lag block leaves the pulse beyond six
+  lags out (about 1% of the echo's power, 26 dB below the main path), the
+  fraction of the young averages lies a few 1/64 steps off at delivery, and
+  seed 415 also carries false circular taps on its two worst frames.
 - `top_long_echo_half`: the same channel with the echo at 300.5 symbols,
   halfway between two lags. The scan publishes it at 301 from the first
   complete scan on, but every delivered frame carries 267 to 364 wrong
   decisions (18.9 to 19.8 dB) against at most 111 for the true-channel model
-  (limit 250). The estimating double model with the same publication makes
-  254 to 366, so the rest is the far-slot estimate. The 13-lag block leaves
-  1.26% of a half-lag pulse outside it (25.0 dB below the main path), and
-  the slot's averages add their own noise.
-- `top_long_echo_half_large`: the echo of `top_long_echo_half` on the large
-  build, seed 406. The scan never publishes it, the first delivered frame is
-  that of the second locked head, and every frame carries 1,168 to 1,357
-  wrong decisions against none for the true-channel model (limit 25).
+  (limit 250). The estimating double model makes 254 to 366. The 13-lag
+  block leaves 1.26% of a half-lag pulse outside it (25.0 dB below the main
+  path), and the slot's averages add their own noise.
 - `top_long_echo_frac_sweep`: the same channel with the echo at 300.25,
-  300.75, 240.5 and 380.5 symbols. At 300.25 and 300.75 the far path is
-  placed before delivery, but the first frame carries 315 and 495 wrong
-  decisions and the 300.75 echo stays at 266 to 388 on later frames (limit
-  250, true-channel model at most 119). At 240.5 and 380.5 the first
-  complete scan publishes nothing, delivery starts at the second locked head
-  with the circular image, and every frame carries about 3,100.
+  300.75, 240.5 and 380.5 symbols. Every echo is placed before the first
+  delivered frame, but frames carry up to 315, 461, 792 and 327 wrong
+  decisions (limit 250, true-channel model at most 119), and the estimating
+  double model is about as far off, as in `top_long_echo_half`.
 - `top_long_echo_945_seeds`: FH945 with the echo at 800.5 (seed 434) and at
-  800 (seeds 432 and 433). At 800.5 the scan never publishes the echo and
-  every frame carries about 3,170 wrong decisions. At 800 seed 432 delivers
-  its first two frames with 489 and 305 (limit 300), while seed 433 passes.
+  800 (seeds 432 and 433). Both are placed before delivery. At 800.5 six of
+  eight frames carry 301 to 349 wrong decisions (limit 300, true-channel
+  model at most 149). At 800 seed 432 delivers its first two frames with 489
+  and 305, from the young averages of the far slot, and seed 433 passes.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
@@ -473,16 +465,17 @@ Missed targets and sign-off work not done:
   `top_echo_guard_long`, `top_echo_fh420_250/350/410`,
   `top_echo_fh945_600/900`). The far slots are averaged over the aligned heads
   with a running mean of their own, not with the near taps' coefficient.
-- A far path at a fractional delay past L - m on every seed, and one
-  halfway between two lags (`top_long_echo_frac_seeds`, `top_long_echo_half`,
-  above). The fitted pulse mends `top_long_echo_frac` (185 to 212 wrong
-  decisions per frame, 581 to 690 before), and the integer echoes of
-  `top_long_echo_300`, `top_long_echo_945` and `top_long_echo_two_large`
-  still pass. In the double model a block of 23 lags with the fraction chosen
-  on the five centre lags kept seeds 401 and 412 to 414 within 225, which
-  needs a longer pulse table and more taps per slot than a 32-tap build can
-  send. The scan now finds a half-symbol echo on every scan, and its
-  remaining error is that of the far-slot estimate.
+- A far path at a fractional delay past L - m estimated as well as one on a
+  lag (`top_long_echo_frac_seeds`, `top_long_echo_half`,
+  `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`, above). The scan
+  now places every such echo before delivery, so no frame carries the
+  circular image, and `top_long_echo_frac`, `top_long_echo_half_large` and
+  the integer echoes pass. What is left is the estimate of the far slot. In
+  the double model a block of 23 measured lags halves the missing tail and
+  kept seeds 401 and 412 to 414 within 225 wrong decisions, but it needs
+  wider measurement requests from the scan, a longer pulse table and more
+  taps per slot than a 32-tap build can give two echoes, so it was not
+  built. Seed 415 stays above the limit even then (439).
 - Layouts of the RTL of this release. This release changes `hfs_chest`,
   `hfs_acq` (alias check, timing fields, long-echo scan, rotating search
   distance), `hfs_trk` (full-gain timing) and the macro branch of the RAM
