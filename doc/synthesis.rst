@@ -453,7 +453,9 @@ hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
 The sub-units of the large build were synthesized by ``make synth-<part>`` on
 4e1eb9f, whose RTL of each of them is that of 6a95aa8. In this round they were
 timed again by ``make sta-<part>`` with the present constraint file, which
-gave the same figures. The rows of bff8746 are of the previous round and of
+gave the same figures. The ``hfs_regs_commit`` row is of 13ae829, which
+latches the shadow head mode in the commit sequencer (``make
+synth-hfs_regs_commit``). The rows of bff8746 are of the previous round and of
 the earlier constraint file. ``hfs_corr_lanes`` has changed since (f798ea9),
 and of ``hfs_rsmp_mf`` only the shared package has:
 
@@ -466,7 +468,7 @@ sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC
 ``hfs_fft_kernel7`` 4e1eb9f 28,434  4,076      907.9    1390.2   30.8    33.2    none
 ``hfs_fft_kernel5`` 4e1eb9f 14,160  2,081      906.1    1386.8   30.8    33.2    none
 ``hfs_regs_snap``   4e1eb9f 16,236  2,265      644.4    849.5    37.0    42.8    1 (3,008 bits)
-``hfs_regs_commit`` 4e1eb9f 41,444  7,478      208.6    652.6    1.4     50.9    1 (4,096 bits)
+``hfs_regs_commit`` 13ae829 41,405  7,468      312.0    698.2    1.4     52.6    1 (4,096 bits)
 ``hfs_corr_lanes``  bff8746 138,530 16,505     728.1    1310.4   38.5    42.5    3 (8,000 bits)
 ``hfs_rsmp_mf``     bff8746 90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
 ``hfs_chest_lane``  4e1eb9f 94,448  15,282     819.3    1445.4   20.2    34.7    2 (960 bits)
@@ -477,9 +479,11 @@ Every sub-unit of ``hfs_acq`` and ``hfs_fft``, and ``hfs_regs_snap``, is below
 input port, or between two ports (``hfs_acq_echo`` from ``rsp[164]`` to
 ``rsp_taken``), and so get only 70% or 40% of the cycle here, which inside the
 unit they do not face. ``hfs_regs_commit`` holds the six reader-table macros
-of ``hfs_regs``. Its worst setup path runs from its input ``shadow[247]`` to
-its output ``rejected_pulse`` and is such a port-to-port path, which is why it
-keeps less than 300 ps as a top.
+of ``hfs_regs``. Its worst setup path runs from its input ``shadow[234]`` to
+its output ``rejected_pulse`` and is such a port-to-port path. The commit
+sequencer latches the head period and the entry count when it checks the
+shadow set, so the slip-map and reader-table writes that follow no longer
+start at the ``shadow`` port.
 
 The remainders of the large build were synthesized by ``make
 synth-<unit>-rest`` on 4e1eb9f and timed again in this round by ``make
@@ -667,10 +671,18 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_regs_snap``   6a95aa8 142.0    590.0    48.1    37.5    0   0        16,587 2,319      41.1%       2.29  3.61
 ``hfs_fft_kernel5`` 6a95aa8 817.0    1,355.2  16.0    17.7    0   0        14,973 2,155      41.6%       18.10 30.20
 ``hfs_fft_kernel7`` 6a95aa8 831.0    1,373.4  26.2    22.6    0   0        29,597 4,183      41.2%       50.70 85.00
+``hfs_regs_commit`` 13ae829 56.7     564.1    32.4    37.0    0   0        44,281 5,803      41.4%       14.00 16.90
 =================== ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
 
-No unit has an unconstrained endpoint. ``hfs_sched_taps`` is the only routed
-unit with macros, and its macro pins are described under Hold at macro pins.
+No unit has an unconstrained endpoint. ``hfs_sched_taps`` and
+``hfs_regs_commit`` are the routed units with macros, and their macro pins are
+described under Hold at macro pins.
+
+The worst setup path of ``hfs_regs_commit`` runs from the input
+``shadow[247]`` to the output ``rejected_pulse`` at both corners. It is a
+port-to-port path with 40% of the cycle, which it does not face inside
+``hfs_regs``. Its worst hold paths are the removal check from ``rst_n`` into
+``high_q[150]`` (WC) and the loop of the flop ``pnr_stale_q`` (BC).
 
 The ``hfs_fe`` and ``hfs_pnr`` rows are older layouts, of older RTL (c2dc4a7
 and 600052e) and of the first constraints, which timed every core port
@@ -864,6 +876,29 @@ of row 0 is clocked 67.2 ps after the reference pin, and it keeps 98.0 to
 aims at a margin of zero, so the 1.9 ps at BC may not survive detailed
 routing.
 
+The reader tables of ``hfs_regs`` were timed after routing in
+``hfs_regs_commit`` (``make pnr-hfs_regs_commit``). Its six macros have 464
+timed input pins, and every one meets hold by at least 42.8 ps at BC and
+156.5 ps at WC. The flow repairs hold after the clock tree and again after
+global routing, both times on estimated parasitics, and detailed routing does
+no repair. With the default margin of zero, the routed layout of 4395782
+missed hold by up to 15.2 ps at BC on the reader-table write data, where a
+flop drives the pin with little logic between and the single-corner macro
+model keeps its full 50 ps hold time. The configuration therefore gives this unit
+a hold margin of 25 ps (``HOLD_SLACK_MARGIN``). The repair then inserted 137
+hold buffers after the clock tree and 87 after global routing. The tightest
+pins of the reader tables and banks (slack in ps):
+
+===================================== ==== ======= ======= ======================================
+macro and pin bus                     pins hold BC hold WC worst path at BC
+===================================== ==== ======= ======= ======================================
+``u_banks`` row 0, ``ren_in``         1    42.8    188.2   ``issue_q[8]``
+``u_banks`` row 1, ``raddr_in``       7    43.8    157.9   ``issue_q[2]`` to ``raddr_in[2]``
+``u_pnr_table``, ``ce_in``            1    45.2    217.9   ``pnr_index_q[1]``
+``u_pnr_table``, ``wd_in``            18   46.1    212.9   ``lookup_state_q[4]`` to ``wd_in[13]``
+``u_acq_table``, ``wd_in``            18   51.3    218.5   ``lookup_state_q[4]`` to ``wd_in[13]``
+===================================== ==== ======= ======= ======================================
+
 The macro-pin paths below have not been timed after detailed routing. The
 hold column is their slack before placement:
 
@@ -872,9 +907,6 @@ unit          path                                                             h
 ============= ================================================================ ===============
 ``hfs_corr``  port ``sym[0]`` to ``g_ring[0].u_ring``, pin ``wd_in[0]``, and    2.1
               every other pin of the sample-ring macros
-``hfs_regs``  ``u_commit.lookup_state_q[8]`` to ``u_commit.u_acq_table``,       2.1 (small 2.0)
-              pin ``wd_in[17]``, and every other pin of the six reader-table
-              macros
 ``hfs_chest`` ``g_lane[1].u_lane.bank`` to ``g_lane[1].u_lane.u_average``,      13.3
               pin ``addr_in[9]``, and every other macro pin of both lanes
 ``hfs_sched`` port ``tap[48]`` to ``u_taps.u_taps``, pin ``waddr_in[0]``, and   2.1
@@ -885,8 +917,7 @@ unit          path                                                             h
 The sample rings of ``hfs_corr`` sit in the rest of the unit beside
 ``hfs_corr_lanes``, and that rest has not been synthesized on its own. The macros of
 ``hfs_chest`` sit in ``hfs_chest_lane`` (94,448 cells), more than twice what
-this machine can lay out, and those of ``hfs_regs`` in ``hfs_regs_commit``
-(41,444 cells), which has not been laid out.
+this machine can lay out.
 
 Attempts
 ~~~~~~~~
@@ -925,21 +956,20 @@ unit                RTL     make target                    ended in             
 ``hfs_regs_commit`` 4395782 ``pnr-hfs_regs_commit``        final report           routed, 0 DRC, no unrouted net, 41,821
                                                                                   cells, setup at WC -3.3 ps at 2 endpoints,
                                                                                   hold at BC -15.2 ps at 8 macro pins
+``hfs_regs_commit`` 13ae829 ``pnr-hfs_regs_commit``        final report           routed, every check met (Results)
 =================== ======= ============================== ====================== ==========================================
 
-The layout of ``hfs_regs_commit`` (the reader tables and phase-table banks of
-``hfs_regs``, with their six macros) ran on the RTL of the RAM wrappers that
-hold their read data, which has not changed since. An earlier attempt on the
-same wrappers did not finish. It routed
-without a violation at 42.1% utilization, but misses setup at WC by 3.3 ps on
-two paths from the input port ``shadow[200]`` into ``u_slip_index.rdata``,
-a port-to-register path that gets 70% of the cycle here and meets a register
-of ``hfs_regs`` inside the unit, and misses hold at BC on eight write-data
-pins of the two reader-table macros (worst -15.2 ps, from
-``lookup_state_q[3]`` into ``u_pnr_table`` pin ``wd_in[12]``). The macro
-models carry one corner, so the hold repair sees the 50 ps macro hold time
-at BC as at WC, where the same pins keep 62.3 ps. With two layouts tried,
-this is listed as a miss with these figures.
+The layout of ``hfs_regs_commit`` on 4395782 (the reader tables and
+phase-table banks of ``hfs_regs``, with their six macros) routed without a
+violation at 42.1% utilization, but missed setup at WC by 3.3 ps on two paths
+from the input ``shadow[200]`` into ``u_slip_index.rdata``, and hold at BC on
+eight write-data pins of the two reader-table macros (worst -15.2 ps, from
+``lookup_state_q[3]`` into ``u_pnr_table`` pin ``wd_in[12]``). The entry count
+then ran from the ``shadow`` port through the slip-map insert into the
+slip-index RAM, behind the 70% input budget. On 13ae829 the sequencer takes
+the head period and the entry count from registers loaded when it checks the
+shadow set, and the unit has the hold margin described under Hold at macro
+pins. That layout meets every check.
 
 Two more runs on 2c66ec1 are left out of the table. The first runs of
 ``make pnr-hfs_trk`` and ``make pnr-hfs_acq_peak`` had a virtual clock that
@@ -1205,23 +1235,22 @@ filter output (120 cycles) and known after that. On the netlists of a2afdad
 What was not run
 ----------------
 
-Nine units and sub-units have been laid out to the end with every check met,
-and ``hfs_regs_commit`` was routed without a violation but misses setup and
-hold by a few ps (Attempts).
+Ten units and sub-units have been laid out to the end with every check met.
 ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e) and of the
 first port constraints, ``hfs_trk`` is of 2c66ec1 and meets every check when
 timed again under the present constraints, and ``hfs_acq_lock``,
 ``hfs_acq_echo``, ``hfs_sched_taps``, ``hfs_regs_snap``, ``hfs_fft_kernel5``
-and ``hfs_fft_kernel7`` are of 6a95aa8. ``hfs_sched`` is a miss after three
+and ``hfs_fft_kernel7`` are of 6a95aa8, and ``hfs_regs_commit`` is of
+13ae829. ``hfs_sched`` is a miss after three
 attempts, the last of which was placed and stopped in detailed routing for
 lack of memory, and ``hfs_acq_peak`` has not been routed to the end in three
 attempts. The other sub-units and the remainders have not been laid out, and
 no unit of the small build has been laid out. Of the hold paths of 2.0 to
-2.1 ps into macro pins before placement, only that of the tap store of
-``hfs_sched`` has been timed after routing, in the tap store laid out on its
-own. The whole ``hfs_sched`` has been timed on its global routes only, and
-the paths of ``hfs_corr`` and ``hfs_regs`` have not been timed after
-placement.
+2.1 ps into macro pins before placement, those of the tap store of
+``hfs_sched`` and of the reader tables of ``hfs_regs`` have been timed after
+routing, in the sub-units laid out on their own. The whole ``hfs_sched`` has
+been timed on its global routes only, and the paths of ``hfs_corr`` have not
+been timed after placement.
 
 Every unit of both builds was synthesized on 6a95aa8. The units changed in
 this release were synthesized again on their new RTL for the large build

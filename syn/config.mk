@@ -73,7 +73,7 @@ endif
 
 # The reader-table write data of hfs_regs_commit runs from a flop straight to
 # the macro pins. The last hold repair works on global-route parasitics and
-# aims at zero slack, and the routed pin nets then lost up to 15.2 ps at BC,
+# aims at zero slack, and the routed unit then missed by up to 15.2 ps at BC,
 # where the single-corner macro model keeps its full 50 ps hold time. The
 # repair of this unit therefore aims 25 ps above zero.
 ifeq ($(UNIT),hfs_regs_commit)
