@@ -102,7 +102,6 @@ module hfs_chest
   logic           [ECHO_FAR_SLOTS-1:0] far_sent;
   logic           [      FAR_TAPS-1:0] far_mask;
   logic           [      FAR_TAPS-1:0] far_left;
-  logic                                far_single;
   logic                                far_final;
 
   // Mode, and the moves and discards since the last completed pass. A pass uses
@@ -117,10 +116,6 @@ module hfs_chest
   logic                                lock_late;
   logic                                complete;
   logic                                event_discard;
-
-  // One far tap to send, and the last one left
-  assign far_single    = ((far_left & (far_left - 1'b1)) == '0) && (far_left != '0);
-  assign far_final     = ((far_left & (far_left - 1'b1)) == '0) && (far_left != '0);
 
   assign complete      = (state == ST_WRITE) && beat_valid && beat_last && !setup;
   assign event_discard = frame_valid && frame_event.discard;
@@ -268,7 +263,7 @@ module hfs_chest
           ST_OUTPUT: begin
             if (lane_done[antenna]) begin
               if (far_left != '0) begin
-                state <= far_single ? ST_DONE : ST_FAR;
+                state <= far_final ? ST_DONE : ST_FAR;
               end else if (int'(antenna) == ANTENNAS - 1) begin
                 state        <= ST_IDLE;
                 have_average <= 1'b1;
@@ -738,11 +733,21 @@ module hfs_chest
 
   // Far taps follow the circular taps of the antenna, lowest slot and lag first
   logic     [ FAR_TAPS-1:0] far_pick;
+  logic     [ FAR_TAPS-1:0] far_start;
+  logic     [ FAR_TAPS-1:0] far_rest;
   logic     [TAP_IDX_W-1:0] far_index;
   logic     [  COUNT_W-1:0] far_antenna;
   logic                     far_emit;
   hfs_cir_t                 far_tap_value;
   logic     [    LAG_W-1:0] far_tap_pos;
+
+  function automatic logic [FAR_TAPS-1:0] lowest_of(input logic [FAR_TAPS-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  function automatic logic single_of(input logic [FAR_TAPS-1:0] bits);
+    return ((bits & (bits - 1'b1)) == '0) && (bits != '0);
+  endfunction
 
   function automatic logic [COUNT_W-1:0] far_taps_of(input logic [FAR_TAPS-1:0] mask);
     logic [COUNT_W-1:0] count;
@@ -758,7 +763,10 @@ module hfs_chest
     assign far_mask[j*FAR_LAGS+:FAR_LAGS] = far_sent[j] ? image_used[j] : '0;
   end
 
-  assign far_pick = far_left & (~far_left + 1'b1);
+  // The next tap and the last one are registered beside far_left, which keeps the
+  // 52-bit priority carry off the path to the tap port
+  assign far_start = far_mask & ~lane_far_lost[antenna];
+  assign far_rest = far_left & ~far_pick;
   assign far_emit = (far_left != '0)
       && (((state == ST_OUTPUT) && lane_done[antenna]) || (state == ST_FAR));
 
@@ -778,14 +786,20 @@ module hfs_chest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_left    <= '0;
+      far_pick    <= '0;
+      far_final   <= 1'b0;
       far_index   <= '0;
       far_antenna <= '0;
     end else if (state == ST_START) begin
-      far_left    <= far_mask & ~lane_far_lost[antenna];
+      far_left    <= far_start;
+      far_pick    <= lowest_of(far_start);
+      far_final   <= single_of(far_start);
       far_index   <= lane_count[antenna][TAP_IDX_W-1:0];
-      far_antenna <= far_taps_of(far_mask & ~lane_far_lost[antenna]);
+      far_antenna <= far_taps_of(far_start);
     end else if (far_emit) begin
-      far_left  <= far_left & ~far_pick;
+      far_left  <= far_rest;
+      far_pick  <= lowest_of(far_rest);
+      far_final <= single_of(far_rest);
       far_index <= far_index + 1'b1;
     end
   end
@@ -851,6 +865,13 @@ module hfs_chest
 
   a_block_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid[0] |-> state == ST_IDLE);
+
+  a_far_pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) far_pick == lowest_of(
+      far_left
+  ) && far_final == single_of(
+      far_left
+  ));
 
   a_far_taps_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
