@@ -226,11 +226,11 @@ outside `make test` name their own runs.
 | The same at 0, 50 and 100 ppm and 0, 0.25 and 0.5 symbol, and at -100 ppm and 0.5 symbol | at most 0.25 dB | 0.131, 0.178 and 0.138 dB at 0 ppm; 0.198, 0.119 and 0.099 dB at 50 ppm; 0.125, 0.137 and 0.165 dB at 100 ppm; 0.227 dB at -100 ppm and 0.5 symbol | `make test-top_mer_scoS_tT`, `make test-top_mer_scom100_t50` |
 | MER loss, FH945 | at most 0.25 dB | 0.067 dB | `make test-top_fh945` |
 | MER loss, static three paths | at most 0.25 dB | 0.061, 0.113 and 0.192 dB over three seeds (paths at 0, 7.3 and 23.6 symbols); with a -6 dB pre-echo 20 symbols early 0.074 dB (run of 9275ba9); on the large build 0.261 dB (seed 215, fail) | `make test-top_multipath`, `make test-top_multipath_prepath`, `make test-top_multipath_large` |
-| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.043 dB against the double model with the long-echo path, but the noise variance reads 3.67 to 42.54 times the true one (fail); against the true channel 13.801 dB | `make test-top_multipath_guard` |
+| MER loss, three static paths spread over the FH420 guard (0, 110.3 and 290.6 symbols), long-echo scan on | at most 0.25 dB, noise variance at most twice the true one | 0.057 dB against the double model with the long-echo path, but the noise variance reads 3.34 to 6.23 times the true one (fail); against the true channel 5.550 dB | `make test-top_multipath_guard` |
 | MER loss, pre-path fade with a stronger path at +100 | at most 0.25 dB | 0.086 and 0.051 dB over 30 frames | `make test-top_prepath_fade` |
 | MER loss, pre-echo 6 dB above the main path, alias check on | at most 0.25 dB, no frame at a wrong index | 0.133 dB, none at a wrong index | `make test-top_prepath_strong` |
 | MER loss, three paths in fading, 50 frames | at most 0.25 dB | 0.080 dB at 10 Hz; 0.831 dB at 50 Hz and 0.864 to 1.449 dB at 100 Hz, lock held and no frame lost (fail) | `make test-top_fading` |
-| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.147 and 0.637 dB, noise variance up to 4.42 and 2.71 times the true one (fail); against the true channel 1.483 and 1.286 dB | `make test-top_echo_guard` |
+| MER loss against the double model of the same estimator (long-echo path included), -6 dB echo at 300 symbols (FH420) and 800 (FH945), every delivered frame | at most 0.25 dB, noise variance at most twice the true one | 0.147 and 0.606 dB, noise variance up to 4.42 and 2.69 times the true one (fail); against the true channel 1.483 and 1.254 dB | `make test-top_echo_guard` |
 | The same at 300 over 24 delivered frames | as above | 0.147 dB, noise variance up to 4.42 times on 2 frames (fail); against the true channel 1.483 dB over frames 1 to 8 and 0.980 dB over frames 17 to 24 (run of 9275ba9) | `make test-top_echo_guard_long` |
 | The same, echo sweep, FH420 at 170, 250, 350, 410 and FH945 at 450, 600, 900 symbols | as above | 0.108, 0.230, 0.242, -0.034; 0.098, 0.155, 0.065 dB; noise variance within twice the true one at 170 and 450 (both pass), 2.34 to 2.82 times elsewhere and 106 to 179 times at 410 (fail); against the true channel 0.277, 0.864, 2.349, 13.544; 0.137, 2.225, 1.621 dB | `make test-top_echo_fh420_D`, `make test-top_echo_fh945_D` |
 | Two echoes past the clean span in one run, FH420 at 250 and 350, FH945 at 600 and 850 symbols | as above, both delays published | at -6 and -9 dB 0.019 and -0.013 dB, noise variance up to 32.48 and 30.81 times the true one, the -9 dB echo at the scan's path threshold and published on some heads only (fail); both at -6 dB 0.135 and 0.162 dB, noise variance up to 5.70 and 2.76 times (fail); against the true channel 10.902, 8.012, 1.800 and 1.480 dB | `make test-top_echo_two_far`, `make test-top_echo_two_far_strong` |
@@ -327,11 +327,12 @@ named, or a missing verdict still fails the run. The listed tests are:
 - `top_echo_guard`: seed 261 (FH420, -6 dB echo at 300): MER 0.147 dB below
   the double model with the long-echo path (limit 0.25 dB), but the noise
   variance reads up to 4.42 times the true noise on 2 of 8 frames (limit 2);
-  seed 262 (FH945, echo at 800): MER 0.544 dB below that model and the noise
-  variance up to 3.20 times the true noise on one frame; the window residual
-  carries whatever the estimate misses (a far slot's body-data error, a false
-  tap of the echo's previous body); true-channel loss 1.483 and 1.595 dB
-  (figure only).
+  seed 262 (FH945, echo at 800): MER 0.606 dB below that model, most of it
+  on the first two delivered frames, where the fit of the young far slot
+  moves off the centre fraction, and the noise variance up to 2.69 times the
+  true noise on one frame; the window residual carries whatever the estimate
+  misses (a far slot's body-data error, a false tap of the echo's previous
+  body); true-channel loss 1.483 and 1.254 dB (figure only).
 - `top_echo_guard_long`: FH420, -6 dB echo at 300, 24 delivered frames: MER
   0.147 dB below the double model with the long-echo path (limit 0.25 dB), but
   the noise variance reads up to 4.42 times the true noise on 2 of 24 frames
@@ -381,12 +382,12 @@ named, or a missing verdict still fails the run. The listed tests are:
   fits (32,978 cycles, pnr_fh945_margin54) and 55 does not (33,042 by the
   block count).
 - `top_multipath_guard`: Three static paths spread over the FH420 guard (0,
-  110.3 at -9 dB, 290.6 at -6 dB), seed 216, 25 dB, long-echo scan: MER 6.604
-  dB, 0.044 dB below the double model with the long-echo path (limit 0.25 dB),
-  but the noise variance reads 7.67 to 42.55 times the true noise on all 8
-  frames (limit 2), and the true-channel model gives 20.559 dB (loss 13.956
-  dB, figure only), so the estimate with two echoes, one past the clean span,
-  is the weak part and not the RTL.
+  110.3 at -9 dB, 290.6 at -6 dB), seed 216, 25 dB, long-echo scan: MER 15.009
+  dB, 0.057 dB below the double model with the long-echo path (limit 0.25 dB),
+  but the noise variance reads 3.34 to 6.23 times the true noise on all 8
+  frames (limit 2), and the true-channel model is 5.550 dB better (figure
+  only), so the estimate with two echoes, one past the clean span and between
+  two lags, is the weak part and not the RTL.
 - `top_mer_iq_imbalance_s29`: the stimulus of `top_mer_iq_imbalance` (3%
   and 3 degrees, IQ correction on) on seed 29 loses 0.352 dB against the
   double model (limit 0.25 dB), because the loop pulls in only after the lock
@@ -596,10 +597,15 @@ Weaknesses found and left:
   and a change of the published list does not restart the four-head count, so
   a slot that restarts after a scan flicker can still be delivered young.
 - On young averages the pulse fit can take a fraction off the centre for an
-  echo that lies on a lag (1/32 on one head of `top_echo_guard` seed 262),
+  echo that lies on a lag (the first heads of `top_echo_guard` seed 262),
   and a slot then sends 13 lags. A fitted slot takes 13 taps, so a 32-tap
   build sends no third fractional far echo.
 - `rtl/hfs_chest.sv` holds 860 lines, past the split size.
+- The long-echo scan decides on lag pairs, so a path on a lag takes two of
+  the eight near entries of a chunk, and a crowded chunk drops its weakest
+  paths sooner than a rule on single lags would.
+- `top_acq` and `top_acq_large` stop one frame after the first delivered
+  frame, so the frame limits there hold two frames per seed.
 - `hfs_chest` keeps only 8.0 ps over the 300 ps before placement. Its worst
   path starts at the last valid bit of a lane's insertion register, which
   synthesis buffers through a chain of 21 buffers before the tap count reaches
