@@ -692,6 +692,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_trk_carrier`` e8c681f 117.0 to 142.9 64.5 to 80.9
 ``hfs_trk_intake``  e8c681f 131.7 to 151.9 66.5 to 78.5
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
+``hfs_acq_echo``    5af0ced 154.3 to 192.2 86.8 to 111.5
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
 ``hfs_regs_snap``   6a95aa8 157.1 to 182.0 87.3 to 105.8
@@ -728,6 +729,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_trk_carrier`` e8c681f -101.1   502.8    46.0    36.1    0   0        10,756 1,255      44.3%       4.24  7.07
 ``hfs_trk_intake``  e8c681f 791.3    927.6    50.2    46.5    0   0        5,642  718        50.9%       1.16  1.85
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
+``hfs_acq_echo``    5af0ced 892.2    974.0    27.0    18.7    0   0        19,178 2,506      41.1%       6.38  10.50
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
 ``hfs_regs_snap``   6a95aa8 142.0    590.0    48.1    37.5    0   0        16,587 2,319      41.1%       2.29  3.61
@@ -864,6 +866,14 @@ worst setup path at WC runs from the input ``rsp[164]`` straight to the
 output ``rsp_taken`` and so has 40% of the cycle. The worst hold path at BC
 is a register pair of ``u_metric`` (``path_test[35]`` to
 ``path_test3[35]``).
+
+The second layout of ``hfs_acq_echo`` (RTL of 5af0ced, the scan on lag
+pairs, ``make pnr-hfs_acq_echo``) held 18,328 instances on a die of 80.2 um
+square and added 333 TIEHI cells. The hold repair again found nothing to fix
+after the clock tree or after global routing, and detailed routing ended
+without a violation. The worst setup path at WC is still the port path from
+``rsp[164]`` to ``rsp_taken``, and the worst hold path at BC is the register
+pair from ``pair_valid`` to ``test_valid`` of the new pair stages.
 
 ``hfs_sched_taps`` (RTL of 6a95aa8, ``make pnr-hfs_sched_taps``) is the tap
 store of ``hfs_sched`` on its own, laid out for its macro pins (see Hold at
@@ -1080,6 +1090,7 @@ unit                RTL     make target                    ended in             
                                                                                   the input-to-output path into ``fine_ok``
 ``hfs_trk_intake``  e8c681f ``pnr-hfs_trk_intake``         final report           routed, every check met (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
+``hfs_acq_echo``    5af0ced ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
 ``hfs_sched_taps``  6a95aa8 ``pnr-hfs_sched_taps``         final report           routed, every check met (Results)
@@ -1372,16 +1383,18 @@ filter output (120 cycles) and known after that. On the netlists of a2afdad
 What was not run
 ----------------
 
-Of the units and sub-units laid out, ``hfs_acq_lock``, ``hfs_trk_intake``
-and ``hfs_regs_commit`` are of the RTL of this release and meet every check.
+Of the units and sub-units laid out, ``hfs_acq_lock``, ``hfs_acq_echo``,
+``hfs_trk_intake`` and ``hfs_regs_commit`` are of the RTL of this release and
+meet every check.
 ``hfs_trk_timing`` and ``hfs_trk_carrier`` are routed on it with no DRC
 violation but fail setup at WC on their input-to-output paths under the port
 budgets (-661.9 ps and -101.1 ps), and the rest of ``hfs_trk`` has not been
 laid out. ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e)
 and of the first port constraints, ``hfs_trk`` whole is of 2c66ec1 and meets
 every check when timed again under the present constraints, and
-``hfs_acq_echo``, ``hfs_sched_taps``, ``hfs_regs_snap``, ``hfs_fft_kernel5``
-and ``hfs_fft_kernel7`` are of 6a95aa8. ``hfs_sched`` is a miss after three
+``hfs_sched_taps`` is of d380bea (its RTL unchanged since), and
+``hfs_regs_snap``, ``hfs_fft_kernel5`` and ``hfs_fft_kernel7`` are of 6a95aa8.
+No layout needed an ECO or a metal change, so none is kept. ``hfs_sched`` is a miss after three
 attempts, the last of which was placed and stopped in detailed routing for
 lack of memory, and ``hfs_acq_peak`` has not been routed to the end in three
 attempts. The other sub-units and the remainders have not been laid out, and

@@ -213,7 +213,7 @@ of the listed failures of those rows, come from runs of their targets on the
 RTL of this release (2026-12-23); the pre-lock, SCO and realignment rows
 gave the same figures there as in the clean-clone `.ci/run` of 9275ba9, which
 the other rows of `make test` keep. Every test passed, or failed only on its
-listed checks, in the clean-clone `.ci/run` of 1af1c0b named in the CI-time row, whose tree differs from this one in documents only. Rows
+listed checks, in the clean-clone `.ci/run` of 40da95e named in the CI-time row, whose tree differs from this one in documents only. Rows
 outside `make test` name their own runs.
 
 | figure | requirement | measured | make target |
@@ -286,12 +286,12 @@ outside `make test` name their own runs.
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build, unit netlists of the RTL of this release: core 381.7 ps setup at WC (`u_chest/far_left` into `u_regs/u_snap.taps_q`), 1,167.0 ps at BC, hold 2.0 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; 1,174,109 cells, none unconstrained, 751 crossings all of a known kind; small build (units' netlists of c41a832 and older): core 461.3 ps setup at WC, hold 2.0 ps, 376 crossings | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 308.0 ps (RTL of 7400891, from the lanes' tap count into the `cir_done` port); `hfs_acq` 341.7 ps, `hfs_trk` 454.1 ps, `hfs_regs` 456.7 ps, the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
-| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of 6a95aa8: `hfs_acq_lock` setup 345.8 ps (WC), hold 37.4 ps (BC), 18,275 cells; `hfs_acq_echo` setup 900.1 ps (WC), hold 21.4 ps (BC), 17,605 cells; `hfs_trk` (second layout, RTL of 2c66ec1, before the held alias move, timed again) setup 70.0 ps (WC), hold 22.6 ps (BC), 45,982 cells; all 0 DRC, no unrouted net. Older RTL and port constraints: `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells; `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells. `hfs_sched_taps` (the tap store with its four macros) on the RAM-wrapper RTL of this release (d380bea): setup 531.3 ps (WC), hold 1.2 ps (BC, at a macro's read enable), 3,939 cells, 0 DRC; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros, RTL of 4395782, unchanged since): routed, 0 DRC, 41,821 cells, but setup -3.3 ps at WC (2 paths from the input `shadow[200]`) and hold -15.2 ps at BC (8 reader-table write-data pins), a miss after two attempts (fail); earlier `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells; `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells; `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells, all on the RTL of 6a95aa8. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_commit`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 308.0 ps (RTL of 7400891, from the lanes' tap count into the `cir_done` port); `hfs_acq` 394.2 ps (the lag-pair scan), `hfs_trk` 454.1 ps, `hfs_regs` 476.2 ps (the commit walk's latched mode), the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of this release: `hfs_acq_lock` setup 374.2 ps (WC), hold 37.4 ps (BC), 18,921 cells; `hfs_acq_echo` setup 892.2 ps, hold 18.7 ps, 19,178 cells; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros) setup 56.7 ps, hold 37.0 ps, 44,281 cells, every macro pin within hold by 42.8 ps at BC; `hfs_trk` by sub-unit: `hfs_trk_intake` setup 791.3 ps, hold 46.5 ps, 5,642 cells, but `hfs_trk_timing` (24,916 cells) and `hfs_trk_carrier` (10,756 cells) routed with setup -661.9 and -101.1 ps at WC on input-to-output paths under the sub-unit port budgets (fail), and the rest of `hfs_trk` (25,929 cells) not laid out; all 0 DRC, no unrouted net. Earlier RTL: `hfs_trk` whole (RTL of 2c66ec1, timed again) setup 70.0 ps, hold 22.6 ps, 45,982 cells; `hfs_sched_taps` (d380bea, RTL unchanged since) setup 531.3 ps, hold 1.2 ps, 3,939 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells, `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells, `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells (6a95aa8); `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells and `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells on older RTL and port constraints. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_regs_commit`, `make pnr-hfs_trk_intake`, `make pnr-hfs_trk_timing`, `make pnr-hfs_trk_carrier`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_acq` (24,995 cycles) and `hfs_chest` (7,995) pass on netlists of the RTL of this release, `hfs_trk` (99,995) on its RTL of this release (unchanged since), `hfs_regs` (9,015), `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270) and `hfs_pnr` (11,284) on netlists of d380bea, whose RTL of these units is that of this release; `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
-| CI time on a clean clone, 8 cores | about half an hour | 64 min 14 s for `.ci/run` of 1af1c0b on 2026-12-23 (lint, elaboration and the proofs beside 262 passing tests, 18 listed failures and 42 planted-fault rows; 24,408 processor seconds in 442 test and fault jobs, 2,399 in 53 model builds, 12 GB of disk), with two syntheses and a layout at low priority beside it; the run misses the half hour (fail) | `.ci/run` |
+| CI time on a clean clone, 8 cores | about half an hour | 52 min 34 s for `.ci/run` of 40da95e on 2026-12-23 (lint, elaboration and the proofs beside 265 passing tests, 20 listed failures and 42 planted-fault rows; 18,667 processor seconds in 455 test and fault jobs, 1,880 in 53 model builds), with a synthesis, a layout and two gate-level runs at low priority beside it; the run misses the half hour (fail) | `.ci/run` |
 | Line and branch coverage per unit | at least 90%, every uncovered point with a reason, every cover point | 97.6% of blocks (`hfs_fe`, `hfs_pnr`) and 98.0% of branches (`hfs_acq`) at the least, with all 231 tests of 6a95aa8 run on coverage models of its RTL, 89 of 93 covergroup bins hit and the other four listed with reasons; of the 24 points that run left without a reason, 13 are reached by new unit tests (each by its own coverage run), 5 have reasons and 6 stay open, and the merged table was not run again on this release, so it fails | `make coverage-run`, `make coverage-report`, `make coverage-run COVER_TESTS=<test>` |
 
 
@@ -304,7 +304,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
 | no known data corruption or hang | not met: every echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met by `hfs_sched_taps` on the RTL of this release, and by `hfs_trk`, `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_regs_commit` routed on the RTL of this release but misses setup and hold by a few ps; not met for the other units, and the other units this release changes are not laid out again (see Layout state below) |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met on the RTL of this release by `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_commit`, `hfs_trk_intake` and `hfs_sched_taps`, and by `hfs_trk` whole, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_trk_timing` and `hfs_trk_carrier` routed but miss setup under the sub-unit port budgets; not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq` and `hfs_chest` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
 | full-size design synthesized and timed | met for the large build on the RTL of this release (`make synth-hfs_top`, 381.7 ps at WC); the small build last ran on older unit netlists |
@@ -477,16 +477,18 @@ Missed targets and sign-off work not done:
   wider measurement requests from the scan, a longer pulse table and more
   taps per slot than a 32-tap build can give two echoes, so it was not
   built. Seed 415 stays above the limit even then (439).
-- Layouts of the RTL of this release. This release changes `hfs_chest`,
-  `hfs_acq` (alias check, timing fields, long-echo scan, rotating search
-  distance), `hfs_trk` (full-gain timing) and the macro branch of the RAM
-  wrappers. Every unit was synthesized again and the whole block timed, but of
-  the changed units only the RAM-wrapper sub-units were laid out:
-  `hfs_sched_taps` meets every check, and `hfs_regs_commit` routed without a
-  violation but misses setup at WC by 3.3 ps (a port path) and hold at BC by
-  15.2 ps at eight reader-table write-data pins, a miss after two attempts.
-  `hfs_trk` counts 54,513 cells, above the size that this machine lays out
-  whole, and the acquisition sub-units were not laid out again.
+- Layouts of the RTL of this release. The units that this release and the
+  one before it change were laid out again where they fit this machine:
+  `hfs_acq_lock`, `hfs_acq_echo` and `hfs_regs_commit` meet every check.
+  `hfs_trk` (54,513 cells) was laid out by sub-unit. `hfs_trk_intake` meets
+  every check, but `hfs_trk_timing` and `hfs_trk_carrier` miss setup at WC
+  by 661.9 and 101.1 ps on paths that run from an input straight to an
+  output (`peak_q` to `ted_dividend`, `work` to `fine_ok`), which the port
+  budgets give 40% of the cycle although both ends are engine registers
+  inside `hfs_trk`, where the same path keeps 454.1 ps. A register on those
+  outputs, or budgets that follow the engine, is the fix, and neither was
+  made. The rest of `hfs_trk` (25,929 cells) and `hfs_chest` (393,000
+  cells) are not laid out.
 - A carrier loop for fading. The drift reports and the narrowed locked loop
   are built and tested bit for bit, but stay off at reset, because with them
   on the 100 Hz seeds still missed the limit in runs of earlier RTL
@@ -512,16 +514,17 @@ Missed targets and sign-off work not done:
   `.ci/run`; the top-level tests can be measured a few at a time with `make
   coverage-run COVER_TESTS=...` and merged with `make coverage-report`.
 - A synthesized netlist in a top-level test.
-- CI time: the clean-clone `.ci/run` of 1af1c0b took 64 min 14 s against
+- CI time: the clean-clone `.ci/run` of 40da95e took 52 min 34 s against
   about half an hour (31 min 39 s for 438b549 on an idle machine). The tests
-  and planted faults kept 88% of the 8 cores busy for 58 minutes, beside two
-  unit syntheses and a layout at low priority.
+  and planted faults kept 85% of the 8 cores busy for 46 minutes, beside a
+  unit synthesis, a layout and two gate-level runs at low priority.
 - `make pnr` for most units (see Layout state below). No unit of the small
   build has been laid out. Of the 2.0 to 2.1 ps hold paths into macro pins,
   only the tap store of `hfs_sched` has been routed (`hfs_sched_taps`,
   15.7 ps or more after routing at BC); the whole `hfs_sched` has been timed
-  on global routes only (1.9 ps at BC, an estimate), and `hfs_corr` and
-  `hfs_regs` not after placement.
+  on global routes only (1.9 ps at BC, an estimate), the reader tables and
+  banks of `hfs_regs` in `hfs_regs_commit` (42.8 ps or more at BC after
+  routing), and `hfs_corr` not after placement.
 - Only the equalizer, FFT, front-end, resampler, tracking and
   synchronization unit testbenches call the reference model over DPI. The
   other unit testbenches and the top-level testbench write their traffic to
@@ -535,29 +538,23 @@ Missed targets and sign-off work not done:
 Layout state. The core ports are timed from the clock arrival at one of the
 unit's own flops (a reference pin), so that a port path follows the unit's
 tree at each corner as a neighboring unit on the same tree would. The port
-budgets are unchanged. Routed with every check met: `hfs_acq_lock` (RTL of
-6a95aa8, `make pnr-hfs_acq_lock`) and `hfs_trk` (its second layout, of the
-tracking RTL of 2c66ec1 before the held alias move, timed again with `make
-pnr-sta-hfs_trk`), and `hfs_fe` and `hfs_pnr` on older RTL and the earlier
-port constraints.
-`hfs_sched` failed twice in placement (RAM tiles packed with channels that
-hold no row). Its third attempt, with a 3 um macro halo and rows cut 1 um
-from a macro, was placed and got its clock tree and hold repair, and was then
-killed for lack of memory (about 21 GB) in detailed routing. Timed on its
-global routes (`make pnr-grt-sta-hfs_sched`, an estimate) it meets setup and
-hold, with 1.9 ps at BC at a macro pin. The tap store of `hfs_sched` was laid
-out on its own (`make pnr-hfs_sched_taps`), and after routing every macro pin
-meets hold by 15.7 ps or more at BC without a hold buffer. `hfs_acq_peak`
-failed twice in hold repair under the earlier port constraints. `hfs_acq_echo`
-was laid out for the first time and met every check (`make pnr-hfs_acq_echo`),
-and neither of the two acquisition sub-units needed hold repair. A third
-attempt at `hfs_acq_peak` under the new port model passed global routing
-without overflow and was stopped in detailed routing (1,361 violations after
-the first pass) for lack of time. `hfs_regs_snap`, `hfs_fft_kernel5` and
-`hfs_fft_kernel7` were laid out for the first time and met every check. The
-rest of `hfs_acq` has not been laid out.
-`hfs_regs_commit` was routed on the RTL of this release with 0 DRC and misses
-setup by 3.3 ps at WC and hold by 15.2 ps at BC (see the synthesis notes).
+budgets are unchanged. On the RTL of this release `hfs_acq_lock`,
+`hfs_acq_echo` and `hfs_regs_commit` are routed with every check met, the
+last with a 25 ps hold margin for its repair, because the macro models carry
+one corner and the routed reader-table write-data pins fell 15.2 ps short at
+BC without it. `hfs_trk` is laid out by sub-unit (`hfs_trk_intake`,
+`hfs_trk_timing`, `hfs_trk_carrier`); the two loop modules miss setup on
+their input-to-output paths (see Known issues), and the rest of the unit is
+not laid out. Earlier layouts that still stand: `hfs_trk` whole (RTL of
+2c66ec1, timed again with `make pnr-sta-hfs_trk`), `hfs_sched_taps`,
+`hfs_regs_snap`, `hfs_fft_kernel5` and `hfs_fft_kernel7`, and `hfs_fe` and
+`hfs_pnr` on older RTL and the earlier port constraints. `hfs_sched` failed
+twice in placement (RAM tiles packed with channels that hold no row), and its
+third attempt was placed and then killed for lack of memory (about 21 GB) in
+detailed routing; timed on its global routes (`make pnr-grt-sta-hfs_sched`,
+an estimate) it meets setup and hold. `hfs_acq_peak` was not routed to the
+end in three attempts, and the rest of `hfs_acq` has not been laid out. No
+layout needed an ECO or a metal change, so the tree holds no such scripts.
 `hfs_eq`, `hfs_acq`, `hfs_regs`, `hfs_fft`, `hfs_chest`, `hfs_corr` and
 `hfs_rsmp` are above the size this machine lays out; their sub-units are
 synthesized (see the synthesis notes), and the lane bank, the matched filter
