@@ -177,28 +177,35 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_fe``    17,492  1,364.4  1,604.3  30.8    67.2    1 (400 bits)     2 (640 bits)
 ``hfs_rsmp``  162,205 684.3    873.0    30.8    33.2    23 (6,128 bits)  none
 ``hfs_corr``  168,788 718.6    1,436.7  2.1     2.1     9 (4,546 bits)   none
-``hfs_acq``   95,532  341.7    809.4    32.3    33.2    29 (3,642 bits)  none
+``hfs_acq``   96,028  394.2    776.6    32.3    33.2    29 (3,642 bits)  none
 ``hfs_trk``   54,513  454.1    1,325.4  28.3    33.2    3 (2,560 bits)   none
-``hfs_chest`` 390,764 308.0    982.1    7.6     33.2    4 (1,920 bits)   20 (37,376 bits)
+``hfs_chest`` 397,257 115.6    982.1    17.9    33.2    4 (1,920 bits)   20 (37,376 bits)
 ``hfs_pnr``   35,165  823.9    1,345.5  30.8    34.7    none             none
 ``hfs_fft``   64,943  1,033.9  1,493.2  30.8    62.7    none             30 (24,320 bits)
 ``hfs_eq``    60,825  630.3    1,256.3  30.8    34.7    none             1 (960 bits)
 ``hfs_sched`` 30,067  1,041.7  1,334.8  2.1     2.1     1 (296 bits)     none
-``hfs_regs``  73,871  456.7    1,167.0  2.0     52.6    3 (7,248 bits)   none
+``hfs_regs``  74,145  476.2    1,189.6  1.4     44.6    3 (7,248 bits)   none
 ============= ======= ======== ======== ======= ======= ================ =================
 
-The ``hfs_chest`` row is of the RTL of 7400891, which decides the sends of the
-far slots one cycle after the first beat of a head (``u_send``). Its worst
-path at WC runs from ``g_lane[1].u_lane.u_select.u_topn.entry_valid[63]``
-through a chain of 21 fanout buffers and the tap count into ``cir_done[8]``,
-behind the 30% output budget. The send decision into the lanes' tap limit
-``lane_limit`` starts at the copies that ``u_send`` takes on the first beat,
-so no path from the ``margin`` input passes through it, and none of its paths
-is among the 20 worst. The hold slack at BC is that of the bank
-select of ``g_lane[1]`` at the address pin of its average macro. The pulse fit
-of the far slots and its table (20 ROMs in logic) add about 105,000 cells to
-the 287,500 of the previous round. ``hfs_acq`` keeps 341.7 ps, on the
-path from ``cfg[234]`` into ``u_lock.peak``. The rows below are of earlier RTL
+The ``hfs_acq``, ``hfs_chest`` and ``hfs_regs`` rows are of the RTL of
+this release (4e38019 and 13ae829, ``make synth-<unit>``), the others of
+e8c681f, whose RTL of those units is unchanged. ``hfs_chest`` misses the
+300 ps that we keep, by 184.4 ps. Its worst path at WC runs from
+``slot_fitted[0]`` through the choice between the fitted pulse and the
+average of a far lag and the mux over the 52 far lags into the ``tap``
+port, behind the 30% output budget. Two changes were made for this unit in
+this release. Deciding the far slots' sends one cycle after the first beat
+(``u_send``) took the path from the ``margin`` input through the keep and
+send decisions into ``lane_limit`` (-118.5 ps before) off the list, and
+7400891 alone kept 308.0 ps. With the full-precision fit merged the unit
+fell to 99.7 ps, from ``far_left`` through the lowest-bit carry into the
+same port, and registering ``far_pick`` beside ``far_left`` moved the worst
+path to the sent-value choice at 115.6 ps. Registering the far tap one
+cycle ahead of the port is the next step, and it was not made. The hold
+slack at BC is that of a bank select at the address pin of an average
+macro. ``hfs_acq`` keeps 394.2 ps, on the path from ``cfg[235]`` into
+``u_lock.peak``, and ``hfs_regs`` 476.2 ps, from ``paddr[13]`` into the
+commit walk. The rows below are of earlier RTL
 and keep their figures for comparison.
 
 The large build:
