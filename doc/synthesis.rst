@@ -333,16 +333,16 @@ of that, and the rest is the timing run. The units themselves took from about
 here.
 
 On the RTL of this release the large build was timed again over the unit
-netlists of the first table above (``make synth-hfs_top``). It meets every
-check: 1,174,109 cells and 234,017 um2, setup 381.7 ps at WC and 1,167.0 ps at
-BC, hold 2.0 ps at BC and 55.7 ps at WC at ``clk_core``, 2,439.7 ps and
-30.8 ps at ``clk_adc``, no failing or unconstrained endpoint, and 751
-crossings, all of a known kind. Its worst core path runs between units, from
-``u_chest/far_left[3]`` into ``u_regs/u_snap.taps_q[59][18]`` (the CIR
-snapshot). The ``margin`` path that fails in ``hfs_chest`` alone starts at a
-register of ``hfs_regs`` in the block rather than behind the 30% input budget,
-and keeps more than 381.7 ps there. The worst hold path is the reader-table
-write data of ``hfs_regs`` as before.
+netlists of the first table above (``make synth-hfs_top``, RTL of 4e38019).
+It meets every check: 1,180,032 cells and 234,825 um2, setup 275.5 ps at WC
+and 1,189.6 ps at BC, hold 1.4 ps at BC and 54.9 ps at WC at ``clk_core``,
+2,439.7 ps and 30.8 ps at ``clk_adc``, no failing or unconstrained endpoint,
+and 751 crossings, all of a known kind. Its worst core path runs between
+units, from ``u_chest/antenna`` into ``u_regs/u_snap.taps_q[3][16]`` (the
+CIR snapshot of a tap). The paths that miss in ``hfs_chest`` alone end at
+its ``tap`` port behind the 30% output budget, and in the block they keep
+more than 275.5 ps. The worst hold path is the reader-table write data of
+``hfs_regs`` as before.
 
 The earlier large-build figures below are of the RTL of a2afdad (``make
 synth-hfs_top``). The small build
@@ -1300,9 +1300,12 @@ gate-pnr   d380bea ``pnr_fh420``, whole test (23 us)          11,284 pass
 gate-acq   d380bea ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass
 gate-chest d380bea ``chest_large``, first 8,000 cycles        7,995  fail, ``tap`` (1,414 cycles) and ``cir_done`` (3,572) unknown while their valid is low, every valid beat known and equal
 gate-trk   ed3366a ``corr_vectors_two``, first 200 us         99,995 pass, tracking RTL of this release
-gate-acq   e8c681f ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models, RTL of this release
-gate-chest e8c681f ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models, RTL of this release
+gate-acq   e8c681f ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models
+gate-chest e8c681f ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models
 gate-trk   e8c681f ``corr_vectors_two``, first 200 us         99,995 pass, netlist of ``make synth-hfs_trk`` on this release
+gate-acq   4e38019 ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models, RTL of this release
+gate-chest 4e38019 ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models, RTL of this release
+gate-regs  13ae829 ``regs_table_enables``, whole test (18 us) 9,015  pass, platform-like macro models, RTL of this release
 ========== ======= ========================================== ====== ===========================================================
 
 The rows of 9a1dea9 ran on netlists of that RTL with macro models that follow
@@ -1429,5 +1432,5 @@ The gate-level check ran in this round on the netlists of ``hfs_fe``,
 ``hfs_sched``, ``hfs_regs`` and ``hfs_eq`` of 6a95aa8, of ``hfs_pnr`` of
 a2ef11b, and for the first time on ``hfs_rsmp``, ``hfs_corr`` and
 ``hfs_fft``, which failed on 6a95aa8 and pass on a2afdad (see Gate-level
-reset check). ``gate-acq`` and ``gate-chest`` ran on netlists of this
-release and pass. No top-level test was run on a netlist.
+reset check). ``gate-acq``, ``gate-chest`` and ``gate-regs`` ran on
+netlists of this release and pass. No top-level test was run on a netlist.
