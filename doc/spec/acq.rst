@@ -818,7 +818,9 @@ acq_reset          core reset after lock              relock, symbol index resta
 acq_seeds          200 kHz, 50 ppm, 20 seeds          first locked head by 10.4 frames
 acq_alias_0db      200 kHz, 50 ppm, 0 dB,             the alias correction brings the
                    ``alias_heads = 4``                loop back into the fine range
-trk_deadline       ``apply_offset = 0``               every update skipped, sticky error
+trk_deadline       ``apply_offset = 0``               every update skipped but at times
+                                                      the first confirmation's, sticky
+                                                      error
 trk_dpll           150 Hz, coarse bypassed            at most 3 Hz RMS over 16 locked
                                                       frames
 ================== ================================== =======================================

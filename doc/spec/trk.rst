@@ -607,8 +607,11 @@ index the measurement used. The engine finishes the measurement and then checks 
 symbol index ``n``: the update is issued when
 ``apply_at - n - 1 >= UPD_LEAD_SYMS`` (signed 32-bit difference) and skipped
 otherwise, in which case ``deadline_miss`` pulses, ``deadline_error`` is set,
-and the word (``W``, or ``I`` and the step) keeps its old value. A coarse
-result reports the skip to ``hfs_acq``. A frame-rate alias move is never
+and the word (``W``, or ``I`` and the step) keeps its old value. With
+``apply_offset`` 0 every update is skipped except, at times, that of the first
+confirmation after code search, whose ``last_idx`` can lie ahead of its data
+(see Confirm in the acquisition section). A coarse result reports the skip to
+``hfs_acq``. A frame-rate alias move is never
 skipped and applies at ``n + 1 + UPD_LEAD_SYMS`` instead, or later when it
 is kept back behind a waiting update (Frame-rate alias).
 A report yields the carrier update first and then the timing update, each
