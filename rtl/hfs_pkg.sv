@@ -269,6 +269,11 @@ package hfs_pkg;
   localparam int unsigned FAR_HALF = 6;
   localparam int unsigned FAR_LAGS = 2 * FAR_HALF + 1;
 
+  // Lags a fitted far slot sends, FAR_SENT_HALF either side of its delay, so the
+  // pulse tails reach past the measured block
+  localparam int unsigned FAR_SENT_HALF = 11;
+  localparam int unsigned FAR_SENT = 2 * FAR_SENT_HALF + 1;
+
   // Heads that measure the published delays before frames are delivered
   localparam int unsigned FAR_SETTLE = 4;
 
