@@ -119,4 +119,54 @@ $(call long_echo_placed_part,top_long_echo_945_seeds,432 433,small,$(LOCK_FH945)
   echo_guard_945,+max_frames=25)
 LONG_ECHO_PLACED_PARTS += $(addprefix top_long_echo_945_seeds.,434 432 433)
 
+# FH420 with the echo at 234.5, between the last near lag (234) and the first far lag (235),
+# which the pair rule does not join because they lie in two ranks. The placed check takes the
+# echo as published when the scan publishes 234 or 235. The true-channel model makes at most
+# 108, 104 and 125 wrong decisions on seeds 451 to 453, and 0, 4 and 0 on the large build.
+LONG_ECHO_BORDER_SEEDS := 451 452 453
+$(eval $(call hfs_joined_test,top_long_echo_border,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_border placed $(LONG_ECHO_WRONG_420) \
+    $(LONG_ECHO_BORDER_SEEDS)))
+$(call long_echo_placed_part,top_long_echo_border,$(LONG_ECHO_BORDER_SEEDS),small,\
+  $(LOCK_FH420) --frames 22,echo_border_420,+max_frames=22)
+LONG_ECHO_PLACED_PARTS += $(addprefix top_long_echo_border.,$(LONG_ECHO_BORDER_SEEDS))
+
+LONG_ECHO_BORDER_LARGE_SEEDS := 454 455 456
+$(eval $(call hfs_joined_test,top_long_echo_border_large,$(call top_build_on,large),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_border_large placed $(LONG_ECHO_WRONG_LARGE) \
+    $(LONG_ECHO_BORDER_LARGE_SEEDS)))
+$(call long_echo_placed_part,top_long_echo_border_large,$(LONG_ECHO_BORDER_LARGE_SEEDS),large,\
+  $(LOCK_FH420) --frames 22,echo_border_420,+max_frames=22)
+LONG_ECHO_PLACED_PARTS += $(addprefix top_long_echo_border_large.,$(LONG_ECHO_BORDER_LARGE_SEEDS))
+
+# FH945 with the echo on the lag at 800 (0.9 rad), where the first delivered frames count as
+# much as the later ones. Seventeen frames from reset deliver only four, so these run as long
+# as the other FH945 tests. The true-channel model makes at most 147 and 146 wrong decisions on
+# seeds 457 and 458, and 2 on seed 459 of the large build.
+LONG_ECHO_FIRST_SEEDS := 457 458
+$(eval $(call hfs_joined_test,top_long_echo_945_first,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_945_first placed $(LONG_ECHO_WRONG_945) \
+    $(LONG_ECHO_FIRST_SEEDS)))
+$(call long_echo_placed_part,top_long_echo_945_first,$(LONG_ECHO_FIRST_SEEDS),small,\
+  $(LOCK_FH945) --frames 22,echo_800_945,+max_frames=25)
+LONG_ECHO_PLACED_PARTS += $(addprefix top_long_echo_945_first.,$(LONG_ECHO_FIRST_SEEDS))
+
+$(eval $(call hfs_joined_test,top_long_echo_945_first_large,$(call top_build_on,large),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_945_first_large placed $(LONG_ECHO_WRONG_LARGE) \
+    459))
+$(call long_echo_placed_part,top_long_echo_945_first_large,459,large,\
+  $(LOCK_FH945) --frames 22,echo_800_945,+max_frames=25)
+LONG_ECHO_PLACED_PARTS += top_long_echo_945_first_large.459
+
+# FH420 with two -6 dB echoes at 250 (0.4 rad) and 350 (-1.3 rad). With these phases the
+# true-channel model makes 233 to 287 wrong decisions on every frame of seed 460 (17.82 dB over
+# frames 1 to 20), so the 250 of the one-echo cases is below what it reaches. The limit is
+# therefore twice its worst frame, which is how the requirement states it.
+LONG_ECHO_WRONG_TWO_PHASE := 574
+$(eval $(call hfs_joined_test,top_long_echo_two_phase,$(call top_build_on,small),\
+  $(TOP_EVAL) channel $(BUILD)/top_long_echo_two_phase placed $(LONG_ECHO_WRONG_TWO_PHASE) 460))
+$(call long_echo_placed_part,top_long_echo_two_phase,460,small,$(LOCK_FH420) --frames 22,\
+  two_far_phase_420,+max_frames=22)
+LONG_ECHO_PLACED_PARTS += top_long_echo_two_phase.460
+
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(LONG_ECHO_PLACED_PARTS))): $(MODEL_TOOLS)

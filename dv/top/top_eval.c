@@ -1183,6 +1183,32 @@ static int frame_decisions(const hfs_vec_t *carriers, long row, int exponent, co
   return wrong;
 }
 
+// MER of one delivered frame against one generated frame after one least-squares complex gain
+static double frame_gain_mer(const hfs_vec_t *carriers, long row, int exponent,
+                             const hfs_vec_t *sent, int frame) {
+  int fi = hfs_vec_field(carriers, "i"), fq = hfs_vec_field(carriers, "q");
+  double scale = hfs_qam64_norm() * sqrt((double)HFS_BODY_LEN) * ldexp(1.0, -exponent);
+  cplx cross = 0;
+  double power = 0;
+  for (int k = 0; k < HFS_BODY_LEN; k++) {
+    long ref_row = (long)frame * HFS_BODY_LEN + k;
+    cplx s = hfs_vec_at(sent, ref_row, 2) + I * hfs_vec_at(sent, ref_row, 3);
+    cplx v = (hfs_vec_at(carriers, row + k, fi) + I * hfs_vec_at(carriers, row + k, fq)) / scale;
+    cross += v * conj(s);
+    power += creal(s * conj(s));
+  }
+  cplx gain = cross / power;
+  double error = 0;
+  for (int k = 0; k < HFS_BODY_LEN; k++) {
+    long ref_row = (long)frame * HFS_BODY_LEN + k;
+    cplx s = hfs_vec_at(sent, ref_row, 2) + I * hfs_vec_at(sent, ref_row, 3);
+    cplx v = (hfs_vec_at(carriers, row + k, fi) + I * hfs_vec_at(carriers, row + k, fq)) / scale;
+    error += pow(cabs(v - gain * s), 2);
+  }
+  double signal = pow(cabs(gain), 2) * power;
+  return 10.0 * log10(signal / (error > 0 ? error : 1e-30));
+}
+
 // TRK_SCO at the first locked head against the integral the stimulus needs
 static int prelock_sco(const char *run) {
   char gen[960];
@@ -1439,6 +1465,7 @@ static int channel_decisions(const char *run, int limit) {
   int frames_sent = (int)(sent.records / HFS_BODY_LEN);
 
   int checked = 0, failed = 0, counted = 0, most = 0, model_most = 0;
+  double gain_mer_lowest = 1e9, gain_mer_sum = 0;
   for (int n = 0; n < got.count; n++) {
     int g = placing.generated[n];
     if (!placing.placed[n] || g < 0 || g >= frames_sent) {
@@ -1449,6 +1476,10 @@ static int channel_decisions(const char *run, int limit) {
     double s, e, gain;
     frame_error(&carriers, got.first_row[n], got.exponent[n], &sent, g, &s, &e);
     int wrong = frame_decisions(&carriers, got.first_row[n], got.exponent[n], &sent, g, &gain);
+
+    double gain_mer = frame_gain_mer(&carriers, got.first_row[n], got.exponent[n], &sent, g);
+    if (gain_mer < gain_mer_lowest) gain_mer_lowest = gain_mer;
+    gain_mer_sum += pow(10.0, -gain_mer / 10.0);
     double mer = 10.0 * log10(s / e), model = ref_frame(&ref, g), truth = ref_frame(&ref_true, g);
     int model_wrong = -1, truth_wrong = -1;
     for (long r = 0; r < ref.records; r++)
@@ -1459,11 +1490,11 @@ static int channel_decisions(const char *run, int limit) {
     int still = channel_still(&channel, g);
     int basis = !still || (truth_wrong >= 0 && truth_wrong * WRONG_MODEL_MARGIN <= limit);
     int ok = basis && (!still || wrong <= limit);
-    printf("frame %d of lock %d (generated %d): MER %.3f dB, double model %.3f dB, true channel "
-           "%.3f dB, gain %.4f, %d wrong decisions (double model %d, true channel %d, "
-           "limit %d)%s%s%s\n",
-           got.index[n], placing.lock_of[n] + 1, g, mer, model, truth, gain, wrong, model_wrong,
-           truth_wrong, limit, still ? "" : ", channel steps, no count limit",
+    printf("frame %d of lock %d (generated %d): MER %.3f dB (%.3f dB after one complex gain), "
+           "double model %.3f dB, true channel %.3f dB, gain %.4f, %d wrong decisions (double "
+           "model %d, true channel %d, limit %d)%s%s%s\n",
+           got.index[n], placing.lock_of[n] + 1, g, mer, gain_mer, model, truth, gain, wrong,
+           model_wrong, truth_wrong, limit, still ? "" : ", channel steps, no count limit",
            basis ? "" : ", limit not met by the true-channel model", ok ? "" : " FAIL");
     checked++;
     failed += !ok;
@@ -1476,6 +1507,10 @@ static int channel_decisions(const char *run, int limit) {
          "(at most %d wrong decisions, at least %.1f times the true-channel model's), most wrong "
          "decisions %d, true-channel model at most %d\n",
          run, placing.locks, checked, counted, failed, limit, WRONG_MODEL_MARGIN, most, model_most);
+  if (checked > 0)
+    printf("%s: MER after one complex gain per frame %.3f dB over the %d frames checked, lowest "
+           "%.3f dB (figures only)\n",
+           run, -10.0 * log10(gain_mer_sum / checked), checked, gain_mer_lowest);
   hfs_vec_free(&carriers);
   hfs_vec_free(&sent);
   hfs_vec_free(&ref);
@@ -1489,7 +1524,9 @@ static int channel_decisions(const char *run, int limit) {
 // Far paths of the stimulus against the delays that the scan publishes. Every path past L - m
 // must be published within one symbol, and nothing else, at the heads of every delivered frame
 // and of the frame after it. Between the publication that the first delivered frame relies on
-// and that frame's head, FAR_SETTLE heads must measure the far slots.
+// and that frame's head, FAR_SETTLE heads must measure the far slots. A path between the last
+// near lag and the first far lag counts as past L - m too, because half of its pulse lies on
+// the far lag and wraps in the circular estimate. It may be published at either of the two.
 #define ECHO_MARGIN 20
 #define FAR_SETTLE 4
 #define FAR_REACH 1.0
@@ -1562,7 +1599,7 @@ static int channel_far_placed(const char *run) {
   double wanted[8];
   int count = 0;
   for (int p = 0; p < params.antenna_paths[0]; p++)
-    if (params.delay[0][p] > length - ECHO_MARGIN) wanted[count++] = params.delay[0][p];
+    if (params.delay[0][p] > length - ECHO_MARGIN - 1) wanted[count++] = params.delay[0][p];
   if (count == 0 || count > 4) {
     printf("%s: %d paths past L - m in the stimulus, 1 to 4 wanted\n", run, count);
     return 0;
