@@ -705,39 +705,50 @@ count per frame in the ``wrong`` column. A frame whose channel changes
 between its head and the next head is not counted, because the body's
 channel is taken from those two heads, and the estimating double model makes
 thousands of wrong decisions on it as well. The MER of the frame and of both
-double models is printed beside the count. In the echo tests the estimating
+double models is printed beside the count, and so is the frame's MER against
+the sent symbols after one least-squares complex gain, as a figure. In the echo tests the estimating
 model runs its long-echo path from the run's first locked head, as in the
 channel tests below. Its far slots follow the rule of the design, so it is
 printed for comparison and is not a bound.
 
-============================ ======================================================= =====
-test                         stimulus                                                limit
-============================ ======================================================= =====
-``top_long_echo_frac``       FH420, paths at 0 and 300.2 symbols (-6 dB, 0.7 rad),   250
-                             long-echo scan on, seed 401 (true channel at most 123)
-``top_long_echo_frac_seeds`` the same on seeds 412 to 415 (at most 108, 118, 126     250
-                             and 118)
-``top_long_echo_half``       the same with the echo at 300.5, seed 405 (at most      250
-                             111), published at one of 300 and 301
-``top_long_echo_300``        the same with the echo at 300, seed 402 (at most 120)   250
-``top_long_echo_945``        FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
-                             seed 403 (at most 146)
-``top_long_echo_two_large``  large build, FH420, -6 dB echoes at 250 and 350         25
-                             symbols, long-echo scan on, seed 404 (at most 11)
-``top_long_echo_half_large`` large build, FH420, a -6 dB echo at 300.5 symbols      25
-                             (0.7 rad), seed 406 (none)
-``top_long_echo_frac_sweep`` FH420, the same echo at 300.25, 300.75, 240.5 and       250
-                             380.5 on seeds 421, 426, 423 and 424 (at most 116,
-                             119, 112 and 123)
-``top_long_echo_945_seeds``  FH945, a -6 dB echo at 800.5 symbols on seed 434 and    300
-                             at 800 on seeds 432 and 433 (at most 149, 146 and 149)
-``top_realign_fade``         FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
-                             ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
-                             averaging off, seed 411. The path at 0 steps to -15 dB
-                             in the first 80 symbols of head 7 and to -30 dB in
-                             those of head 8, so the path at +100 becomes the
-                             reference at an effective 25 dB (at most 5)
-============================ ======================================================= =====
+================================== ======================================================= =====
+test                               stimulus                                                limit
+================================== ======================================================= =====
+``top_long_echo_frac``             FH420, paths at 0 and 300.2 symbols (-6 dB, 0.7 rad),   250
+                                   long-echo scan on, seed 401 (true channel at most 123)
+``top_long_echo_frac_seeds``       the same on seeds 412 to 415 (at most 108, 118, 126     250
+                                   and 118)
+``top_long_echo_half``             the same with the echo at 300.5, seed 405 (at most      250
+                                   111), published at one of 300 and 301
+``top_long_echo_300``              the same with the echo at 300, seed 402 (at most 120)   250
+``top_long_echo_945``              FH945, a -6 dB echo at 800 symbols, long-echo scan on,  300
+                                   seed 403 (at most 146)
+``top_long_echo_two_large``        large build, FH420, -6 dB echoes at 250 and 350         25
+                                   symbols, long-echo scan on, seed 404 (at most 11)
+``top_long_echo_half_large``       large build, FH420, a -6 dB echo at 300.5 symbols       25
+                                   (0.7 rad), seed 406 (none)
+``top_long_echo_frac_sweep``       FH420, the same echo at 300.25, 300.75, 240.5 and       250
+                                   380.5 on seeds 421, 426, 423 and 424 (at most 116,
+                                   119, 112 and 123)
+``top_long_echo_945_seeds``        FH945, a -6 dB echo at 800.5 symbols on seed 434 and    300
+                                   at 800 on seeds 432 and 433 (at most 149, 146 and 149)
+``top_long_echo_border``           FH420, a -6 dB echo at 234.5 symbols (0.7 rad), between 250
+                                   the last near lag and the first far lag, seeds 451 to
+                                   453 (at most 108, 104 and 125)
+``top_long_echo_border_large``     the same on the large build, seeds 454 to 456 (at most  25
+                                   0, 4 and 0)
+``top_long_echo_945_first``        FH945, a -6 dB echo on the lag at 800 symbols (0.9      300
+                                   rad), seeds 457 and 458 (at most 147 and 146)
+``top_long_echo_945_first_large``  the same on the large build, seed 459 (at most 2)       25
+``top_long_echo_two_phase``        FH420, -6 dB echoes at 250 (0.4 rad) and 350 (-1.3      574
+                                   rad), seed 460 (at most 287)
+``top_realign_fade``               FH420, 35 dB, paths at 0 and +100 (-10 dB, 1.1 rad),    17
+                                   ``ACQ_WINDOW`` FSW 120, ``ACQ_SWITCH`` frames 1, CIR
+                                   averaging off, seed 411. The path at 0 steps to -15 dB
+                                   in the first 80 symbols of head 7 and to -30 dB in
+                                   those of head 8, so the path at +100 becomes the
+                                   reference at an effective 25 dB (at most 5)
+================================== ======================================================= =====
 
 The echo tests run the ``echo_sweep`` scenario of the channel tests, which
 also requires one lock held, the span warning and each echo's delay published
@@ -746,18 +757,23 @@ scenario to frame 20 with the lock held throughout. Its limit is E + 6 sqrt(E)
 + 6 of the frame check above at the 24.3 dB that both double models give
 after the fade (E = 2.27).
 
-``top_long_echo_half_large``, ``top_long_echo_frac_sweep`` and
-``top_long_echo_945_seeds`` also check that the far paths are placed before
-delivery (``top_eval channel DIR placed LIMIT SEED``). The testbench records every
-change of ``far_paths`` at ``hfs_chest`` in ``top_far.txt``, on the cycle count
-of the frame events. Every path of the stimulus past ``L - m`` must be
+``top_long_echo_half_large``, ``top_long_echo_frac_sweep``,
+``top_long_echo_945_seeds`` and the five tests below them in the table also
+check that the far paths are placed before delivery (``top_eval channel DIR
+placed LIMIT SEED``). The testbench records every change of ``far_paths`` at
+``hfs_chest`` in ``top_far.txt``, on the cycle count of the frame events. Every path of the stimulus past ``L - m`` must be
 published within one symbol, and no other delay may be published, at the head
 of every delivered frame and at the head after it. The first delivered frame
 must also come at least ``FAR_SETTLE`` (4) heads after the publication it
 relies on, because those heads measure the far slots. A frame delivered with
 the circular image in its estimate therefore fails, and so does a run that
 delivers nothing. These tests leave the published lag of an echo between
-two lags to this check, which takes either lag.
+two lags to this check, which takes either lag. An echo between the last near
+lag and the first far lag (234.5 at FH420 with m = 20) counts as past
+``L - m`` here, because half of its pulse falls on the far lag and wraps in
+the circular CIR, and it is placed when 234 or 235 is published and measured
+on ``FAR_SETTLE`` heads before the first delivered frame. The correlator
+section does not yet say which of the two the scan must publish.
 
 ``top_mode_change`` sends four generator runs of 16 frames back to back:
 FH420 with one entry (seed 61), FH945 with 200 entries from index 190

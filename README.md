@@ -261,7 +261,7 @@ outside `make test` name their own runs.
 | One path, channel average on (shift 2), threshold factor 128 | no span warning, only noise taps at the rate the threshold admits, 0.25 dB over the first 8 frames | no warning on 19 locked heads, 2 noise taps in 9 snapshots (limit 4), 0.121 dB; with the long-echo scan on, no warning, no noise tap, 0.127 dB | `make test-top_floor_clean`, `make test-top_floor_clean_scan` |
 | Pre-lock timing loop at 66 ppm (FH420, -263 Hz, sampling phase 0.27 and 0) and -14 ppm (FH945, phase 0.5), 25 dB | `TRK_SCO` within 15% of the clock error at lock, first 8 frames within 0.25 dB of the double model, every frame within its decision limit | 1.4%, 3.6% and 9.6% short at lock (22.1% and 35.1% before this release), 0.149, 0.251 (fail by 0.001 dB) and 0.166 dB, no frame over its limit; unit level, nine cases from -100 to +100 ppm with retries and realignment, I within 1.3% at lock, every update equal to the model | `make test-top_prelock_sco44`, `make test-top_prelock_sco44_t00`, `make test-top_prelock_fh945_sco14`, `make test-trk_settle` |
 | Realignment after the reference path fades (paths at 0 and +100, the first stepping to -15 and -30 dB, 35 dB, FSW 120) | every frame after the fade within its decision limit | at most 11 wrong decisions (limit 17, true-channel model at most 5); unit level, the switching head steps 0 and the next realigns (0.000 then -0.002 symbol, and 0.233 symbol with the later path at +100.25), I moves by 0.18 and 1.44 ppm | `make test-top_realign_fade`, `make test-acq_switch_fade`, `make test-acq_switch_offset`, `make test-acq_ref_edge` |
-| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame, every far path placed before delivery | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800 on seed 403), 25 (large, 250 and 350); 300.2: 215 on seed 401, 201 on seed 413, but 278, 297 and 488 on seeds 412, 414 and 415 (fail); 300.5: 267 to 364 (fail), on the large build 1 to 5 (pass); 300.25, 300.75, 240.5 and 380.5: up to 315, 461, 792 and 327 (fail); FH945 800.5 up to 349, 800 up to 489 on seed 432 (fail) and 205 on seed 433; every echo placed before the first delivered frame | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half`, `make test-top_long_echo_half_large`, `make test-top_long_echo_frac_sweep`, `make test-top_long_echo_945_seeds` |
+| Echoes past L - m, long-echo scan on, wrong decisions per delivered frame, every far path placed before delivery | at most twice the true-channel model's worst frame (250 at FH420, 300 at FH945, 25 on the large build) | integer echoes: at most 181 (FH420, 300), 235 (FH945, 800 on seed 403), 25 (large, 250 and 350); 300.2: 215 on seed 401, 201 on seed 413, but 278, 297 and 488 on seeds 412, 414 and 415 (fail); 300.5: 267 to 364 (fail), on the large build 1 to 5 (pass); 300.25, 300.75, 240.5 and 380.5: up to 315, 461, 792 and 327 (fail); FH945 800.5 up to 349, 800 up to 489 on seed 432 (fail) and 205 on seed 433; every echo placed before the first delivered frame; 234.5 at the rank border: 920 to 2,782 on the small build and 70 to 2,427 on the large one, delivered before any publication on five of six seeds (fail); FH945 800 at 0.9 rad: at most 262 and 239 on seeds 457 and 458, the 262 on the first delivered frame, and 17 on the large build (pass); 250 and 350 at 0.4 and -1.3 rad: at most 498 against a limit of 574, twice the true-channel model's 287 (pass) | `make test-top_long_echo_300`, `make test-top_long_echo_945`, `make test-top_long_echo_two_large`, `make test-top_long_echo_frac`, `make test-top_long_echo_frac_seeds`, `make test-top_long_echo_half`, `make test-top_long_echo_half_large`, `make test-top_long_echo_frac_sweep`, `make test-top_long_echo_945_seeds`, `make test-top_long_echo_border`, `make test-top_long_echo_border_large`, `make test-top_long_echo_945_first`, `make test-top_long_echo_945_first_large`, `make test-top_long_echo_two_phase` |
 | Span warning | a path past the clean span flagged within 2 locked heads, none on a clean channel, residual carrier within 3 Hz after at most one alias exit | flagged at locked head 2; on the clean channel no warning over 50 frames, one alias exit, worst residual 1.1 Hz over the 51 heads of the last lock | `make test-top_span_beyond`, `make test-top_span_clean` |
 | Two antennas on own channels at 25 and 15 dB, top level | at least the better antenna, loss at most 0.25 dB | 23.824 dB against 23.350 dB for the better antenna alone; loss 0.194 dB | `make test-top_large_mrc` |
 | Front end: DC, IQ 3% and 3 degrees, +/-20 dB tuner steps, IQ correction on in both runs | MER within 0.25 dB of the run without impairments, gain word within 32 codes | 24.517 against 24.523 dB (27.290 against 27.298 dB on the large build), gain word within 10.7 codes | `make test-top_frontend`, `make test-top_frontend_large` |
@@ -303,7 +303,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: every echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| no known data corruption or hang | not met: an echo at the rank border (234.5 at FH420) is delivered from frame 1 before the scan publishes it on five of six seeds, with up to 2,782 wrong decisions per frame (`top_long_echo_border`, `top_long_echo_border_large`); every other echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met on the RTL of this release by `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_commit`, `hfs_trk_intake` and `hfs_sched_taps`, and by `hfs_trk` whole, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_trk_timing` and `hfs_trk_carrier` routed but miss setup under the sub-unit port budgets; not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq`, `hfs_chest` and `hfs_regs` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
@@ -449,6 +449,24 @@ named, or a missing verdict still fails the run. The listed tests are:
   eight frames carry 301 to 349 wrong decisions (limit 300, true-channel
   model at most 149). At 800 seed 432 delivers its first two frames with 489
   and 305, from the young averages of the far slot, and seed 433 passes.
+- `top_long_echo_border`: FH420 with the -6 dB echo at 234.5 symbols, between
+  the last near lag (234) and the first far lag (235). The pair rule does not
+  join two lags of different ranks, so on seeds 451 and 452 the first
+  complete scan publishes nothing and delivery starts at frame 1. The scan
+  publishes 235 on the head of frame 5, and frames 1 to 5 read 6.7 to 7.6 dB
+  with about 2,700 wrong decisions each, frame 6 10.9 dB and frames 7 and 8
+  14.7 to 14.9 dB (about 920). Seed 453 publishes 235 on the first scan and
+  is placed, but every frame reads 14.5 to 14.8 dB (920 to 1,040 wrong).
+  The limit is 250 and the true-channel model makes at most 125. The
+  estimating double model makes about the same counts as the RTL, so the
+  rule is short at the border.
+- `top_long_echo_border_large`: the same echo on the large build, seeds 454
+  to 456. Every seed delivers from frame 1 before 235 is published. The
+  first frames read 14.5 to 15.0 dB (seeds 454 and 456) and 9.1 to 9.3 dB
+  (seed 455), and the later ones 22.7 to 23.2 dB and 17.0 to 17.3 dB, with
+  70 to 510 wrong decisions against a limit of 25 (true-channel model at
+  most 4). On frames 1 to 4 of seed 455 the RTL makes 1,383 to 2,427 wrong
+  decisions where the estimating double model makes 440 to 1,528.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
@@ -477,6 +495,11 @@ Missed targets and sign-off work not done:
   wider measurement requests from the scan, a longer pulse table and more
   taps per slot than a 32-tap build can give two echoes, so it was not
   built. Seed 415 stays above the limit even then (439).
+- An echo at the border between the near and the far rank (234.5 at FH420)
+  found, placed and estimated as well as one on a lag (`top_long_echo_border`,
+  `top_long_echo_border_large`, above). The pair rule joins lags of one rank
+  only, so the first scan often publishes nothing, and even a published 235
+  leaves the frames near 14.6 dB on the small build.
 - Layouts of the RTL of this release. The units that this release and the
   one before it change were laid out again where they fit this machine:
   `hfs_acq_lock`, `hfs_acq_echo` and `hfs_regs_commit` meet every check.
