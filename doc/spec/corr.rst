@@ -216,7 +216,19 @@ lags (11 blocks of 24), one chunk at L = 255 and two at L = 511. With
 ``p0 + n - 1`` (the near rank) and then ``p0 + L`` to ``p0 + L + n - 1`` (the
 far rank), with ``p0 = -m + 264 c`` and ``n = min(264, L - 264 c)`` for
 chunk c. At L = 255 a third rank follows, lags ``p0 + 2L`` to ``p0 + 2L + n -
-1``, so that the scan reaches past G there too. A head that arrives while the previous chunk is still open is not
+1``, so that the scan reaches past G there too. At L = 511 every rank request
+except the near rank of chunk 0 starts one lag early and asks ``n + 1`` lags.
+Its first beat, the lead lag, is used only as the lower lag of the rank's
+first pair (see below). The requests of FH945 are therefore:
+
+======= ============================ ============================
+chunk   near rank                    far rank
+======= ============================ ============================
+0       ``-m``, 264 lags             ``L - m - 1``, 265 lags
+1       ``-m + 263``, 248 lags       ``L - m + 263``, 248 lags
+======= ============================ ============================
+
+A head that arrives while the previous chunk is still open is not
 scanned. The first chunk takes the mode and margin for the whole scan, and a
 head with another mode or margin restarts at chunk 0.
 
@@ -225,13 +237,21 @@ antennas of ``(re >>> 8)^2 + (im >>> 8)^2``. The scan decides on lag pairs
 rather than on single lags, because a path between two lags splits its power
 over both. A -6 dB echo halfway between two lags reads about -9.9 dB on each
 of them, under the path threshold of 32 (-9.03 dB), but -6.9 dB on the pair.
-The pair at lag u is the lags ``u - 1`` and u of one rank, with the power
-``Q(u) = P(u - 1) + P(u)``. The first lag of a rank pairs with nothing, so
-there ``Q(u) = P(u)``. A pair passes when ``256 Q >= path_thr * level``, with
-``level`` the ``path_level`` input sampled on the head's CIR ``last`` beat.
-The delay of a pair is the stronger of its two lags, u when
+The pair at lag u is the lags ``u - 1`` and u, with the power
+``Q(u) = P(u - 1) + P(u)``. Every scanned lag pairs with the lag below it,
+also where the two lie in different ranks or chunks, and only lag ``-m`` pairs
+with nothing (``Q(-m) = P(-m)``). At L = 255 the lower lag of a rank's first
+pair is the last lag of the rank before it, measured on the same head. At
+L = 511 it is the rank's lead lag. A pair passes when ``256 Q >= path_thr *
+level``, with ``level`` the ``path_level`` input sampled on the head's CIR
+``last`` beat. The delay of a pair is the stronger of its two lags, u when
 ``P(u) >= P(u - 1)``. A path on a lag passes the two pairs on either side of
-it, and both name that lag.
+it, and both name that lag. A pair across the border of two ranks (``L - m``,
+and ``2L - m`` at L = 255) always takes its upper lag as its delay, so a path
+between ``L - m - 1`` and ``L - m`` is published at ``L - m`` and no
+published delay lies below ``L - m``. The measurement block of that delay
+starts at ``L - m - 6``, so the far slot of the channel estimate also gets
+the part of the pulse below ``L - m``.
 
 Near pairs that pass go into an insertion register of eight entries in
 descending Q, each kept with its partner ``u + L``. A pair goes in behind
@@ -247,6 +267,8 @@ the far pair's delay when the far path wins. A far path with a delay of at
 most G is a late path. Late pairs in a row belong to one pulse, which takes
 one entry of the true-delay list (up to four, in the order found). The entry
 holds the delay of the strongest pair of the run, the first one on equal Q.
+At L = 511 a run that reaches the last far lag of chunk 0 goes on into chunk
+1, so a pulse across the chunk border at ``L - m + 263.5`` takes one entry.
 
 A published delay is kept while its echo lasts. A far pair that holds a
 delay of ``far_paths`` among its two lags takes that delay as its own and
@@ -292,6 +314,13 @@ echo is published at 300 or 301, whichever lag reads stronger on the first
 complete scan. Later scans keep that delay, and the pulse fit of the far slot
 places the echo at the fraction +0.48 or -0.5 of it.
 
+With the echo at 234.5, halfway between the last near lag and the first far
+lag, the pair at 235 takes lag 234 of the near rank and lag 235 of the far
+rank. It reads about -6.9 dB and passes, its near partner at -20 sees only
+82 of the echo's chips, and the echo is published at 235 on every complete
+scan. At FH945 the same happens at 491 with the lead lag 490 of
+the far rank.
+
 True-delay measurements
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -335,9 +364,10 @@ Cost and limits
 ~~~~~~~~~~~~~~~
 
 A chunk costs two requests of 11 blocks (three at L = 255) and one block
-per published delay. The testbench counts the correlator's busy
+per published delay. At FH945 the lead lag makes the far request of chunk 0
+one block longer. The testbench counts the correlator's busy
 cycles while a scan request is the oldest open one and measures at most
-9,968 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,201
+9,968 cycles per head at FH420 (``make test-echo_fh420_250``) and 13,725
 at FH945 (``make test-echo_fh945_800``), against the 21,400 cycles that the
 correlator budget gives the scan. The far rank reads samples up to ``t0 +
 pre_len + 3L - m - 2``, about 1,730 symbols after the head at FH945, and the
@@ -353,9 +383,7 @@ Two paths exactly L apart fall on one pair of partners and only the
 stronger one is found. Two late paths closer than two lags form one run and
 are published once. A path on a lag takes two near entries, so with more than
 eight passing near pairs in a chunk the weakest are dropped, and an image of
-a dropped path can be taken for a far path. A path within half a lag of the
-border between two ranks (``L - m - 0.5`` at FH420) is seen on one lag only,
-as before the pair rule.
+a dropped path can be taken for a far path.
 
 Test vectors
 ~~~~~~~~~~~~
@@ -404,6 +432,12 @@ test                  mode     paths (delay:dB)               published
 ``echo_fh945_off``    FH945    0:0, 700:-6, scan off from     nothing at the end
                                head 5
 ``echo_fh420_half``   FH420    0:0, 300.5:-6                  late path 300 or 301 on
+                                                              every complete scan, span
+``echo_fh420_border`` FH420    0:0, 234.5:-6                  late path 235 on every
+                                                              complete scan, span
+``echo_fh945_border`` FH945    0:0, 490.5:-6, two antennas    late path 491 on every
+                                                              complete scan, span
+``echo_fh945_chunk``  FH945    0:0, 754.5:-6, two antennas    late path 754 or 755 on
                                                               every complete scan, span
 ===================== ======== ============================== ==========================
 

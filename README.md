@@ -279,7 +279,7 @@ outside `make test` name their own runs.
 | Acquisition metric at 10 kHz against sin(pi f T L)/(L sin(pi f T)) | within 0.5 dB | -1.691 dB against -1.691 dB | `make test-acq_metric` |
 | Half-symbol timing detector, unit level | bias at most 0.02 symbol with a -6 dB path at 1.5 symbols, slope within 5% of 1, noise as the formula | bias 0.00003 symbol, slope 1.0043, noise 0.00243 and 0.00767 symbol at 20 and 10 dB against 0.00246 and 0.00777 | `make test-trk_ted` |
 | Correlator throughput, L = 511 | one full correlation per symbol within about 50 cycles | 41.5% of the search time, about 21 of the 50.79 cycles per symbol | `make test-acq_fh945` |
-| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,968 and 13,201 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
+| Long-echo scan, FH420 and FH945 | within the 21,400-cycle budget | 9,968 and 13,725 cycles per head | `make test-echo_fh420_250`, `make test-echo_fh945_800` |
 | Two antennas at 25 and 15 dB, equalizer alone | at least the better antenna | 25.36 dB against 24.94 dB | `make test-eq_large` |
 | Output stall | nothing lost up to the stall limit of the interface document (about 1.66 frames small, 1.35 large at FH420), whole frames dropped and counted beyond it | small build: 0.9 and 1.6 frames none lost, 2.2 frames one frame dropped; large build: 0.9 frames none, 1.6 frames one, 2.2 frames two; every index gap counted | `make test-top_stall`, `make test-top_stall_large` |
 | Fading statistics at 10, 50 and 100 Hz (J0 within 0.03, Rayleigh KS within 0.02) | | 0.0098, 0.0040, 0.0027, KS 0.0105 | `make test-model_fading` |
