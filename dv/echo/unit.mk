@@ -123,3 +123,25 @@ $(eval $(call hfs_sim_test,echo_fh420_half,tb_echo,$(ECHO_SOURCES),,\
   +expect_far=300 +far_true=300.5 +expect_span=1 +far_fraction=0.5 +far_pulse_db=18,\
   $(call echo_gen,echo_fh420_half,--taps 29 --frames 9 --seed 74 --paths 0:0:0$(comma)300.5:-6:40),\
   $(call echo_checks,echo_fh420_half),$(ECHO_TOOLS)))
+
+# An echo halfway between the last near lag and the first far lag: the pair across the rank
+# border must find it on every complete scan, always at L - m
+$(eval $(call hfs_sim_test,echo_fh420_border,tb_echo,$(ECHO_SOURCES),,\
+  +expect_far=235 +far_true=234.5 +expect_span=1 +far_fraction=-0.5,\
+  $(call echo_gen,echo_fh420_border,--taps 29 --frames 9 --seed 82 --paths 0:0:0$(comma)234.5:-6:40),\
+  $(call echo_checks,echo_fh420_border),$(ECHO_TOOLS)))
+
+# The same at FH945, where L - m - 1 is scanned in the second chunk and L - m in the first
+$(eval $(call hfs_sim_test,echo_fh945_border,tb_echo,$(ECHO_SOURCES),+define+ECHO_TWO_ANTENNAS,\
+  +expect_far=491 +far_true=490.5 +expect_span=1 +far_fraction=-0.5,\
+  $(call echo_gen,echo_fh945_border,--head 945 --taps 17 --frames 11 --seed 76 --antennas 2 \
+    --paths 0:0:0$(comma)490.5:-6:40),\
+  $(call echo_checks,echo_fh945_border),$(ECHO_TOOLS)))
+
+# An echo halfway between the last far lag of the first chunk and the first of the second at
+# FH945: one pulse, one published delay
+$(eval $(call hfs_sim_test,echo_fh945_chunk,tb_echo,$(ECHO_SOURCES),+define+ECHO_TWO_ANTENNAS,\
+  +expect_far=754 +far_true=754.5 +expect_span=1 +far_fraction=0.5,\
+  $(call echo_gen,echo_fh945_chunk,--head 945 --taps 17 --frames 11 --seed 77 --antennas 2 \
+    --paths 0:0:0$(comma)754.5:-6:40),\
+  $(call echo_checks,echo_fh945_chunk),$(ECHO_TOOLS)))

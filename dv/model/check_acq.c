@@ -460,23 +460,27 @@ static int scan_head(hfs_report_t *report, const acq_files_t *in, scan_state_t *
   static window_t beats[3];
   for (int k = 0; k < ranks; k++) {
     long r = rank_row[k];
+    int lead = hfs_scan_lead(len, scan->chunk, k);
     report->compared += 2;
-    if (hfs_vec_at(in->req, r, in->qf[3]) != first_lag + k * len)
-      hfs_mismatch(report, r, "scan lag_first", first_lag + k * len,
+    if (hfs_vec_at(in->req, r, in->qf[3]) != first_lag + k * len - lead)
+      hfs_mismatch(report, r, "scan lag_first", first_lag + k * len - lead,
                    hfs_vec_at(in->req, r, in->qf[3]));
-    if (hfs_vec_at(in->req, r, in->qf[4]) != lags)
-      hfs_mismatch(report, r, "scan lags", lags, hfs_vec_at(in->req, r, in->qf[4]));
-    beats[k].lags = lags;
-    beats[k].lag_first = first_lag + k * len;
+    if (hfs_vec_at(in->req, r, in->qf[4]) != lags + lead)
+      hfs_mismatch(report, r, "scan lags", lags + lead, hfs_vec_at(in->req, r, in->qf[4]));
+    beats[k].lags = lags + lead;
+    beats[k].lag_first = first_lag + k * len - lead;
     if (load_window(in->rsp, in->rf, in->antennas, hfs_vec_at(in->req, r, in->qf[0]), &beats[k]))
       return -1;
   }
 
   // The pair rule on the ranks' powers
   if (scan->chunk == 0) memset(&scan->found, 0, sizeof scan->found);
-  static int64_t power[3][HFS_SCAN_CHUNK];
-  for (int k = 0; k < ranks; k++)
-    for (int i = 0; i < lags; i++) power[k][i] = beats[k].power[i];
+  static int64_t power[3][HFS_SCAN_CHUNK + 1];
+  for (int k = 0; k < ranks; k++) {
+    int lead = hfs_scan_lead(len, scan->chunk, k);
+    power[k][0] = lead ? beats[k].power[0] : 0;
+    for (int i = 0; i < lags; i++) power[k][1 + i] = beats[k].power[lead + i];
+  }
   hfs_scan_chunk_t geometry = {ranks, lags, first_lag, len, head, margin, scan->valid, scan->delay};
   scan_chunk(&geometry, power, (int64_t)in->cfg->path_thr * level, &scan->found);
   scan->scanned++;

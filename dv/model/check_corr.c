@@ -460,8 +460,13 @@ int hfs_check_echo(const char *dir) {
     int first_lag = -margin + chunk * ECHO_CHUNK;
     int lags = chunk == 0 ? (len > ECHO_CHUNK ? ECHO_CHUNK : len) : len - ECHO_CHUNK;
     uint32_t first = (uint32_t)(hfs_vec_at(&head, h, hf[1]) + pn.pre_len);
-    int64_t want[3][3] = {
-        {first, first_lag, lags}, {first, first_lag + len, lags}, {first, first_lag + 2 * len, lags}};
+    int64_t want[3][3];
+    for (int k = 0; k < 3; k++) {
+      int lead = hfs_scan_lead(len, chunk, k);
+      want[k][0] = first;
+      want[k][1] = first_lag + k * len - lead;
+      want[k][2] = lags + lead;
+    }
     long rec[3] = {near, far, third};
     static const char *req_name[3] = {"first", "lag_first", "lags"};
     for (int k = 0; k < ranks; k++)
@@ -502,10 +507,12 @@ int hfs_check_echo(const char *dir) {
     if (chunk == 0) memset(&found, 0, sizeof found);
 
     // Beat powers of the ranks, then the pair rule on them
-    static uint64_t power[3][HFS_SCAN_CHUNK];
+    static uint64_t power[3][HFS_SCAN_CHUNK + 1];
     int missing = 0;
     for (int rank = 0; rank < ranks && !missing; rank++) {
-      for (int i = 0; i < lags; i++) {
+      int lead = hfs_scan_lead(len, chunk, rank);
+      power[rank][0] = 0;
+      for (int i = -lead; i < lags; i++) {
         int lag = first_lag + rank * len + i;
         beat_t beat;
         if (expected_beat(&sym, &pn, PASS_TRACK, first, lag, 0, shift, margin, &beat) != 0) {
@@ -513,7 +520,7 @@ int hfs_check_echo(const char *dir) {
           missing = 1;
           break;
         }
-        power[rank][i] = echo_power(&beat, antennas);
+        power[rank][1 + i] = echo_power(&beat, antennas);
       }
     }
     if (!missing) {

@@ -163,8 +163,11 @@ int hfs_pn_read(const char *dir, hfs_pn_t *pn, int *phase_first);
   }
 
 // One chunk of the long-echo scan on lag pairs
-// The power of pair u is P(u - 1) + P(u), and the first lag of a rank pairs with nothing. The
-// results go into found, and a pair holding a published delay keeps it at half the path level.
+// The power of pair u is P(u - 1) + P(u), across rank and chunk borders too. Only the scan's
+// first lag -m pairs with nothing. At L = 511 every rank request but the first near rank starts
+// one lag early, and that lead lag only pairs with the rank's first lag. A pair across a rank
+// border takes its upper lag as its delay. The results go into found, and a pair holding a
+// published delay keeps it at half the path level.
 #define HFS_SCAN_FAR_SLOTS 4
 #define HFS_SCAN_CHUNK 264
 
@@ -173,9 +176,12 @@ typedef struct {
   const int *published_valid, *published_delay;
 } hfs_scan_chunk_t;
 
+// A run of late pairs goes on across the border of two chunks
 typedef struct {
   int valid[HFS_SCAN_FAR_SLOTS], delay[HFS_SCAN_FAR_SLOTS], span[HFS_SCAN_FAR_SLOTS];
   int span_found, any, first, last;
+  int run, run_slot, run_sticky;
+  double run_best;
 } hfs_scan_found_t;
 
 static inline void hfs_scan_path(hfs_scan_found_t *found, int delay) {
@@ -184,34 +190,46 @@ static inline void hfs_scan_path(hfs_scan_found_t *found, int delay) {
   found->any = 1;
 }
 
+// Lead lag of a rank request: 1 when it starts one lag before the rank's first lag
+static inline int hfs_scan_lead(int len, int chunk, int rank) {
+  return len > HFS_SCAN_CHUNK && (chunk > 0 || rank > 0);
+}
+
 #define HFS_PAIR_SCAN(name, power_type, size)                                                   \
   HFS_RANKED_LIST(name, power_type, size)                                                       \
                                                                                                 \
+  /* power[rank][0] is the lead lag (0 without one), power[rank][1 + i] lag first + i */        \
   static inline void name##_chunk(const hfs_scan_chunk_t *c,                                    \
-                                  power_type (*power)[HFS_SCAN_CHUNK], power_type limit,        \
+                                  power_type (*power)[HFS_SCAN_CHUNK + 1], power_type limit,    \
                                   hfs_scan_found_t *found) {                                    \
     static power_type pair[3][HFS_SCAN_CHUNK];                                                  \
     static int upper[3][HFS_SCAN_CHUNK];                                                        \
-    for (int rank = 0; rank < c->ranks; rank++)                                                 \
+    int len = c->len, chunk = (c->first_lag + c->margin) / HFS_SCAN_CHUNK;                      \
+    int border[3] = {0, 0, 0}, lower[3] = {0, 0, 0};                                            \
+    for (int rank = 0; rank < c->ranks; rank++) {                                               \
+      int lead = hfs_scan_lead(len, chunk, rank);                                               \
+      int joined = len <= HFS_SCAN_CHUNK && rank > 0;                                           \
+      border[rank] = chunk == 0 && rank > 0;                                                    \
+      lower[rank] = (lead || joined) && !border[rank];                                          \
       for (int i = 0; i < c->lags; i++) {                                                       \
-        power_type before = i > 0 ? power[rank][i - 1] : 0;                                     \
-        pair[rank][i] = before + power[rank][i];                                                \
-        upper[rank][i] = power[rank][i] >= before;                                              \
+        power_type before = i > 0 || lead ? power[rank][i]                                      \
+                            : joined ? power[rank - 1][c->lags] : 0;                            \
+        pair[rank][i] = before + power[rank][1 + i];                                            \
+        upper[rank][i] = (i == 0 && border[rank]) || power[rank][1 + i] >= before;              \
       }                                                                                         \
-    int len = c->len, span_end = c->head - len - c->margin, late_end = c->head - c->margin;    \
+    }                                                                                           \
+    int span_end = c->head - len - c->margin, late_end = c->head - c->margin;                   \
                                                                                                 \
     name##_list_t near = {0}, far = {0};                                                        \
     for (int i = 0; i < c->lags; i++)                                                           \
       if (pair[0][i] * 256 >= limit) name##_offer(&near, c->first_lag + len + i, pair[0][i]);   \
                                                                                                 \
-    int run = 0, run_slot = -1, run_sticky = 0;                                                 \
-    power_type run_best = 0;                                                                    \
     for (int i = 0; i < c->lags; i++) {                                                         \
       int lag = c->first_lag + len + i, sticky = 0;                                             \
       power_type q = pair[1][i];                                                                \
       int delay = upper[1][i] ? lag : lag - 1;                                                  \
       for (int j = HFS_SCAN_FAR_SLOTS - 1; j >= 0; j--)                                         \
-        if (c->published_valid[j] && i > 0 && c->published_delay[j] == lag - 1) {              \
+        if (c->published_valid[j] && (i > 0 || lower[1]) && c->published_delay[j] == lag - 1) { \
           sticky = 1;                                                                           \
           delay = lag - 1;                                                                      \
         }                                                                                       \
@@ -227,26 +245,29 @@ static inline void hfs_scan_path(hfs_scan_found_t *found, int delay) {
       int late = far_wins && delay <= c->head;                                                  \
       int span = (late && delay > span_end) || (near_wins && delay > late_end);                 \
       if (!late) {                                                                              \
-        run = 0;                                                                                \
+        found->run = 0;                                                                         \
         if (span) found->span_found = 1;                                                        \
         continue;                                                                               \
       }                                                                                         \
-      int better = !run || (sticky ? !run_sticky : !run_sticky && q > run_best);                \
-      if (!run) {                                                                               \
-        run_slot = -1;                                                                          \
-        for (int j = 0; j < HFS_SCAN_FAR_SLOTS && run_slot < 0; j++)                            \
-          if (!found->valid[j]) run_slot = j;                                                   \
-        if (run_slot >= 0) found->valid[run_slot] = 1;                                          \
+      int better = !found->run || (sticky ? !found->run_sticky                                  \
+                                          : !found->run_sticky && q > found->run_best);         \
+      if (!found->run) {                                                                        \
+        found->run_slot = -1;                                                                   \
+        for (int j = 0; j < HFS_SCAN_FAR_SLOTS && found->run_slot < 0; j++)                     \
+          if (!found->valid[j]) found->run_slot = j;                                            \
+        if (found->run_slot >= 0) found->valid[found->run_slot] = 1;                            \
       }                                                                                         \
-      run = 1;                                                                                  \
-      if (run_slot < 0 && span) found->span_found = 1;                                          \
+      found->run = 1;                                                                           \
+      if (found->run_slot < 0 && span) found->span_found = 1;                                   \
       if (!better) continue;                                                                    \
-      run_best = q;                                                                             \
-      run_sticky = sticky;                                                                      \
-      if (run_slot < 0) continue;                                                               \
-      found->delay[run_slot] = delay;                                                           \
-      found->span[run_slot] = span;                                                             \
+      found->run_best = (double)q;                                                              \
+      found->run_sticky = sticky;                                                               \
+      if (found->run_slot < 0) continue;                                                        \
+      found->delay[found->run_slot] = delay;                                                    \
+      found->span[found->run_slot] = span;                                                      \
     }                                                                                           \
+    /* The run ends with the far rank of the last chunk */                                      \
+    if (len <= HFS_SCAN_CHUNK || chunk > 0) found->run = 0;                                     \
                                                                                                 \
     for (int i = 0; c->ranks == 3 && i < c->lags; i++) {                                        \
       int lag = c->first_lag + 2 * len + i;                                                     \

@@ -387,7 +387,7 @@ static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, 
                       long count, long t0, const int *chips, echo_t *echo) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn), m = opt->margin;
   int chunks = len > SCAN_CHUNK ? 2 : 1, ranks = chunks == 1 ? 3 : 2;
-  static double power[3][SCAN_CHUNK];
+  static double power[3][SCAN_CHUNK + 1];
 
   // The main path's power sets the level, as the tracking window sees it
   double level = 0;
@@ -404,15 +404,18 @@ static void scan_head(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, 
   int first_lag = -m + SCAN_CHUNK * echo->chunk;
   int lags = len - SCAN_CHUNK * echo->chunk < SCAN_CHUNK ? len - SCAN_CHUNK * echo->chunk
                                                           : SCAN_CHUNK;
-  for (int rank = 0; rank < ranks; rank++)
-    for (int i = 0; i < lags; i++) {
-      power[rank][i] = 0;
+  for (int rank = 0; rank < ranks; rank++) {
+    int lead = hfs_scan_lead(len, echo->chunk, rank);
+    power[rank][0] = 0;
+    for (int i = -lead; i < lags; i++) {
+      power[rank][1 + i] = 0;
       for (int a = 0; a < antennas; a++) {
         cplx v = linear_tap(pn, r[a], count, t0, chips, first_lag + rank * len + i,
                             opt->head_amp);
-        power[rank][i] += creal(v * conj(v));
+        power[rank][1 + i] += creal(v * conj(v));
       }
     }
+  }
   hfs_scan_chunk_t geometry = {ranks, lags, first_lag, len, head, m, echo->valid, echo->delay};
   scan_chunk(&geometry, power, level * opt->path_thr, &echo->found);
 
