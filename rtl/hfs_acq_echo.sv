@@ -3,7 +3,8 @@
 // Per locked head we ask the correlator for linear correlations of the head's
 // own PN section: one chunk of the circular lag range and the same chunk moved
 // by L (and by 2L at L = 255). We test the power of two neighbouring lags, so a
-// path between them counts in full. A path shows in full at its true lag and
+// path between them counts in full, also where the two lags lie in different
+// ranks or chunks. A path shows in full at its true lag and
 // only in part L away, so of two partners the stronger one is the path. The
 // circular range is covered in one or two heads, after which the paths found
 // beyond the clean span or beyond G, and the true delays of the paths past
@@ -83,6 +84,7 @@ module hfs_acq_echo
   logic        [         LAG_W-1:0]            measure_lag;
   logic signed [        WIDE_W-1:0]            near_first;
   logic        [         LAG_W-1:0]            near_lags;
+  logic                                        far_lead;
   logic                                        head_taken;
   logic                                        chunk_end;
   logic                                        chunk_done;
@@ -93,10 +95,12 @@ module hfs_acq_echo
   assign restart = head_taken && (!geometry_same || !chunk);
   assign scan_valid = (state == SCAN_ASK_NEAR) || (state == SCAN_ASK_FAR)
       || (state == SCAN_ASK_THIRD) || (state == SCAN_ASK_TRUE);
-  assign scan_lags = (state == SCAN_ASK_TRUE) ? LAG_W'(FAR_LAGS) : near_lags;
+  assign scan_lags = (state == SCAN_ASK_TRUE) ? LAG_W'(FAR_LAGS)
+      : (state == SCAN_ASK_FAR) ? near_lags + LAG_W'(far_lead) : near_lags;
   assign scan_lag_first = (state == SCAN_ASK_TRUE) ? measure_lag
       : (state == SCAN_ASK_THIRD) ? LAG_W'(near_first + cycle_len + cycle_len)
-      : (state == SCAN_ASK_FAR) ? LAG_W'(near_first + cycle_len) : LAG_W'(near_first);
+      : (state == SCAN_ASK_FAR) ? LAG_W'(near_first + cycle_len) - LAG_W'(far_lead)
+      : LAG_W'(near_first);
   assign rsp_taken = rsp_valid && (rsp.pass == HFS_PASS_TRACK) && cir_seen && (outstanding != '0);
   assign rank_beat = rsp_taken && (ranks_left != '0);
 
@@ -131,6 +135,7 @@ module hfs_acq_echo
       cycle_three_ranks <= 1'b0;
       near_first        <= '0;
       near_lags         <= '0;
+      far_lead          <= 1'b0;
     end else if (clear) begin
       state        <= SCAN_IDLE;
       chunk        <= 1'b0;
@@ -152,9 +157,11 @@ module hfs_acq_echo
         cycle_three_ranks <= (seq_len <= (PN_LEN_W + 1)'(CHUNK_LAGS));
         near_first <= -WIDE_W'(cfg.margin);
         near_lags <= (seq_len > (PN_LEN_W + 1)'(CHUNK_LAGS)) ? LAG_W'(CHUNK_LAGS) : LAG_W'(seq_len);
+        far_lead <= (seq_len > (PN_LEN_W + 1)'(CHUNK_LAGS));
       end else if (head_taken) begin
-        near_first <= -WIDE_W'(cycle_margin) + WIDE_W'(CHUNK_LAGS);
-        near_lags  <= LAG_W'(cycle_len) - LAG_W'(CHUNK_LAGS);
+        near_first <= -WIDE_W'(cycle_margin) + WIDE_W'(CHUNK_LAGS) - 1'b1;
+        near_lags  <= LAG_W'(cycle_len) - LAG_W'(CHUNK_LAGS) + 1'b1;
+        far_lead   <= 1'b0;
       end
 
       case (state)
@@ -293,35 +300,53 @@ module hfs_acq_echo
   );
 
   // Lag pairs: every scan decision takes P(u - 1) + P(u) at the pair's upper lag u, so a path
-  // between two lags counts with its whole power. The first lag of a rank pairs with nothing.
+  // between two lags counts with its whole power. Only lag -m pairs with nothing. At L = 255
+  // a rank's first lag pairs with the last beat of the rank before. At L = 511 the lower lag
+  // of a rank's first pair lies in the other chunk, so every rank request but the first near
+  // rank starts one lag early, and that lead beat only supplies the lower power.
   localparam int unsigned PAIR_W = PEAK_POWER_W + 1;
   localparam int unsigned LIMIT_W = ENERGY_W + 8;
 
   logic [               1:0] rank;
   logic                      rank_open;
+  logic                      rank_first;
+  logic                      pair_first;
+  logic                      lead_beat;
+  logic                      rank_border;
   logic [  PEAK_POWER_W-1:0] power_before;
   logic [  PEAK_POWER_W-1:0] power_lower;
   logic [ECHO_FAR_SLOTS-1:0] held_upper;
   logic [ECHO_FAR_SLOTS-1:0] held_lower;
 
   assign power_lower = rank_open ? power_before : '0;
+  assign lead_beat   = rank_first && cycle_two_chunks && (chunk || (rank != 2'd0));
+
+  // A pair across a rank border always takes its upper lag, so a path between L - m - 1 and
+  // L - m is published at L - m and no published delay lies below L - m
+  assign rank_border = pair_first && !chunk && (rank != 2'd0);
 
   for (genvar f = 0; f < ECHO_FAR_SLOTS; f++) begin : g_held
     assign held_upper[f] = far_paths.valid[f] && (far_paths.delay[f] == LAG_W'(power_rsp.lag));
-    assign held_lower[f] = far_paths.valid[f] && rank_open
+    assign held_lower[f] = far_paths.valid[f] && rank_open && !rank_border
         && (far_paths.delay[f] == LAG_W'(power_rsp.lag) - 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rank      <= '0;
-      rank_open <= 1'b0;
+      rank       <= '0;
+      rank_open  <= 1'b0;
+      rank_first <= 1'b0;
+      pair_first <= 1'b0;
     end else if (clear || head_taken) begin
-      rank      <= '0;
-      rank_open <= 1'b0;
+      rank       <= '0;
+      rank_open  <= 1'b0;
+      rank_first <= 1'b1;
+      pair_first <= 1'b1;
     end else if (power_valid) begin
-      rank      <= rank + 2'(power_rsp.last);
-      rank_open <= !power_rsp.last;
+      rank       <= rank + 2'(power_rsp.last);
+      rank_open  <= !power_rsp.last || !cycle_two_chunks;
+      rank_first <= power_rsp.last;
+      pair_first <= power_rsp.last || (lead_beat && pair_first);
     end
   end
 
@@ -344,7 +369,7 @@ module hfs_acq_echo
     if (!rst_n) begin
       pair_valid <= 1'b0;
     end else begin
-      pair_valid <= power_valid && !clear;
+      pair_valid <= power_valid && !lead_beat && !clear;
     end
   end
 
@@ -354,7 +379,7 @@ module hfs_acq_echo
     pair_lag        <= power_rsp.lag;
     pair_last       <= power_rsp.last;
     pair_power      <= PAIR_W'(power_lower) + PAIR_W'(power);
-    pair_upper      <= (power >= power_lower);
+    pair_upper      <= rank_border || (power >= power_lower);
     pair_held_upper <= (rank == 2'd1) && (held_upper != '0);
     pair_held_lower <= (rank == 2'd1) && (held_lower != '0);
   end
@@ -533,13 +558,14 @@ module hfs_acq_echo
       || (far_sticky ? !run_sticky : (!run_sticky && (far_power > run_best)));
   assign entry = run_open ? run_entry : next_free();
 
+  // A run goes on across the border of two chunks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_open <= 1'b0;
-    end else if (clear || head_taken) begin
+    end else if (clear || restart) begin
       run_open <= 1'b0;
     end else if (far_valid) begin
-      run_open <= late_hit && !far_last;
+      run_open <= late_hit && (!far_last || !cycle_end);
     end
   end
 
@@ -726,6 +752,10 @@ module hfs_acq_echo
       else $error("hfs_acq_echo published one delay twice");
     end
   end
+
+  a_lead_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid && lead_beat |-> !power_rsp.last)
+  else $error("hfs_acq_echo lead beat closed its rank");
 
   a_ready_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ready |-> scan_valid)
