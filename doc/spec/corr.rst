@@ -248,8 +248,8 @@ level``, with ``level`` the ``path_level`` input sampled on the head's CIR
 ``P(u) >= P(u - 1)``. A path on a lag passes the two pairs on either side of
 it, and both name that lag. A pair across the border of two ranks (``L - m``,
 and ``2L - m`` at L = 255) always takes its upper lag as its delay, so a path
-between ``L - m - 1`` and ``L - m`` is published at ``L - m`` and no
-published delay lies below ``L - m``. The measurement block of that delay
+between ``L - m - 1`` and ``L - m``, or on ``L - m - 1`` itself, is
+published at ``L - m`` and no published delay lies below ``L - m``. The measurement block of that delay
 starts at ``L - m - 6``, so the far slot of the channel estimate also gets
 the part of the pulse below ``L - m``.
 
