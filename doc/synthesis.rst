@@ -470,8 +470,11 @@ gave the same figures. The ``hfs_regs_commit`` row is of 13ae829, which
 latches the shadow head mode in the commit sequencer (``make
 synth-hfs_regs_commit``). The rows of bff8746 are of the previous round and of
 the earlier constraint file. ``hfs_corr_lanes`` has changed since (f798ea9),
-and of ``hfs_rsmp_mf`` only the shared package has. The rows of e8c681f are of
-the RTL of this release:
+and of ``hfs_rsmp_mf`` only the shared package has. The ``hfs_acq_echo`` row
+of 73562f8 is of the scan that pairs lags across rank and chunk borders
+(``make synth-hfs_acq_echo``). Its lead lags and border flags add 361 cells
+to the 18,328 that the RTL of 5af0ced gives on the same flow. The rows of
+e8c681f are of the RTL of this release:
 
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
@@ -490,6 +493,7 @@ sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC
 ``hfs_trk_timing``  e8c681f 22,110  2,688      -659.0   226.3    38.2    33.2    none
 ``hfs_trk_carrier`` e8c681f 8,820   1,139      -120.1   484.9    28.3    62.7    none
 ``hfs_trk_intake``  e8c681f 3,261   567        907.8    974.7    38.5    58.7    none
+``hfs_acq_echo``    73562f8 18,689  2,482      960.1    1002.3   32.6    33.2    4 (858 bits)
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 
 Every sub-unit of ``hfs_acq`` and ``hfs_fft``, and ``hfs_regs_snap``, is below
@@ -700,6 +704,7 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_trk_intake``  e8c681f 131.7 to 151.9 66.5 to 78.5
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_acq_echo``    5af0ced 154.3 to 192.2 86.8 to 111.5
+``hfs_acq_echo``    73562f8 153.4 to 185.9 86.5 to 105.3
 ``hfs_sched_taps``  6a95aa8 99.2 to 141.7  56.3 to 81.2
 ``hfs_sched_taps``  d380bea 139.9 to 177.9 79.1 to 109.1
 ``hfs_regs_snap``   6a95aa8 157.1 to 182.0 87.3 to 105.8
@@ -737,6 +742,7 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_trk_intake``  e8c681f 791.3    927.6    50.2    46.5    0   0        5,642  718        50.9%       1.16  1.85
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_acq_echo``    5af0ced 892.2    974.0    27.0    18.7    0   0        19,178 2,506      41.1%       6.38  10.50
+``hfs_acq_echo``    73562f8 903.8    978.6    37.1    28.2    0   0        19,469 2,535      41.0%       6.57  10.90
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
 ``hfs_sched_taps``  d380bea 531.3    806.9    28.1    1.2     0   0        3,939  394.5      42.9%       9.31  9.61
 ``hfs_regs_snap``   6a95aa8 142.0    590.0    48.1    37.5    0   0        16,587 2,319      41.1%       2.29  3.61
@@ -881,6 +887,16 @@ after the clock tree or after global routing, and detailed routing ended
 without a violation. The worst setup path at WC is still the port path from
 ``rsp[164]`` to ``rsp_taken``, and the worst hold path at BC is the register
 pair from ``pair_valid`` to ``test_valid`` of the new pair stages.
+
+The third layout of ``hfs_acq_echo`` (RTL of 73562f8, lag pairs across rank
+and chunk borders, ``make pnr-hfs_acq_echo`` with ``NUM_CORES=3``) held
+18,689 instances on a die of 80.8 um square and added 337 TIEHI cells. The
+hold repair found nothing to fix after the clock tree or after global
+routing. Detailed routing went from 3,445 violations after its first pass
+to none after the fifth, and the run took 41 minutes on the loaded machine.
+The worst setup path at WC is still the port path from ``rsp[164]`` to
+``rsp_taken``, and the worst hold path at BC is a register pair of
+``u_metric`` (``power[19]`` to ``out_power[19]``).
 
 ``hfs_sched_taps`` (RTL of 6a95aa8, ``make pnr-hfs_sched_taps``) is the tap
 store of ``hfs_sched`` on its own, laid out for its macro pins (see Hold at
@@ -1098,6 +1114,7 @@ unit                RTL     make target                    ended in             
 ``hfs_trk_intake``  e8c681f ``pnr-hfs_trk_intake``         final report           routed, every check met (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_echo``    5af0ced ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
+``hfs_acq_echo``    73562f8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
                                                                                   after the first pass, no hold repair needed
 ``hfs_sched_taps``  6a95aa8 ``pnr-hfs_sched_taps``         final report           routed, every check met (Results)
