@@ -58,7 +58,6 @@ module hfs_chest
 
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
-  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -100,8 +99,7 @@ module hfs_chest
   logic           [               1:0] rotate_drain;
   logic           [ECHO_FAR_SLOTS-1:0] far_kept;
   logic           [ECHO_FAR_SLOTS-1:0] far_sent;
-  logic           [      FAR_TAPS-1:0] far_mask;
-  logic           [      FAR_TAPS-1:0] far_left;
+  logic                                far_pending;
   logic                                far_final;
 
   // Mode, and the moves and discards since the last completed pass. A pass uses
@@ -262,7 +260,7 @@ module hfs_chest
           ST_START: state <= ST_OUTPUT;
           ST_OUTPUT: begin
             if (lane_done[antenna]) begin
-              if (far_left != '0) begin
+              if (far_pending) begin
                 state <= far_final ? ST_DONE : ST_FAR;
               end else if (int'(antenna) == ANTENNAS - 1) begin
                 state        <= ST_IDLE;
@@ -301,252 +299,91 @@ module hfs_chest
     end
   end
 
-  // Far slots: the published delays, measured between heads in blocks of lags
-  logic [ECHO_FAR_SLOTS-1:0]               slot_valid;
-  logic [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
-  logic [ECHO_FAR_SLOTS-1:0]               slot_measured;
-  logic [ECHO_FAR_SLOTS-1:0]               slot_fitted;
-  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] slot_used;
-  logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
-  logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
-  logic [ECHO_FAR_SLOTS-1:0]               keep_now;
-  logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
-  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
-  logic [       COUNT_W-1:0]               tap_max;
-  logic [       COUNT_W-1:0]               lane_limit;
-  logic                                    previous_last;
-  logic [               3:0]               shift_pass;
-  logic [               3:0]               shift_used;
+  // Far slots
+  logic        [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
+  logic        [ECHO_FAR_SLOTS-1:0]               slot_fitted;
+  logic        [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
+  logic        [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
+  logic                                           late_now;
+  logic                                           send_any;
+  logic                                           limit_load;
+  logic        [       COUNT_W-1:0]               lane_limit;
+  logic                                           block_valid;
+  logic        [        SLOT_W-1:0]               beat_slot;
+  logic        [     FAR_LAG_W-1:0]               beat_lag;
+  logic                                           beat_average;
+  logic                                           block_commit;
+  logic        [               3:0]               far_shift;
+  logic        [      FAR_LAGS-1:0]               commit_inside;
 
-  // A published path past G - m - 16 leaves no clean sample at the end of the window
-  logic                                    late_now;
-
-  always_comb begin
-    logic [LAG_W:0] head_len;
-    head_len = (LAG_W + 1)'(mode_latest.pre_len) + (LAG_W + 1)'(mode_latest.post_len)
-        + ((mode_latest.degree == PN_DEG_W'(8)) ? (LAG_W + 1)'(255) : (LAG_W + 1)'(511));
-    late_now = 1'b0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (far_paths.valid[j] && ((LAG_W + 1)'(far_paths.delay[j]) + (LAG_W + 1)'(margin)
-                                 + (LAG_W + 1)'(16) > head_len)) begin
-        late_now = 1'b1;
-      end
-    end
-  end
-
-  assign tap_max = (cfg.taps == '0 || int'(cfg.taps) > CFG.cir_taps) ? COUNT_W'(CFG.cir_taps)
-      : COUNT_W'(cfg.taps);
-
-  // Keep and send decisions, the send decision a cycle after setup
-  logic send_any;
-  logic limit_load;
-
-  hfs_chest_send u_send (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .setup        (setup),
-      .align        (align),
-      .move         (move_sum),
-      .far_paths    (far_paths),
-      .slot_valid   (slot_valid),
-      .slot_measured(slot_measured),
-      .slot_delay   (slot_delay),
-      .slot_taps    (slot_taps),
-      .tap_max      (tap_max),
-      .keep         (keep_now),
-      .send_any     (send_any),
-      .sent         (far_sent),
-      .limit_load   (limit_load),
-      .lane_limit   (lane_limit)
-  );
-
-  // Measurement blocks: FAR_LAGS beats of one TRACK request, the first one at the slot's
-  // delay less FAR_HALF and only the last one marked last
-  logic                      track_beat;
-  logic [ECHO_FAR_SLOTS-1:0] block_hit;
-  logic [ECHO_FAR_SLOTS-1:0] block_pick;
-  logic [        SLOT_W-1:0] block_start_slot;
-  logic                      block_start;
-  logic                      block_next;
-  logic                      block_open;
-  logic [        SLOT_W-1:0] block_slot;
-  logic [     FAR_LAG_W-1:0] block_count;
-  logic [         LAG_W-1:0] block_first;
-  logic                      block_commit;
-  logic [        SLOT_W-1:0] beat_slot;
-  logic [     FAR_LAG_W-1:0] beat_lag;
-  logic [               3:0] beat_depth;
-  logic [               3:0] far_shift;
-
-  assign track_beat = corr_rsp_valid && (corr_rsp.pass == HFS_PASS_TRACK) && (state == ST_IDLE);
-
-  always_comb begin
-    block_hit = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      block_hit[j] = track_beat && previous_last && !corr_rsp.last && slot_valid[j]
-          && (corr_rsp.lag == LAG_W'(slot_delay[j] - LAG_W'(FAR_HALF)));
-    end
-    block_pick       = block_hit & (~block_hit + 1'b1);
-    block_start_slot = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      if (block_pick[j]) begin
-        block_start_slot = SLOT_W'(j);
-      end
-    end
-  end
-
-  assign block_start = (block_hit != '0);
-  assign block_next = block_open && track_beat && !previous_last
-      && (corr_rsp.lag == block_first + LAG_W'(block_count));
-  assign block_commit = block_next && (block_count == FAR_LAG_W'(FAR_LAGS - 1)) && corr_rsp.last;
-  assign beat_slot = block_start ? block_start_slot : block_slot;
-  assign beat_lag = block_start ? '0 : block_count;
-
-  // A running mean over the first measurements of a slot, then at least a 16-head average,
-  // because one measurement carries the main path's body data about 19 dB below the echo
-  always_comb begin
-    beat_depth = !slot_measured[beat_slot] ? 4'd1 : (slot_depth[beat_slot] >= 4'd8) ? 4'd4
-        : (slot_depth[beat_slot] >= 4'd4) ? 4'd3 : (slot_depth[beat_slot] >= 4'd2) ? 4'd2 : 4'd1;
-    far_shift = (shift_used > beat_depth) ? shift_used : beat_depth;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_open  <= 1'b0;
-      block_slot  <= '0;
-      block_count <= '0;
-      block_first <= '0;
-    end else if (corr_rsp_valid) begin
-      if (block_start) begin
-        block_open  <= 1'b1;
-        block_slot  <= block_start_slot;
-        block_count <= FAR_LAG_W'(1);
-        block_first <= corr_rsp.lag;
-      end else if (block_next && !corr_rsp.last && (block_count != FAR_LAG_W'(FAR_LAGS - 1))) begin
-        block_count <= block_count + 1'b1;
-      end else begin
-        block_open <= 1'b0;
-      end
-    end
-  end
-
-  // Lags of a slot between L - m and G, of the last completed pass: the centre lag, which the
-  // scan has tested already, and its two neighbours where they stand out of the block in some
-  // antenna. The outer lags only tell how far the average still lies off.
-  localparam logic [FAR_LAGS-1:0] NEIGHBOURS = (FAR_LAGS'(1) << (FAR_HALF - 1))
-      | (FAR_LAGS'(1) << (FAR_HALF + 1));
-
-  logic        [ ANTENNAS-1:0]               commit_valid;
-  logic        [ ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
-  logic        [ ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
-  logic        [ ANTENNAS-1:0][        36:0] commit_energy;
-  logic        [ ANTENNAS-1:0][        34:0] commit_reference;
+  logic        [      ANTENNAS-1:0]               commit_valid;
+  logic        [      ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
+  logic        [      ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
+  logic        [      ANTENNAS-1:0][        36:0] commit_energy;
+  logic        [      ANTENNAS-1:0][        34:0] commit_reference;
 
   // Pulse fit towards the far units
-  logic                                      fit_step_valid;
-  logic                                      fit_step_write;
-  logic        [   SLOT_W-1:0]               fit_step_slot;
-  logic        [FAR_LAG_W-1:0]               fit_step_lag;
-  logic signed [         15:0]               fit_step_pulse;
-  logic                                      fit_step_first;
-  logic                                      fit_step_last;
-  logic                                      fit_step_centre;
-  logic        [ ANTENNAS-1:0]               fit_score_valid;
-  logic        [ ANTENNAS-1:0][        35:0] fit_score;
-  logic                                      fit_take_best;
-  logic                                      fit_take_centre;
-  logic                                      fit_done_valid;
-  logic        [   SLOT_W-1:0]               fit_done_slot;
-  logic        [ FAR_LAGS-1:0]               fit_done_used;
-  logic        [  COUNT_W-1:0]               fit_done_taps;
+  logic                                           fit_step_valid;
+  logic                                           fit_step_write;
+  logic        [        SLOT_W-1:0]               fit_step_slot;
+  logic        [     FAR_LAG_W-1:0]               fit_step_lag;
+  logic signed [              15:0]               fit_step_pulse;
+  logic                                           fit_step_first;
+  logic                                           fit_step_last;
+  logic                                           fit_step_centre;
+  logic        [      ANTENNAS-1:0]               fit_score_valid;
+  logic        [      ANTENNAS-1:0][        35:0] fit_score;
+  logic                                           fit_take_best;
+  logic                                           fit_take_centre;
+  logic                                           fit_done_valid;
+  logic        [        SLOT_W-1:0]               fit_done_slot;
+  logic        [      FAR_LAGS-1:0]               fit_done_used;
 
-  always_comb begin
-    fit_done_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
-      fit_done_taps = fit_done_taps + COUNT_W'(fit_done_used[k]);
-    end
-  end
-
-  logic [FAR_LAGS-1:0] commit_any;
-  logic [FAR_LAGS-1:0] commit_inside;
-  logic [FAR_LAGS-1:0] commit_used;
-  logic [ COUNT_W-1:0] commit_taps;
-
-  always_comb begin
-    logic signed [LAG_W+1:0] lag;
-    logic signed [LAG_W+1:0] lowest;
-    logic signed [LAG_W+1:0] highest;
-    lowest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
-        - (LAG_W + 2)'(margin_used);
-    highest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
-        + (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len);
-    commit_any = '0;
-    for (int a = 0; a < ANTENNAS; a++) begin
-      commit_any = commit_any | commit_pass[a];
-    end
-    commit_any  = (commit_any & NEIGHBOURS) | (FAR_LAGS'(1) << FAR_HALF);
-    commit_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
-      lag = (LAG_W + 2)'(slot_delay[commit_slot[0]]) - (LAG_W + 2)'(FAR_HALF) + (LAG_W + 2)'(k);
-      commit_inside[k] = (lag >= lowest) && (lag <= highest);
-      commit_used[k] = commit_inside[k] && commit_any[k];
-      commit_taps = commit_taps + COUNT_W'(commit_used[k]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous_last <= 1'b1;
-      slot_valid    <= '0;
-      slot_delay    <= '0;
-      slot_measured <= '0;
-      slot_fitted   <= '0;
-      slot_used     <= '0;
-      slot_taps     <= '0;
-      slot_depth    <= '0;
-      far_kept      <= '0;
-      image_first   <= '0;
-      image_used    <= '0;
-      shift_pass    <= '0;
-      shift_used    <= '0;
-    end else begin
-      if (corr_rsp_valid) begin
-        previous_last <= corr_rsp.last;
-      end
-      if (setup) begin
-        slot_valid    <= far_paths.valid;
-        slot_delay    <= far_paths.delay;
-        slot_measured <= keep_now;
-        far_kept      <= keep_now;
-        image_used    <= slot_used;
-        for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          // The image of the block's first lag may lie below lag 0, so it wraps at PN_LEN_W bits
-          image_first[j] <= PN_LEN_W'(far_paths.delay[j]) - PN_LEN_W'(FAR_HALF)
-              + PN_LEN_W'(margin)
-              - ((mode_latest.degree == PN_DEG_W'(8)) ? PN_LEN_W'(255) : PN_LEN_W'(511));
-        end
-        shift_pass <= cfg.avg_shift;
-      end else if (commit_valid[0]) begin
-        slot_measured[commit_slot[0]] <= 1'b1;
-        slot_depth[commit_slot[0]]    <= !slot_measured[commit_slot[0]] ? 4'd1
-            : (slot_depth[commit_slot[0]] == 4'd15) ? 4'd15 : slot_depth[commit_slot[0]] + 4'd1;
-        slot_used[commit_slot[0]] <= commit_used;
-        slot_taps[commit_slot[0]] <= commit_taps;
-      end
-      // A fitted slot sends the lags of its pulse until its next block is committed
-      if (commit_valid[0]) begin
-        slot_fitted[commit_slot[0]] <= 1'b0;
-      end
-      if (fit_done_valid) begin
-        slot_fitted[fit_done_slot] <= 1'b1;
-        slot_used[fit_done_slot]   <= fit_done_used;
-        slot_taps[fit_done_slot]   <= fit_done_taps;
-      end
-      if (complete) begin
-        shift_used <= shift_pass;
-      end
-    end
-  end
+  hfs_chest_slots #(
+      .CFG(CFG)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .margin        (margin),
+      .avg_shift     (cfg.avg_shift),
+      .taps          (cfg.taps),
+      .setup         (setup),
+      .align         (align),
+      .complete      (complete),
+      .idle          (state == ST_IDLE),
+      .move          (move_sum),
+      .mode_latest   (mode_latest),
+      .mode_used     (mode_used),
+      .margin_used   (margin_used),
+      .far_paths     (far_paths),
+      .rsp_valid     (corr_rsp_valid),
+      .rsp_track     (corr_rsp.pass == HFS_PASS_TRACK),
+      .rsp_last      (corr_rsp.last),
+      .rsp_lag       (corr_rsp.lag),
+      .commit_valid  (commit_valid[0]),
+      .commit_slot   (commit_slot[0]),
+      .commit_pass   (commit_pass),
+      .fit_done_valid(fit_done_valid),
+      .fit_done_slot (fit_done_slot),
+      .fit_done_used (fit_done_used),
+      .late          (late_now),
+      .send_any      (send_any),
+      .sent          (far_sent),
+      .kept          (far_kept),
+      .limit_load    (limit_load),
+      .lane_limit    (lane_limit),
+      .slot_delay    (slot_delay),
+      .slot_fitted   (slot_fitted),
+      .image_first   (image_first),
+      .image_used    (image_used),
+      .beat_valid    (block_valid),
+      .beat_slot     (beat_slot),
+      .beat_lag      (beat_lag),
+      .beat_average  (beat_average),
+      .beat_commit   (block_commit),
+      .far_shift     (far_shift),
+      .commit_inside (commit_inside)
+  );
 
   for (genvar a = 0; a < ANTENNAS; a++) begin : g_start
     assign out_start[a] = (state == ST_START) && (int'(antenna) == a);
@@ -645,10 +482,10 @@ module hfs_chest
     hfs_chest_far u_far (
         .clk             (clk),
         .rst_n           (rst_n),
-        .beat_valid      (block_start || block_next),
+        .beat_valid      (block_valid),
         .beat_slot       (beat_slot),
         .beat_lag        (beat_lag),
-        .beat_average    (slot_measured[beat_slot]),
+        .beat_average    (beat_average),
         .beat_commit     (block_commit),
         .degree_nine     (mode_used.degree != PN_DEG_W'(8)),
         .avg_shift       (far_shift),
@@ -731,78 +568,32 @@ module hfs_chest
       .drift_replaced(drift_lost)
   );
 
-  // Far taps follow the circular taps of the antenna, lowest slot and lag first
-  logic     [ FAR_TAPS-1:0] far_pick;
-  logic     [ FAR_TAPS-1:0] far_start;
-  logic     [ FAR_TAPS-1:0] far_rest;
+  // Far taps follow the circular taps of the antenna
+  logic                     far_emit;
   logic     [TAP_IDX_W-1:0] far_index;
   logic     [  COUNT_W-1:0] far_antenna;
-  logic                     far_emit;
   hfs_cir_t                 far_tap_value;
   logic     [    LAG_W-1:0] far_tap_pos;
 
-  function automatic logic [FAR_TAPS-1:0] lowest_of(input logic [FAR_TAPS-1:0] bits);
-    return bits & (~bits + 1'b1);
-  endfunction
-
-  function automatic logic single_of(input logic [FAR_TAPS-1:0] bits);
-    return ((bits & (bits - 1'b1)) == '0) && (bits != '0);
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] far_taps_of(input logic [FAR_TAPS-1:0] mask);
-    logic [COUNT_W-1:0] count;
-    count = '0;
-    for (int t = 0; t < FAR_TAPS; t++) begin
-      count = count + COUNT_W'(mask[t]);
-    end
-    return count;
-  endfunction
-
-  // Used lags of the sent slots, as they stood on the first beat
-  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_mask
-    assign far_mask[j*FAR_LAGS+:FAR_LAGS] = far_sent[j] ? image_used[j] : '0;
-  end
-
-  // The next tap and the last one are registered beside far_left, which keeps the
-  // 52-bit priority carry off the path to the tap port
-  assign far_start = far_mask & ~lane_far_lost[antenna];
-  assign far_rest = far_left & ~far_pick;
-  assign far_emit = (far_left != '0)
-      && (((state == ST_OUTPUT) && lane_done[antenna]) || (state == ST_FAR));
-
-  always_comb begin
-    far_tap_value = '0;
-    far_tap_pos   = '0;
-    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      for (int k = 0; k < FAR_LAGS; k++) begin
-        if (far_pick[j*FAR_LAGS+k]) begin
-          far_tap_value = far_value[antenna][j][k];
-          far_tap_pos   = slot_delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      far_left    <= '0;
-      far_pick    <= '0;
-      far_final   <= 1'b0;
-      far_index   <= '0;
-      far_antenna <= '0;
-    end else if (state == ST_START) begin
-      far_left    <= far_start;
-      far_pick    <= lowest_of(far_start);
-      far_final   <= single_of(far_start);
-      far_index   <= lane_count[antenna][TAP_IDX_W-1:0];
-      far_antenna <= far_taps_of(far_start);
-    end else if (far_emit) begin
-      far_left  <= far_rest;
-      far_pick  <= lowest_of(far_rest);
-      far_final <= single_of(far_rest);
-      far_index <= far_index + 1'b1;
-    end
-  end
+  hfs_chest_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (state == ST_START),
+      .ready      (((state == ST_OUTPUT) && lane_done[antenna]) || (state == ST_FAR)),
+      .sent       (far_sent),
+      .used       (image_used),
+      .lost       (lane_far_lost[antenna]),
+      .value      (far_value[antenna]),
+      .delay      (slot_delay),
+      .first_index(lane_count[antenna][TAP_IDX_W-1:0]),
+      .emit       (far_emit),
+      .pending    (far_pending),
+      .final_tap  (far_final),
+      .index      (far_index),
+      .count      (far_antenna),
+      .tap_value  (far_tap_value),
+      .tap_pos    (far_tap_pos)
+  );
 
   // Output of the lane that holds the output. The fields read 0 while their valid is low,
   // because the lane registers behind them are not reset.
@@ -819,7 +610,7 @@ module hfs_chest
           tap.antenna = antenna;
           tap.index   = far_emit ? far_index : lane_tap_index[a];
           tap.tap     = lane_tap[a];
-          tap.last    = lane_tap_last[a] && (far_left == '0);
+          tap.last    = lane_tap_last[a] && !far_pending;
           if (far_emit) begin
             tap.tap.pos   = far_tap_pos;
             tap.tap.value = far_tap_value;
@@ -827,7 +618,7 @@ module hfs_chest
           end
         end
 
-        cir_done_valid = (lane_done[a] && (state == ST_OUTPUT) && (far_left == '0))
+        cir_done_valid = (lane_done[a] && (state == ST_OUTPUT) && !far_pending)
             || (state == ST_DONE);
         if (cir_done_valid) begin
           cir_done.frame     = frame_q;
@@ -865,13 +656,6 @@ module hfs_chest
 
   a_block_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid[0] |-> state == ST_IDLE);
-
-  a_far_pick_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n) far_pick == lowest_of(
-      far_left
-  ) && far_final == single_of(
-      far_left
-  ));
 
   a_far_taps_inside :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,6 +30,8 @@ rtl/hfs_chest_scale.sv
 rtl/hfs_chest_far.sv
 rtl/hfs_chest_fit.sv
 rtl/hfs_chest_send.sv
+rtl/hfs_chest_slots.sv
+rtl/hfs_chest_walk.sv
 rtl/hfs_chest_pulse_rom.sv
 rtl/hfs_chest_topn.sv
 rtl/hfs_chipgen.sv

@@ -5,7 +5,8 @@ ECHO_SOURCES := rtl/hfs_pkg.sv rtl/hfs_chest_pkg.sv \
   rtl/hfs_ram_1r1w.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
   rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv rtl/hfs_chest_topn.sv rtl/hfs_chest_floor.sv \
   rtl/hfs_chest_phasor.sv rtl/hfs_chest_resid.sv rtl/hfs_chest_scale.sv rtl/hfs_chest_far.sv \
-  rtl/hfs_chest_fit.sv rtl/hfs_chest_send.sv rtl/hfs_chest_pulse_rom.sv \
+  rtl/hfs_chest_fit.sv rtl/hfs_chest_send.sv rtl/hfs_chest_slots.sv rtl/hfs_chest_walk.sv \
+  rtl/hfs_chest_pulse_rom.sv \
   rtl/hfs_chest_gain.sv rtl/hfs_chest_gain_rom.sv rtl/hfs_chest_sweep.sv rtl/hfs_chest_align.sv \
   rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
   rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv rtl/hfs_chest.sv dv/echo/tb_echo.sv

@@ -1,0 +1,109 @@
+// Far taps of one antenna, lowest slot and lag first, after its circular taps. The walk is
+// loaded when the antenna's output starts and steps once for every far tap that leaves.
+module hfs_chest_walk
+  import hfs_pkg::*;
+  import hfs_chest_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                          start,
+    input logic                                          ready,
+    input logic       [ECHO_FAR_SLOTS-1:0]               sent,
+    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] used,
+    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] lost,
+    input far_block_t [ECHO_FAR_SLOTS-1:0]               value,
+    input logic       [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] delay,
+    input logic       [     TAP_IDX_W-1:0]               first_index,
+
+    output logic                     emit,
+    output logic                     pending,
+    output logic                     final_tap,
+    output logic     [TAP_IDX_W-1:0] index,
+    output logic     [  TAP_IDX_W:0] count,
+    output hfs_cir_t                 tap_value,
+    output logic     [    LAG_W-1:0] tap_pos
+);
+
+  localparam int unsigned COUNT_W = TAP_IDX_W + 1;
+  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
+
+  logic [FAR_TAPS-1:0] far_mask;
+  logic [FAR_TAPS-1:0] far_left;
+  logic [FAR_TAPS-1:0] far_pick;
+  logic [FAR_TAPS-1:0] far_start;
+  logic [FAR_TAPS-1:0] far_rest;
+
+  function automatic logic [FAR_TAPS-1:0] lowest_of(input logic [FAR_TAPS-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  function automatic logic single_of(input logic [FAR_TAPS-1:0] bits);
+    return ((bits & (bits - 1'b1)) == '0) && (bits != '0);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] far_taps_of(input logic [FAR_TAPS-1:0] mask);
+    logic [COUNT_W-1:0] total;
+    total = '0;
+    for (int t = 0; t < FAR_TAPS; t++) begin
+      total = total + COUNT_W'(mask[t]);
+    end
+    return total;
+  endfunction
+
+  // Used lags of the sent slots, as they stood on the first beat
+  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_mask
+    assign far_mask[j*FAR_LAGS+:FAR_LAGS] = sent[j] ? used[j] : '0;
+  end
+
+  // The next tap and the last one are registered beside far_left, which keeps the
+  // 52-bit priority carry off the path to the tap port
+  assign far_start = far_mask & ~lost;
+  assign far_rest  = far_left & ~far_pick;
+  assign pending   = (far_left != '0);
+  assign emit      = pending && ready;
+
+  always_comb begin
+    tap_value = '0;
+    tap_pos   = '0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      for (int k = 0; k < FAR_LAGS; k++) begin
+        if (far_pick[j*FAR_LAGS+k]) begin
+          tap_value = value[j][k];
+          tap_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_left  <= '0;
+      far_pick  <= '0;
+      final_tap <= 1'b0;
+      index     <= '0;
+      count     <= '0;
+    end else if (start) begin
+      far_left  <= far_start;
+      far_pick  <= lowest_of(far_start);
+      final_tap <= single_of(far_start);
+      index     <= first_index;
+      count     <= far_taps_of(far_start);
+    end else if (emit) begin
+      far_left  <= far_rest;
+      far_pick  <= lowest_of(far_rest);
+      final_tap <= single_of(far_rest);
+      index     <= index + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_far_pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) far_pick == lowest_of(
+      far_left
+  ) && final_tap == single_of(
+      far_left
+  ));
+`endif
+
+endmodule

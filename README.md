@@ -604,7 +604,6 @@ Weaknesses found and left:
   echo that lies on a lag (the first heads of `top_echo_guard` seed 262),
   and a slot then sends 13 lags. A fitted slot takes 13 taps, so a 32-tap
   build sends no third fractional far echo.
-- `rtl/hfs_chest.sv` holds 881 lines, past the split size.
 - The long-echo scan decides on lag pairs, so a path on a lag takes two of
   the eight near entries of a chunk, and a crowded chunk drops its weakest
   paths sooner than a rule on single lags would.
