@@ -1,5 +1,7 @@
 // Far taps of one antenna, lowest slot and lag first, after its circular taps. The walk is
-// loaded when the antenna's output starts and steps once for every far tap that leaves.
+// loaded when the antenna's output starts and steps once for every far tap that leaves. The tap
+// at the port and the one after it are picked a cycle ahead, so that the choice over the far lags
+// ends in a register and the port sees the same depth whatever the number of lags.
 module hfs_chest_walk
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -28,11 +30,16 @@ module hfs_chest_walk
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
 
-  logic [FAR_TAPS-1:0] far_mask;
-  logic [FAR_TAPS-1:0] far_left;
-  logic [FAR_TAPS-1:0] far_pick;
-  logic [FAR_TAPS-1:0] far_start;
-  logic [FAR_TAPS-1:0] far_rest;
+  logic     [FAR_TAPS-1:0] far_mask;
+  logic     [FAR_TAPS-1:0] far_left;
+  logic     [FAR_TAPS-1:0] far_pick;
+  logic     [FAR_TAPS-1:0] far_after;
+  logic     [FAR_TAPS-1:0] far_start;
+  logic     [FAR_TAPS-1:0] far_rest;
+  hfs_cir_t                pick_value;
+  logic     [   LAG_W-1:0] pick_pos;
+  hfs_cir_t                after_value;
+  logic     [   LAG_W-1:0] after_pos;
 
   function automatic logic [FAR_TAPS-1:0] lowest_of(input logic [FAR_TAPS-1:0] bits);
     return bits & (~bits + 1'b1);
@@ -56,44 +63,72 @@ module hfs_chest_walk
     assign far_mask[j*FAR_LAGS+:FAR_LAGS] = sent[j] ? used[j] : '0;
   end
 
-  // The next tap and the last one are registered beside far_left, which keeps the
-  // 52-bit priority carry off the path to the tap port
   assign far_start = far_mask & ~lost;
   assign far_rest  = far_left & ~far_pick;
-  assign pending   = (far_left != '0);
   assign emit      = pending && ready;
 
+  // Values and positions of the picked tap and the one after it
   always_comb begin
-    tap_value = '0;
-    tap_pos   = '0;
+    pick_value  = '0;
+    pick_pos    = '0;
+    after_value = '0;
+    after_pos   = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
       for (int k = 0; k < FAR_LAGS; k++) begin
         if (far_pick[j*FAR_LAGS+k]) begin
-          tap_value = value[j][k];
-          tap_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+          pick_value = value[j][k];
+          pick_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+        end
+        if (far_after[j*FAR_LAGS+k]) begin
+          after_value = value[j][k];
+          after_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
         end
       end
     end
   end
 
+  // Walk state. The last tap and the pending flag are registered beside far_left, which keeps
+  // the priority carry and the wide OR off the path to the tap port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_left  <= '0;
       far_pick  <= '0;
+      pending   <= 1'b0;
       final_tap <= 1'b0;
       index     <= '0;
       count     <= '0;
     end else if (start) begin
       far_left  <= far_start;
       far_pick  <= lowest_of(far_start);
+      pending   <= (far_start != '0);
       final_tap <= single_of(far_start);
       index     <= first_index;
       count     <= far_taps_of(far_start);
     end else if (emit) begin
       far_left  <= far_rest;
-      far_pick  <= lowest_of(far_rest);
+      far_pick  <= far_after;
+      pending   <= (far_rest != '0);
       final_tap <= single_of(far_rest);
       index     <= index + 1'b1;
+    end
+  end
+
+  // Tap at the port and the one after it. They are loaded on every cycle that sends no far tap,
+  // and the lanes take at least two cycles from the output start to their done beat, so both
+  // hold the picks of a new walk before its first far tap leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_after <= '0;
+      tap_value <= '0;
+      tap_pos   <= '0;
+    end else if (emit) begin
+      far_after <= lowest_of(far_rest & ~far_after);
+      tap_value <= after_value;
+      tap_pos   <= after_pos;
+    end else begin
+      far_after <= lowest_of(far_rest);
+      tap_value <= pick_value;
+      tap_pos   <= pick_pos;
     end
   end
 
@@ -103,7 +138,17 @@ module hfs_chest_walk
       far_left
   ) && final_tap == single_of(
       far_left
-  ));
+  ) && pending == (far_left != '0));
+
+  a_far_after_next :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> far_after == lowest_of(far_rest));
+
+  a_far_tap_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   emit |-> tap_value == pick_value && tap_pos == pick_pos);
+
+  a_start_then_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !emit);
 `endif
 
 endmodule
