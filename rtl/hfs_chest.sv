@@ -568,6 +568,19 @@ module hfs_chest
       .drift_replaced(drift_lost)
   );
 
+  // The port selects its lane by a copy of the antenna taken at the output start. The antenna
+  // register also picks the far values of every lag, and its buffer tree would otherwise lie on
+  // the path to the port.
+  logic port_antenna;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_antenna <= 1'b0;
+    end else if (state == ST_START) begin
+      port_antenna <= antenna;
+    end
+  end
+
   // Far taps follow the circular taps of the antenna
   logic                     far_emit;
   logic     [TAP_IDX_W-1:0] far_index;
@@ -579,7 +592,7 @@ module hfs_chest
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (state == ST_START),
-      .ready      (((state == ST_OUTPUT) && lane_done[antenna]) || (state == ST_FAR)),
+      .ready      (((state == ST_OUTPUT) && lane_done[port_antenna]) || (state == ST_FAR)),
       .sent       (far_sent),
       .used       (image_used),
       .lost       (lane_far_lost[antenna]),
@@ -603,11 +616,11 @@ module hfs_chest
     cir_done_valid = 1'b0;
     cir_done       = '0;
     for (int a = 0; a < ANTENNAS; a++) begin
-      if (int'(antenna) == a) begin
+      if (int'(port_antenna) == a) begin
         tap_valid = lane_tap_valid[a] || far_emit;
         if (tap_valid) begin
           tap.frame   = frame_q;
-          tap.antenna = antenna;
+          tap.antenna = port_antenna;
           tap.index   = far_emit ? far_index : lane_tap_index[a];
           tap.tap     = lane_tap[a];
           tap.last    = lane_tap_last[a] && !far_pending;
@@ -622,7 +635,7 @@ module hfs_chest
             || (state == ST_DONE);
         if (cir_done_valid) begin
           cir_done.frame     = frame_q;
-          cir_done.antenna   = antenna;
+          cir_done.antenna   = port_antenna;
           cir_done.noise_var = lane_noise[a];
           cir_done.taps      = lane_count[a] + far_antenna;
           cir_done.span_warn = lane_span[a] || span_echo || (far_sent != '0);
@@ -656,6 +669,11 @@ module hfs_chest
 
   a_block_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid[0] |-> state == ST_IDLE);
+
+  a_port_antenna :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == ST_OUTPUT || state == ST_FAR || state == ST_DONE)
+                   |-> port_antenna == antenna);
 
   a_far_taps_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
