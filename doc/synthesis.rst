@@ -179,7 +179,7 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_corr``  168,788 718.6    1,436.7  2.1     2.1     9 (4,546 bits)   none
 ``hfs_acq``   96,028  394.2    776.6    32.3    33.2    29 (3,642 bits)  none
 ``hfs_trk``   54,513  454.1    1,325.4  28.3    33.2    3 (2,560 bits)   none
-``hfs_chest`` 397,257 115.6    982.1    17.9    33.2    4 (1,920 bits)   20 (37,376 bits)
+``hfs_chest`` 400,851 465.2    963.9    13.3    33.2    4 (1,920 bits)   20 (37,376 bits)
 ``hfs_pnr``   35,165  823.9    1,345.5  30.8    34.7    none             none
 ``hfs_fft``   64,943  1,033.9  1,493.2  30.8    62.7    none             30 (24,320 bits)
 ``hfs_eq``    60,825  630.3    1,256.3  30.8    34.7    none             1 (960 bits)
@@ -187,26 +187,29 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_regs``  74,145  476.2    1,189.6  1.4     44.6    3 (7,248 bits)   none
 ============= ======= ======== ======== ======= ======= ================ =================
 
-The ``hfs_acq``, ``hfs_chest`` and ``hfs_regs`` rows are of the RTL of
-this release (4e38019 and 13ae829, ``make synth-<unit>``), the others of
-e8c681f, whose RTL of those units is unchanged. ``hfs_chest`` misses the
-300 ps that we keep, by 184.4 ps. Its worst path at WC runs from
-``slot_fitted[0]`` through the choice between the fitted pulse and the
-average of a far lag and the mux over the 52 far lags into the ``tap``
-port, behind the 30% output budget. Two changes were made for this unit in
-this release. Deciding the far slots' sends one cycle after the first beat
-(``u_send``) took the path from the ``margin`` input through the keep and
-send decisions into ``lane_limit`` (-118.5 ps before) off the list, and
-7400891 alone kept 308.0 ps. With the full-precision fit merged the unit
-fell to 99.7 ps, from ``far_left`` through the lowest-bit carry into the
-same port, and registering ``far_pick`` beside ``far_left`` moved the worst
-path to the sent-value choice at 115.6 ps. Registering the far tap one
-cycle ahead of the port is the next step, and it was not made. The hold
-slack at BC is that of a bank select at the address pin of an average
-macro. ``hfs_acq`` keeps 394.2 ps, on the path from ``cfg[235]`` into
-``u_lock.peak``, and ``hfs_regs`` 476.2 ps, from ``paddr[13]`` into the
-commit walk. The rows below are of earlier RTL
-and keep their figures for comparison.
+The ``hfs_acq`` and ``hfs_regs`` rows are of the RTL of this release
+(4e38019 and 13ae829, ``make synth-<unit>``), the ``hfs_chest`` row of
+2b93f6c, and the others of e8c681f, whose RTL of those units is unchanged.
+``hfs_chest`` keeps 465.2 ps, on a rotation product of a far unit (from
+``rotate_slot[1]`` into ``g_lane[0].u_far.pulse_re_im``). Earlier in this
+release it missed by 184.4 ps on the path from ``slot_fitted[0]`` through
+the choice between the fitted pulse and the average of a far lag and the
+mux over the 52 far lags into the ``tap`` port, behind the 30% output
+budget. The walk over the far taps (``u_walk``) now keeps the tap after the
+current one and loads the value and position of the next far tap into
+registers a cycle before it leaves, so the port sees the same depth
+whatever the number of far lags, and the far taps leave in the same cycles
+as before. That step alone kept 73.1 ps, because the ``antenna`` register
+then selected the far values for two picks and its buffer chain of about 30
+stages ran into the port. The port therefore selects its lane by its own
+copy of the antenna, taken at the output start. A further OpenSTA query of
+the same netlist gives 502.7 ps for the worst path into any port (a lane's
+retained-tap count into ``cir_done``), 1,243.5 ps into ``tap`` and 833.0 ps
+from ``antenna`` into the walk's tap registers. The hold slack at BC is
+that of a bank select at the address pin of an average macro. ``hfs_acq``
+keeps 394.2 ps, on the path from ``cfg[235]`` into ``u_lock.peak``, and
+``hfs_regs`` 476.2 ps, from ``paddr[13]`` into the commit walk. The rows
+below are of earlier RTL and keep their figures for comparison.
 
 The large build:
 
@@ -339,10 +342,11 @@ and 1,189.6 ps at BC, hold 1.4 ps at BC and 54.9 ps at WC at ``clk_core``,
 2,439.7 ps and 30.8 ps at ``clk_adc``, no failing or unconstrained endpoint,
 and 751 crossings, all of a known kind. Its worst core path runs between
 units, from ``u_chest/antenna`` into ``u_regs/u_snap.taps_q[3][16]`` (the
-CIR snapshot of a tap). The paths that miss in ``hfs_chest`` alone end at
-its ``tap`` port behind the 30% output budget, and in the block they keep
-more than 275.5 ps. The worst hold path is the reader-table write data of
-``hfs_regs`` as before.
+CIR snapshot of a tap). That run took the ``hfs_chest`` netlist from before
+the mend of its ``tap`` port path, whose misses in the unit alone ended at
+that port behind the 30% output budget and kept more than 275.5 ps in the
+block. The block was not timed again after the mend. The worst hold path is
+the reader-table write data of ``hfs_regs`` as before.
 
 The earlier large-build figures below are of the RTL of a2afdad (``make
 synth-hfs_top``). The small build
