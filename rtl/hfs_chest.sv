@@ -616,6 +616,7 @@ module hfs_chest
         .image_first(image_first),
         .image_used (image_used),
         .far_ready  (state == ST_PROCESS),
+        .far_delay  (slot_delay),
         .far_value  (far_value[a]),
         .beat_valid (beat_valid),
         .beat_index (beat_index),

@@ -4,7 +4,8 @@
 // the previous average for the frame-to-frame phase, then rotate, re-index and
 // average into the other average bank. The off-window noise floor sets the
 // threshold of the top-N register, and the retained taps leave with the
-// m-sequence bias of their sum added back. When a path may reach past the clean
+// m-sequence bias of their sum added back, after the far taps of the head are
+// taken out of them. When a path may reach past the clean
 // span, the noise variance comes from the last window samples instead, rebuilt
 // from the raw lags less the estimate.
 module hfs_chest_lane
@@ -41,8 +42,9 @@ module hfs_chest_lane
     input logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
 
     // Far taps of this head, rotated once far_ready is set
-    input logic                            far_ready,
-    input far_block_t [ECHO_FAR_SLOTS-1:0] far_value,
+    input logic                                       far_ready,
+    input logic       [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] far_delay,
+    input far_block_t [ECHO_FAR_SLOTS-1:0]            far_value,
 
     // CIR beats
     input logic                         beat_valid,
@@ -84,6 +86,7 @@ module hfs_chest_lane
   localparam int unsigned SAMPLES = 16;
   localparam int unsigned OUT_DRAIN = 2;
   localparam logic [1:0] RAW_BANK = 2'd2;
+  localparam logic [1:0] CORRECTED_BANK = 2'd3;
 
   typedef logic signed [CIR_W-1:0] tap_t;
   typedef logic signed [15:0] top_t;
@@ -96,6 +99,7 @@ module hfs_chest_lane
     ST_COMBINE,
     ST_FLOOR,
     ST_SELECT,
+    ST_CANCEL,
     ST_SUM,
     ST_BIAS,
     ST_RESID,
@@ -172,6 +176,18 @@ module hfs_chest_lane
       limit <= (tap_limit == '0 || int'(tap_limit) > TAPS) ? COUNT_W'(TAPS) : tap_limit;
     end
   end
+
+  // Far-tap correction of the retained lags
+  logic                cancel_needed;
+  logic                cancel_start;
+  logic                cancel_done;
+  logic                cancel_used;
+  logic                cancel_read;
+  logic                cancel_write;
+  logic [PN_LEN_W-1:0] cancel_lag;
+  tap_t                corrected_re;
+  tap_t                corrected_im;
+  logic [         1:0] taps_bank;
 
   // Sequencing
   logic [  PN_LEN_W:0] step;
@@ -282,6 +298,11 @@ module hfs_chest_lane
         end
         ST_SELECT: begin
           if (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(4)) begin
+            state <= cancel_needed ? ST_CANCEL : ST_SUM;
+          end
+        end
+        ST_CANCEL: begin
+          if (cancel_done) begin
             state <= ST_SUM;
           end
         end
@@ -425,13 +446,19 @@ module hfs_chest_lane
         ram_en   = step < (PN_LEN_W + 1)'(length);
         ram_addr = {1'b0, bank, step_index};
       end
+      ST_CANCEL: begin
+        ram_en    = cancel_read || cancel_write;
+        ram_we    = cancel_write;
+        ram_addr  = cancel_write ? {CORRECTED_BANK, cancel_lag} : {1'b0, bank, cancel_lag};
+        ram_wdata = {corrected_im, corrected_re};
+      end
       ST_SUM, ST_OUT: begin
         ram_en   = step < (PN_LEN_W + 1)'(kept);
-        ram_addr = {1'b0, bank, entry_index[entry_pick]};
+        ram_addr = {taps_bank, entry_index[entry_pick]};
       end
       ST_RESID: begin
         ram_en   = step < (PN_LEN_W + 1)'(length);
-        ram_addr = (slot == 2'd0) ? {RAW_BANK, resid_index} : {1'b0, bank, resid_index};
+        ram_addr = (slot == 2'd0) ? {RAW_BANK, resid_index} : {taps_bank, resid_index};
       end
       default: ;
     endcase
@@ -583,6 +610,54 @@ module hfs_chest_lane
       .entry_index(entry_index)
   );
 
+  // Retained lags less the far taps, written into the corrected bank. Every later pass reads
+  // the retained lags there, and the residual pass reads no other lag of that bank.
+  assign cancel_start = (state == ST_SELECT) && (step == (PN_LEN_W + 1)'(length) + (PN_LEN_W + 1)'(4))
+      && cancel_needed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_used <= 1'b0;
+    end else if (setup) begin
+      cancel_used <= 1'b0;
+    end else if (cancel_start) begin
+      cancel_used <= 1'b1;
+    end
+  end
+
+  assign taps_bank = cancel_used ? CORRECTED_BANK : {1'b0, bank};
+
+  hfs_chest_cancel #(
+      .TAPS   (TAPS),
+      .COUNT_W(COUNT_W)
+  ) u_cancel (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .setup       (setup),
+      .degree_nine (degree_nine),
+      .pre_len     (pre_len),
+      .post_len    (post_len),
+      .margin      (margin),
+      .chip_taps   (chip_taps),
+      .chip_state  (chip_state),
+      .far_sent    (image_valid),
+      .far_delay   (far_delay),
+      .far_used    (image_used & ~far_lost),
+      .far_value   (far_value),
+      .kept        (kept),
+      .entry_index (entry_index),
+      .needed      (cancel_needed),
+      .start       (cancel_start),
+      .done        (cancel_done),
+      .ram_read    (cancel_read),
+      .ram_write   (cancel_write),
+      .ram_lag     (cancel_lag),
+      .average_re  (ram_re),
+      .average_im  (ram_im),
+      .corrected_re(corrected_re),
+      .corrected_im(corrected_im)
+  );
+
   // Bias from the retained taps: b = (S + n b) / (L + 1), four iterations
   logic                    sum_read_valid;
   logic signed [SUM_W-1:0] bias_sum_re;
@@ -720,6 +795,10 @@ module hfs_chest_lane
   // The far slots are rotated before the selection compares them with their images
   a_far_rotated_before_select :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_SELECT |-> far_ready);
+
+  a_cancel_only_in_its_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cancel_read || cancel_write) |-> state == ST_CANCEL);
 
   a_taps_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) kept <= limit);

@@ -24,6 +24,8 @@ rtl/hfs_chest_align.sv
 rtl/hfs_chest_average.sv
 rtl/hfs_chest_select.sv
 rtl/hfs_chest_emit.sv
+rtl/hfs_chest_zech.sv
+rtl/hfs_chest_cancel.sv
 rtl/hfs_chest_lane.sv
 rtl/hfs_chest_phasor.sv
 rtl/hfs_chest_resid.sv

@@ -6,7 +6,7 @@ CHEST_RTL := rtl/hfs_pkg.sv rtl/hfs_chest_pkg.sv \
   rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
   rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_fit.sv rtl/hfs_chest_pulse_rom.sv \
   rtl/hfs_chest_send.sv \
-  rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
+  rtl/hfs_chest_zech.sv rtl/hfs_chest_cancel.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
   rtl/hfs_chest.sv
 
 $(eval $(call hfs_sim_test,chest_small,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\

@@ -8,7 +8,8 @@ ECHO_SOURCES := rtl/hfs_pkg.sv rtl/hfs_chest_pkg.sv \
   rtl/hfs_chest_fit.sv rtl/hfs_chest_send.sv rtl/hfs_chest_pulse_rom.sv \
   rtl/hfs_chest_gain.sv rtl/hfs_chest_gain_rom.sv rtl/hfs_chest_sweep.sv rtl/hfs_chest_align.sv \
   rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
-  rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv rtl/hfs_chest.sv dv/echo/tb_echo.sv
+  rtl/hfs_chest_zech.sv rtl/hfs_chest_cancel.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
+  rtl/hfs_chest.sv dv/echo/tb_echo.sv
 ECHO_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 ECHO_GEN_COMMON := --rate sym --phases const --phase-count 1 --lead 1234 --snr 25
 
