@@ -240,7 +240,9 @@ for q = 0 to 15
   noise_var = min(2^24 - 1, max(1, (sum_q ur(q)^2 + ui(q)^2) >> 12))
 
 ``u(q)`` is window sample ``L - 1 - q`` less the estimate, in tap units, up
-to its sign. This works because the circular correlation with an m-sequence
+to its sign. The retained values ``h'(i)`` are formed from the corrected
+averages ``a'(i)``, so the share of a far tap enters the estimate only once,
+through its image lag. This works because the circular correlation with an m-sequence
 inverts by summing the lags whose chip takes the value that occurs once more
 than the other, and the chip polarity only flips the sign. ``Y`` puts back the
 m-sequence bias that this sum of the estimate leaves out. A retained lag past
@@ -317,11 +319,13 @@ four fixed-point iterations, per part:
 
 ::
 
-  S  = sum over retained i of a(i)       (24-bit)
+  S  = sum over retained i of a'(i)      (24-bit)
   b0 = 0
   b(j+1) = (S + n b(j) + 2^(d-1)) >>> d,   j = 0 .. 3
 
-and forms every retained tap as ``h(i) = sat18(a(i) + b4)``.
+and forms every retained tap as ``h(i) = sat18(a'(i) + b4)``. ``a'(i)`` is the
+average less the share of the far taps that the lane sends on this head (see
+Far taps in the CIR window), and ``a'(i) = a(i)`` when the lane sends none.
 
 Circular taps past the clean span
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +411,9 @@ Timing
 A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
 FH945 with 64 taps), and ``n + 4`` cycles of output per antenna. A head that
-uses the window residual takes ``2 L + 27`` cycles more. The far slots of a
+uses the window residual takes ``2 L + 27`` cycles more. A head on which a lane
+sends far taps corrects its retained lags between the selection and the bias
+step, and the cycle count of that step is given with the RTL of the lane. The far slots of a
 head are rotated one lag per cycle while the lanes average, so they cost no
 time there, and each far tap adds one cycle of output. The lanes of both
 antennas work at the same time. A measurement beat that arrives while a head
@@ -684,6 +690,81 @@ holds 83/255 of the main path and its image is lag 0 itself, so the main path
 holds the pair and lag 255 is not sent. A far lag that is not used is not
 estimated, so it leaves its image to the selection as if the slot were not
 there.
+
+Far taps in the CIR window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A far path of delay P puts its first ``N = G - m - P`` head chips into the
+last N samples of the CIR window, and the circular correlation sums every
+lag over the whole window. Those N chips therefore leave a partial
+correlation on every lag, not only on the image. With a constant phase table
+every head carries the same chips, so the partial correlation is the same on
+every head and the average keeps all of it. At FH420 with m = 20, a -6 dB
+echo at 300 puts 100 chips into the window, and their partial correlation
+with the main path's lag reaches 16 chips, about 3% of the main path. It
+moves the retained main tap by 1 to 2% and shows up elsewhere as false taps
+with the echo's phase (at FH945 an echo at 800 leaves taps of 0.03 at lags
+114, 172 and 300, for example). The lane knows the far taps it sends, so we
+take their share out of every retained lag before the bias step.
+
+The far taps of a lane on a head are the taps it sends after its circular
+ones (see Output order), the used lags of the sent slots that are not lost in
+that lane, each with its position ``P = l(k)`` and its rotated sent value
+``v'(k)``. With ``chip(k) = 1 - 2 c(k)``, where ``c(k)`` is the head chip bit
+of the window residual, and chip indices taken modulo L because the head
+repeats the m-sequence, the partial correlation of a far tap at P with lag i
+is
+
+::
+
+  C(i, P)  = sum over t = 0 .. G - m - P - 1 of chip(t) chip(t + P - i + m)
+
+and every retained lag i becomes, per part,
+
+::
+
+  Delta(i) = rnd(sum over far taps of v'(k) C(i, l(k)), d)    (33-bit sum, exact)
+  a'(i)    = sat18(a(i) - Delta(i))
+
+Here t counts the far path's own head chips. Chip t lies in window sample
+``u = t + P - (G - L - m)``, and the beat of lag ``i - m`` multiplies window
+sample u by head chip ``G - L - m + ((u - i + m) mod L)``, which is chip
+``t + P - i + m`` modulo L (see the CIR pass in the correlator section). The
+chip polarity cancels in the product, so C does not depend on which bit is
+sent as +1. A far tap of chip amplitude A carries ``v' = 4 A`` and adds
+``A C(i, P)`` to the beat, which the input scaling turns into ``v' C / 2^d``
+in tap units, hence the shift by d. The sum is formed exactly and rounded
+once.
+
+Every far tap lies past the clean span, so ``P > G - L - m`` and the sum
+has at most ``L - 1`` terms. A far tap at ``P >= G - m`` puts no chip into
+the window and its C is 0. Since ``|C(i, P)| <= L - 1``, a product takes at
+most 27 bits with its sign, and the sum of up to 63 far taps fits 33 bits.
+
+For example, at FH420 with m = 20, the far tap at 300 of an echo there has
+N = 100, and at the main path's lag (i = 20) its partial correlation is the
+sum of ``chip(t) chip(t + 300)`` over t = 0 to 99, which is ``chip(t)
+chip(t + 45)`` because L is 255. A far tap at 400 or later adds nothing.
+
+Only the retained lags are corrected, which costs one C per retained lag
+and far tap. The selection, ``span_warn``, the drift report and the stored
+average all use ``a(i)``, and the unit keeps ``a(i)`` for the next head,
+because that head takes out its own far taps again. The bias sum, the
+retained taps, the gain past the clean span and the window residual use
+``a'(i)``. A lane that sends no far tap on a head leaves ``a'(i) = a(i)``.
+
+``C(i, P)`` is an integer, and any exact method may compute it. The
+m-sequence has the shift-and-add property ``chip(t) chip(t + e) = chip(t +
+z(e))`` for e not a multiple of L, with z the Zech logarithm of the sequence.
+C is then a difference of two prefix sums of chip over one period, taken at
+``z(P - i + m)`` and ``z(P - i + m) + N``, and it is N when ``P - i + m`` is a
+multiple of L. Both tables can be built from the chip sequence whenever the
+mode or the chip state changes.
+
+Note that the correction assumes that the heads repeat. With a rotating
+phase table every head has other chips, so the average holds a blend of the
+partial correlations of the earlier heads, while the correction takes out
+this head's alone, in full.
 
 Output order
 ~~~~~~~~~~~~
