@@ -206,6 +206,25 @@ static int64_t span_gain(int len, int head, int i) {
   return ((1ll << 15) * len + k) / (2 * k);
 }
 
+// Head chips of a pass as +1 and -1, one period from the recorded chip state
+static void head_chips(const pass_t *p, int len, int *chip) {
+  uint32_t state = p->chip_state;
+  for (int k = 0; k < len; k++) {
+    int b;
+    state = hfs_lfsr_step(p->degree, p->chip_taps, state, &b);
+    chip[k] = 1 - 2 * b;
+  }
+}
+
+// Partial correlation of the first G - m - P head chips, which a far path at P puts into the
+// end of the CIR window, with the chips of lag index i
+static int64_t window_share(const int *chip, int len, int head, int m, int i, int pos) {
+  int64_t sum = 0;
+  for (int t = 0; t < head - m - pos; t++)
+    sum += chip[t] * chip[((t + pos - i + m) % len + len) % len];
+  return sum;
+}
+
 // One antenna lane of one head; kept and sent mark the far slots of the head, and far_count
 // is the number of their used lags
 static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, int residual,
@@ -325,11 +344,39 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     if (n < n_max) n++;
   }
 
+  // Far taps of this lane
+  int far_pos[TAPS_MAX], far_slot[TAPS_MAX], far_lag[TAPS_MAX], far_n = 0;
+  for (int j = 0; j < FAR_SLOTS; j++)
+    for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
+      if (!st->far_used[j][k] || lost[j][k]) continue;
+      far_pos[far_n] = p->far_delay[j] - FAR_HALF + k;
+      far_slot[far_n] = j;
+      far_lag[far_n++] = k;
+    }
+
+  // Share of the far taps' head chips taken out of the retained lags
+  int64_t cor_r[TAPS_MAX], cor_i[TAPS_MAX];
+  int chip[LAG_MAX];
+  if (far_n > 0 && n > 0) {
+    if (!p->chips_known) return -1;
+    head_chips(p, len, chip);
+  }
+  for (int k = 0; k < n; k++) {
+    int64_t delta_r = 0, delta_i = 0;
+    for (int f = 0; f < far_n; f++) {
+      int64_t c = window_share(chip, len, head, m, kept[k], far_pos[f]);
+      delta_r += st->vr[a][far_slot[f]][far_lag[f]] * c;
+      delta_i += st->vi[a][far_slot[f]][far_lag[f]] * c;
+    }
+    cor_r[k] = hfs_sat(ar[kept[k]] - rnd(delta_r, d), 18);
+    cor_i[k] = hfs_sat(ai[kept[k]] - rnd(delta_i, d), 18);
+  }
+
   // Bias removal
   int64_t sr = 0, si = 0;
   for (int k = 0; k < n; k++) {
-    sr += ar[kept[k]];
-    si += ai[kept[k]];
+    sr += cor_r[k];
+    si += cor_i[k];
   }
   int64_t br = 0, bi = 0;
   for (int j = 0; j < 4; j++) {
@@ -340,8 +387,8 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   // Output values, with the gain of a lag past the clean span
   int64_t hr[TAPS_MAX], hi[TAPS_MAX];
   for (int k = 0; k < n; k++) {
-    hr[k] = hfs_sat(ar[kept[k]] + br, 18);
-    hi[k] = hfs_sat(ai[kept[k]] + bi, 18);
+    hr[k] = hfs_sat(cor_r[k] + br, 18);
+    hi[k] = hfs_sat(cor_i[k] + bi, 18);
     if (kept[k] > head - len) {
       int64_t gain = span_gain(len, head, kept[k]);
       hr[k] = hfs_sat(rnd(hr[k] * gain, 14), 18);
@@ -575,9 +622,18 @@ static int chest_replay(const char *dir, int drift) {
       late |= p.far_valid[j] && p.far_delay[j] > head_len - p.margin - RESID_SAMPLES;
     int count = 0;
     int64_t z[2][2] = {{0}};
-    for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far, far_count,
-                    cr[a], ci[a], z[a], want + count);
+    int chips_missing = 0;
+    for (int a = 0; a < antennas && !chips_missing; a++) {
+      int records = lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far,
+                         far_count, cr[a], ci[a], z[a], want + count);
+      chips_missing = records < 0;
+      count += chips_missing ? 0 : records;
+    }
+    if (chips_missing) {
+      hfs_error(&report, "pass %lld: chest_chips.txt lacks the chip state the far taps need",
+                (long long)p.seq);
+      break;
+    }
     st.valid = 1;
     st.avg_shift = p.avg_shift;
     st.degree = p.degree;

@@ -157,6 +157,24 @@ static double residual_noise(const hfs_pn_t *pn, int margin, double amp, const c
   return energy / (RESID_SAMPLES * amp * amp);
 }
 
+// Share of the sent far taps in a circular lag: a far path at P puts its first G - m - P head
+// chips into the end of the CIR window, and they correlate with the chips of every lag
+static cplx window_share(const hfs_pn_t *pn, int margin, const int *chips, int i,
+                         const head_far_t *far, int lost[][FAR_LAGS]) {
+  int len = hfs_pn_len(pn), head = hfs_head_len(pn);
+  cplx share = 0;
+  for (int j = 0; j < FAR_SLOTS; j++)
+    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
+      const far_slot_t *slot = &far->echo->slot[j];
+      if (!slot->used[k] || lost[j][k]) continue;
+      int pos = slot->delay - FAR_HALF + k, sum = 0;
+      for (int t = 0; t < head - margin - pos; t++)
+        sum += chips[t] * chips[((t + pos - i + margin) % len + len) % len];
+      share += slot->sent[far->antenna][k] * sum;
+    }
+  return share / (len + 1);
+}
+
 // Channel estimate
 static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r, long t0,
                          const int *chips, cplx *average, int restart, const head_far_t *far,
@@ -245,13 +263,18 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     }
   if (n > opt->taps - far_count) n = opt->taps - far_count;
 
+  // Far taps come off the retained lags before the bias
+  cplx corrected[HFS_PN_MAX_LEN];
+  for (int k = 0; k < n; k++)
+    corrected[k] = average[order[k]] - (far ? window_share(pn, m, chips, order[k], far, lost) : 0);
+
   cplx sum = 0;
-  for (int k = 0; k < n; k++) sum += average[order[k]];
+  for (int k = 0; k < n; k++) sum += corrected[k];
   cplx bias = sum / (len + 1 - n);
   cir->count = n;
   for (int k = 0; k < n; k++) {
     cir->pos[k] = order[k] - m;
-    cir->value[k] = average[order[k]] + bias;
+    cir->value[k] = corrected[k] + bias;
   }
   if (!far) return;
 

@@ -749,6 +749,15 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
   }
   fclose(f);
 
+  // Chip state 2 of x^8 + x^4 + x^3 + x^2 + 1 on every head. The five head chips that far lag
+  // 244 puts into the window correlate with lags -19, -12 and -10 to 5, 1 and -1.
+  snprintf(path, sizeof path, "%s/chest_chips.txt", dir);
+  f = fopen(path, "w");
+  if (!f) return 1;
+  fprintf(f, "# seq taps state\n");
+  for (int seq = 0; seq < 3; seq++) fprintf(f, "%d 29 2\n", seq);
+  fclose(f);
+
   // Taps at -19 and -12, one on the image of lag 244 below the far lag, and a weak one at -10 on
   // the image of the unused lag 245
   snprintf(path, sizeof path, "%s/chest_beats.txt", dir);
@@ -763,12 +772,15 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
     }
   fclose(f);
 
-  // Second head: taps -19, -12 and -10 average to 200, 200 and 10 and take a bias of 2. The fit
-  // of slot 244 keeps the centre fraction, since no other fraction gains more than the outer
-  // lags hold, and it holds, so the slot sends 244 alone and keeps its other averages beside the
-  // pulse. Lag -11 does not hold the pair against 244. The fit of slot 268 does not hold (78,125 of 229,375), and
-  // its centre lag alone is used. Its image 13 is 0, below the threshold, so 268 goes out on
-  // antenna 1 as well, with the value 0.
+  // Second head: taps -19, -12 and -10 average to 200, 200 and 10. The fit of slot 244 keeps
+  // the centre fraction, since no other fraction gains more than the outer lags hold, and it
+  // holds, so the slot sends 244 alone and keeps its other averages beside the pulse. Lag -11
+  // does not hold the pair against 244. The fit of slot 268 does not hold (78,125 of 229,375),
+  // and its centre lag alone is used. Its image 13 is 0, below the threshold, so 268 goes out on
+  // antenna 1 as well, with the value 0. Far tap 244 takes rnd(5 (4000 - 2000j), 8) = 78 - 39j
+  // off lag -19, 16 - 8j off -12 and -16 + 8j off -10 on antenna 0, and the negatives on
+  // antenna 1, while 268 puts no chip into the window. The bias is then 1 on antenna 0 and 2 on
+  // antenna 1.
   snprintf(path, sizeof path, "%s/chest_out.txt", dir);
   f = fopen(path, "w");
   if (!f) return 1;
@@ -776,9 +788,13 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
   fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
   static const int far_tap[2][2][3] = {{{244, 4000, -2000}, {268, 1000, 500}},
                                        {{244, -4000, 2000}, {268, 0, 0}}};
+  static const int circular_tap[2][3][2] = {{{123, 39}, {185, 8}, {27, -8}},
+                                             {{280, -39}, {218, -8}, {-4, 8}}};
+  static const int circular_pos[3] = {-19, -12, -10};
   for (int a = 0; a < 2; a++) {
-    fprintf(f, "1 0 %d 0 -19 202 0 0 0 0 0\n1 0 %d 1 -12 202 0 0 0 0 0\n", a, a);
-    fprintf(f, "1 0 %d 2 -10 12 0 0 0 0 0\n", a);
+    for (int k = 0; k < 3; k++)
+      fprintf(f, "1 0 %d %d %d %d %d 0 0 0 0\n", a, k, circular_pos[k], circular_tap[a][k][0],
+              circular_tap[a][k][1]);
     for (int k = 0; k < 2; k++)
       fprintf(f, "1 0 %d %d %d %d %d 0 0 0 0\n", a, k + 3, far_tap[a][k][0], far_tap[a][k][1],
               far_tap[a][k][2] + (corrupt && a == 1 && k == 0));
@@ -788,10 +804,11 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
   // Third head: slot 244 averages to 4100 - 2000j, with 30 or less on its other lags, and fits
   // at the centre fraction again, and slot 268 keeps its unfitted average, with 900 on its outer
   // lag 262. The phasor of z = 22 is 16383, which leaves every value here as it
-  // was. Each slot uses one lag, so one circular tap is left: -19 at 350, with a bias of 1, and
-  // -12 of equal power falls behind it.
+  // was. Each slot uses one lag, so one circular tap is left: -19 at 350, and -12 of equal power
+  // falls behind it. Far tap 244 takes 80 - 39j off it on antenna 0 and -78 + 39j on antenna 1,
+  // and the bias is 1 and 2.
   for (int a = 0; a < 2; a++) {
-    fprintf(f, "2 0 %d 0 -19 351 0 0 0 0 0\n", a);
+    fprintf(f, "2 0 %d 0 -19 %d %d 0 0 0 0\n", a, a == 0 ? 271 : 430, a == 0 ? 39 : -39);
     fprintf(f, "2 0 %d 1 244 %d %d 0 0 0 0\n", a, a == 0 ? 4100 : -4000, a == 0 ? -2000 : 2000);
     fprintf(f, "2 0 %d 2 268 %d %d 0 0 0 0\n", a, a == 0 ? 1000 : 0, a == 0 ? 500 : 0);
     fprintf(f, "2 1 %d 0 0 0 0 1 3 1 0\n", a);
