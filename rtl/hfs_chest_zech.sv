@@ -225,6 +225,7 @@ module hfs_chest_zech
   logic signed [    PN_LEN_W:0] end_count;
   logic        [  PN_LEN_W-1:0] end_low;
   logic        [    PN_LEN_W:0] end_high;
+  logic                         end_over;
   logic                         wrap_valid;
   logic                         wrap_zero;
   logic                         wrap_empty;
@@ -330,29 +331,37 @@ module hfs_chest_zech
     end
   end
 
+  assign end_over = (end_high >= (PN_LEN_W + 1)'(length));
+
   always_ff @(posedge clk) begin
-    read_zero <= (lookup_shift == '0);
+    read_zero  <= (lookup_shift == '0);
     read_empty <= (lookup_count <= 0);
     read_count <= lookup_count;
 
-    end_zero <= read_zero;
-    end_empty <= read_empty;
-    end_count <= read_count;
-    end_low <= PN_LEN_W'(zech_rdata);
-    end_high <= (PN_LEN_W + 1)'(zech_rdata) + (PN_LEN_W + 1)'(unsigned'(read_count));
+    end_zero   <= read_zero;
+    end_empty  <= read_empty;
+    end_count  <= read_count;
+    // Row 0 of the Zech table is never written, so a run that needs no table reads row 0 of
+    // the prefix sums instead of an unwritten address
+    if (read_zero || read_empty) begin
+      end_low  <= '0;
+      end_high <= '0;
+    end else begin
+      end_low  <= PN_LEN_W'(zech_rdata);
+      end_high <= (PN_LEN_W + 1)'(zech_rdata) + (PN_LEN_W + 1)'(unsigned'(read_count));
+    end
 
-    wrap_zero <= end_zero;
-    wrap_empty <= end_empty;
-    wrap_count <= end_count;
-    wrap_low <= end_low;
-    wrap_over <= (end_high >= (PN_LEN_W + 1)'(length));
-    wrap_high  <= (end_high >= (PN_LEN_W + 1)'(length)) ? PN_LEN_W'(end_high - (PN_LEN_W + 1)'(length))
-        : PN_LEN_W'(end_high);
+    wrap_zero    <= end_zero;
+    wrap_empty   <= end_empty;
+    wrap_count   <= end_count;
+    wrap_low     <= end_low;
+    wrap_over    <= end_over;
+    wrap_high    <= end_over ? PN_LEN_W'(end_high - (PN_LEN_W + 1)'(length)) : PN_LEN_W'(end_high);
 
-    prefix_zero <= wrap_zero;
+    prefix_zero  <= wrap_zero;
     prefix_empty <= wrap_empty;
     prefix_count <= wrap_count;
-    prefix_over <= wrap_over;
+    prefix_over  <= wrap_over;
   end
 
   // A run past the end of the period takes the whole period's sum once more
