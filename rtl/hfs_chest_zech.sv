@@ -382,7 +382,8 @@ module hfs_chest_zech
 
   a_zech_in_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   end_valid && !end_zero && maximal |-> end_low != '0 && end_low < length);
+                   end_valid && !end_zero && !end_empty && maximal
+                   |-> end_low != '0 && end_low < length);
 
   a_run_within_period :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_count < $signed(

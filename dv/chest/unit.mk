@@ -50,3 +50,8 @@ $(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_che
 $(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
   $(BUILD)/model/hfs_check))
+
+# Zech tables of the far-tap correction on both degrees, a second generator of each, taps that
+# give no m-sequence, chip state 0, setups that cut a build short and a reset
+$(eval $(call hfs_sim_test,chest_zech,tb_chest_zech,rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv \
+  rtl/hfs_lfsr.sv rtl/hfs_chest_zech.sv dv/chest/tb_chest_zech.sv,,,,,))
