@@ -12,7 +12,8 @@ module hfs_chest_cancel
   import hfs_chest_pkg::*;
 #(
     parameter int unsigned TAPS    = 64,
-    parameter int unsigned COUNT_W = TAP_IDX_W + 1
+    parameter int unsigned COUNT_W = TAP_IDX_W + 1,
+    parameter int unsigned LAGS    = FAR_LAGS
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,10 +28,10 @@ module hfs_chest_cancel
     input logic [PN_MAX_DEG-1:0] chip_state,
 
     // Far taps of the antenna on this head, final once the selection is done
-    input logic       [ECHO_FAR_SLOTS-1:0]                                          far_sent,
-    input logic       [ECHO_FAR_SLOTS-1:0][                              LAG_W-1:0] far_delay,
-    input logic       [ECHO_FAR_SLOTS-1:0][$bits(far_block_t)/$bits(hfs_cir_t)-1:0] far_used,
-    input far_block_t [ECHO_FAR_SLOTS-1:0]                                          far_value,
+    input logic     [ECHO_FAR_SLOTS-1:0]            far_sent,
+    input logic     [ECHO_FAR_SLOTS-1:0][LAG_W-1:0] far_delay,
+    input logic     [ECHO_FAR_SLOTS-1:0][ LAGS-1:0] far_used,
+    input hfs_cir_t [ECHO_FAR_SLOTS-1:0][ LAGS-1:0] far_value,
 
     // Retained lags
     input logic [COUNT_W-1:0]               kept,
@@ -51,7 +52,6 @@ module hfs_chest_cancel
     output logic signed [   CIR_W-1:0] corrected_im
 );
 
-  localparam int unsigned LAGS = $bits(far_block_t) / $bits(hfs_cir_t);
   localparam int unsigned HALF = (LAGS - 1) / 2;
   localparam int unsigned SLOT_W = (ECHO_FAR_SLOTS > 1) ? $clog2(ECHO_FAR_SLOTS) : 1;
   localparam int unsigned LAG_IDX_W = $clog2(LAGS);

@@ -629,7 +629,8 @@ module hfs_chest_lane
 
   hfs_chest_cancel #(
       .TAPS   (TAPS),
-      .COUNT_W(COUNT_W)
+      .COUNT_W(COUNT_W),
+      .LAGS   ($bits(image_used) / ECHO_FAR_SLOTS)
   ) u_cancel (
       .clk         (clk),
       .rst_n       (rst_n),
