@@ -31,6 +31,11 @@ module tb_chest;
   localparam real SNR_DB = 20.0;
   localparam int WATCHDOG = 400000;
   localparam int CLEAN_HEADS = 40;
+  // An echo past L - m whose first head chips reach the end of the CIR window
+  localparam int SHARE_DELAY = (DEGREE == 8) ? 300 : 800;
+  localparam real SHARE_GAIN = 0.5;
+  localparam int SHARE_HEADS = 10;
+  localparam real SHARE_MAIN_DB = 40.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -130,6 +135,8 @@ module tb_chest;
   bit  relock;
   bit  clean_floor;
   bit  far_fraction;
+  bit  window_share;
+  real share_gain;
   bit  lock_open;
 
   int  fd_pass;
@@ -165,7 +172,9 @@ module tb_chest;
           && (int'(tap.tap.pos) < TRUE_DELAY - int'(FAR_HALF)
               || int'(tap.tap.pos) > TRUE_DELAY + int'(FAR_HALF))
           && (int'(tap.tap.pos) < TRUE_OTHER - int'(FAR_HALF)
-              || int'(tap.tap.pos) > TRUE_OTHER + int'(FAR_HALF)))
+              || int'(tap.tap.pos) > TRUE_OTHER + int'(FAR_HALF))
+          && (int'(tap.tap.pos) < SHARE_DELAY - int'(FAR_SENT_HALF)
+              || int'(tap.tap.pos) > SHARE_DELAY + int'(FAR_SENT_HALF)))
         bad_position++;
       if (int'(tap.index) != taps_seen[a] || a < last_antenna) bad_order++;
       tap_pos[a].push_back(int'(tap.tap.pos));
@@ -269,6 +278,20 @@ module tb_chest;
         for (int j = 0; j < L; j++) begin
           int c;
           c = chip[((j-(TRUE_DELAY-L-shift))%L+L)%L];
+          window_re[a][j] += gr * real'(c);
+          window_im[a][j] += gi * real'(c);
+        end
+      end
+      // Head chips of the echo at SHARE_DELAY, which fill only the end of the window. Its
+      // previous body stays silent, so the main tap meets those chips and the noise alone.
+      if (share_gain > 0.0) begin
+        real gr;
+        real gi;
+        gr = AMPLITUDE * share_gain * $cos(true_phase[a] + rotation);
+        gi = AMPLITUDE * share_gain * $sin(true_phase[a] + rotation);
+        for (int j = SHARE_DELAY - shift - SPAN_END; j < L; j++) begin
+          int c;
+          c = chip[((j-(SHARE_DELAY-shift))%L+L)%L];
           window_re[a][j] += gr * real'(c);
           window_im[a][j] += gi * real'(c);
         end
@@ -482,6 +505,7 @@ module tb_chest;
     relock       = $test$plusargs("relock");
     clean_floor  = $test$plusargs("clean_floor");
     far_fraction = $test$plusargs("far_fraction");
+    window_share = $test$plusargs("window_share");
     make_sequence();
     fd_pass  = $fopen("chest_pass.txt", "w");
     fd_beats = $fopen("chest_beats.txt", "w");
@@ -522,6 +546,7 @@ module tb_chest;
     span_echo      = 1'b0;
     far_paths      = '0;
     true_part      = 0.0;
+    share_gain     = 0.0;
     margin         = MARGIN_W'(MARGIN);
     cfg.avg_shift  = 4'd2;
     cfg.thr_factor = 8'd160;
@@ -923,6 +948,83 @@ module tb_chest;
       end
     end
 
+    // Main path and a -6 dB echo at 300 (FH420) whose first 100 head chips end the CIR window.
+    // They correlate with the main path's lag to -10 chips, which moves an uncorrected main tap
+    // by 2% (34 dB) in a fixed direction. The phase alignment passes each head's own noise on to
+    // its taps, so a single head can lie 1% off, and we judge the mean error over the heads.
+    if (window_share) begin
+      real error_re    [ANTENNAS];
+      real error_im    [ANTENNAS];
+      int  far_missing [ANTENNAS];
+      int  main_missing[ANTENNAS];
+      true_part          = 0.0;
+      shift              = 0;
+      cfg.taps           = '0;
+      path_gain          = '{0.0, 1.0, 0.0, 0.0};
+      share_gain         = SHARE_GAIN;
+      far_paths          = '0;
+      far_paths.valid[0] = 1'b1;
+      far_paths.delay[0] = LAG_W'(SHARE_DELAY);
+      restart_after_reset(PASSES + 80);
+      rotation = 0.0;
+      send_measure(SHARE_DELAY, 0.0, SHARE_GAIN, rotation, 1'b1);
+      for (int a = 0; a < ANTENNAS; a++) begin
+        error_re[a]     = 0.0;
+        error_im[a]     = 0.0;
+        far_missing[a]  = 0;
+        main_missing[a] = 0;
+      end
+      for (int k = 0; k < SHARE_HEADS; k++) begin
+        rotation += 0.3;
+        seq = seq + 1;
+        for (int a = 0; a < ANTENNAS; a++) taps_seen[a] = 0;
+        last_antenna = 0;
+        send_event(PASSES + 81 + k, HFS_MOVE_NONE, 1'b0);
+        send_pass(PASSES + 81 + k, shift, rotation, 1'b1, 0, 1'b0);
+        wait_output();
+        for (int a = 0; a < ANTENNAS; a++) begin
+          real gr;
+          real gi;
+          int  main_tap;
+          int  far_tap;
+          main_tap = -1;
+          far_tap  = -1;
+          foreach (tap_pos[a][t]) begin
+            if (tap_pos[a][t] == 0) main_tap = t;
+            if (tap_pos[a][t] == SHARE_DELAY) far_tap = t;
+          end
+          gr = AMPLITUDE * $cos(path_phase[a][1] + rotation);
+          gi = AMPLITUDE * $sin(path_phase[a][1] + rotation);
+          if (far_tap < 0) far_missing[a]++;
+          if (main_tap < 0) main_missing[a]++;
+          // Error relative to the path, after the first two heads of the average
+          if (main_tap >= 0 && k >= 2) begin
+            real dr;
+            real di;
+            dr = tap_re[a][main_tap] - gr;
+            di = tap_im[a][main_tap] - gi;
+            error_re[a] += (dr * gr + di * gi) / (AMPLITUDE * AMPLITUDE) / real'(SHARE_HEADS - 2);
+            error_im[a] += (di * gr - dr * gi) / (AMPLITUDE * AMPLITUDE) / real'(SHARE_HEADS - 2);
+          end
+          tap_pos[a].delete();
+          tap_re[a].delete();
+          tap_im[a].delete();
+        end
+        send_measure(SHARE_DELAY - shift, 0.0, SHARE_GAIN, rotation, 1'b1);
+      end
+      share_gain = 0.0;
+      for (int a = 0; a < ANTENNAS; a++) begin
+        real error_db;
+        error_db = -10.0 * $log10(error_re[a] ** 2 + error_im[a] ** 2 + 1e-12);
+        $display("antenna %0d: echo at %0d, mean main tap error %.1f dB below the path", a,
+                 SHARE_DELAY, error_db);
+        check(far_missing[a] == 0 && main_missing[a] == 0,
+              "main tap and the echo's far tap sent on every aligned head");
+        check(error_db > SHARE_MAIN_DB, $sformatf(
+              "mean main tap error %.0f dB below the path", SHARE_MAIN_DB));
+      end
+    end
+
     check(bad_position == 0, "every tap position inside the lag range");
     check(bad_order == 0, "taps numbered in order, cir_done after them, at most N taps");
     $fclose(fd_pass);
@@ -932,7 +1034,8 @@ module tb_chest;
     $fclose(fd_chips);
     if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15 +
         (move_clip ? 2 * (1 + ANTENNAS) : 0) + (relock ? 12 + 3 * ANTENNAS : 0) +
-        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0)) begin
+        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0) +
+        (window_share ? SHARE_HEADS + 1 + 2 * ANTENNAS : 0)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

@@ -50,3 +50,9 @@ $(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_che
 $(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
   $(BUILD)/model/hfs_check))
+
+# A -6 dB echo at 300 whose first head chips end the CIR window: the far tap's share comes off
+# the retained lags, so the mean error of the main tap must stay 40 dB below the path
+$(eval $(call hfs_sim_test,chest_window_share,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+window_share,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_window_share,\
+  $(BUILD)/model/hfs_check))
