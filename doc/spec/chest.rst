@@ -413,7 +413,13 @@ before its first output, with n the retained taps (about 3,200 cycles at
 FH945 with 64 taps), and ``n + 4`` cycles of output per antenna. A head that
 uses the window residual takes ``2 L + 27`` cycles more. A head on which a lane
 sends far taps corrects its retained lags between the selection and the bias
-step, and the cycle count of that step is given with the RTL of the lane. The far slots of a
+step. That step takes ``n max(k, 3) + 4 s + 18`` cycles in a lane with k far
+taps of its own and n retained lags, where s is the number of lags of a
+slot's sent value (13). A lane without far taps or without retained lags, or a head
+whose ``pn_taps`` give no m-sequence, adds nothing. At FH945 with 12 far taps and 3 retained lags that is 106 cycles,
+and the largest case in operation, 32 retained lags and 32 far taps, takes
+1,094 cycles. The tables of the partial correlations are built while
+the head is written and averaged, so they cost no time. The far slots of a
 head are rotated one lag per cycle while the lanes average, so they cost no
 time there, and each far tap adds one cycle of output. The lanes of both
 antennas work at the same time. A measurement beat that arrives while a head
@@ -453,8 +459,14 @@ head go into bank 2, which keeps them for the window residual. The averages
 alternate between banks 0 and 1: the new average is written into the bank
 that does not hold the old one, after which the two swap. This keeps the rows
 under the 39-bit macro width (the RAM maps onto one 2,048 x 39 macro) and
-avoids any read-after-write hazard when the re-index distance wraps. The RAM contents are not reset and a bank is never
-read before this head or the previous one has written it.
+avoids any read-after-write hazard when the re-index distance wraps. A head
+that corrects its retained lags (see Far taps in the CIR window) writes the
+corrected values ``a'(i)`` into bank 3 at row i, and its bias, output and
+residual passes take the retained lags from there. The RAM contents are not
+reset. Banks 0 to 2 are never read before this head or the previous one has
+written them. The residual pass reads every row of bank 3 but uses only the
+rows of this head's retained lags, so a row that was never written is read
+without effect.
 
 Echoes beyond ``L - m``
 -----------------------
@@ -752,6 +764,12 @@ average all use ``a(i)``, and the unit keeps ``a(i)`` for the next head,
 because that head takes out its own far taps again. The bias sum, the
 retained taps, the gain past the clean span and the window residual use
 ``a'(i)``. A lane that sends no far tap on a head leaves ``a'(i) = a(i)``.
+
+The correction applies only when ``pn_taps`` give an m-sequence of period L,
+that is when state 1, stepped with ``pn_taps``, comes back to state 1 for the
+first time after exactly L steps. Otherwise ``a'(i) = a(i)`` on every head.
+The DTMB generators always pass, and the rule keeps the unit defined when
+software writes other taps.
 
 ``C(i, P)`` is an integer, and any exact method may compute it. The
 m-sequence has the shift-and-add property ``chip(t) chip(t + e) = chip(t +

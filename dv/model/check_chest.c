@@ -216,6 +216,17 @@ static void head_chips(const pass_t *p, int len, int *chip) {
   }
 }
 
+// Taps whose walk from state 1 first comes back to it after exactly L steps
+static int maximal_taps(int degree, uint32_t taps) {
+  int len = (1 << degree) - 1;
+  uint32_t state = 1;
+  for (int step = 1; step <= len; step++) {
+    state = hfs_lfsr_step(degree, taps, state, NULL);
+    if (state == 1) return step == len;
+  }
+  return 0;
+}
+
 // Partial correlation of the first G - m - P head chips, which a far path at P puts into the
 // end of the CIR window, with the chips of lag index i
 static int64_t window_share(const int *chip, int len, int head, int m, int i, int pos) {
@@ -357,13 +368,15 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   // Share of the far taps' head chips taken out of the retained lags
   int64_t cor_r[TAPS_MAX], cor_i[TAPS_MAX];
   int chip[LAG_MAX];
-  if (far_n > 0 && n > 0) {
-    if (!p->chips_known) return -1;
-    head_chips(p, len, chip);
-  }
+  int correct = far_n > 0 && n > 0;
+  if (correct && !p->chips_known) return -1;
+
+  // The unit corrects nothing when the taps give no m-sequence
+  correct = correct && maximal_taps(d, p->chip_taps);
+  if (correct) head_chips(p, len, chip);
   for (int k = 0; k < n; k++) {
     int64_t delta_r = 0, delta_i = 0;
-    for (int f = 0; f < far_n; f++) {
+    for (int f = 0; correct && f < far_n; f++) {
       int64_t c = window_share(chip, len, head, m, kept[k], far_pos[f]);
       delta_r += st->vr[a][far_slot[f]][far_lag[f]] * c;
       delta_i += st->vi[a][far_slot[f]][far_lag[f]] * c;
