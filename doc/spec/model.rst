@@ -373,7 +373,10 @@ at the centre fraction sends its centre lag alone. When the fit does not hold,
 the slot sends its centre lag with the neighbours that stand out of the block's
 outer lags. The far taps go out on the next head in place of their circular
 images, and an image keeps its pair only when it passes its own threshold and is
-at least as strong as the far lag. A lag past the clean span is a candidate only above
+at least as strong as the far lag. Before the bias step, every retained circular
+lag loses the share of the far taps that its antenna sends, which is the partial
+correlation of their head chips at the end of the CIR window with the lag's
+chips, weighted by the sent values. A lag past the clean span is a candidate only above
 four times the threshold, a retained circular lag there gets the gain
 ``L / max(G - i, (L + 1) / 2)``, and when a far tap is sent or the scan
 has found a path past the span, the noise variance is the mean power of the

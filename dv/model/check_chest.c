@@ -355,7 +355,7 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
     if (n < n_max) n++;
   }
 
-  // Far taps of this lane
+  // Far taps this lane sends
   int far_pos[TAPS_MAX], far_slot[TAPS_MAX], far_lag[TAPS_MAX], far_n = 0;
   for (int j = 0; j < FAR_SLOTS; j++)
     for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
@@ -418,13 +418,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       model_r[kept[k]] = hr[k];
       model_i[kept[k]] = hi[k];
     }
-    for (int j = 0; j < FAR_SLOTS; j++)
-      for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
-        if (!st->far_used[j][k] || lost[j][k]) continue;
-        int i = p->far_delay[j] - FAR_HALF + k - len + m;
-        model_r[i] = st->vr[a][j][k];
-        model_i[i] = st->vi[a][j][k];
-      }
+    for (int f = 0; f < far_n; f++) {
+      int i = far_pos[f] - len + m;
+      model_r[i] = st->vr[a][far_slot[f]][far_lag[f]];
+      model_i[i] = st->vi[a][far_slot[f]][far_lag[f]];
+    }
     noise_var = residual_noise(p, len, head, xr, xi, model_r, model_i);
 
     // A late echo fills the last window samples with its previous body, so the lane sends the
@@ -441,14 +439,10 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   for (int k = 0; k < n; k++)
     out[records++] = (out_t){0, a, k, kept[k] - m, hr[k], hi[k], 0, 0, 0, 0};
   int index = n;
-  for (int j = 0; j < FAR_SLOTS; j++) {
-    if (!sent_far[j]) continue;
-    span_warn = 1;
-    for (int k = 0; k < FAR_LAGS; k++)
-      if (st->far_used[j][k] && !lost[j][k])
-        out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_HALF + k,
-                                 st->vr[a][j][k], st->vi[a][j][k], 0, 0, 0, 0};
-  }
+  for (int j = 0; j < FAR_SLOTS; j++) span_warn |= sent_far[j];
+  for (int f = 0; f < far_n; f++)
+    out[records++] = (out_t){0, a, index++, far_pos[f], st->vr[a][far_slot[f]][far_lag[f]],
+                             st->vi[a][far_slot[f]][far_lag[f]], 0, 0, 0, 0};
   out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
   return records;
 }

@@ -160,18 +160,15 @@ static double residual_noise(const hfs_pn_t *pn, int margin, double amp, const c
 // Share of the sent far taps in a circular lag: a far path at P puts its first G - m - P head
 // chips into the end of the CIR window, and they correlate with the chips of every lag
 static cplx window_share(const hfs_pn_t *pn, int margin, const int *chips, int i,
-                         const head_far_t *far, int lost[][FAR_LAGS]) {
+                         const int *far_pos, const cplx *far_value, int far_n) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn);
   cplx share = 0;
-  for (int j = 0; j < FAR_SLOTS; j++)
-    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
-      const far_slot_t *slot = &far->echo->slot[j];
-      if (!slot->used[k] || lost[j][k]) continue;
-      int pos = slot->delay - FAR_HALF + k, sum = 0;
-      for (int t = 0; t < head - margin - pos; t++)
-        sum += chips[t] * chips[((t + pos - i + margin) % len + len) % len];
-      share += slot->sent[far->antenna][k] * sum;
-    }
+  for (int f = 0; f < far_n; f++) {
+    int sum = 0;
+    for (int t = 0; t < head - margin - far_pos[f]; t++)
+      sum += chips[t] * chips[((t + far_pos[f] - i + margin) % len + len) % len];
+    share += far_value[f] * sum;
+  }
   return share / (len + 1);
 }
 
@@ -263,10 +260,22 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     }
   if (n > opt->taps - far_count) n = opt->taps - far_count;
 
+  // Far taps this lane sends
+  int far_pos[HFS_PN_MAX_LEN], far_n = 0;
+  cplx far_value[HFS_PN_MAX_LEN];
+  for (int j = 0; far && j < FAR_SLOTS; j++)
+    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
+      const far_slot_t *slot = &far->echo->slot[j];
+      if (!slot->used[k] || lost[j][k]) continue;
+      far_pos[far_n] = slot->delay - FAR_HALF + k;
+      far_value[far_n++] = slot->sent[far->antenna][k];
+    }
+
   // Far taps come off the retained lags before the bias
   cplx corrected[HFS_PN_MAX_LEN];
   for (int k = 0; k < n; k++)
-    corrected[k] = average[order[k]] - (far ? window_share(pn, m, chips, order[k], far, lost) : 0);
+    corrected[k] = average[order[k]] - window_share(pn, m, chips, order[k], far_pos, far_value,
+                                                    far_n);
 
   cplx sum = 0;
   for (int k = 0; k < n; k++) sum += corrected[k];
@@ -289,15 +298,12 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   // Far taps follow the circular ones, at their true delays
   cplx estimate[HFS_PN_MAX_LEN] = {0};
   for (int k = 0; k < n; k++) estimate[order[k]] = cir->value[k];
-  for (int j = 0; j < FAR_SLOTS; j++)
-    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
-      const far_slot_t *slot = &far->echo->slot[j];
-      if (!slot->used[k] || lost[j][k]) continue;
-      cir->pos[cir->count] = slot->delay - FAR_HALF + k;
-      cir->value[cir->count] = slot->sent[far->antenna][k];
-      cir->count++;
-      estimate[slot->delay - FAR_HALF + k - len + m] = slot->sent[far->antenna][k];
-    }
+  for (int f = 0; f < far_n; f++) {
+    cir->pos[cir->count] = far_pos[f];
+    cir->value[cir->count] = far_value[f];
+    cir->count++;
+    estimate[far_pos[f] - len + m] = far_value[f];
+  }
   if (!far->aligned) *far->held_valid = 0;
   if ((far->any_sent || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
     cir->noise_var = residual_noise(pn, m, opt->head_amp, r, t0, chips, estimate);
