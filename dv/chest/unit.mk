@@ -51,6 +51,12 @@ $(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_
   $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
   $(BUILD)/model/hfs_check))
 
+# A -6 dB echo at 300 whose first head chips end the CIR window: the far tap's share comes off
+# the retained lags, so the mean error of the main tap must stay 40 dB below the path
+$(eval $(call hfs_sim_test,chest_window_share,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+window_share,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_window_share,\
+  $(BUILD)/model/hfs_check))
+
 # Zech tables of the far-tap correction on both degrees, a second generator of each, taps that
 # give no m-sequence, chip state 0, setups that cut a build short and a reset
 $(eval $(call hfs_sim_test,chest_zech,tb_chest_zech,rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv \
