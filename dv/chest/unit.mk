@@ -6,7 +6,7 @@ CHEST_RTL := rtl/hfs_pkg.sv rtl/hfs_chest_pkg.sv \
   rtl/hfs_chest_average.sv rtl/hfs_chest_select.sv rtl/hfs_chest_emit.sv \
   rtl/hfs_chest_resid.sv rtl/hfs_chest_far.sv rtl/hfs_chest_fit.sv rtl/hfs_chest_pulse_rom.sv \
   rtl/hfs_chest_send.sv rtl/hfs_chest_slots.sv rtl/hfs_chest_walk.sv \
-  rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
+  rtl/hfs_chest_zech.sv rtl/hfs_chest_cancel.sv rtl/hfs_chest_lane.sv rtl/hfs_chest_drift.sv \
   rtl/hfs_chest.sv
 
 $(eval $(call hfs_sim_test,chest_small,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
@@ -50,3 +50,14 @@ $(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_che
 $(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
   $(BUILD)/model/hfs_check))
+
+# A -6 dB echo at 300 whose first head chips end the CIR window: the far tap's share comes off
+# the retained lags, so the mean error of the main tap must stay 40 dB below the path
+$(eval $(call hfs_sim_test,chest_window_share,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+window_share,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_window_share,\
+  $(BUILD)/model/hfs_check))
+
+# Zech tables of the far-tap correction on both degrees, a second generator of each, taps that
+# give no m-sequence, chip state 0, setups that cut a build short and a reset
+$(eval $(call hfs_sim_test,chest_zech,tb_chest_zech,rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv \
+  rtl/hfs_lfsr.sv rtl/hfs_chest_zech.sv dv/chest/tb_chest_zech.sv,,,,,))
