@@ -10,6 +10,9 @@
 #define FAR_SLOTS 4
 #define FAR_HALF 6
 #define FAR_LAGS (2 * FAR_HALF + 1)
+#define FAR_SENT_HALF HFS_FAR_SENT_HALF
+#define FAR_SENT HFS_FAR_SENT
+#define FAR_OFFSET (FAR_SENT_HALF - FAR_HALF)
 #define FAR_EDGE 2
 #define FAR_EDGE_WEIGHT 1
 #define RESID_SAMPLES 16
@@ -81,8 +84,8 @@ typedef struct {
   int64_t ar[2][LAG_MAX], ai[2][LAG_MAX];
   int far_valid[FAR_SLOTS], far_delay[FAR_SLOTS], far_measured[FAR_SLOTS], far_count[FAR_SLOTS];
   int64_t fr[2][FAR_SLOTS][FAR_LAGS], fi[2][FAR_SLOTS][FAR_LAGS];
-  int64_t vr[2][FAR_SLOTS][FAR_LAGS], vi[2][FAR_SLOTS][FAR_LAGS];
-  int far_used[FAR_SLOTS][FAR_LAGS], far_taps[FAR_SLOTS];
+  int64_t vr[2][FAR_SLOTS][FAR_SENT], vi[2][FAR_SLOTS][FAR_SENT];
+  int far_used[FAR_SLOTS][FAR_SENT], far_taps[FAR_SLOTS];
   int held_valid[2];
   int64_t held_noise[2];
 } state_t;
@@ -145,11 +148,11 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
     }
 
   // Pulse fit over every antenna at once, sent beside the averages
-  static double unit[HFS_FAR_FRACTIONS][FAR_LAGS];
-  static int64_t pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static double unit[HFS_FAR_FRACTIONS][FAR_SENT];
+  static int64_t pulse[HFS_FAR_FRACTIONS][FAR_SENT];
   static int pulse_ready;
   if (!pulse_ready) {
-    hfs_far_pulse(unit, pulse);
+    hfs_far_pulse_sent(unit, pulse);
     pulse_ready = 1;
   }
   int64_t cr[HFS_FAR_FRACTIONS][2], ci[HFS_FAR_FRACTIONS][2], score[HFS_FAR_FRACTIONS];
@@ -164,8 +167,8 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
     for (int a = 0; a < antennas; a++) {
       int64_t sr = 0, si = 0;
       for (int k = 0; k < FAR_LAGS; k++) {
-        sr += pulse[f][k] * st->fr[a][j][k];
-        si += pulse[f][k] * st->fi[a][j][k];
+        sr += pulse[f][k + FAR_OFFSET] * st->fr[a][j][k];
+        si += pulse[f][k + FAR_OFFSET] * st->fi[a][j][k];
       }
       cr[f][a] = hfs_sat(rnd(sr, 14), 18);
       ci[f][a] = hfs_sat(rnd(si, 14), 18);
@@ -176,24 +179,29 @@ static void far_block(state_t *st, int antennas, int j, const int64_t (*re)[FAR_
   int centre = HFS_FAR_FRACTIONS / 2;
   if (score[best] <= score[centre] + 16 * outer) best = centre;
   int fitted = 4 * score[best] > 48 * total;
+  // A fitted slot sends its pulse over FAR_SENT lags, an unfitted one its averages
   for (int a = 0; a < antennas; a++)
-    for (int k = 0; k < FAR_LAGS; k++) {
-      st->vr[a][j][k] = fitted ? hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18)
-                               : st->fr[a][j][k];
-      st->vi[a][j][k] = fitted ? hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18)
-                               : st->fi[a][j][k];
+    for (int k = 0; k < FAR_SENT; k++) {
+      int b = k - FAR_OFFSET, measured = b >= 0 && b < FAR_LAGS;
+      st->vr[a][j][k] = fitted      ? hfs_sat(rnd(cr[best][a] * pulse[best][k], 14), 18)
+                        : measured ? st->fr[a][j][b]
+                                   : 0;
+      st->vi[a][j][k] = fitted      ? hfs_sat(rnd(ci[best][a] * pulse[best][k], 14), 18)
+                        : measured ? st->fi[a][j][b]
+                                   : 0;
     }
 
   // Every lag of a fitted pulse, or else the centre lag and each neighbour of it that stands
-  // out of the block's outer lags in some antenna
+  // out of the block's outer lags in some antenna, past the clean span and up to G
   st->far_taps[j] = 0;
-  for (int k = 0; k < FAR_LAGS; k++) {
-    int lag = st->far_delay[j] - FAR_HALF + k, pass = k == FAR_HALF;
-    int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
+  for (int k = 0; k < FAR_SENT; k++) {
+    int b = k - FAR_OFFSET;
+    int lag = st->far_delay[j] - FAR_SENT_HALF + k, pass = b == FAR_HALF;
+    int neighbour = b == FAR_HALF - 1 || b == FAR_HALF + 1;
     for (int a = 0; a < antennas; a++)
-      pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
+      pass |= neighbour && power[a][b] > FAR_EDGE_WEIGHT * edge[a];
     if (fitted) pass = pulse[best][k] != 0;
-    st->far_used[j][k] = pass && lag >= len - m && lag <= head;
+    st->far_used[j][k] = pass && lag > head - len - m && lag <= head;
     st->far_taps[j] += st->far_used[j][k];
   }
   st->far_count[j] = st->far_measured[j] ? (before < 15 ? before + 1 : 15) : 1;
@@ -206,10 +214,11 @@ static int64_t span_gain(int len, int head, int i) {
   return ((1ll << 15) * len + k) / (2 * k);
 }
 
-// One antenna lane of one head; kept and sent mark the far slots of the head, and far_count
-// is the number of their used lags
+// One antenna lane of one head; kept and sent mark the far slots of the head, owned the lags
+// they send, and far_count is the number of their used lags
 static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, int residual,
-                int late, const int *kept_far, const int *sent_far, int far_count,
+                int late, const int *kept_far, const int *sent_far,
+                int (*owned)[FAR_SENT], int far_count,
                 const int64_t *cr, const int64_t *ci, int64_t *z, out_t *out) {
   int d = p->degree, len = (1 << d) - 1, m = p->margin, head = p->pre + len + p->post;
   int64_t xr[LAG_MAX], xi[LAG_MAX], x16r[LAG_MAX], x16i[LAG_MAX];
@@ -238,9 +247,11 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       if (!kept_far[j]) continue;
       for (int k = 0; k < FAR_LAGS; k++) {
         int64_t fr = st->fr[a][j][k], fi = st->fi[a][j][k];
-        int64_t vr = st->vr[a][j][k], vi = st->vi[a][j][k];
         st->fr[a][j][k] = hfs_sat(rnd(fr * wr - fi * wi, 14), 18);
         st->fi[a][j][k] = hfs_sat(rnd(fr * wi + fi * wr, 14), 18);
+      }
+      for (int k = 0; k < FAR_SENT; k++) {
+        int64_t vr = st->vr[a][j][k], vi = st->vi[a][j][k];
         st->vr[a][j][k] = hfs_sat(rnd(vr * wr - vi * wi, 14), 18);
         st->vi[a][j][k] = hfs_sat(rnd(vr * wi + vi * wr, 14), 18);
       }
@@ -285,14 +296,14 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   n_max -= far_count;
 
   // Circular images of the used far lags of the sent slots
-  int image_slot[LAG_MAX], image_lag[LAG_MAX], lost[FAR_SLOTS][FAR_LAGS] = {{0}};
+  int image_slot[LAG_MAX], image_lag[LAG_MAX], lost[FAR_SLOTS][FAR_SENT] = {{0}};
   for (int i = 0; i < len; i++) image_slot[i] = -1;
   for (int j = 0; j < FAR_SLOTS; j++)
-    for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
-      if (!st->far_used[j][k]) continue;
-      int lag = p->far_delay[j] - FAR_HALF + k;
-      image_slot[lag - len + m] = j;
-      image_lag[lag - len + m] = k;
+    for (int k = 0; sent_far[j] && k < FAR_SENT; k++) {
+      if (!owned[j][k]) continue;
+      int image = (p->far_delay[j] - FAR_SENT_HALF + k + m) % len;
+      image_slot[image] = j;
+      image_lag[image] = k;
     }
   int64_t span_threshold = threshold >= (1ll << 30) ? 0xffffffffll : threshold << 2;
   int kept[TAPS_MAX];
@@ -359,9 +370,9 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
       model_i[kept[k]] = hi[k];
     }
     for (int j = 0; j < FAR_SLOTS; j++)
-      for (int k = 0; sent_far[j] && k < FAR_LAGS; k++) {
-        if (!st->far_used[j][k] || lost[j][k]) continue;
-        int i = p->far_delay[j] - FAR_HALF + k - len + m;
+      for (int k = 0; sent_far[j] && k < FAR_SENT; k++) {
+        if (!owned[j][k] || lost[j][k]) continue;
+        int i = (p->far_delay[j] - FAR_SENT_HALF + k + m) % len;
         model_r[i] = st->vr[a][j][k];
         model_i[i] = st->vi[a][j][k];
       }
@@ -384,9 +395,9 @@ static int lane(const pass_t *p, state_t *st, int a, int aligned, int restart, i
   for (int j = 0; j < FAR_SLOTS; j++) {
     if (!sent_far[j]) continue;
     span_warn = 1;
-    for (int k = 0; k < FAR_LAGS; k++)
-      if (st->far_used[j][k] && !lost[j][k])
-        out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_HALF + k,
+    for (int k = 0; k < FAR_SENT; k++)
+      if (owned[j][k] && !lost[j][k])
+        out[records++] = (out_t){0, a, index++, p->far_delay[j] - FAR_SENT_HALF + k,
                                  st->vr[a][j][k], st->vi[a][j][k], 0, 0, 0, 0};
   }
   out[records++] = (out_t){1, a, 0, 0, 0, 0, noise_var, index, span_warn, p->long_echo};
@@ -556,12 +567,15 @@ static int chest_replay(const char *dir, int drift) {
       st.far_measured[j] = kept_far[j];
     }
 
-    // Every far lag up to G must have its image inside the lag range
-    if (far_sent && p.pre + p.post + p.margin >= len) {
-      hfs_error(&report, "pass %lld: margin %d puts the images of far lags past the lag range",
-                (long long)p.seq, p.margin);
-      break;
-    }
+    // A lag within FAR_SENT_HALF of the delay of a lower sent slot is left to that slot
+    static int owned[FAR_SLOTS][FAR_SENT];
+    for (int j = 0; j < FAR_SLOTS; j++)
+      for (int k = 0; k < FAR_SENT; k++) {
+        int lag = p.far_delay[j] - FAR_SENT_HALF + k, covered = 0;
+        for (int i = 0; i < j; i++)
+          covered |= sent_far[i] && abs(lag - p.far_delay[i]) <= FAR_SENT_HALF;
+        owned[j][k] = sent_far[j] && st.far_used[j][k] && !covered;
+      }
 
     // The window residual replaces the off-window floor when a path may lie past the span
     int residual = (far_sent || p.span_echo) && p.pre + p.post >= RESID_SAMPLES;
@@ -576,7 +590,8 @@ static int chest_replay(const char *dir, int drift) {
     int count = 0;
     int64_t z[2][2] = {{0}};
     for (int a = 0; a < antennas; a++)
-      count += lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far, far_count,
+      count += lane(&p, &st, a, aligned, restart, residual, late, kept_far, sent_far, owned,
+                    far_count,
                     cr[a], ci[a], z[a], want + count);
     st.valid = 1;
     st.avg_shift = p.avg_shift;

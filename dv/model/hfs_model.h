@@ -61,11 +61,17 @@ double hfs_rc_at(double t, double beta);
 
 // Far-slot pulses: for every fraction (j - 32) / 64 the raised cosine of roll-off 0.05 on the 13
 // lags of a block at unit energy, and the same rounded to Q2.14. A double value is 0 where the
-// rounded one is.
+// rounded one is. The sent table reaches 11 lags either side with the energy of the block, so
+// its columns 5 to 17 are the block's.
 #define HFS_FAR_FRACTIONS 64
 #define HFS_FAR_BLOCK 13
+#define HFS_FAR_SENT_HALF 11
+#define HFS_FAR_SENT (2 * HFS_FAR_SENT_HALF + 1)
+#define HFS_FAR_SENT_OFFSET (HFS_FAR_SENT_HALF - HFS_FAR_BLOCK / 2)
 void hfs_far_pulse(double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK],
                    int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK]);
+void hfs_far_pulse_sent(double unit[HFS_FAR_FRACTIONS][HFS_FAR_SENT],
+                        int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_SENT]);
 
 // Pulse table
 typedef struct {

@@ -11,6 +11,9 @@
 #define FAR_SLOTS 4
 #define FAR_HALF 6
 #define FAR_LAGS (2 * FAR_HALF + 1)
+#define FAR_SENT_HALF HFS_FAR_SENT_HALF
+#define FAR_SENT HFS_FAR_SENT
+#define FAR_OFFSET (FAR_SENT_HALF - FAR_HALF)
 #define FAR_EDGE 2
 #define FAR_EDGE_WEIGHT 1
 #define SCAN_CHUNK HFS_SCAN_CHUNK
@@ -52,12 +55,12 @@ typedef struct {
 } cir_t;
 
 // Far slots of the long-echo path: shared delays and lag choice, and per antenna one average
-// and one sent value (the fitted pulse, or the average) for each lag from delay - FAR_HALF to
-// delay + FAR_HALF
+// for each lag from delay - FAR_HALF to delay + FAR_HALF and one sent value (the fitted pulse,
+// or the average) for each lag from delay - FAR_SENT_HALF to delay + FAR_SENT_HALF
 typedef struct {
   int valid, delay, measured, count;
-  cplx value[MAX_ANTENNAS][FAR_LAGS], sent[MAX_ANTENNAS][FAR_LAGS];
-  int used[FAR_LAGS], taps;
+  cplx value[MAX_ANTENNAS][FAR_LAGS], sent[MAX_ANTENNAS][FAR_SENT];
+  int used[FAR_SENT], taps;
 } far_slot_t;
 
 // Results of the last complete scan and the scan in progress
@@ -70,9 +73,10 @@ typedef struct {
 
 // What the long-echo path hands one head's estimate. A late head has a published delay past
 // G - m - 16 and sends the held noise variance of the last residual head that was not late.
-// far_taps counts the used lags of the sent slots.
+// far_taps counts the used lags of the sent slots, and owned marks the lags that they send.
 typedef struct {
   int sent[FAR_SLOTS], any_sent, far_taps, span_echo, late;
+  int owned[FAR_SLOTS][FAR_SENT];
   echo_t *echo;
   int antenna, aligned, kept[FAR_SLOTS];
   double *held;
@@ -180,8 +184,8 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
     cplx w = cabs(z) > 0 ? z / cabs(z) : 1;
     for (int i = 0; i < len; i++) average[i] *= w;
     for (int j = 0; j < FAR_SLOTS; j++)
-      for (int k = 0; far->kept[j] && k < FAR_LAGS; k++) {
-        far->echo->slot[j].value[far->antenna][k] *= w;
+      for (int k = 0; far->kept[j] && k < FAR_SENT; k++) {
+        if (k < FAR_LAGS) far->echo->slot[j].value[far->antenna][k] *= w;
         far->echo->slot[j].sent[far->antenna][k] *= w;
       }
   }
@@ -208,15 +212,15 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   cir->noise_var = raw * (len + 1) * (len + 1) / len;
 
   // Circular images of the used far lags of the sent slots
-  int image_slot[HFS_PN_MAX_LEN], image_lag[HFS_PN_MAX_LEN], lost[FAR_SLOTS][FAR_LAGS] = {{0}};
+  int image_slot[HFS_PN_MAX_LEN], image_lag[HFS_PN_MAX_LEN], lost[FAR_SLOTS][FAR_SENT] = {{0}};
   int far_count = far ? far->far_taps : 0;
   for (int i = 0; i < len; i++) image_slot[i] = -1;
   for (int j = 0; far && j < FAR_SLOTS; j++)
-    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
-      if (!far->echo->slot[j].used[k]) continue;
-      int lag = far->echo->slot[j].delay - FAR_HALF + k;
-      image_slot[lag - len + m] = j;
-      image_lag[lag - len + m] = k;
+    for (int k = 0; far->sent[j] && k < FAR_SENT; k++) {
+      if (!far->owned[j][k]) continue;
+      int image = (far->echo->slot[j].delay - FAR_SENT_HALF + k + m) % len;
+      image_slot[image] = j;
+      image_lag[image] = k;
     }
 
   // With the long-echo path a lag past the clean span must pass four times the threshold. Of a
@@ -267,13 +271,13 @@ static void estimate_cir(const options_t *opt, const hfs_pn_t *pn, const cplx *r
   cplx estimate[HFS_PN_MAX_LEN] = {0};
   for (int k = 0; k < n; k++) estimate[order[k]] = cir->value[k];
   for (int j = 0; j < FAR_SLOTS; j++)
-    for (int k = 0; far->sent[j] && k < FAR_LAGS; k++) {
+    for (int k = 0; far->sent[j] && k < FAR_SENT; k++) {
       const far_slot_t *slot = &far->echo->slot[j];
-      if (!slot->used[k] || lost[j][k]) continue;
-      cir->pos[cir->count] = slot->delay - FAR_HALF + k;
+      if (!far->owned[j][k] || lost[j][k]) continue;
+      cir->pos[cir->count] = slot->delay - FAR_SENT_HALF + k;
       cir->value[cir->count] = slot->sent[far->antenna][k];
       cir->count++;
-      estimate[slot->delay - FAR_HALF + k - len + m] = slot->sent[far->antenna][k];
+      estimate[(slot->delay - FAR_SENT_HALF + k + m) % len] = slot->sent[far->antenna][k];
     }
   if (!far->aligned) *far->held_valid = 0;
   if ((far->any_sent || far->span_echo) && pn->pre_len + pn->post_len >= RESID_SAMPLES) {
@@ -313,18 +317,29 @@ static void far_select(const options_t *opt, const hfs_pn_t *pn, int aligned, ec
     slot->delay = echo->delay[j];
     slot->measured = kept;
   }
+
+  // A lag within FAR_SENT_HALF of the delay of a lower sent slot is left to that slot
+  for (int j = 0; j < FAR_SLOTS; j++)
+    for (int k = 0; k < FAR_SENT; k++) {
+      int lag = echo->delay[j] - FAR_SENT_HALF + k, covered = 0;
+      for (int i = 0; i < j; i++)
+        covered |= far->sent[i] && abs(lag - echo->delay[i]) <= FAR_SENT_HALF;
+      far->owned[j][k] = far->sent[j] && echo->slot[j].used[k] && !covered;
+    }
 }
 
 // Measurement of the lags around every published delay, averaged into its slot and fitted with
-// one pulse, which is sent in place of the averages when it holds. A lag is used when it lies past L - m and inside G, and it is a lag of the fitted
-// pulse or, when the fit explains too little of the block, the centre lag or a neighbour of it
-// whose average stands out of the block's outer lags on some antenna.
+// one pulse, which is sent over FAR_SENT lags in place of the averages when it holds. A lag is
+// used when it lies past the clean span and inside G, and it is a lag of the fitted pulse or,
+// when the fit explains too little of the block, the centre lag or a neighbour of it whose
+// average stands out of the block's outer lags on some antenna.
 static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r, int antennas,
                         long count, long t0, const int *chips, echo_t *echo) {
   int len = hfs_pn_len(pn), head = hfs_head_len(pn);
-  static double pulse[HFS_FAR_FRACTIONS][FAR_LAGS];
-  static int64_t table[HFS_FAR_FRACTIONS][FAR_LAGS];
+  static double pulse[HFS_FAR_FRACTIONS][FAR_LAGS], sent[HFS_FAR_FRACTIONS][FAR_SENT];
+  static int64_t table[HFS_FAR_FRACTIONS][FAR_LAGS], sent_table[HFS_FAR_FRACTIONS][FAR_SENT];
   hfs_far_pulse(pulse, table);
+  hfs_far_pulse_sent(sent, sent_table);
   for (int j = 0; j < FAR_SLOTS; j++) {
     far_slot_t *slot = &echo->slot[j];
     if (!echo->valid[j] || !slot->valid || slot->delay != echo->delay[j]) continue;
@@ -362,17 +377,22 @@ static void far_measure(const options_t *opt, const hfs_pn_t *pn, cplx *const *r
     if (score[best] <= score[centre] + outer) best = centre;
     int fitted = 4 * score[best] > 3 * total;
     for (int a = 0; a < antennas; a++)
-      for (int k = 0; k < FAR_LAGS; k++)
-        slot->sent[a][k] = fitted ? fit[best][a] * pulse[best][k] : slot->value[a][k];
+      for (int k = 0; k < FAR_SENT; k++) {
+        int b = k - FAR_OFFSET;
+        slot->sent[a][k] = fitted                      ? fit[best][a] * sent[best][k]
+                           : b >= 0 && b < FAR_LAGS ? slot->value[a][b]
+                                                    : 0;
+      }
 
     slot->taps = 0;
-    for (int k = 0; k < FAR_LAGS; k++) {
-      int lag = slot->delay - FAR_HALF + k, pass = k == FAR_HALF;
-      int neighbour = k == FAR_HALF - 1 || k == FAR_HALF + 1;
+    for (int k = 0; k < FAR_SENT; k++) {
+      int b = k - FAR_OFFSET;
+      int lag = slot->delay - FAR_SENT_HALF + k, pass = b == FAR_HALF;
+      int neighbour = b == FAR_HALF - 1 || b == FAR_HALF + 1;
       for (int a = 0; a < antennas; a++)
-        pass |= neighbour && power[a][k] > FAR_EDGE_WEIGHT * edge[a];
-      if (fitted) pass = pulse[best][k] != 0;
-      slot->used[k] = pass && lag >= len - opt->margin && lag <= head;
+        pass |= neighbour && power[a][b] > FAR_EDGE_WEIGHT * edge[a];
+      if (fitted) pass = sent[best][k] != 0;
+      slot->used[k] = pass && lag > head - len - opt->margin && lag <= head;
       slot->taps += slot->used[k];
     }
     slot->count = before < 15 ? before + 1 : 15;

@@ -802,16 +802,19 @@ static int write_chest_far_fixture(const char *dir, int corrupt) {
 
 // Channel-estimate fixture of a fitted pulse: a silent head that publishes 250, a block that
 // holds the pulse g of fraction 13/64 plus a part o orthogonal to it on lags 247 and 253 (real
-// on antenna 0, imaginary on 1), a head that sends all 13 lags of the fit, a block of g + 5 o and
+// on antenna 0, imaginary on 1), a head that sends the fit over all 23 lags, a block of g + 5 o and
 // a head that sends the lags of an unfitted slot. The average then holds g + 2 o, whose fit
 // leaves too much of the block out, while an average replaced by the first fit would hold only
 // g + 1.25 o and fit again.
 static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   static double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
   static int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK];
+  static double sent_unit[HFS_FAR_FRACTIONS][HFS_FAR_SENT];
+  static int64_t sent[HFS_FAR_FRACTIONS][HFS_FAR_SENT];
   hfs_far_pulse(unit, table);
+  hfs_far_pulse_sent(sent_unit, sent);
   const int fraction = 45, delay = 250;
-  const int64_t *g = table[fraction];
+  const int64_t *g = table[fraction], *h = sent[fraction];
   int64_t o[HFS_FAR_BLOCK] = {0};
   o[3] = 4 * g[9];
   o[9] = -4 * g[3];
@@ -819,7 +822,7 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   FILE *f = open_far_pass(dir, path, sizeof path);
   if (!f) return 1;
   for (int seq = 0; seq < 3; seq++)
-    fprintf(f, "%d %d 8 7 7 20 2 64 16 0 0 0 2 64 0 1 %d 0 0 0 0 0 0 0\n", seq, 3 + seq, delay);
+    fprintf(f, "%d %d 8 7 7 20 2 64 32 0 0 0 2 64 0 1 %d 0 0 0 0 0 0 0\n", seq, 3 + seq, delay);
   fclose(f);
 
   snprintf(path, sizeof path, "%s/chest_far.txt", dir);
@@ -855,12 +858,12 @@ static int write_chest_pulse_fixture(const char *dir, int corrupt) {
   fprintf(f, "# seq kind antenna index pos re im noise_var taps span_warn long_echo\n");
   fprintf(f, "0 1 0 0 0 0 0 1 0 0 0\n0 1 1 0 0 0 0 1 0 0 0\n");
   for (int a = 0; a < 2; a++) {
-    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
-      long long v = (amplitude * g[k] + 8192) >> 14;
-      fprintf(f, "1 0 %d %d %d %lld %lld 0 0 0 0\n", a, k, delay - 6 + k, a == 0 ? v : 0,
-              a == 0 ? 0 : v);
+    for (int k = 0; k < HFS_FAR_SENT; k++) {
+      long long v = (amplitude * h[k] + 8192) >> 14;
+      fprintf(f, "1 0 %d %d %d %lld %lld 0 0 0 0\n", a, k, delay - HFS_FAR_SENT_HALF + k,
+              a == 0 ? v : 0, a == 0 ? 0 : v);
     }
-    fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, HFS_FAR_BLOCK);
+    fprintf(f, "1 1 %d 0 0 0 0 1 %d 1 0\n", a, HFS_FAR_SENT);
   }
   for (int a = 0; a < 2; a++) {
     for (int k = 5; k <= 7; k++) {

@@ -104,25 +104,42 @@ double hfs_srrc_at(double t, double beta) {
          (HFS_PI * t * (1.0 - x * x));
 }
 
-void hfs_far_pulse(double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK],
-                   int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK]) {
+// The rc denominator vanishes at |t| = 10, where the limit (pi / 4) sinc(10) is 0
+static double far_rc(double t) {
+  if (t == 0) return 1.0;
+  if (fabs(t) == 10.0) return 0.0;
+  return sin(HFS_PI * t) / (HFS_PI * t) * cos(0.05 * HFS_PI * t) / (1.0 - (0.1 * t) * (0.1 * t));
+}
+
+void hfs_far_pulse_sent(double unit[HFS_FAR_FRACTIONS][HFS_FAR_SENT],
+                        int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_SENT]) {
   int half = HFS_FAR_BLOCK / 2;
   for (int j = 0; j < HFS_FAR_FRACTIONS; j++) {
-    double tau = (j - HFS_FAR_FRACTIONS / 2) / (double)HFS_FAR_FRACTIONS, rc[HFS_FAR_BLOCK];
+    double tau = (j - HFS_FAR_FRACTIONS / 2) / (double)HFS_FAR_FRACTIONS, rc[HFS_FAR_SENT];
     double energy = 0;
     for (int k = 0; k < HFS_FAR_BLOCK; k++) {
-      double t = (k - half) - tau;
-      rc[k] = t == 0 ? 1.0
-                     : sin(HFS_PI * t) / (HFS_PI * t) * cos(0.05 * HFS_PI * t) /
-                           (1.0 - (0.1 * t) * (0.1 * t));
-      energy += rc[k] * rc[k];
+      double v = far_rc((k - half) - tau);
+      energy += v * v;
     }
     energy = sqrt(energy);
-    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+    for (int k = 0; k < HFS_FAR_SENT; k++) {
+      rc[k] = far_rc((k - HFS_FAR_SENT_HALF) - tau);
       table[j][k] = (int64_t)floor(16384.0 * rc[k] / energy + 0.5);
       unit[j][k] = table[j][k] == 0 ? 0.0 : rc[k] / energy;
     }
   }
+}
+
+void hfs_far_pulse(double unit[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK],
+                   int64_t table[HFS_FAR_FRACTIONS][HFS_FAR_BLOCK]) {
+  static double wide_unit[HFS_FAR_FRACTIONS][HFS_FAR_SENT];
+  static int64_t wide[HFS_FAR_FRACTIONS][HFS_FAR_SENT];
+  hfs_far_pulse_sent(wide_unit, wide);
+  for (int j = 0; j < HFS_FAR_FRACTIONS; j++)
+    for (int k = 0; k < HFS_FAR_BLOCK; k++) {
+      table[j][k] = wide[j][k + HFS_FAR_SENT_OFFSET];
+      unit[j][k] = wide_unit[j][k + HFS_FAR_SENT_OFFSET];
+    }
 }
 
 static double sinc(double t) { return fabs(t) < 1e-12 ? 1.0 : sin(HFS_PI * t) / (HFS_PI * t); }

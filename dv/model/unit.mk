@@ -57,7 +57,7 @@ $(eval $(call hfs_cmd_test,model_selftest,ls $(MODEL_TOOLS),\
   $(call model_fixture,corr,mismatch at 90 im1) && \
   $(call model_fixture,chest,mismatch at 4 im) && \
   $(call model_fixture,chest,mismatch at 11 im,chest-far) && \
-  $(call model_fixture,chest,mismatch at 36 im,chest-pulse) && \
+  $(call model_fixture,chest,mismatch at 56 im,chest-pulse) && \
   $(call model_fixture,pnr,mismatch at 3805 re)))
 
 # Double-precision chain: clean three-path and pre-echo cases, AWGN at 25 dB, the output-stream comparison on
