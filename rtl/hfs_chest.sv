@@ -58,7 +58,7 @@ module hfs_chest
 
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
   localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
-  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
+  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_SENT;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -95,7 +95,7 @@ module hfs_chest
   logic                                beat_valid;
   logic                                beat_last;
   logic           [        SLOT_W-1:0] rotate_slot;
-  logic           [     FAR_LAG_W-1:0] rotate_lag;
+  logic           [    FAR_SENT_W-1:0] rotate_lag;
   logic                                rotate_end;
   logic           [               1:0] rotate_drain;
   logic           [ECHO_FAR_SLOTS-1:0] far_kept;
@@ -238,14 +238,14 @@ module hfs_chest
               state <= ST_ROTATE;
             end
           end
-          // Every lag of every slot, then two cycles for the last product to land
+          // Every sent lag of every slot, then two cycles for the last product to land
           ST_ROTATE: begin
             if (rotate_end) begin
               rotate_drain <= rotate_drain + 2'd1;
               if (rotate_drain == 2'd1) begin
                 state <= ST_PROCESS;
               end
-            end else if (rotate_lag == FAR_LAG_W'(FAR_LAGS - 1)) begin
+            end else if (rotate_lag == FAR_SENT_W'(FAR_SENT - 1)) begin
               rotate_lag  <= '0;
               rotate_slot <= rotate_slot + 1'b1;
               rotate_end  <= (rotate_slot == SLOT_W'(ECHO_FAR_SLOTS - 1));
@@ -305,13 +305,13 @@ module hfs_chest
   logic [ECHO_FAR_SLOTS-1:0]               slot_valid;
   logic [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
   logic [ECHO_FAR_SLOTS-1:0]               slot_measured;
-  logic [ECHO_FAR_SLOTS-1:0]               slot_fitted;
-  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] slot_used;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] slot_used;
   logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
   logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
   logic [ECHO_FAR_SLOTS-1:0]               keep_now;
   logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
-  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] far_owned;
   logic [       COUNT_W-1:0]               tap_max;
   logic [       COUNT_W-1:0]               lane_limit;
   logic                                    previous_last;
@@ -359,6 +359,39 @@ module hfs_chest
       .limit_load   (limit_load),
       .lane_limit   (lane_limit)
   );
+
+  // Lags owned by the sent slots: a lag within FAR_SENT_HALF of a lower sent slot's delay is
+  // left to that slot. The distances are taken a cycle after setup, beside the send decision.
+  logic [ECHO_FAR_SLOTS-1:0][ECHO_FAR_SLOTS-1:0][LAG_W:0] slot_apart;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      for (int i = 0; i < ECHO_FAR_SLOTS; i++) begin
+        slot_apart[j][i] <= (LAG_W + 1)'(slot_delay[j]) - (LAG_W + 1)'(slot_delay[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_owned <= '0;
+    end else if (limit_load) begin
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+        for (int k = 0; k < FAR_SENT; k++) begin
+          logic covered;
+          covered = 1'b0;
+          for (int i = 0; i < j; i++) begin
+            int apart;
+            apart = int'($signed(slot_apart[j][i]));
+            if (far_sent[i] && (apart >= -k) && (apart <= 2 * int'(FAR_SENT_HALF) - k)) begin
+              covered = 1'b1;
+            end
+          end
+          far_owned[j][k] <= far_sent[j] && image_used[j][k] && !covered;
+        end
+      end
+    end
+  end
 
   // Measurement blocks: FAR_LAGS beats of one TRACK request, the first one at the slot's
   // delay less FAR_HALF and only the last one marked last
@@ -430,65 +463,66 @@ module hfs_chest
     end
   end
 
-  // Lags of a slot between L - m and G, of the last completed pass: the centre lag, which the
-  // scan has tested already, and its two neighbours where they stand out of the block in some
-  // antenna. The outer lags only tell how far the average still lies off.
-  localparam logic [FAR_LAGS-1:0] NEIGHBOURS = (FAR_LAGS'(1) << (FAR_HALF - 1))
-      | (FAR_LAGS'(1) << (FAR_HALF + 1));
+  // Sent lags of a slot past the clean span and up to G, of the last completed pass: the centre
+  // lag, which the scan has tested already, and its two neighbours where they stand out of the
+  // block in some antenna. The outer lags only tell how far the average still lies off.
+  localparam logic [FAR_SENT-1:0] NEIGHBOURS = (FAR_SENT'(1) << (FAR_SENT_HALF - 1))
+      | (FAR_SENT'(1) << (FAR_SENT_HALF + 1));
 
-  logic        [ ANTENNAS-1:0]               commit_valid;
-  logic        [ ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
-  logic        [ ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
-  logic        [ ANTENNAS-1:0][        36:0] commit_energy;
-  logic        [ ANTENNAS-1:0][        34:0] commit_reference;
+  logic        [  ANTENNAS-1:0]               commit_valid;
+  logic        [  ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
+  logic        [  ANTENNAS-1:0][FAR_LAGS-1:0] commit_pass;
+  logic        [  ANTENNAS-1:0][        36:0] commit_energy;
+  logic        [  ANTENNAS-1:0][        34:0] commit_reference;
 
   // Pulse fit towards the far units
-  logic                                      fit_step_valid;
-  logic                                      fit_step_write;
-  logic        [   SLOT_W-1:0]               fit_step_slot;
-  logic        [FAR_LAG_W-1:0]               fit_step_lag;
-  logic signed [         15:0]               fit_step_pulse;
-  logic                                      fit_step_first;
-  logic                                      fit_step_last;
-  logic                                      fit_step_centre;
-  logic        [ ANTENNAS-1:0]               fit_score_valid;
-  logic        [ ANTENNAS-1:0][        35:0] fit_score;
-  logic                                      fit_take_best;
-  logic                                      fit_take_centre;
-  logic                                      fit_done_valid;
-  logic        [   SLOT_W-1:0]               fit_done_slot;
-  logic        [ FAR_LAGS-1:0]               fit_done_used;
-  logic        [  COUNT_W-1:0]               fit_done_taps;
+  logic                                       fit_step_valid;
+  logic                                       fit_step_write;
+  logic        [    SLOT_W-1:0]               fit_step_slot;
+  logic        [FAR_SENT_W-1:0]               fit_step_lag;
+  logic signed [          15:0]               fit_step_pulse;
+  logic                                       fit_step_first;
+  logic                                       fit_step_last;
+  logic                                       fit_step_centre;
+  logic        [  ANTENNAS-1:0]               fit_score_valid;
+  logic        [  ANTENNAS-1:0][        35:0] fit_score;
+  logic                                       fit_take_best;
+  logic                                       fit_take_centre;
+  logic                                       fit_done_valid;
+  logic        [    SLOT_W-1:0]               fit_done_slot;
+  logic        [  FAR_SENT-1:0]               fit_done_used;
+  logic        [   COUNT_W-1:0]               fit_done_taps;
 
   always_comb begin
     fit_done_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
+    for (int k = 0; k < FAR_SENT; k++) begin
       fit_done_taps = fit_done_taps + COUNT_W'(fit_done_used[k]);
     end
   end
 
-  logic [FAR_LAGS-1:0] commit_any;
-  logic [FAR_LAGS-1:0] commit_inside;
-  logic [FAR_LAGS-1:0] commit_used;
+  logic [FAR_SENT-1:0] commit_any;
+  logic [FAR_SENT-1:0] commit_inside;
+  logic [FAR_SENT-1:0] commit_used;
   logic [ COUNT_W-1:0] commit_taps;
 
   always_comb begin
     logic signed [LAG_W+1:0] lag;
     logic signed [LAG_W+1:0] lowest;
     logic signed [LAG_W+1:0] highest;
-    lowest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
+    lowest = (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len)
         - (LAG_W + 2)'(margin_used);
     highest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
         + (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len);
     commit_any = '0;
     for (int a = 0; a < ANTENNAS; a++) begin
-      commit_any = commit_any | commit_pass[a];
+      commit_any = commit_any | (FAR_SENT'(commit_pass[a]) << FAR_OFFSET);
     end
-    commit_any  = (commit_any & NEIGHBOURS) | (FAR_LAGS'(1) << FAR_HALF);
+    commit_any  = (commit_any & NEIGHBOURS) | (FAR_SENT'(1) << FAR_SENT_HALF);
     commit_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
-      lag = (LAG_W + 2)'(slot_delay[commit_slot[0]]) - (LAG_W + 2)'(FAR_HALF) + (LAG_W + 2)'(k);
-      commit_inside[k] = (lag >= lowest) && (lag <= highest);
+    for (int k = 0; k < FAR_SENT; k++) begin
+      lag = (LAG_W + 2)'(slot_delay[commit_slot[0]]) - (LAG_W + 2)'(FAR_SENT_HALF)
+          + (LAG_W + 2)'(k);
+      commit_inside[k] = (lag > lowest) && (lag <= highest);
       commit_used[k] = commit_inside[k] && commit_any[k];
       commit_taps = commit_taps + COUNT_W'(commit_used[k]);
     end
@@ -500,7 +534,6 @@ module hfs_chest
       slot_valid    <= '0;
       slot_delay    <= '0;
       slot_measured <= '0;
-      slot_fitted   <= '0;
       slot_used     <= '0;
       slot_taps     <= '0;
       slot_depth    <= '0;
@@ -519,11 +552,22 @@ module hfs_chest
         slot_measured <= keep_now;
         far_kept      <= keep_now;
         image_used    <= slot_used;
+        // Image of the first sent lag, (delay - FAR_SENT_HALF + m) mod L
         for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          // The image of the block's first lag may lie below lag 0, so it wraps at PN_LEN_W bits
-          image_first[j] <= PN_LEN_W'(far_paths.delay[j]) - PN_LEN_W'(FAR_HALF)
-              + PN_LEN_W'(margin)
-              - ((mode_latest.degree == PN_DEG_W'(8)) ? PN_LEN_W'(255) : PN_LEN_W'(511));
+          logic signed [LAG_W+1:0] first;
+          logic signed [LAG_W+1:0] length;
+          length = (mode_latest.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511);
+          first  = (LAG_W + 2)'(far_paths.delay[j]) + (LAG_W + 2)'(margin)
+              - (LAG_W + 2)'(FAR_SENT_HALF);
+          if (first < 0) begin
+            image_first[j] <= PN_LEN_W'(first + length);
+          end else if (first >= 2 * length) begin
+            image_first[j] <= PN_LEN_W'(first - 2 * length);
+          end else if (first >= length) begin
+            image_first[j] <= PN_LEN_W'(first - length);
+          end else begin
+            image_first[j] <= PN_LEN_W'(first);
+          end
         end
         shift_pass <= cfg.avg_shift;
       end else if (commit_valid[0]) begin
@@ -534,13 +578,9 @@ module hfs_chest
         slot_taps[commit_slot[0]] <= commit_taps;
       end
       // A fitted slot sends the lags of its pulse until its next block is committed
-      if (commit_valid[0]) begin
-        slot_fitted[commit_slot[0]] <= 1'b0;
-      end
       if (fit_done_valid) begin
-        slot_fitted[fit_done_slot] <= 1'b1;
-        slot_used[fit_done_slot]   <= fit_done_used;
-        slot_taps[fit_done_slot]   <= fit_done_taps;
+        slot_used[fit_done_slot] <= fit_done_used;
+        slot_taps[fit_done_slot] <= fit_done_taps;
       end
       if (complete) begin
         shift_used <= shift_pass;
@@ -571,21 +611,21 @@ module hfs_chest
   end
 
   // Lanes
-  hfs_tap_t   [ANTENNAS-1:0]                                   lane_tap;
-  logic       [ANTENNAS-1:0][     TAP_IDX_W-1:0]               lane_tap_index;
-  logic       [ANTENNAS-1:0]                                   lane_tap_valid;
-  logic       [ANTENNAS-1:0]                                   lane_tap_last;
-  logic       [ANTENNAS-1:0][       NOISE_W-1:0]               lane_noise;
-  logic       [ANTENNAS-1:0][       TAP_IDX_W:0]               lane_count;
-  logic       [ANTENNAS-1:0]                                   lane_span;
-  logic       [ANTENNAS-1:0][              15:0]               lane_phase_re;
-  logic       [ANTENNAS-1:0][              15:0]               lane_phase_im;
-  far_block_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0]               far_value;
-  logic                                                        rotate_now;
-  logic       [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] lane_far_lost;
-  logic       [ANTENNAS-1:0]                                   lane_z_valid;
-  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_re;
-  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_im;
+  hfs_tap_t  [ANTENNAS-1:0]                                   lane_tap;
+  logic      [ANTENNAS-1:0][     TAP_IDX_W-1:0]               lane_tap_index;
+  logic      [ANTENNAS-1:0]                                   lane_tap_valid;
+  logic      [ANTENNAS-1:0]                                   lane_tap_last;
+  logic      [ANTENNAS-1:0][       NOISE_W-1:0]               lane_noise;
+  logic      [ANTENNAS-1:0][       TAP_IDX_W:0]               lane_count;
+  logic      [ANTENNAS-1:0]                                   lane_span;
+  logic      [ANTENNAS-1:0][              15:0]               lane_phase_re;
+  logic      [ANTENNAS-1:0][              15:0]               lane_phase_im;
+  far_sent_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0]               far_value;
+  logic                                                       rotate_now;
+  logic      [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] lane_far_lost;
+  logic      [ANTENNAS-1:0]                                   lane_z_valid;
+  logic      [ANTENNAS-1:0][           Z_W-1:0]               lane_z_re;
+  logic      [ANTENNAS-1:0][           Z_W-1:0]               lane_z_im;
 
   assign rotate_now = (state == ST_ROTATE) && !rotate_end && far_kept[rotate_slot];
 
@@ -614,7 +654,7 @@ module hfs_chest
         .chip_state (cir_state),
         .image_valid(far_sent),
         .image_first(image_first),
-        .image_used (image_used),
+        .image_used (far_owned),
         .far_ready  (state == ST_PROCESS),
         .far_value  (far_value[a]),
         .beat_valid (beat_valid),
@@ -671,7 +711,6 @@ module hfs_chest
         .take_centre     (fit_take_centre),
         .score_valid     (fit_score_valid[a]),
         .score           (fit_score[a]),
-        .fitted          (slot_fitted),
         .value           (far_value[a]),
         .commit_valid    (commit_valid[a]),
         .commit_slot     (commit_slot[a]),
@@ -758,10 +797,8 @@ module hfs_chest
     return count;
   endfunction
 
-  // Used lags of the sent slots, as they stood on the first beat
-  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_mask
-    assign far_mask[j*FAR_LAGS+:FAR_LAGS] = far_sent[j] ? image_used[j] : '0;
-  end
+  // Owned lags of the sent slots
+  assign far_mask = far_owned;
 
   // The next tap and the last one are registered beside far_left, which keeps the
   // 52-bit priority carry off the path to the tap port
@@ -774,10 +811,10 @@ module hfs_chest
     far_tap_value = '0;
     far_tap_pos   = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      for (int k = 0; k < FAR_LAGS; k++) begin
-        if (far_pick[j*FAR_LAGS+k]) begin
+      for (int k = 0; k < FAR_SENT; k++) begin
+        if (far_pick[j*FAR_SENT+k]) begin
           far_tap_value = far_value[antenna][j][k];
-          far_tap_pos   = slot_delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+          far_tap_pos   = slot_delay[j] - LAG_W'(FAR_SENT_HALF) + LAG_W'(k);
         end
       end
     end
@@ -875,7 +912,8 @@ module hfs_chest
 
   a_far_taps_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   far_emit |-> int'(far_tap_pos) >= 255 - int'(margin_used));
+                   far_emit |-> int'(far_tap_pos) > int'(mode_used.pre_len) + int'(mode_used.post_len)
+                   - int'(margin_used));
 `endif
 
 endmodule

@@ -1,12 +1,13 @@
 // Far-tap averages of one antenna.
 //
 // Each slot holds the running averages of a block of linear correlations around a delay
-// that the long-echo scan published. The beats of a measurement block are scaled and stepped
-// towards into a buffer, and once the block is complete every lag is compared with the outer
-// lags of the block before the whole block enters its slot. The pulse fit then reads a slot
-// one lag per cycle for its scores and writes the fitted pulse back. Once per head the kept
-// slots are rotated by the head's phasor, one lag per cycle, so they stay aligned with the
-// circular taps.
+// that the long-echo scan published, and the values it sends on the wider run of sent lags.
+// The beats of a measurement block are scaled and stepped towards into a buffer, and once the
+// block is complete every lag is compared with the outer lags of the block before the whole
+// block enters its slot, as averages and as sent values. The pulse fit then reads a slot one
+// lag per cycle for its scores and writes the fitted pulse over the sent values. Once per head
+// the kept slots are rotated by the head's phasor, one sent lag per cycle, so they stay
+// aligned with the circular taps.
 module hfs_chest_far
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -28,7 +29,7 @@ module hfs_chest_far
     // Rotation of one lag per cycle
     input logic                                     rotate_valid,
     input logic        [$clog2(ECHO_FAR_SLOTS)-1:0] rotate_slot,
-    input logic        [             FAR_LAG_W-1:0] rotate_lag,
+    input logic        [            FAR_SENT_W-1:0] rotate_lag,
     input logic signed [                      15:0] phase_re,
     input logic signed [                      15:0] phase_im,
 
@@ -36,7 +37,7 @@ module hfs_chest_far
     input  logic                                     fit_valid,
     input  logic                                     fit_write,
     input  logic        [$clog2(ECHO_FAR_SLOTS)-1:0] fit_slot,
-    input  logic        [             FAR_LAG_W-1:0] fit_lag,
+    input  logic        [            FAR_SENT_W-1:0] fit_lag,
     input  logic signed [                      15:0] fit_pulse,
     input  logic                                     fit_first,
     input  logic                                     fit_last,
@@ -47,8 +48,7 @@ module hfs_chest_far
     output logic        [                      35:0] score,
 
     // Sent values: the fitted pulse of a fitted slot, else its averages
-    input  logic       [ECHO_FAR_SLOTS-1:0] fitted,
-    output far_block_t [ECHO_FAR_SLOTS-1:0] value,
+    output far_sent_t [ECHO_FAR_SLOTS-1:0] value,
 
     // A completed block, with the lags that stand out of it and its powers
     output logic                              commit_valid,
@@ -107,7 +107,8 @@ module hfs_chest_far
   tap_t                                   beat_tap_im;
   hfs_cir_t                               slot_old;
   far_block_t  [ECHO_FAR_SLOTS-1:0]       average;
-  far_block_t  [ECHO_FAR_SLOTS-1:0]       pulse;
+  far_sent_t   [ECHO_FAR_SLOTS-1:0]       sent;
+  far_sent_t                              block_sent;
 
   hfs_chest_scale u_scale (
       .degree_nine(degree_nine),
@@ -196,23 +197,39 @@ module hfs_chest_far
     end
   end
 
-  // Rotation pipeline: products, then the rounded sums
-  logic                        product_valid;
-  logic        [   SLOT_W-1:0] product_slot;
-  logic        [FAR_LAG_W-1:0] product_lag;
-  logic signed [         33:0] product_re_re;
-  logic signed [         33:0] product_im_im;
-  logic signed [         33:0] product_re_im;
-  logic signed [         33:0] product_im_re;
-  hfs_cir_t                    rotate_old;
-  hfs_cir_t                    rotate_pulse_old;
-  logic signed [         33:0] pulse_re_re;
-  logic signed [         33:0] pulse_im_im;
-  logic signed [         33:0] pulse_re_im;
-  logic signed [         33:0] pulse_im_re;
+  // The sent values of a new block are its averages, and nothing on the outer sent lags
+  always_comb begin
+    block_sent = '0;
+    for (int k = 0; k < FAR_LAGS; k++) begin
+      block_sent[k+FAR_OFFSET] = block[k];
+    end
+  end
 
-  assign rotate_old       = average[rotate_slot][rotate_lag];
-  assign rotate_pulse_old = pulse[rotate_slot][rotate_lag];
+  // Rotation pipeline: products, then the rounded sums. The averages turn on the measured
+  // lags only.
+  logic                         product_valid;
+  logic                         product_measured;
+  logic        [    SLOT_W-1:0] product_slot;
+  logic        [FAR_SENT_W-1:0] product_lag;
+  logic        [ FAR_LAG_W-1:0] product_block_lag;
+  logic                         rotate_measured;
+  logic        [ FAR_LAG_W-1:0] rotate_block_lag;
+  logic signed [          33:0] product_re_re;
+  logic signed [          33:0] product_im_im;
+  logic signed [          33:0] product_re_im;
+  logic signed [          33:0] product_im_re;
+  hfs_cir_t                     rotate_old;
+  hfs_cir_t                     rotate_pulse_old;
+  logic signed [          33:0] pulse_re_re;
+  logic signed [          33:0] pulse_im_im;
+  logic signed [          33:0] pulse_re_im;
+  logic signed [          33:0] pulse_im_re;
+
+  assign rotate_measured = (rotate_lag >= FAR_SENT_W'(FAR_OFFSET))
+      && (rotate_lag < FAR_SENT_W'(FAR_OFFSET + FAR_LAGS));
+  assign rotate_block_lag = FAR_LAG_W'(rotate_lag - FAR_SENT_W'(FAR_OFFSET));
+  assign rotate_old = rotate_measured ? average[rotate_slot][rotate_block_lag] : '0;
+  assign rotate_pulse_old = sent[rotate_slot][rotate_lag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,16 +240,18 @@ module hfs_chest_far
   end
 
   always_ff @(posedge clk) begin
-    product_slot  <= rotate_slot;
-    product_lag   <= rotate_lag;
-    product_re_re <= 34'(rotate_old.re) * 34'(phase_re);
-    product_im_im <= 34'(rotate_old.im) * 34'(phase_im);
-    product_re_im <= 34'(rotate_old.re) * 34'(phase_im);
-    product_im_re <= 34'(rotate_old.im) * 34'(phase_re);
-    pulse_re_re   <= 34'(rotate_pulse_old.re) * 34'(phase_re);
-    pulse_im_im   <= 34'(rotate_pulse_old.im) * 34'(phase_im);
-    pulse_re_im   <= 34'(rotate_pulse_old.re) * 34'(phase_im);
-    pulse_im_re   <= 34'(rotate_pulse_old.im) * 34'(phase_re);
+    product_slot      <= rotate_slot;
+    product_lag       <= rotate_lag;
+    product_measured  <= rotate_measured;
+    product_block_lag <= rotate_block_lag;
+    product_re_re     <= 34'(rotate_old.re) * 34'(phase_re);
+    product_im_im     <= 34'(rotate_old.im) * 34'(phase_im);
+    product_re_im     <= 34'(rotate_old.re) * 34'(phase_im);
+    product_im_re     <= 34'(rotate_old.im) * 34'(phase_re);
+    pulse_re_re       <= 34'(rotate_pulse_old.re) * 34'(phase_re);
+    pulse_im_im       <= 34'(rotate_pulse_old.im) * 34'(phase_im);
+    pulse_re_im       <= 34'(rotate_pulse_old.re) * 34'(phase_im);
+    pulse_im_re       <= 34'(rotate_pulse_old.im) * 34'(phase_re);
   end
 
   // Fit scores: the lag, its product with the pulse, the sum over the block, the amplitude and
@@ -267,7 +286,7 @@ module hfs_chest_far
   hfs_cir_t           centre_amplitude;
   hfs_cir_t           fit_old;
 
-  assign fit_old = average[fit_slot][fit_lag];
+  assign fit_old = average[fit_slot][FAR_LAG_W'(fit_lag)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,12 +356,12 @@ module hfs_chest_far
   end
 
   // Fitted lags: the chosen amplitude times the pulse
-  logic                        written_valid;
-  logic        [   SLOT_W-1:0] written_slot;
-  logic        [FAR_LAG_W-1:0] written_lag;
-  logic signed [         33:0] written_re;
-  logic signed [         33:0] written_im;
-  hfs_cir_t                    chosen;
+  logic                         written_valid;
+  logic        [    SLOT_W-1:0] written_slot;
+  logic        [FAR_SENT_W-1:0] written_lag;
+  logic signed [          33:0] written_re;
+  logic signed [          33:0] written_im;
+  hfs_cir_t                     chosen;
 
   assign chosen = fit_centre ? centre_amplitude : best_amplitude;
 
@@ -363,40 +382,46 @@ module hfs_chest_far
 
   // Slot registers. The averages stay as measured and the fitted pulse is kept beside them,
   // because a pulse written back into the averages would hold the fraction of its first fit.
-  // A commit never meets a rotation, because beats are taken only while idle, and a fitted lag
-  // never lands during a rotation.
+  // A new block also replaces the sent values, so they always hold what the slot sends and no
+  // choice stands between them and the output. A commit never meets a rotation, because beats
+  // are taken only while idle, and a fitted lag never lands during a rotation.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       average <= '0;
-      pulse   <= '0;
+      sent    <= '0;
     end else begin
       if (product_valid) begin
-        average[product_slot][product_lag].re <= round_tap(36'(product_re_re) - 36'(product_im_im));
-        average[product_slot][product_lag].im <= round_tap(36'(product_re_im) + 36'(product_im_re));
-        pulse[product_slot][product_lag].re <= round_tap(36'(pulse_re_re) - 36'(pulse_im_im));
-        pulse[product_slot][product_lag].im <= round_tap(36'(pulse_re_im) + 36'(pulse_im_re));
+        if (product_measured) begin
+          average[product_slot][product_block_lag].re <= round_tap(
+              36'(product_re_re) - 36'(product_im_im)
+          );
+          average[product_slot][product_block_lag].im <= round_tap(
+              36'(product_re_im) + 36'(product_im_re)
+          );
+        end
+        sent[product_slot][product_lag].re <= round_tap(36'(pulse_re_re) - 36'(pulse_im_im));
+        sent[product_slot][product_lag].im <= round_tap(36'(pulse_re_im) + 36'(pulse_im_re));
       end
       if (written_valid) begin
-        pulse[written_slot][written_lag].re <= round_tap(36'(written_re));
-        pulse[written_slot][written_lag].im <= round_tap(36'(written_im));
+        sent[written_slot][written_lag].re <= round_tap(36'(written_re));
+        sent[written_slot][written_lag].im <= round_tap(36'(written_im));
       end
       if (commit_valid) begin
         average[commit_slot] <= block;
+        sent[commit_slot]    <= block_sent;
       end
     end
   end
 
-  for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_sent
-    assign value[j] = fitted[j] ? pulse[j] : average[j];
-  end
+  assign value = sent;
 
 `ifndef SYNTHESIS
   a_lag_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_lag < FAR_LAG_W'(FAR_LAGS));
 
-  a_rotate_in_block :
+  a_rotate_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rotate_valid |-> rotate_lag < FAR_LAG_W'(FAR_LAGS));
+                   rotate_valid |-> rotate_lag < FAR_SENT_W'(FAR_SENT));
 
   a_block_apart_from_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -411,7 +436,11 @@ module hfs_chest_far
 
   a_fit_lag_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fit_valid |-> fit_lag < FAR_LAG_W'(FAR_LAGS));
+                   fit_valid |-> fit_lag < (fit_write ? FAR_SENT_W'(FAR_SENT) : FAR_SENT_W'(FAR_LAGS)));
+
+  a_commit_apart_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(commit_valid && written_valid && commit_slot == written_slot));
 `endif
 
 endmodule

@@ -4,7 +4,8 @@
 // each of 64 fractions, one lag per cycle, and keep the fraction whose amplitude has the most
 // power over the antennas. The centre fraction stands unless another one gains more than the
 // outer lags of the block hold, and when the pulse holds three quarters of the block's power
-// a write pass stores the fitted pulse beside the averages. Slots wait their turn in slot order.
+// a write pass stores the fitted pulse over every sent lag beside the averages. Slots wait their
+// turn in slot order.
 module hfs_chest_fit
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -20,7 +21,7 @@ module hfs_chest_fit
     // Blocks committed by the far units, with the lags inside the far range
     input logic                                    commit_valid,
     input logic [$clog2(ECHO_FAR_SLOTS)-1:0]       commit_slot,
-    input logic [              FAR_LAGS-1:0]       commit_inside,
+    input logic [              FAR_SENT-1:0]       commit_inside,
     input logic [              ANTENNAS-1:0][36:0] commit_energy,
     input logic [              ANTENNAS-1:0][34:0] commit_reference,
 
@@ -28,7 +29,7 @@ module hfs_chest_fit
     output logic                                     step_valid,
     output logic                                     step_write,
     output logic        [$clog2(ECHO_FAR_SLOTS)-1:0] step_slot,
-    output logic        [             FAR_LAG_W-1:0] step_lag,
+    output logic        [            FAR_SENT_W-1:0] step_lag,
     output logic signed [                      15:0] step_pulse,
     output logic                                     step_first,
     output logic                                     step_last,
@@ -43,7 +44,7 @@ module hfs_chest_fit
     // A fitted slot and the lags it uses
     output logic                              done_valid,
     output logic [$clog2(ECHO_FAR_SLOTS)-1:0] done_slot,
-    output logic [              FAR_LAGS-1:0] done_used
+    output logic [              FAR_SENT-1:0] done_used
 );
 
   localparam int unsigned SLOT_W = $clog2(ECHO_FAR_SLOTS);
@@ -71,7 +72,7 @@ module hfs_chest_fit
   logic        [ ECHO_FAR_SLOTS-1:0]                   pending;
   logic        [ ECHO_FAR_SLOTS-1:0][FIT_ENERGY_W-1:0] slot_energy;
   logic        [ ECHO_FAR_SLOTS-1:0][ REFERENCE_W-1:0] slot_reference;
-  logic        [ ECHO_FAR_SLOTS-1:0][    FAR_LAGS-1:0] slot_inside;
+  logic        [ ECHO_FAR_SLOTS-1:0][    FAR_SENT-1:0] slot_inside;
   logic        [         SLOT_W-1:0]                   next_slot;
   logic        [   FIT_ENERGY_W-1:0]                   energy_now;
   logic        [    REFERENCE_W-1:0]                   reference_now;
@@ -79,7 +80,8 @@ module hfs_chest_fit
   fit_state_e                                          state;
   logic        [         SLOT_W-1:0]                   slot;
   logic        [     FRACTION_W-1:0]                   fraction;
-  logic        [      FAR_LAG_W-1:0]                   lag;
+  logic        [     FAR_SENT_W-1:0]                   lag;
+  logic        [     FAR_SENT_W-1:0]                   table_lag;
   logic        [       FRACTION_W:0]                   scored;
   logic        [     FRACTION_W-1:0]                   best_fraction;
   logic        [        SCORE_W-1:0]                   best_score;
@@ -89,7 +91,7 @@ module hfs_chest_fit
   logic                                                final_centre;
   logic        [        CHECK_W-1:0]                   energy_three;
   logic        [CENTRE_MARGIN_W-1:0]                   centre_margin;
-  logic        [       FAR_LAGS-1:0]                   shape;
+  logic        [       FAR_SENT-1:0]                   shape;
   logic        [                2:0]                   drain;
   logic signed [               15:0]                   pulse;
 
@@ -108,9 +110,12 @@ module hfs_chest_fit
     end
   end
 
+  // Scores read the measured lags, which sit FAR_OFFSET into the table's sent lags
+  assign table_lag = (state == FIT_WRITE) ? lag : lag + FAR_SENT_W'(FAR_OFFSET);
+
   hfs_chest_pulse_rom u_rom (
       .fraction((state == FIT_WRITE) ? final_fraction : fraction),
-      .lag     (lag),
+      .lag     (table_lag),
       .value   (pulse)
   );
 
@@ -208,8 +213,8 @@ module hfs_chest_fit
           step_lag   <= lag;
           step_pulse <= pulse;
           step_first <= (lag == '0);
-          step_last  <= (lag == FAR_LAG_W'(FAR_LAGS - 1));
-          if (lag == FAR_LAG_W'(FAR_LAGS - 1)) begin
+          step_last  <= (lag == FAR_SENT_W'(FAR_LAGS - 1));
+          if (lag == FAR_SENT_W'(FAR_LAGS - 1)) begin
             lag      <= '0;
             fraction <= fraction + 1'b1;
             if (fraction == FRACTION_W'(FRACTIONS - 1)) begin
@@ -254,7 +259,7 @@ module hfs_chest_fit
           step_pulse  <= pulse;
           step_centre <= final_centre;
           shape[lag]  <= (pulse != '0);
-          if (lag == FAR_LAG_W'(FAR_LAGS - 1)) begin
+          if (lag == FAR_SENT_W'(FAR_SENT - 1)) begin
             lag   <= '0;
             drain <= '0;
             state <= FIT_LAND;

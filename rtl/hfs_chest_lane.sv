@@ -38,11 +38,11 @@ module hfs_chest_lane
     // Image lags of the far slots sent on this head, held through the head
     input logic [ECHO_FAR_SLOTS-1:0]               image_valid,
     input logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
-    input logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
+    input logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used,
 
     // Far taps of this head, rotated once far_ready is set
-    input logic                            far_ready,
-    input far_block_t [ECHO_FAR_SLOTS-1:0] far_value,
+    input logic                           far_ready,
+    input far_sent_t [ECHO_FAR_SLOTS-1:0] far_value,
 
     // CIR beats
     input logic                         beat_valid,
@@ -62,7 +62,7 @@ module hfs_chest_lane
     output logic     [       NOISE_W-1:0]               noise_var,
     output logic     [       TAP_IDX_W:0]               tap_count,
     output logic                                        span_warn,
-    output logic     [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] far_lost,
+    output logic     [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] far_lost,
     output logic                                        idle,
 
     // Phasor of the head, held until the next head finds its own
@@ -566,6 +566,7 @@ module hfs_chest_lane
       .setup      (setup),
       .limit      (limit),
       .span_index (span_index),
+      .length     (length),
       .threshold  (threshold),
       .mean_re    (mean_avg_re),
       .mean_im    (mean_avg_im),
@@ -637,6 +638,7 @@ module hfs_chest_lane
       .setup      (setup),
       .residual   (residual),
       .degree_nine(degree_nine),
+      .length     (length),
       .pre_len    (pre_len),
       .post_len   (post_len),
       .chip_taps  (chip_taps),

@@ -5,10 +5,25 @@ package hfs_chest_pkg;
 
   typedef logic signed [CIR_W-1:0] tap_t;
 
-  // Far slot blocks
+  // Far slot blocks: the measured lags, and the sent lags around them
   localparam int unsigned FAR_LAG_W = $clog2(FAR_LAGS);
+  localparam int unsigned FAR_SENT_W = $clog2(FAR_SENT);
+  localparam int unsigned FAR_OFFSET = FAR_SENT_HALF - FAR_HALF;
 
   typedef hfs_cir_t [FAR_LAGS-1:0] far_block_t;
+  typedef hfs_cir_t [FAR_SENT-1:0] far_sent_t;
+
+  // Place of a lag in a far slot's run of images, (index - first) mod length, for an index and
+  // first image both below length
+  function automatic logic [PN_LEN_W-1:0] image_offset(input logic [PN_LEN_W-1:0] index,
+                                                       input logic [PN_LEN_W-1:0] first,
+                                                       input logic [PN_LEN_W-1:0] length);
+    logic [  PN_LEN_W:0] direct;
+    logic [PN_LEN_W-1:0] wrapped;
+    direct  = (PN_LEN_W + 1)'(index) - (PN_LEN_W + 1)'(first);
+    wrapped = direct[PN_LEN_W-1:0] + length;
+    return direct[PN_LEN_W] ? wrapped : direct[PN_LEN_W-1:0];
+  endfunction
 
   localparam int signed TAP_MAX = 2 ** (CIR_W - 1) - 1;
   localparam int signed TAP_MIN = -(2 ** (CIR_W - 1));

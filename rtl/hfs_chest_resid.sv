@@ -19,6 +19,7 @@ module hfs_chest_resid
     input logic                  setup,
     input logic                  residual,
     input logic                  degree_nine,
+    input logic [  PN_LEN_W-1:0] length,
     input logic [   AMBLE_W-1:0] pre_len,
     input logic [   AMBLE_W-1:0] post_len,
     input logic [PN_MAX_DEG-1:0] chip_taps,
@@ -41,8 +42,8 @@ module hfs_chest_resid
     input logic        [          TAPS-1:0][PN_LEN_W-1:0] entry_index,
     input logic        [ECHO_FAR_SLOTS-1:0]               image_valid,
     input logic        [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
-    input logic        [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
-    input far_block_t  [ECHO_FAR_SLOTS-1:0]               far_value,
+    input logic        [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used,
+    input far_sent_t   [ECHO_FAR_SLOTS-1:0]               far_value,
     input logic signed [              23:0]               bias_re,
     input logic signed [              23:0]               bias_im,
 
@@ -185,6 +186,20 @@ module hfs_chest_resid
     end
   end
 
+  // The place of the lag among each slot's images, a cycle ahead of its take, which finds the
+  // same lag index
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT_W-1:0] image_offset_0;
+  logic [ECHO_FAR_SLOTS-1:0]                 image_near_0;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      logic [PN_LEN_W-1:0] offset;
+      offset = image_offset(lag_index, image_first[j], length);
+      image_offset_0[j] <= FAR_SENT_W'(offset);
+      image_near_0[j]   <= image_valid[j] && (offset < PN_LEN_W'(FAR_SENT));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
       resid_raw_re  <= raw_re;
@@ -199,11 +214,9 @@ module hfs_chest_resid
         end
       end
       for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-        logic [PN_LEN_W-1:0] offset;
-        offset = lag_index - image_first[j];
-        if (image_valid[j] && offset < PN_LEN_W'(FAR_LAGS) && image_used[j][FAR_LAG_W'(offset)]) begin
+        if (image_near_0[j] && image_used[j][image_offset_0[j]]) begin
           resid_image_1 <= 1'b1;
-          resid_far_1   <= far_value[j][FAR_LAG_W'(offset)];
+          resid_far_1   <= far_value[j][image_offset_0[j]];
         end
       end
     end
@@ -324,6 +337,10 @@ module hfs_chest_resid
   a_window_primed :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pass_start |-> chip_valid && chip_index == chip_prefill_last + 1'b1);
+
+  // The image places are taken from the cycle before, so the lag must not move under a take
+  a_take_lag_held :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> lag_index == $past(lag_index));
 `endif
 
 endmodule

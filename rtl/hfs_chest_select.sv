@@ -14,17 +14,18 @@ module hfs_chest_select
     input logic clk,
     input logic rst_n,
 
-    input logic                      setup,
-    input logic        [COUNT_W-1:0] limit,
-    input logic        [ PN_LEN_W:0] span_index,
-    input logic        [       31:0] threshold,
-    input logic signed [       15:0] mean_re,
-    input logic signed [       15:0] mean_im,
+    input logic                       setup,
+    input logic        [ COUNT_W-1:0] limit,
+    input logic        [  PN_LEN_W:0] span_index,
+    input logic        [PN_LEN_W-1:0] length,
+    input logic        [        31:0] threshold,
+    input logic signed [        15:0] mean_re,
+    input logic signed [        15:0] mean_im,
 
-    input logic       [ECHO_FAR_SLOTS-1:0]               image_valid,
-    input logic       [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
-    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
-    input far_block_t [ECHO_FAR_SLOTS-1:0]               far_value,
+    input logic      [ECHO_FAR_SLOTS-1:0]               image_valid,
+    input logic      [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
+    input logic      [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used,
+    input far_sent_t [ECHO_FAR_SLOTS-1:0]               far_value,
 
     // One lag per cycle, its value one cycle after read
     input logic                       read,
@@ -33,7 +34,7 @@ module hfs_chest_select
     input logic signed [   CIR_W-1:0] sample_im,
 
     output logic                                    span_seen,
-    output logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] far_lost,
+    output logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] far_lost,
     output logic [       COUNT_W-1:0]               kept,
     output logic [          TAPS-1:0][PN_LEN_W-1:0] entry_index
 );
@@ -43,34 +44,36 @@ module hfs_chest_select
   typedef logic signed [15:0] top_t;
 
   // Power of every lag less the off-window mean
-  logic                        select_read_valid;
-  logic                        select_diff_valid;
-  logic                        select_square_valid;
-  logic                        select_offer;
-  logic        [ PN_LEN_W-1:0] select_index_1;
-  logic        [ PN_LEN_W-1:0] select_index_2;
-  logic        [ PN_LEN_W-1:0] select_index_3;
-  logic        [ PN_LEN_W-1:0] select_index_4;
-  logic signed [         15:0] select_diff_re;
-  logic signed [         15:0] select_diff_im;
-  logic        [         31:0] select_square_re;
-  logic        [         31:0] select_square_im;
-  logic        [         31:0] select_power;
-  logic                        select_image_3;
-  logic                        far_hit_2;
-  logic                        far_hit_3;
-  logic        [   SLOT_W-1:0] far_slot_2;
-  logic        [   SLOT_W-1:0] far_slot_3;
-  logic        [FAR_LAG_W-1:0] far_lag_2;
-  logic        [FAR_LAG_W-1:0] far_lag_3;
-  hfs_cir_t                    far_tap_2;
-  logic        [         31:0] far_square_re;
-  logic        [         31:0] far_square_im;
-  logic        [         32:0] far_power_3;
-  logic        [         32:0] lag_power_3;
-  logic        [         31:0] span_threshold;
-  logic                        select_past_3;
-  logic                        lag_passes_3;
+  logic                                             select_read_valid;
+  logic                                             select_diff_valid;
+  logic                                             select_square_valid;
+  logic                                             select_offer;
+  logic        [      PN_LEN_W-1:0]                 select_index_1;
+  logic        [      PN_LEN_W-1:0]                 select_index_2;
+  logic        [      PN_LEN_W-1:0]                 select_index_3;
+  logic        [      PN_LEN_W-1:0]                 select_index_4;
+  logic signed [              15:0]                 select_diff_re;
+  logic signed [              15:0]                 select_diff_im;
+  logic        [              31:0]                 select_square_re;
+  logic        [              31:0]                 select_square_im;
+  logic        [              31:0]                 select_power;
+  logic                                             select_image_3;
+  logic                                             far_hit_2;
+  logic                                             far_hit_3;
+  logic        [        SLOT_W-1:0]                 far_slot_2;
+  logic        [        SLOT_W-1:0]                 far_slot_3;
+  logic        [    FAR_SENT_W-1:0]                 far_lag_2;
+  logic        [    FAR_SENT_W-1:0]                 far_lag_3;
+  logic        [ECHO_FAR_SLOTS-1:0][FAR_SENT_W-1:0] image_offset_1;
+  logic        [ECHO_FAR_SLOTS-1:0]                 image_near_1;
+  hfs_cir_t                                         far_tap_2;
+  logic        [              31:0]                 far_square_re;
+  logic        [              31:0]                 far_square_im;
+  logic        [              32:0]                 far_power_3;
+  logic        [              32:0]                 lag_power_3;
+  logic        [              31:0]                 span_threshold;
+  logic                                             select_past_3;
+  logic                                             lag_passes_3;
 
   function automatic logic signed [15:0] centred(input tap_t value, input top_t mean);
     logic signed [16:0] difference;
@@ -139,19 +142,24 @@ module hfs_chest_select
     select_index_2 <= select_index_1;
     select_index_3 <= select_index_2;
     select_index_4 <= select_index_3;
-    // The far lag whose image this is, with its power one stage later
-    far_hit_2      <= 1'b0;
-    far_slot_2     <= '0;
-    far_lag_2      <= '0;
-    far_tap_2      <= '0;
+    // The far lag whose image this is: its place in each slot, then the lag and its value,
+    // then its power
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
       logic [PN_LEN_W-1:0] offset;
-      offset = select_index_1 - image_first[j];
-      if (image_valid[j] && offset < PN_LEN_W'(FAR_LAGS) && image_used[j][FAR_LAG_W'(offset)]) begin
+      offset = image_offset(index, image_first[j], length);
+      image_offset_1[j] <= FAR_SENT_W'(offset);
+      image_near_1[j]   <= image_valid[j] && (offset < PN_LEN_W'(FAR_SENT));
+    end
+    far_hit_2  <= 1'b0;
+    far_slot_2 <= '0;
+    far_lag_2  <= '0;
+    far_tap_2  <= '0;
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      if (image_near_1[j] && image_used[j][image_offset_1[j]]) begin
         far_hit_2  <= 1'b1;
         far_slot_2 <= SLOT_W'(j);
-        far_lag_2  <= FAR_LAG_W'(offset);
-        far_tap_2  <= far_value[j][FAR_LAG_W'(offset)];
+        far_lag_2  <= image_offset_1[j];
+        far_tap_2  <= far_value[j][image_offset_1[j]];
       end
     end
     far_hit_3        <= far_hit_2;

@@ -225,7 +225,7 @@ With the estimate
 ::
 
   y(i) = h'(i)  retained lag, the output value with bias and gain
-  y(i) = v'(k)  image lag of a far tap sent by this antenna, its rotated sent value
+  y(i) = v'(k') image lag of a far tap sent by this antenna, its rotated sent value
   y(i) = 0      every other lag
 
 and ``c(k)`` the LFSR output bit of head chip k (bit 0 of the state, starting
@@ -462,7 +462,8 @@ chips into the CIR window and does not show at all. The long-echo scan in
 (``far_paths``). On every scanned head the unit measures a block of
 ``FAR_LAGS = 13`` lags around each published delay with linear correlations,
 averages every lag in a far slot of its own, fits one pulse to the block and
-sends the fitted lags in place of their circular images.
+sends the fitted pulse over ``FAR_SENT = 23`` lags in place of their circular
+images.
 
 A block is needed because a path rarely lies on a whole symbol. The pulse of
 the matched-filter chain is a raised cosine of roll-off 0.05, so an echo at
@@ -478,7 +479,11 @@ the body data of the earlier paths (see Far slots), about 24 dB below the main
 path on one measurement, and thirteen such lags add up to more than the tails
 they would recover. We therefore fit the block with a raised-cosine pulse at one of 64
 fractions of a symbol. The fit spreads the error over the two parts of one
-amplitude instead of thirteen lags, and the pulse supplies the tails. A fit
+amplitude instead of thirteen lags, and the pulse supplies the tails, also
+beyond the block. Thirteen lags of a pulse at 300.5 still leave 2 to 3% of its
+power out, about 21 dB below the main path at -6 dB, so a fitted slot sends
+``FAR_SENT_HALF = 11`` lags either side of its delay. More lags gain little,
+and 23 leave room for the circular taps of a 32-tap build. A fit
 that explains too little of the block (two paths in one block, or the
 post-amble of a near path) falls back to the centre lag and its neighbours
 that stand out of the block.
@@ -488,13 +493,16 @@ Far slots
 
 Each antenna has four far slots, one per entry of ``hfs_echo_far_t``. A slot
 holds a delay p, a valid bit, a measured bit, a count c of its measurements
-(saturating at 15), and for each of its 13 lags ``l(k) = p - 6 + k`` (k = 0
-to 12) an average ``f(k)``, a sent value ``v(k)`` (both with 18-bit parts)
-and a used bit, together with the number ``t`` of its used lags and a fitted
-bit. All but ``f`` and ``v`` are shared by the antennas. The sent value is
-what the estimate uses of the slot. It is the fitted pulse after a fit that
-holds (see Pulse fit) and the average itself otherwise, so ``v(k) = f(k)``
-whenever the fitted bit is clear.
+(saturating at 15), for each of its 13 measured lags ``l(k) = p - 6 + k``
+(k = 0 to 12) an average ``f(k)``, and for each of its 23 sent lags
+``l'(k') = p - 11 + k'`` (k' = 0 to 22) a sent value ``v(k')`` and a used bit,
+together with the number ``t`` of its used lags and a fitted bit. ``f`` and
+``v`` have 18-bit parts, and all but ``f`` and ``v`` are shared by the
+antennas. Sent lag ``k' = k + 5`` is measured lag k. The sent value is what
+the estimate uses of the slot, and the unit keeps all 23 of them in registers.
+It is the fitted pulse after a fit that holds (see Pulse fit). Otherwise it is
+the average, ``v(k + 5) = f(k)``, and 0 on the ten outer sent lags, which are
+then never used.
 
 A measurement block is a run of 13 consecutive correlator beats with
 ``pass`` equal to ``HFS_PASS_TRACK``, all taken while the unit is idle, whose
@@ -540,29 +548,33 @@ far the average still lies off:
 The sum and the compare are exact. A lag passes at four times the mean power
 of the outer lags, so in one antenna a lag of noise alone passes about once
 in sixteen blocks, whatever the depth of the average and whatever the
-circular floor is. Lag k lies *inside* when ``L - m <= l(k) <= G``, with L, G
-and m of the last completed pass. The lower bound keeps far lags off the
-circular positions, and the upper one keeps the reach of PN removal within G
-(see Budgets).
+circular floor is. Sent lag k' lies *inside* when ``G - L - m < l'(k') <= G``,
+with L, G and m of the last completed pass. The lower bound is the end of the
+clean span, so a pulse that reaches below ``L - m`` (an echo at 234.5 at
+FH420 with m = 20) keeps its lower lags, and the upper one keeps the reach of
+PN removal within G (see Budgets).
 
 Pulse fit
 ~~~~~~~~~
 
 After every block the slot fits a pulse to the new averages of all antennas
 at once. The pulse table holds, for 64 fractions ``tau(j) = (j - 32) / 64``
-(j = 0 to 63) and the 13 lags of the block, the raised cosine of roll-off
-0.05 scaled to unit energy over the block:
+(j = 0 to 63) and the 23 sent lags, the raised cosine of roll-off 0.05 scaled
+to unit energy over the 13 lags of the block:
 
 ::
 
-  rc(t)  = 1                                              for t = 0
-  rc(t)  = sin(pi t) / (pi t) * cos(0.05 pi t) / (1 - (0.1 t)^2)   otherwise
-  e(j)   = sqrt(sum over k of rc(k - 6 - tau(j))^2)
-  g(j,k) = floor(16384 rc(k - 6 - tau(j)) / e(j) + 0.5)   (16-bit signed)
+  rc(t)   = 1                                              for t = 0
+  rc(t)   = 0                                              for |t| = 10
+  rc(t)   = sin(pi t) / (pi t) * cos(0.05 pi t) / (1 - (0.1 t)^2)   otherwise
+  e(j)    = sqrt(sum over k = 0 .. 12 of rc(k - 6 - tau(j))^2)
+  h(j,k') = floor(16384 rc(k' - 11 - tau(j)) / e(j) + 0.5)   (16-bit signed)
+  g(j,k)  = h(j, k + 5)
 
-evaluated in IEEE double precision. The table is a constant of the design,
-and ``g(32, k)`` is 16384 at k = 6 and 0 elsewhere. For every j, each
-antenna a forms per part
+evaluated in IEEE double precision. At ``|t| = 10`` the last factor has no
+value, and 0 is its limit. The table is a constant of the design (generated by
+``scripts/gen_chest_pulse.py``), and ``h(32, k')`` is 16384 at k' = 11 and 0
+elsewhere. For every j, each antenna a forms per part
 
 ::
 
@@ -577,18 +589,19 @@ slot picks its fraction in two steps:
 2. If ``S(j*) <= S(32) + 16 R``, j* becomes 32.
 
 The fit *holds* when ``4 S(j*) > 48 E``. Then the slot becomes fitted, every
-lag of every antenna takes the sent value
+sent lag of every antenna takes the sent value
 
 ::
 
-  v(k) = sat18(rnd(c_a(j*) g(j*,k), 14))                  per part
+  v(k') = sat18(rnd(c_a(j*) h(j*,k'), 14))                per part
 
-and lag k is used when it is inside and ``g(j*, k)`` is not 0. The averages
-stay as measured, and the next block is fitted afresh. When the fit does not
-hold, the slot stays unfitted (``v(k) = f(k)``), and lag k is used when it is
-inside and either k is 6, or k is 5 or 7 and ``pass_a(k)`` holds in some
-antenna. A slot always has at least one used lag, because the centre lag is
-the published delay, which the scan has already tested.
+and sent lag k' is used when it is inside and ``h(j*, k')`` is not 0, so an
+echo on a whole symbol still sends its centre lag alone. The averages stay as
+measured, and the next block is fitted afresh. When the fit does not hold,
+the slot stays unfitted (``v(k + 5) = f(k)``), and sent lag k' is used when it
+is inside and either k' is 11, or k' is 10 or 12 and ``pass_a(k' - 5)`` holds
+in some antenna. A slot always has at least one used lag, because the centre
+lag is the published delay, which the scan has already tested.
 
 The pulse is kept beside the averages rather than written into them. With an
 average step of 2^-4, a block moves a written-back pulse by too little to
@@ -613,9 +626,9 @@ post-amble of a path inside the lag range, leave much more.
 
 For example, at FH420 with m = 20 and a -6 dB echo at 300.2 at 25 dB SNR,
 the block covers 294 to 306 and the fit holds from the first block, at a
-fraction near 0.17 to 0.2, so all 13 lags are sent. An echo at 300.0 keeps
-j* = 32, and only lag 300 is sent. Without a fit the same block sends 299 to
-301 at most.
+fraction near 0.17 to 0.2, so all 23 lags from 289 to 311 are sent. An echo
+at 300.0 keeps j* = 32, and only lag 300 is sent. Without a fit the same
+block sends 299 to 301 at most.
 
 Per head
 ~~~~~~~~
@@ -645,15 +658,24 @@ are rotated like the average of the lanes, for example
   fr'(k) = sat18(rnd(fr(k) wr - fi(k) wi, 14))
   fi'(k) = sat18(rnd(fr(k) wi + fi(k) wr, 14))
 
-and the same for ``v``, so a fitted slot is rotated as a whole and an
-unfitted one keeps ``v' = f'``.
+and the same for the 23 values ``v``, so a fitted slot is rotated as a whole
+and an unfitted one keeps ``v'(k + 5) = f'(k)``.
 
 Slot j is *sent* when it is kept and its t used lags fit with those of the
 sent slots below it, so that their sum stays below ``n_max``. With ``k_far``
 the sum of t over the sent slots, the insertion register keeps at most
 ``n_max - k_far`` entries, which always leaves room for one circular tap. A
 published delay is therefore sent from the second scanned head on, and its
-circular image stays in use until then. Note that the taps of a slot are one
+circular image stays in use until then.
+
+Two published delays more than 12 apart are both kept, but their sent lags
+can overlap. A used lag of a sent slot is *owned* by it unless it lies within
+``FAR_SENT_HALF`` of the delay of a lower sent slot, ``|l'(k') - p_i| <= 11``
+for some sent slot i below it. Only owned lags are sent, have an image and
+count in ``cir_done.taps``. The centre lag and its two neighbours are always
+owned, because the delays lie more than 12 apart. ``k_far`` still counts every
+used lag, so the insertion register may keep fewer entries than the output
+could carry. Note that the taps of a slot are one
 head old when they are sent, because the measurement of a head needs samples
 up to ``t0 + pre_len + p + 6 + L - 1``, long after the head's own taps have
 left.
@@ -661,8 +683,17 @@ left.
 Far lags and their images
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every used far lag k of a sent slot has the circular image
-``i = l(k) - L + m``. A far path shows in full at its far lag and in part at
+Every owned far lag k' of a sent slot has the circular image
+
+::
+
+  i = (l'(k') + m) mod L
+
+which is ``l'(k') - L + m`` from ``L - m`` up and the lag's own index
+``l'(k') + m`` below it. Owned lags of one slot lie within 23 of each other,
+so they never share an image. Two slots could only share one for lags
+``L`` apart, and then the higher slot takes the image. A far path shows in
+full at its far lag and in part at
 its image, while a path inside the lag range shows in full at i and in part
 at the far lag, through the repeat of its post-amble. The lane therefore
 decides each pair in its selection pass, as the scan does. With the rotated
@@ -681,24 +712,27 @@ would not be retained anyway, so it never takes a far lag away. This matters
 for the small tails of a fitted pulse, whose images hold about as much noise
 as pulse. For example, at FH420 with m = 20 and an echo at 250, far lag 255
 holds 83/255 of the main path and its image is lag 0 itself, so the main path
-holds the pair and lag 255 is not sent. A far lag that is not used is not
+holds the pair and lag 255 is not sent. Below ``L - m`` the image is the far
+lag's own circular position. For an echo at 234.5 the circular lag 234 holds
+only ``(G - m - 234) / L`` of the path before its gain, so the far slot
+carries lags 224 to 234 as well. A far lag that is not owned is not
 estimated, so it leaves its image to the selection as if the slot were not
 there.
 
 Output order
 ~~~~~~~~~~~~
 
-After its n circular taps, an antenna sends the used lags of its sent slots
+After its n circular taps, an antenna sends the owned lags of its sent slots
 that are not lost in its lane, in slot order and within a slot in ascending
-k, with ``index`` from n up, ``pos = l(k)`` and ``value = v'(k)`` of that
+k', with ``index`` from n up, ``pos = l'(k')`` and ``value = v'(k')`` of that
 antenna. ``last`` is set on the final tap of the burst and ``cir_done.taps``
 counts the circular and far taps of the antenna. Every far tap lies past the
 clean span, so a head that sends a slot sets ``span_warn``, even if all its
 lags are lost.
 
 In the window residual, the estimate at the image lag of every far tap that
-is sent is its rotated sent value ``v'(k)``, and every other lag follows the rule
-of that section.
+is sent is its rotated sent value ``v'(k')``, and every other lag follows the
+rule of that section.
 
 Test vectors
 ------------

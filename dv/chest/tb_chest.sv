@@ -20,11 +20,10 @@ module tb_chest;
   localparam int SPAN_END = G - L - MARGIN;
   localparam int FAR_DELAY = SPAN_END + 15;
   // An echo past L - m, seen in full only by the linear measurements around it
-  localparam int TRUE_DELAY = L - MARGIN + 40;
-  localparam int TRUE_OTHER = L - MARGIN + 70;
+  localparam int ECHO_DELAY = L - MARGIN + 40;
   localparam real TRUE_GAIN = 0.5;
   // The echo lies between two lags, so its pulse covers several of the block
-  localparam real TRUE_FRACTION = 0.3;
+  localparam real ECHO_FRACTION = 0.3;
   localparam int FIT_WAIT = 1000;
   localparam real PI = 3.14159265358979;
   localparam real AMPLITUDE = 3000.0;
@@ -131,6 +130,14 @@ module tb_chest;
   bit  clean_floor;
   bit  far_fraction;
   bit  lock_open;
+  // The published echo and a second one, and whether the echo's circular part is its whole
+  // pulse (+far_at, +far_offset) rather than one lag
+  int  true_delay = ECHO_DELAY;
+  int  true_other = ECHO_DELAY + 30;
+  real true_fraction = ECHO_FRACTION;
+  bit  far_spread;
+  bit  far_tails;
+  bit  far_border;
 
   int  fd_pass;
   int  fd_beats;
@@ -138,17 +145,17 @@ module tb_chest;
   int  fd_far;
   real pulse_db;
   int  fd_chips;
-  real true_phase   [ANTENNAS];
+  real true_phase                    [ANTENNAS];
   real true_part;
   int  cycle;
   int  seq;
-  int  taps_seen    [ANTENNAS];
-  int  done_seen    [ANTENNAS];
-  int  tap_pos      [ANTENNAS] [$];
-  real tap_re       [ANTENNAS] [$];
-  real tap_im       [ANTENNAS] [$];
-  int  noise_seen   [ANTENNAS];
-  int  noise_held   [ANTENNAS];
+  int  taps_seen                     [ANTENNAS];
+  int  done_seen                     [ANTENNAS];
+  int  tap_pos                       [ANTENNAS] [$];
+  real tap_re                        [ANTENNAS] [$];
+  real tap_im                        [ANTENNAS] [$];
+  int  noise_seen                    [ANTENNAS];
+  int  noise_held                    [ANTENNAS];
   int  bad_position;
   int  bad_order;
   int  last_antenna;
@@ -162,10 +169,10 @@ module tb_chest;
       $fdisplay(fd_out, "%0d 0 %0d %0d %0d %0d %0d 0 0 0 0", seq, a, int'(tap.index),
                 int'(tap.tap.pos), int'(tap.tap.value.re), int'(tap.tap.value.im));
       if ((int'(tap.tap.pos) < -MARGIN || int'(tap.tap.pos) >= L - MARGIN)
-          && (int'(tap.tap.pos) < TRUE_DELAY - int'(FAR_HALF)
-              || int'(tap.tap.pos) > TRUE_DELAY + int'(FAR_HALF))
-          && (int'(tap.tap.pos) < TRUE_OTHER - int'(FAR_HALF)
-              || int'(tap.tap.pos) > TRUE_OTHER + int'(FAR_HALF)))
+          && (int'(tap.tap.pos) < true_delay - int'(FAR_SENT_HALF)
+              || int'(tap.tap.pos) > true_delay + int'(FAR_SENT_HALF))
+          && (int'(tap.tap.pos) < true_other - int'(FAR_SENT_HALF)
+              || int'(tap.tap.pos) > true_other + int'(FAR_SENT_HALF)))
         bad_position++;
       if (int'(tap.index) != taps_seen[a] || a < last_antenna) bad_order++;
       tap_pos[a].push_back(int'(tap.tap.pos));
@@ -260,17 +267,22 @@ module tb_chest;
           window_im[a][j] += gi * real'(c);
         end
       end
-      // Only the part of the echo's head inside the CIR window reaches its image
+      // Only the part of the echo's head inside the CIR window reaches its image, at the
+      // echo's lag or over its whole pulse
       if (true_part > 0.0) begin
-        real gr;
-        real gi;
-        gr = AMPLITUDE * TRUE_GAIN * true_part * $cos(true_phase[a] + rotation);
-        gi = AMPLITUDE * TRUE_GAIN * true_part * $sin(true_phase[a] + rotation);
-        for (int j = 0; j < L; j++) begin
-          int c;
-          c = chip[((j-(TRUE_DELAY-L-shift))%L+L)%L];
-          window_re[a][j] += gr * real'(c);
-          window_im[a][j] += gi * real'(c);
+        for (int d = far_spread ? -20 : 0; d <= (far_spread ? 20 : 0); d++) begin
+          real gr;
+          real gi;
+          real shape;
+          shape = far_spread ? pulse(real'(d) - true_fraction) : 1.0;
+          gr    = AMPLITUDE * TRUE_GAIN * true_part * shape * $cos(true_phase[a] + rotation);
+          gi    = AMPLITUDE * TRUE_GAIN * true_part * shape * $sin(true_phase[a] + rotation);
+          for (int j = 0; j < L; j++) begin
+            int c;
+            c = chip[((j-(true_delay+d-L-shift))%L+L)%L];
+            window_re[a][j] += gr * real'(c);
+            window_im[a][j] += gi * real'(c);
+          end
         end
       end
       for (int j = 0; j < L; j++) begin
@@ -482,6 +494,11 @@ module tb_chest;
     relock       = $test$plusargs("relock");
     clean_floor  = $test$plusargs("clean_floor");
     far_fraction = $test$plusargs("far_fraction");
+    far_tails    = $test$plusargs("far_tails");
+    far_border   = $test$plusargs("far_border");
+    if ($value$plusargs("far_at=%d", true_delay)) true_other = true_delay + 30;
+    void'($value$plusargs("far_offset=%f", true_fraction));
+    far_spread = far_tails || far_border;
     make_sequence();
     fd_pass  = $fopen("chest_pass.txt", "w");
     fd_beats = $fopen("chest_beats.txt", "w");
@@ -635,13 +652,13 @@ module tb_chest;
     pre_len            = PRE;
     post_len           = POST;
     shift              = 0;
-    true_part          = real'(G - MARGIN - TRUE_DELAY) / real'(L);
+    true_part          = real'(G - MARGIN - true_delay) / real'(L);
     path_gain[PATHS]   = 0.0;
     far_paths          = '0;
     far_paths.valid[1] = 1'b1;
-    far_paths.delay[1] = LAG_W'(TRUE_DELAY);
+    far_paths.delay[1] = LAG_W'(true_delay);
     far_paths.valid[3] = 1'b1;
-    far_paths.delay[3] = LAG_W'(TRUE_OTHER);
+    far_paths.delay[3] = LAG_W'(true_other);
     for (int k = 0; k < 6; k++) begin
       seq = PASSES + 3 + k;
       rotation += 0.3;
@@ -662,9 +679,9 @@ module tb_chest;
         at_image = -1;
         at_other = -1;
         foreach (tap_pos[a][t]) begin
-          if (tap_pos[a][t] == TRUE_DELAY - shift) at_true = t;
-          if (tap_pos[a][t] == TRUE_DELAY - L - shift) at_image = t;
-          if (tap_pos[a][t] == TRUE_OTHER - shift) at_other = t;
+          if (tap_pos[a][t] == true_delay - shift) at_true = t;
+          if (tap_pos[a][t] == true_delay - L - shift) at_image = t;
+          if (tap_pos[a][t] == true_other - shift) at_other = t;
         end
         // The sent pulse must have the table fraction nearest the echo's
         if (far_fraction && k >= 1 && k <= 4) begin
@@ -684,7 +701,7 @@ module tb_chest;
               shape = pulse(real'(d) - real'(j - 32) / 64.0);
               energy += shape * shape;
               foreach (tap_pos[a][t]) begin
-                if (tap_pos[a][t] == TRUE_DELAY + d - shift) begin
+                if (tap_pos[a][t] == true_delay + d - shift) begin
                   fit_re += shape * tap_re[a][t];
                   fit_im += shape * tap_im[a][t];
                 end
@@ -697,8 +714,8 @@ module tb_chest;
           end
           $display("antenna %0d, pass %0d: far pulse sent at fraction %0d/64", a, k,
                    sent_fraction - 32);
-          check(sent_fraction == 32 + int'($floor(64.0 * TRUE_FRACTION + 0.5)), $sformatf(
-                "pass %0d: far pulse at the table fraction nearest %.2f", k, TRUE_FRACTION));
+          check(sent_fraction == 32 + int'($floor(64.0 * true_fraction + 0.5)), $sformatf(
+                "pass %0d: far pulse at the table fraction nearest %.2f", k, true_fraction));
         end
         if (k == 0) begin
           check(at_true < 0 && at_image >= 0,
@@ -707,7 +724,7 @@ module tb_chest;
           real echo_power;
           real err;
           int  near_lags;
-          // The whole pulse of the echo at TRUE_DELAY + TRUE_FRACTION against the far taps
+          // The whole pulse of the echo at true_delay + true_fraction against the far taps
           echo_power = 0.0;
           err        = 0.0;
           near_lags  = 0;
@@ -715,23 +732,59 @@ module tb_chest;
             real gr;
             real gi;
             int  hit;
-            gr = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - TRUE_FRACTION) *
+            gr = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - true_fraction) *
                 $cos(true_phase[a] + rotation);
-            gi = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - TRUE_FRACTION) *
+            gi = AMPLITUDE * TRUE_GAIN * pulse(real'(d) - true_fraction) *
                 $sin(true_phase[a] + rotation);
             echo_power += gr * gr + gi * gi;
             hit = -1;
-            foreach (tap_pos[a][t]) if (tap_pos[a][t] == TRUE_DELAY + d - shift) hit = t;
+            foreach (tap_pos[a][t]) if (tap_pos[a][t] == true_delay + d - shift) hit = t;
             if (hit >= 0 && (d == 0 || d == 1)) near_lags++;
             err += (hit >= 0) ? (tap_re[a][hit] - gr) ** 2 + (tap_im[a][hit] - gi) ** 2
                 : gr * gr + gi * gi;
           end
-          $display("antenna %0d: echo at %0d.%0d, far taps %.1f dB below the echo", a, TRUE_DELAY,
-                   int'(TRUE_FRACTION * 10.0), 10.0 * $log10(echo_power / (err + 1e-9)));
+          $display("antenna %0d: echo at %.2f, far taps %.1f dB below the echo", a,
+                   real'(true_delay) + true_fraction, 10.0 * $log10(echo_power / (err + 1e-9)));
           check(near_lags == 2 && at_image < 0 && at_other >= 0 && span_seen[a] == 1,
                 "far taps at the lags of the echo's pulse in place of the image, span warning");
           check(10.0 * $log10(echo_power / (err + 1e-9)) > pulse_db, $sformatf(
                 "far taps within %.1f dB of the echo's whole pulse", pulse_db));
+          // A fitted fractional pulse goes out on every sent lag up to G, past the 13 it measures
+          if (far_tails) begin
+            int sent_lags;
+            sent_lags = 0;
+            for (int d = -int'(FAR_SENT_HALF); d <= int'(FAR_SENT_HALF); d++) begin
+              foreach (tap_pos[a][t]) if (tap_pos[a][t] == true_delay + d - shift) sent_lags++;
+            end
+            $display("antenna %0d: %0d far taps within %0d lags of the echo", a, sent_lags,
+                     FAR_SENT_HALF);
+            check(sent_lags == int'(FAR_SENT), "a fitted fractional pulse sent on all its lags");
+          end
+          // Below L - m the slot owns the lags of its pulse, so each comes once, among the far
+          // taps in ascending lag right before the slot's centre tap
+          if (far_border) begin
+            int owned_lags;
+            owned_lags = 0;
+            for (int d = -int'(FAR_SENT_HALF); d < 0; d++) begin
+              int seen;
+              int last_seen;
+              seen      = 0;
+              last_seen = -1;
+              foreach (tap_pos[a][t]) begin
+                if (tap_pos[a][t] == true_delay + d - shift) begin
+                  seen++;
+                  last_seen = t;
+                end
+              end
+              if (seen == 1 && at_true >= 0 && last_seen == at_true + d && true_delay + d < L - MARGIN)
+                owned_lags++;
+            end
+            $display("antenna %0d: %0d lags below %0d sent by the far slot", a, owned_lags,
+                     L - MARGIN);
+            check(
+                owned_lags == int'(FAR_SENT_HALF) && true_delay - int'(FAR_SENT_HALF) < L - MARGIN,
+                "the far slot sends the lags of its pulse below L - m, each once");
+          end
         end else if (k == 4) begin
           check(at_true >= 0 && at_other < 0, "a slot dropped by the scan sends no tap");
           // The last head that sends a far tap, so the last one with the window residual
@@ -745,10 +798,10 @@ module tb_chest;
         tap_im[a].delete();
       end
       // The scan measures every published delay once per head, after the head's taps
-      send_measure(TRUE_DELAY - shift, TRUE_FRACTION, TRUE_GAIN, rotation, 1'b1);
-      send_measure(TRUE_OTHER - shift, 0.0, 0.25, rotation, 1'b0);
-      send_measure(TRUE_OTHER - shift, 0.0, 0.25, rotation, 1'b1);
-      send_measure(TRUE_DELAY + 3, 0.0, 0.25, rotation, 1'b1);
+      send_measure(true_delay - shift, true_fraction, TRUE_GAIN, rotation, 1'b1);
+      send_measure(true_other - shift, 0.0, 0.25, rotation, 1'b0);
+      send_measure(true_other - shift, 0.0, 0.25, rotation, 1'b1);
+      send_measure(true_delay + 3, 0.0, 0.25, rotation, 1'b1);
     end
 
     // A published delay past G - m - 16 holds the variance of the last residual head
@@ -770,7 +823,7 @@ module tb_chest;
         tap_re[a].delete();
         tap_im[a].delete();
       end
-      send_measure(TRUE_DELAY - shift, TRUE_FRACTION, TRUE_GAIN, rotation, 1'b1);
+      send_measure(true_delay - shift, true_fraction, TRUE_GAIN, rotation, 1'b1);
     end
 
     // Five moves one way before one pass: the re-index distance stops at 4, then at -4
@@ -812,7 +865,7 @@ module tb_chest;
       cfg.taps           = '0;
       far_paths          = '0;
       far_paths.valid[1] = 1'b1;
-      far_paths.delay[1] = LAG_W'(TRUE_DELAY);
+      far_paths.delay[1] = LAG_W'(true_delay);
       restart_after_reset(PASSES + 20);
       for (int k = 0; k < 11; k++) begin
         real measure_gain;
@@ -832,7 +885,7 @@ module tb_chest;
         for (int a = 0; a < ANTENNAS; a++) begin
           int far_tap;
           far_tap = -1;
-          foreach (tap_pos[a][t]) if (tap_pos[a][t] == TRUE_DELAY) far_tap = t;
+          foreach (tap_pos[a][t]) if (tap_pos[a][t] == true_delay) far_tap = t;
           if (k == 9) begin
             first_far[a]  = far_tap;
             lock_found[a] = 0;
@@ -863,7 +916,7 @@ module tb_chest;
           tap_im[a].delete();
         end
         measure_gain = (k >= 6 && k < 9) ? 0.0 : TRUE_GAIN;
-        send_measure(TRUE_DELAY - shift, 0.0, measure_gain, rotation, 1'b1);
+        send_measure(true_delay - shift, 0.0, measure_gain, rotation, 1'b1);
       end
       for (int a = 0; a < ANTENNAS; a++) begin
         $display("antenna %0d: first head of the new lock, %0d of %0d paths, tap error %.1f dB", a,
@@ -932,7 +985,8 @@ module tb_chest;
     $fclose(fd_chips);
     if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15 +
         (move_clip ? 2 * (1 + ANTENNAS) : 0) + (relock ? 12 + 3 * ANTENNAS : 0) +
-        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0)) begin
+        (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0) +
+        (far_tails ? ANTENNAS : 0) + (far_border ? ANTENNAS : 0)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

@@ -50,3 +50,15 @@ $(eval $(call hfs_sim_test,chest_far_pulse,tb_chest,$(CHEST_RTL) dv/chest/tb_che
 $(eval $(call hfs_sim_test,chest_far_fraction,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_fraction,,$(BUILD)/model/hfs_check chest $(BUILD)/chest_far_fraction,\
   $(BUILD)/model/hfs_check))
+
+# A far echo at 300.5: the fitted pulse must go out on all 23 lags and come within 20.5 dB of the
+# whole pulse, which 13 lags cannot reach (19.0 dB at most)
+$(eval $(call hfs_sim_test,chest_far_tails,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_tails +far_at=300 +far_offset=0.5 +far_pulse_db=20.5,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_tails,$(BUILD)/model/hfs_check))
+
+# A far echo at 234.5 published at 235 = L - m: the far slot must send the lags of its pulse
+# from 224 to 234, below L - m, in place of their circular taps
+$(eval $(call hfs_sim_test,chest_far_border,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_border +far_at=235 +far_offset=-0.5,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_border,$(BUILD)/model/hfs_check))
