@@ -408,8 +408,9 @@ A head takes the L beats of the CIR pass, then ``6 L + 2 n + 64`` cycles
 before its first output, with n the retained taps (about 3,200 cycles at
 FH945 with 64 taps), and ``n + 4`` cycles of output per antenna. A head that
 uses the window residual takes ``2 L + 27`` cycles more. The far slots of a
-head are rotated one lag per cycle while the lanes average, so they cost no
-time there, and each far tap adds one cycle of output. The lanes of both
+head are rotated one sent lag per cycle (92 cycles for four slots) while the
+lanes average, so they cost no time there, and each far tap adds one cycle of
+output. The lanes of both
 antennas work at the same time. A measurement beat that arrives while a head
 is being processed drops its block.
 This does not happen with the request order of ``hfs_acq``, because the
@@ -418,11 +419,11 @@ previous head is still being processed is dropped whole, sets the sticky
 ``overrun`` output and leaves the average as it was.
 
 The pulse fits run one slot at a time, in slot order, and a fit takes about
-860 cycles (one lag and fraction per cycle), so four slots are fitted about
-3,500 cycles after their last block. A CIR pass that starts before a fit has
-begun to write its lags leaves that slot as its block made it, unfitted and
-with the lags used as when the fit does not hold, and a fit that is writing
-finishes within 16 cycles. The blocks arrive near the end of the head's scan
+880 cycles (one measured lag and fraction per cycle, then one sent lag per
+cycle), so four slots are fitted about 3,500 cycles after their last block. A
+CIR pass that starts before a fit has begun to write its lags leaves that slot
+as its block made it, unfitted and with the lags used as when the fit does not
+hold, and a fit that is writing finishes within 26 cycles. The blocks arrive near the end of the head's scan
 requests and the next CIR pass a frame later, so neither happens in
 operation.
 

@@ -406,7 +406,7 @@ module tb_chest;
     // Leave the last beat of a request behind, as every correlator request ends
     corr_rsp.last  = 1'b1;
     // The block enters its slot a few cycles after its last beat, and its pulse fit takes
-    // about 860 cycles more, which the next head leaves it in operation
+    // about 880 cycles more, which the next head leaves it in operation
     repeat (FIT_WAIT) @(negedge clk);
   endtask
 

@@ -143,8 +143,10 @@ and come from one RTL tree through the configuration struct.
   a symbol to the averages of its 13 lags (jointly over the antennas, the
   centre kept unless another fraction beats it by the block's outer-lag
   power, and the fit used only when it holds three quarters of the block's
-  power) and sends every lag of the fitted pulse, with the centre lag and
-  the neighbours that stand out as the fallback. When a path may lie past the clean span, the noise
+  power) and sends the fitted pulse over 23 lags, 11 either side of its delay,
+  with the centre lag and the neighbours that stand out as the fallback. Its
+  lags run from the end of the clean span to G, so a pulse just below L - m
+  is carried whole. When a path may lie past the clean span, the noise
   variance comes from the window residual (the last 16 window samples less
   the estimate rebuilt from the head's chips) instead of the off-window
   floor, and a lag past the span raises the span warning and is kept only
@@ -602,8 +604,8 @@ Weaknesses found and left:
   a slot that restarts after a scan flicker can still be delivered young.
 - On young averages the pulse fit can take a fraction off the centre for an
   echo that lies on a lag (the first heads of `top_echo_guard` seed 262),
-  and a slot then sends 13 lags. A fitted slot takes 13 taps, so a 32-tap
-  build sends no third fractional far echo.
+  and a slot then sends 23 lags. A fitted slot takes up to 23 taps, so a
+  32-tap build sends no second fractional far echo.
 - `rtl/hfs_chest.sv` holds 881 lines, past the split size.
 - The long-echo scan decides on lag pairs, so a path on a lag takes two of
   the eight near entries of a chunk, and a crowded chunk drops its weakest
