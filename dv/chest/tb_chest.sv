@@ -138,6 +138,9 @@ module tb_chest;
   bit  far_spread;
   bit  far_tails;
   bit  far_border;
+  // A second fractional echo whose sent lags overlap those of the first (+far_other_at)
+  real other_fraction = 0.0;
+  bit  far_overlap;
 
   int  fd_pass;
   int  fd_beats;
@@ -496,6 +499,9 @@ module tb_chest;
     far_fraction = $test$plusargs("far_fraction");
     far_tails    = $test$plusargs("far_tails");
     far_border   = $test$plusargs("far_border");
+    far_overlap  = $value$plusargs("far_other_at=%d", true_other);
+    if (far_overlap) true_other = true_delay + true_other;
+    void'($value$plusargs("far_other_offset=%f", other_fraction));
     if ($value$plusargs("far_at=%d", true_delay)) true_other = true_delay + 30;
     void'($value$plusargs("far_offset=%f", true_fraction));
     far_spread = far_tails || far_border;
@@ -728,7 +734,8 @@ module tb_chest;
           echo_power = 0.0;
           err        = 0.0;
           near_lags  = 0;
-          for (int d = -20; d <= 20; d++) begin
+          // With a second echo above it, only the lags that the first slot sends are its own
+          for (int d = -20; d <= (far_overlap ? int'(FAR_SENT_HALF) : 20); d++) begin
             real gr;
             real gi;
             int  hit;
@@ -785,6 +792,21 @@ module tb_chest;
                 owned_lags == int'(FAR_SENT_HALF) && true_delay - int'(FAR_SENT_HALF) < L - MARGIN,
                 "the far slot sends the lags of its pulse below L - m, each once");
           end
+          // Where the sent lags of two slots overlap, the lower slot sends them alone
+          if (far_overlap) begin
+            int twice;
+            int other_lags;
+            twice      = 0;
+            other_lags = 0;
+            foreach (tap_pos[a][t]) begin
+              foreach (tap_pos[a][u]) if (u > t && tap_pos[a][u] == tap_pos[a][t]) twice++;
+              if (t > at_true && tap_pos[a][t] > true_delay + int'(FAR_SENT_HALF)) other_lags++;
+            end
+            $display("antenna %0d: %0d taps of the second slot past the first, %0d positions twice",
+                     a, other_lags, twice);
+            check(twice == 0 && other_lags == true_other - true_delay,
+                  "overlapping far slots send each lag once, the lower slot its whole span");
+          end
         end else if (k == 4) begin
           check(at_true >= 0 && at_other < 0, "a slot dropped by the scan sends no tap");
           // The last head that sends a far tap, so the last one with the window residual
@@ -799,8 +821,8 @@ module tb_chest;
       end
       // The scan measures every published delay once per head, after the head's taps
       send_measure(true_delay - shift, true_fraction, TRUE_GAIN, rotation, 1'b1);
-      send_measure(true_other - shift, 0.0, 0.25, rotation, 1'b0);
-      send_measure(true_other - shift, 0.0, 0.25, rotation, 1'b1);
+      send_measure(true_other - shift, other_fraction, 0.25, rotation, 1'b0);
+      send_measure(true_other - shift, other_fraction, 0.25, rotation, 1'b1);
       send_measure(true_delay + 3, 0.0, 0.25, rotation, 1'b1);
     end
 
@@ -986,7 +1008,7 @@ module tb_chest;
     if (failures == 0 && checks == (PASSES + 2) * (1 + ANTENNAS) + ANTENNAS * 16 + 15 +
         (move_clip ? 2 * (1 + ANTENNAS) : 0) + (relock ? 12 + 3 * ANTENNAS : 0) +
         (clean_floor ? CLEAN_HEADS + 1 + 2 * ANTENNAS : 0) + (far_fraction ? 4 * ANTENNAS : 0) +
-        (far_tails ? ANTENNAS : 0) + (far_border ? ANTENNAS : 0)) begin
+        (far_tails ? ANTENNAS : 0) + (far_border ? ANTENNAS : 0) + (far_overlap ? ANTENNAS : 0)) begin
       $display("RESULT: PASS %0d checks", checks);
     end else begin
       $display("RESULT: FAIL %0d of %0d checks failed", failures, checks);

@@ -62,3 +62,9 @@ $(eval $(call hfs_sim_test,chest_far_tails,tb_chest,$(CHEST_RTL) dv/chest/tb_che
 $(eval $(call hfs_sim_test,chest_far_border,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
   $(CHEST_FLOOR_FLAGS),+far_border +far_at=235 +far_offset=-0.5,,\
   $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_border,$(BUILD)/model/hfs_check))
+
+# Two fractional far echoes 15 lags apart on a 64-tap build: their sent lags overlap, and the
+# lower slot sends the shared lags alone
+$(eval $(call hfs_sim_test,chest_far_overlap,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  -GANTENNAS=2 -GTAPS=64 -GDEGREE=8,+far_other_at=15 +far_other_offset=0.3,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_overlap,$(BUILD)/model/hfs_check))
