@@ -484,7 +484,9 @@ amplitude instead of thirteen lags, and the pulse supplies the tails, also
 beyond the block. Thirteen lags of a pulse at 300.5 still leave 2 to 3% of its
 power out, about 21 dB below the main path at -6 dB, so a fitted slot sends
 ``FAR_SENT_HALF = 11`` lags either side of its delay. More lags gain little,
-and 23 leave room for the circular taps of a 32-tap build. A fit
+and 23 leave room for the circular taps of a 32-tap build. Such a build then
+has no room for a second fitted fractional slot, which keeps its circular
+image (see Per head). A fit
 that explains too little of the block (two paths in one block, or the
 post-amble of a near path) falls back to the centre lag and its neighbours
 that stand out of the block.
@@ -667,7 +669,10 @@ sent slots below it, so that their sum stays below ``n_max``. With ``k_far``
 the sum of t over the sent slots, the insertion register keeps at most
 ``n_max - k_far`` entries, which always leaves room for one circular tap. A
 published delay is therefore sent from the second scanned head on, and its
-circular image stays in use until then.
+circular image stays in use until then. Note that the taps of a slot are one
+head old when they are sent, because the measurement of a head needs samples
+up to ``t0 + pre_len + p + 6 + L - 1``, long after the head's own taps have
+left.
 
 Two published delays more than 12 apart are both kept, but their sent lags
 can overlap. A used lag of a sent slot is *owned* by it unless it lies within
@@ -676,10 +681,7 @@ for some sent slot i below it. Only owned lags are sent, have an image and
 count in ``cir_done.taps``. The centre lag and its two neighbours are always
 owned, because the delays lie more than 12 apart. ``k_far`` still counts every
 used lag, so the insertion register may keep fewer entries than the output
-could carry. Note that the taps of a slot are one
-head old when they are sent, because the measurement of a head needs samples
-up to ``t0 + pre_len + p + 6 + L - 1``, long after the head's own taps have
-left.
+could carry.
 
 Far lags and their images
 ~~~~~~~~~~~~~~~~~~~~~~~~~
