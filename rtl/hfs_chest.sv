@@ -94,7 +94,7 @@ module hfs_chest
   logic                                beat_valid;
   logic                                beat_last;
   logic           [        SLOT_W-1:0] rotate_slot;
-  logic           [     FAR_LAG_W-1:0] rotate_lag;
+  logic           [    FAR_SENT_W-1:0] rotate_lag;
   logic                                rotate_end;
   logic           [               1:0] rotate_drain;
   logic           [ECHO_FAR_SLOTS-1:0] far_kept;
@@ -236,14 +236,14 @@ module hfs_chest
               state <= ST_ROTATE;
             end
           end
-          // Every lag of every slot, then two cycles for the last product to land
+          // Every sent lag of every slot, then two cycles for the last product to land
           ST_ROTATE: begin
             if (rotate_end) begin
               rotate_drain <= rotate_drain + 2'd1;
               if (rotate_drain == 2'd1) begin
                 state <= ST_PROCESS;
               end
-            end else if (rotate_lag == FAR_LAG_W'(FAR_LAGS - 1)) begin
+            end else if (rotate_lag == FAR_SENT_W'(FAR_SENT - 1)) begin
               rotate_lag  <= '0;
               rotate_slot <= rotate_slot + 1'b1;
               rotate_end  <= (rotate_slot == SLOT_W'(ECHO_FAR_SLOTS - 1));
@@ -301,9 +301,8 @@ module hfs_chest
 
   // Far slots
   logic        [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay;
-  logic        [ECHO_FAR_SLOTS-1:0]               slot_fitted;
   logic        [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first;
-  logic        [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used;
+  logic        [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used;
   logic                                           late_now;
   logic                                           send_any;
   logic                                           limit_load;
@@ -314,7 +313,7 @@ module hfs_chest
   logic                                           beat_average;
   logic                                           block_commit;
   logic        [               3:0]               far_shift;
-  logic        [      FAR_LAGS-1:0]               commit_inside;
+  logic        [      FAR_SENT-1:0]               commit_inside;
 
   logic        [      ANTENNAS-1:0]               commit_valid;
   logic        [      ANTENNAS-1:0][  SLOT_W-1:0] commit_slot;
@@ -326,7 +325,7 @@ module hfs_chest
   logic                                           fit_step_valid;
   logic                                           fit_step_write;
   logic        [        SLOT_W-1:0]               fit_step_slot;
-  logic        [     FAR_LAG_W-1:0]               fit_step_lag;
+  logic        [    FAR_SENT_W-1:0]               fit_step_lag;
   logic signed [              15:0]               fit_step_pulse;
   logic                                           fit_step_first;
   logic                                           fit_step_last;
@@ -337,7 +336,7 @@ module hfs_chest
   logic                                           fit_take_centre;
   logic                                           fit_done_valid;
   logic        [        SLOT_W-1:0]               fit_done_slot;
-  logic        [      FAR_LAGS-1:0]               fit_done_used;
+  logic        [      FAR_SENT-1:0]               fit_done_used;
 
   hfs_chest_slots #(
       .CFG(CFG)
@@ -373,7 +372,6 @@ module hfs_chest
       .limit_load    (limit_load),
       .lane_limit    (lane_limit),
       .slot_delay    (slot_delay),
-      .slot_fitted   (slot_fitted),
       .image_first   (image_first),
       .image_used    (image_used),
       .beat_valid    (block_valid),
@@ -408,21 +406,21 @@ module hfs_chest
   end
 
   // Lanes
-  hfs_tap_t   [ANTENNAS-1:0]                                   lane_tap;
-  logic       [ANTENNAS-1:0][     TAP_IDX_W-1:0]               lane_tap_index;
-  logic       [ANTENNAS-1:0]                                   lane_tap_valid;
-  logic       [ANTENNAS-1:0]                                   lane_tap_last;
-  logic       [ANTENNAS-1:0][       NOISE_W-1:0]               lane_noise;
-  logic       [ANTENNAS-1:0][       TAP_IDX_W:0]               lane_count;
-  logic       [ANTENNAS-1:0]                                   lane_span;
-  logic       [ANTENNAS-1:0][              15:0]               lane_phase_re;
-  logic       [ANTENNAS-1:0][              15:0]               lane_phase_im;
-  far_block_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0]               far_value;
-  logic                                                        rotate_now;
-  logic       [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] lane_far_lost;
-  logic       [ANTENNAS-1:0]                                   lane_z_valid;
-  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_re;
-  logic       [ANTENNAS-1:0][           Z_W-1:0]               lane_z_im;
+  hfs_tap_t  [ANTENNAS-1:0]                                   lane_tap;
+  logic      [ANTENNAS-1:0][     TAP_IDX_W-1:0]               lane_tap_index;
+  logic      [ANTENNAS-1:0]                                   lane_tap_valid;
+  logic      [ANTENNAS-1:0]                                   lane_tap_last;
+  logic      [ANTENNAS-1:0][       NOISE_W-1:0]               lane_noise;
+  logic      [ANTENNAS-1:0][       TAP_IDX_W:0]               lane_count;
+  logic      [ANTENNAS-1:0]                                   lane_span;
+  logic      [ANTENNAS-1:0][              15:0]               lane_phase_re;
+  logic      [ANTENNAS-1:0][              15:0]               lane_phase_im;
+  far_sent_t [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0]               far_value;
+  logic                                                       rotate_now;
+  logic      [ANTENNAS-1:0][ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] lane_far_lost;
+  logic      [ANTENNAS-1:0]                                   lane_z_valid;
+  logic      [ANTENNAS-1:0][           Z_W-1:0]               lane_z_re;
+  logic      [ANTENNAS-1:0][           Z_W-1:0]               lane_z_im;
 
   assign rotate_now = (state == ST_ROTATE) && !rotate_end && far_kept[rotate_slot];
 
@@ -509,7 +507,6 @@ module hfs_chest
         .take_centre     (fit_take_centre),
         .score_valid     (fit_score_valid[a]),
         .score           (fit_score[a]),
-        .fitted          (slot_fitted),
         .value           (far_value[a]),
         .commit_valid    (commit_valid[a]),
         .commit_slot     (commit_slot[a]),
@@ -678,7 +675,8 @@ module hfs_chest
 
   a_far_taps_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   far_emit |-> int'(far_tap_pos) >= 255 - int'(margin_used));
+                   far_emit |-> int'(far_tap_pos) > int'(mode_used.pre_len) + int'(mode_used.post_len)
+                   - int'(margin_used));
 `endif
 
 endmodule

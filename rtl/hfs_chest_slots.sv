@@ -1,6 +1,7 @@
 // Far slots of the channel estimate: the published delays, their measurement blocks between
 // heads, and the keep and send decisions of each head. A slot holds the lags that it last
-// measured or fitted, and the lanes take a sent slot's lags in place of their aliased images.
+// measured or fitted, and the lanes take a sent slot's owned lags in place of their aliased
+// images.
 module hfs_chest_slots
   import hfs_pkg::*;
   import hfs_chest_pkg::*;
@@ -35,7 +36,7 @@ module hfs_chest_slots
     input logic [          CFG.antennas-1:0][FAR_LAGS-1:0] commit_pass,
     input logic                                            fit_done_valid,
     input logic [$clog2(ECHO_FAR_SLOTS)-1:0]               fit_done_slot,
-    input logic [              FAR_LAGS-1:0]               fit_done_used,
+    input logic [              FAR_SENT-1:0]               fit_done_used,
 
     // Head decisions
     output logic                                    late,
@@ -45,9 +46,8 @@ module hfs_chest_slots
     output logic                                    limit_load,
     output logic [       TAP_IDX_W:0]               lane_limit,
     output logic [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] slot_delay,
-    output logic [ECHO_FAR_SLOTS-1:0]               slot_fitted,
     output logic [ECHO_FAR_SLOTS-1:0][PN_LEN_W-1:0] image_first,
-    output logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] image_used,
+    output logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] image_used,
 
     // Block beats towards the far units
     output logic                              beat_valid,
@@ -56,7 +56,7 @@ module hfs_chest_slots
     output logic                              beat_average,
     output logic                              beat_commit,
     output logic [                       3:0] far_shift,
-    output logic [              FAR_LAGS-1:0] commit_inside
+    output logic [              FAR_SENT-1:0] commit_inside
 );
 
   localparam int unsigned ANTENNAS = CFG.antennas;
@@ -65,7 +65,8 @@ module hfs_chest_slots
 
   logic [ECHO_FAR_SLOTS-1:0]               slot_valid;
   logic [ECHO_FAR_SLOTS-1:0]               slot_measured;
-  logic [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] slot_used;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] slot_used;
+  logic [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] head_used;
   logic [ECHO_FAR_SLOTS-1:0][ COUNT_W-1:0] slot_taps;
   logic [ECHO_FAR_SLOTS-1:0][         3:0] slot_depth;
   logic [ECHO_FAR_SLOTS-1:0]               keep_now;
@@ -110,6 +111,39 @@ module hfs_chest_slots
       .limit_load   (limit_load),
       .lane_limit   (lane_limit)
   );
+
+  // Lags owned by the sent slots: a lag within FAR_SENT_HALF of a lower sent slot's delay is
+  // left to that slot. The distances are taken a cycle after setup, beside the send decision.
+  logic [ECHO_FAR_SLOTS-1:0][ECHO_FAR_SLOTS-1:0][LAG_W:0] slot_apart;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+      for (int i = 0; i < ECHO_FAR_SLOTS; i++) begin
+        slot_apart[j][i] <= (LAG_W + 1)'(slot_delay[j]) - (LAG_W + 1)'(slot_delay[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_used <= '0;
+    end else if (limit_load) begin
+      for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
+        for (int k = 0; k < FAR_SENT; k++) begin
+          logic covered;
+          covered = 1'b0;
+          for (int i = 0; i < j; i++) begin
+            int apart;
+            apart = int'($signed(slot_apart[j][i]));
+            if (sent[i] && (apart >= -k) && (apart <= 2 * int'(FAR_SENT_HALF) - k)) begin
+              covered = 1'b1;
+            end
+          end
+          image_used[j][k] <= sent[j] && head_used[j][k] && !covered;
+        end
+      end
+    end
+  end
 
   // Measurement blocks: FAR_LAGS beats of one TRACK request, the first one at the slot's
   // delay less FAR_HALF and only the last one marked last
@@ -179,20 +213,20 @@ module hfs_chest_slots
     end
   end
 
-  // Lags of a slot between L - m and G, of the last completed pass: the centre lag, which the
-  // scan has tested already, and its two neighbours where they stand out of the block in some
-  // antenna. The outer lags only tell how far the average still lies off.
-  localparam logic [FAR_LAGS-1:0] NEIGHBOURS = (FAR_LAGS'(1) << (FAR_HALF - 1))
-      | (FAR_LAGS'(1) << (FAR_HALF + 1));
+  // Sent lags of a slot past the clean span and up to G, of the last completed pass: the centre
+  // lag, which the scan has tested already, and its two neighbours where they stand out of the
+  // block in some antenna. The outer lags only tell how far the average still lies off.
+  localparam logic [FAR_SENT-1:0] NEIGHBOURS = (FAR_SENT'(1) << (FAR_SENT_HALF - 1))
+      | (FAR_SENT'(1) << (FAR_SENT_HALF + 1));
 
-  logic [FAR_LAGS-1:0] commit_any;
-  logic [FAR_LAGS-1:0] commit_used;
+  logic [FAR_SENT-1:0] commit_any;
+  logic [FAR_SENT-1:0] commit_used;
   logic [ COUNT_W-1:0] commit_taps;
   logic [ COUNT_W-1:0] fit_done_taps;
 
   always_comb begin
     fit_done_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
+    for (int k = 0; k < FAR_SENT; k++) begin
       fit_done_taps = fit_done_taps + COUNT_W'(fit_done_used[k]);
     end
   end
@@ -201,19 +235,19 @@ module hfs_chest_slots
     logic signed [LAG_W+1:0] lag;
     logic signed [LAG_W+1:0] lowest;
     logic signed [LAG_W+1:0] highest;
-    lowest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
+    lowest = (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len)
         - (LAG_W + 2)'(margin_used);
     highest = ((mode_used.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511))
         + (LAG_W + 2)'(mode_used.pre_len) + (LAG_W + 2)'(mode_used.post_len);
     commit_any = '0;
     for (int a = 0; a < ANTENNAS; a++) begin
-      commit_any = commit_any | commit_pass[a];
+      commit_any = commit_any | (FAR_SENT'(commit_pass[a]) << FAR_OFFSET);
     end
-    commit_any  = (commit_any & NEIGHBOURS) | (FAR_LAGS'(1) << FAR_HALF);
+    commit_any  = (commit_any & NEIGHBOURS) | (FAR_SENT'(1) << FAR_SENT_HALF);
     commit_taps = '0;
-    for (int k = 0; k < FAR_LAGS; k++) begin
-      lag = (LAG_W + 2)'(slot_delay[commit_slot]) - (LAG_W + 2)'(FAR_HALF) + (LAG_W + 2)'(k);
-      commit_inside[k] = (lag >= lowest) && (lag <= highest);
+    for (int k = 0; k < FAR_SENT; k++) begin
+      lag = (LAG_W + 2)'(slot_delay[commit_slot]) - (LAG_W + 2)'(FAR_SENT_HALF) + (LAG_W + 2)'(k);
+      commit_inside[k] = (lag > lowest) && (lag <= highest);
       commit_used[k] = commit_inside[k] && commit_any[k];
       commit_taps = commit_taps + COUNT_W'(commit_used[k]);
     end
@@ -226,13 +260,12 @@ module hfs_chest_slots
       slot_valid    <= '0;
       slot_delay    <= '0;
       slot_measured <= '0;
-      slot_fitted   <= '0;
       slot_used     <= '0;
       slot_taps     <= '0;
       slot_depth    <= '0;
       kept          <= '0;
       image_first   <= '0;
-      image_used    <= '0;
+      head_used     <= '0;
       shift_pass    <= '0;
       shift_used    <= '0;
     end else begin
@@ -244,12 +277,23 @@ module hfs_chest_slots
         slot_delay    <= far_paths.delay;
         slot_measured <= keep_now;
         kept          <= keep_now;
-        image_used    <= slot_used;
+        head_used     <= slot_used;
+        // Image of the first sent lag, (delay - FAR_SENT_HALF + m) mod L
         for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-          // The image of the block's first lag may lie below lag 0, so it wraps at PN_LEN_W bits
-          image_first[j] <= PN_LEN_W'(far_paths.delay[j]) - PN_LEN_W'(FAR_HALF)
-              + PN_LEN_W'(margin)
-              - ((mode_latest.degree == PN_DEG_W'(8)) ? PN_LEN_W'(255) : PN_LEN_W'(511));
+          logic signed [LAG_W+1:0] first;
+          logic signed [LAG_W+1:0] length;
+          length = (mode_latest.degree == PN_DEG_W'(8)) ? (LAG_W + 2)'(255) : (LAG_W + 2)'(511);
+          first  = (LAG_W + 2)'(far_paths.delay[j]) + (LAG_W + 2)'(margin)
+              - (LAG_W + 2)'(FAR_SENT_HALF);
+          if (first < 0) begin
+            image_first[j] <= PN_LEN_W'(first + length);
+          end else if (first >= 2 * length) begin
+            image_first[j] <= PN_LEN_W'(first - 2 * length);
+          end else if (first >= length) begin
+            image_first[j] <= PN_LEN_W'(first - length);
+          end else begin
+            image_first[j] <= PN_LEN_W'(first);
+          end
         end
         shift_pass <= avg_shift;
       end else if (commit_valid) begin
@@ -260,13 +304,9 @@ module hfs_chest_slots
         slot_taps[commit_slot] <= commit_taps;
       end
       // A fitted slot sends the lags of its pulse until its next block is committed
-      if (commit_valid) begin
-        slot_fitted[commit_slot] <= 1'b0;
-      end
       if (fit_done_valid) begin
-        slot_fitted[fit_done_slot] <= 1'b1;
-        slot_used[fit_done_slot]   <= fit_done_used;
-        slot_taps[fit_done_slot]   <= fit_done_taps;
+        slot_used[fit_done_slot] <= fit_done_used;
+        slot_taps[fit_done_slot] <= fit_done_taps;
       end
       if (complete) begin
         shift_used <= shift_pass;

@@ -9,14 +9,14 @@ module hfs_chest_walk
     input logic clk,
     input logic rst_n,
 
-    input logic                                          start,
-    input logic                                          ready,
-    input logic       [ECHO_FAR_SLOTS-1:0]               sent,
-    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] used,
-    input logic       [ECHO_FAR_SLOTS-1:0][FAR_LAGS-1:0] lost,
-    input far_block_t [ECHO_FAR_SLOTS-1:0]               value,
-    input logic       [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] delay,
-    input logic       [     TAP_IDX_W-1:0]               first_index,
+    input logic                                         start,
+    input logic                                         ready,
+    input logic      [ECHO_FAR_SLOTS-1:0]               sent,
+    input logic      [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] used,
+    input logic      [ECHO_FAR_SLOTS-1:0][FAR_SENT-1:0] lost,
+    input far_sent_t [ECHO_FAR_SLOTS-1:0]               value,
+    input logic      [ECHO_FAR_SLOTS-1:0][   LAG_W-1:0] delay,
+    input logic      [     TAP_IDX_W-1:0]               first_index,
 
     output logic                     emit,
     output logic                     pending,
@@ -28,7 +28,7 @@ module hfs_chest_walk
 );
 
   localparam int unsigned COUNT_W = TAP_IDX_W + 1;
-  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_LAGS;
+  localparam int unsigned FAR_TAPS = ECHO_FAR_SLOTS * FAR_SENT;
 
   logic     [FAR_TAPS-1:0] far_mask;
   logic     [FAR_TAPS-1:0] far_left;
@@ -58,9 +58,9 @@ module hfs_chest_walk
     return total;
   endfunction
 
-  // Used lags of the sent slots, as they stood on the first beat
+  // Owned lags of the sent slots
   for (genvar j = 0; j < ECHO_FAR_SLOTS; j++) begin : g_mask
-    assign far_mask[j*FAR_LAGS+:FAR_LAGS] = sent[j] ? used[j] : '0;
+    assign far_mask[j*FAR_SENT+:FAR_SENT] = sent[j] ? used[j] : '0;
   end
 
   assign far_start = far_mask & ~lost;
@@ -74,14 +74,14 @@ module hfs_chest_walk
     after_value = '0;
     after_pos   = '0;
     for (int j = 0; j < ECHO_FAR_SLOTS; j++) begin
-      for (int k = 0; k < FAR_LAGS; k++) begin
-        if (far_pick[j*FAR_LAGS+k]) begin
+      for (int k = 0; k < FAR_SENT; k++) begin
+        if (far_pick[j*FAR_SENT+k]) begin
           pick_value = value[j][k];
-          pick_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+          pick_pos   = delay[j] - LAG_W'(FAR_SENT_HALF) + LAG_W'(k);
         end
-        if (far_after[j*FAR_LAGS+k]) begin
+        if (far_after[j*FAR_SENT+k]) begin
           after_value = value[j][k];
-          after_pos   = delay[j] - LAG_W'(FAR_HALF) + LAG_W'(k);
+          after_pos   = delay[j] - LAG_W'(FAR_SENT_HALF) + LAG_W'(k);
         end
       end
     end

@@ -61,3 +61,21 @@ $(eval $(call hfs_sim_test,chest_window_share,tb_chest,$(CHEST_RTL) dv/chest/tb_
 # give no m-sequence, chip state 0, setups that cut a build short and a reset
 $(eval $(call hfs_sim_test,chest_zech,tb_chest_zech,rtl/hfs_pkg.sv rtl/hfs_ram_sp.sv \
   rtl/hfs_lfsr.sv rtl/hfs_chest_zech.sv dv/chest/tb_chest_zech.sv,,,,,))
+
+# A far echo at 300.5: the fitted pulse must go out on all 23 lags and come within 20.5 dB of the
+# whole pulse, which 13 lags cannot reach (19.0 dB at most)
+$(eval $(call hfs_sim_test,chest_far_tails,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_tails +far_at=300 +far_offset=0.5 +far_pulse_db=20.5,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_tails,$(BUILD)/model/hfs_check))
+
+# A far echo at 234.5 published at 235 = L - m: the far slot must send the lags of its pulse
+# from 224 to 234, below L - m, in place of their circular taps
+$(eval $(call hfs_sim_test,chest_far_border,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  $(CHEST_FLOOR_FLAGS),+far_border +far_at=235 +far_offset=-0.5,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_border,$(BUILD)/model/hfs_check))
+
+# Two fractional far echoes 15 lags apart on a 64-tap build: their sent lags overlap, and the
+# lower slot sends the shared lags alone
+$(eval $(call hfs_sim_test,chest_far_overlap,tb_chest,$(CHEST_RTL) dv/chest/tb_chest.sv,\
+  -GANTENNAS=2 -GTAPS=64 -GDEGREE=8,+far_other_at=15 +far_other_offset=0.3,,\
+  $(BUILD)/model/hfs_check chest $(BUILD)/chest_far_overlap,$(BUILD)/model/hfs_check))
