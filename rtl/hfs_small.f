@@ -79,5 +79,6 @@ rtl/hfs_sync.sv
 rtl/hfs_trk_intake.sv
 rtl/hfs_trk_carrier.sv
 rtl/hfs_trk_timing.sv
+rtl/hfs_trk_engine.sv
 rtl/hfs_trk.sv
 rtl/hfs_top.sv

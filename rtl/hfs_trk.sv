@@ -1,10 +1,9 @@
 // Carrier and timing loops, sole owner of the NCO control words.
 //
-// One sequential engine takes a coarse measurement, a peak report or a drift report, vectors it
-// with the shared CORDIC, divides by the delay or distance, and issues the NCO update for the
-// symbol index at which it applies. The measurement slots, the carrier loop and the timing loop
-// sit in their own modules and follow the engine state. An update that would reach the NCO too
-// late is dropped with the sticky deadline error.
+// The engine takes a coarse measurement, a peak report or a drift report from the measurement
+// slots and issues the NCO update for the symbol index at which it applies. The carrier and timing
+// loops sit in modules of their own and follow the engine state. An update that would reach the
+// NCO too late is dropped with the sticky deadline error.
 module hfs_trk
   import hfs_pkg::*;
   import hfs_trk_pkg::*;
@@ -37,26 +36,6 @@ module hfs_trk
     output logic                            report_lost
 );
 
-  localparam int unsigned ANT = CFG.antennas;
-  localparam int unsigned VEC_W = 24;
-  localparam int unsigned VEC_LIMIT_W = 21;
-  localparam int unsigned COUNT_W = $clog2(TRK_DIVIDEND_W + 1);
-  localparam int unsigned CORDIC_LATENCY = VEC_W + 3;
-
-  // Latest symbol index and the first index an update can still meet
-  logic [SYM_IDX_W-1:0] latest;
-  logic [SYM_IDX_W-1:0] soonest;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      latest  <= '0;
-      soonest <= SYM_IDX_W'(1 + UPD_LEAD_SYMS);
-    end else if (sym_valid) begin
-      latest  <= sym_meta.idx;
-      soonest <= sym_meta.idx + SYM_IDX_W'(1 + UPD_LEAD_SYMS);
-    end
-  end
-
   // Measurement slots
   hfs_trk_engine_e  engine;
   logic             held_coarse_valid;
@@ -84,116 +63,83 @@ module hfs_trk
       .report_lost      (report_lost)
   );
 
-  // Engine registers
-  hfs_trk_work_e                            work;
-  hfs_coarse_meas_t                         coarse_q;
-  hfs_peak_t                                peak_q;
-  logic             [        SYM_IDX_W-1:0] apply_at;
-  logic             [    TRK_ANTENNA_W-1:0] antenna;
-  logic                                     last_antenna;
-  logic signed      [           2*IQ_W-1:0] product_rr;
-  logic signed      [           2*IQ_W-1:0] product_ii;
-  logic signed      [           2*IQ_W-1:0] product_ri;
-  logic signed      [           2*IQ_W-1:0] product_ir;
-  logic signed      [      TRK_CROSS_W-1:0] vec_x;
-  logic signed      [      TRK_CROSS_W-1:0] vec_y;
-  logic signed      [          ANGLE_W-1:0] angle;
-  logic             [   TRK_DIVIDEND_W-1:0] dividend;
-  logic             [    TRK_DIVISOR_W-1:0] divisor;
-  logic             [    TRK_DIVISOR_W-1:0] remainder;
-  logic             [   TRK_DIVIDEND_W-1:0] quotient;
-  logic signed      [     TRK_DIVIDEND_W:0] signed_quotient;
-  logic             [          COUNT_W-1:0] div_count;
-  logic                                     negative;
-  logic                                     alias_stage;
-  logic                                     in_time;
-  logic                                     engine_timing;
-  logic                                     engine_rate;
-  logic                                     measure_carrier;
+  // Engine outputs
+  hfs_trk_work_e                      work;
+  hfs_peak_t                          peak_q;
+  logic          [ TRK_ANTENNA_W-1:0] antenna;
+  logic                               cordic_out_valid;
+  logic signed   [       ANGLE_W-1:0] cordic_angle;
+  logic signed   [       ANGLE_W-1:0] angle;
+  logic          [TRK_DIVIDEND_W-1:0] quotient;
+  logic signed   [  TRK_DIVIDEND_W:0] signed_quotient;
+  logic          [     SYM_IDX_W-1:0] apply_at;
+  logic          [     SYM_IDX_W-1:0] latest;
+  logic          [     SYM_IDX_W-1:0] soonest;
+  logic                               in_time;
 
   // Carrier loop outputs
-  logic                                     fine_ok;
-  logic             [    TRK_DIVISOR_W-1:0] pair_distance;
-  hfs_acc_t         [     MAX_ANTENNAS-1:0] prev_value;
-  logic signed      [      TRK_CROSS_W-1:0] alias_x;
-  logic signed      [      TRK_CROSS_W-1:0] alias_y;
-  logic             [ TRK_ALIAS_SPAN_W-1:0] alias_span;
-  logic             [TRK_ALIAS_COUNT_W-1:0] alias_reports;
-  logic             [    TRK_ALIAS_K_W-1:0] alias_multiple;
-  logic signed      [   TRK_FINE_NUM_W-1:0] fine_num;
-  logic signed      [           CNCO_W-1:0] carrier_word;
-  logic                                     move_held;
+  logic                               fine_ok;
+  logic          [ TRK_DIVISOR_W-1:0] pair_distance;
+  logic          [ TRK_ALIAS_K_W-1:0] alias_multiple;
+  logic signed   [TRK_FINE_NUM_W-1:0] fine_num;
+  logic signed   [        CNCO_W-1:0] carrier_word;
+  logic                               move_held;
 
   // Timing loop outputs
-  logic                                     timing_run;
-  logic                                     ted_zero;
-  logic                                     ted_negative;
-  logic             [   TRK_DIVIDEND_W-1:0] ted_dividend;
-  logic             [    TRK_DIVISOR_W-1:0] ted_divisor;
-  logic signed      [           TNCO_W-1:0] timing_integral;
-  logic                                     drift_pair;
-  logic                                     rate_negative;
-  logic             [   TRK_DIVIDEND_W-1:0] rate_dividend;
-  logic             [    TRK_DIVISOR_W-1:0] rate_divisor;
+  logic                               timing_run;
+  logic                               ted_zero;
+  logic                               ted_negative;
+  logic          [TRK_DIVIDEND_W-1:0] ted_dividend;
+  logic          [ TRK_DIVISOR_W-1:0] ted_divisor;
+  logic signed   [        TNCO_W-1:0] timing_integral;
+  logic                               drift_pair;
+  logic                               rate_negative;
+  logic          [TRK_DIVIDEND_W-1:0] rate_dividend;
+  logic          [ TRK_DIVISOR_W-1:0] rate_divisor;
 
-  assign measure_carrier = (work == WORK_PEAK) || (work == WORK_DRIFT);
-  assign last_antenna    = (32'(antenna) + 1 >= ANT);
-
-  // Cross product of the earlier and the current value, summed over the antennas
-  hfs_acc_t    [MAX_ANTENNAS-1:0] earlier;
-  logic signed [ TRK_CROSS_W-1:0] cross_x;
-  logic signed [ TRK_CROSS_W-1:0] cross_y;
-
-  assign earlier = (work == WORK_ALIAS) ? peak_q.value_next : prev_value;
-  assign cross_x = vec_x + TRK_CROSS_W'(product_rr) + TRK_CROSS_W'(product_ii);
-  assign cross_y = vec_y + TRK_CROSS_W'(product_ri) - TRK_CROSS_W'(product_ir);
-
-  // Registered, because the deadline test that follows is a 32-bit compare of its own
-  always_ff @(posedge clk) begin
-    apply_at <= ((work == WORK_COARSE || work == WORK_WRAP) ? coarse_q.last_idx : peak_q.last_idx)
-        + SYM_IDX_W'(cfg.apply_offset);
-  end
-  assign in_time = ($signed(apply_at - latest - 1'b1) >= $signed(SYM_IDX_W'(UPD_LEAD_SYMS)));
-  assign busy    = (engine != ENG_IDLE) || held_coarse_valid || held_peak_valid;
-
-  // Vector fits the CORDIC input range
-  logic vec_fits;
-
-  assign vec_fits = fits(vec_x) && fits(vec_y);
-
-  function automatic logic fits(logic signed [TRK_CROSS_W-1:0] value);
-    return (value >= -TRK_CROSS_W'(2 ** (VEC_LIMIT_W - 1)))
-        && (value <= TRK_CROSS_W'(2 ** (VEC_LIMIT_W - 1) - 1));
-  endfunction
-
-  // Shared CORDIC, vectoring only
-  logic                                       cordic_in_valid;
-  logic                                       cordic_out_valid;
-  logic signed [                   VEC_W-1:0] cordic_x;
-  logic signed [                   VEC_W-1:0] cordic_y;
-  logic signed [                 ANGLE_W-1:0] cordic_angle;
-  logic                                       cordic_tag;
-  logic        [$clog2(CORDIC_LATENCY+2)-1:0] cordic_wait;
-
-  assign cordic_in_valid = (engine == ENG_NORMALIZE) && vec_fits;
-
-  hfs_cordic #(
-      .WIDTH  (VEC_W),
-      .ANGLE_W(ANGLE_W)
-  ) u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cordic_in_valid),
-      .in_vector(1'b1),
-      .in_x     (VEC_W'(vec_x)),
-      .in_y     (VEC_W'(vec_y)),
-      .in_angle ('0),
-      .in_tag   (1'b0),
-      .out_valid(cordic_out_valid),
-      .out_x    (cordic_x),
-      .out_y    (cordic_y),
-      .out_angle(cordic_angle),
-      .out_tag  (cordic_tag)
+  hfs_trk_engine #(
+      .CFG(CFG)
+  ) u_engine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .sym_meta        (sym_meta),
+      .sym_valid       (sym_valid),
+      .held_coarse     (held_coarse),
+      .held_peak       (held_peak),
+      .take_coarse     (take_coarse),
+      .take_peak       (take_peak),
+      .drift_valid     (drift_valid),
+      .drift           (drift),
+      .fine_ok         (fine_ok),
+      .pair_distance   (pair_distance),
+      .fine_num        (fine_num),
+      .timing_run      (timing_run),
+      .ted_zero        (ted_zero),
+      .ted_negative    (ted_negative),
+      .ted_dividend    (ted_dividend),
+      .ted_divisor     (ted_divisor),
+      .drift_pair      (drift_pair),
+      .rate_negative   (rate_negative),
+      .rate_dividend   (rate_dividend),
+      .rate_divisor    (rate_divisor),
+      .engine          (engine),
+      .work            (work),
+      .peak_q          (peak_q),
+      .antenna         (antenna),
+      .cordic_out_valid(cordic_out_valid),
+      .cordic_angle    (cordic_angle),
+      .angle           (angle),
+      .quotient        (quotient),
+      .signed_quotient (signed_quotient),
+      .apply_at        (apply_at),
+      .latest          (latest),
+      .soonest         (soonest),
+      .in_time         (in_time),
+      .coarse_done     (coarse_done),
+      .coarse_result   (coarse_result),
+      .deadline_miss   (deadline_miss),
+      .deadline_error  (deadline_error)
   );
 
   // Loops
@@ -208,9 +154,6 @@ module hfs_trk
       .engine          (engine),
       .work            (work),
       .take_coarse     (take_coarse),
-      .last_antenna    (last_antenna),
-      .cross_x         (cross_x),
-      .cross_y         (cross_y),
       .cordic_out_valid(cordic_out_valid),
       .cordic_angle    (cordic_angle),
       .angle           (angle),
@@ -221,11 +164,6 @@ module hfs_trk
       .in_time         (in_time),
       .fine_ok         (fine_ok),
       .pair_distance   (pair_distance),
-      .prev_value      (prev_value),
-      .alias_x         (alias_x),
-      .alias_y         (alias_y),
-      .alias_span      (alias_span),
-      .alias_reports   (alias_reports),
       .alias_multiple  (alias_multiple),
       .fine_num        (fine_num),
       .cnco_valid      (cnco_valid),
@@ -260,384 +198,11 @@ module hfs_trk
       .timing_integral(timing_integral)
   );
 
-  // Restoring divider step
-  logic [TRK_DIVISOR_W+1:0] trial;
-
-  assign trial = {1'b0, remainder, dividend[TRK_DIVIDEND_W-1]} - {2'b0, divisor};
-
-  // Engine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine          <= ENG_IDLE;
-      work            <= WORK_COARSE;
-      alias_stage     <= '0;
-      angle           <= '0;
-      coarse_q        <= '0;
-      coarse_result   <= '0;
-      div_count       <= '0;
-      dividend        <= '0;
-      divisor         <= '0;
-      negative        <= '0;
-      peak_q          <= '0;
-      product_ii      <= '0;
-      product_ir      <= '0;
-      product_ri      <= '0;
-      product_rr      <= '0;
-      quotient        <= '0;
-      remainder       <= '0;
-      signed_quotient <= '0;
-      vec_x           <= '0;
-      vec_y           <= '0;
-      coarse_done     <= 1'b0;
-      deadline_miss   <= 1'b0;
-      deadline_error  <= 1'b0;
-      cordic_wait     <= '0;
-      antenna         <= '0;
-    end else begin
-      coarse_done   <= 1'b0;
-      deadline_miss <= 1'b0;
-
-      case (engine)
-        ENG_IDLE: begin
-          if (take_coarse) begin
-            coarse_q <= held_coarse;
-            if (cfg.nco_hold) begin
-              coarse_done   <= 1'b1;
-              coarse_result <= '{angle: '0, apply_at: '0, skipped: 1'b1};
-            end else if (held_coarse.wrap) begin
-              angle     <= '0;
-              negative  <= held_coarse.down;
-              dividend  <= TRK_DIVIDEND_W'(2 ** 31);
-              divisor   <= TRK_DIVISOR_W'(held_coarse.delay);
-              remainder <= '0;
-              div_count <= '0;
-              work      <= WORK_WRAP;
-              engine    <= ENG_DIVIDE;
-            end else begin
-              work   <= WORK_COARSE;
-              vec_x  <= TRK_CROSS_W'(held_coarse.re);
-              vec_y  <= TRK_CROSS_W'(held_coarse.im);
-              engine <= ENG_NORMALIZE;
-            end
-          end else if (take_peak && !cfg.nco_hold) begin
-            work    <= held_peak.alias_pair ? WORK_ALIAS : WORK_PEAK;
-            peak_q  <= held_peak;
-            vec_x   <= (held_peak.alias_pair && !held_peak.pair) ? alias_x : '0;
-            vec_y   <= (held_peak.alias_pair && !held_peak.pair) ? alias_y : '0;
-            antenna <= '0;
-            engine  <= ENG_FRESH_LEAD;
-          end else if (drift_valid && !cfg.nco_hold) begin
-            work            <= WORK_DRIFT;
-            peak_q          <= '0;
-            peak_q.pair     <= drift.locked;
-            peak_q.pos      <= drift.pos;
-            peak_q.pos_next <= drift.pos;
-            peak_q.last_idx <= drift.last_idx;
-            vec_x           <= TRK_CROSS_W'(drift.re);
-            vec_y           <= TRK_CROSS_W'(drift.im);
-            engine          <= ENG_FRESH_LEAD;
-          end
-        end
-
-        // Freshness of the report for each loop, worked out by the loops
-        ENG_FRESH_LEAD: begin
-          engine <= ENG_FRESH_NEED;
-        end
-
-        ENG_FRESH_NEED: begin
-          engine <= ENG_FRESH_TEST;
-        end
-
-        ENG_FRESH_TEST: begin
-          engine <= ENG_PRODUCT;
-        end
-
-        ENG_PRODUCT: begin
-          if ((work == WORK_DRIFT) && !fine_ok) begin
-            engine <= ENG_DRIFT_DONE;
-          end else if (work == WORK_DRIFT) begin
-            engine <= ENG_NORMALIZE;
-          end else if ((work == WORK_PEAK) && !fine_ok) begin
-            engine <= ENG_TIMING;
-          end else begin
-            product_rr <= trk_short(earlier[antenna].re) * trk_short(peak_q.value[antenna].re);
-            product_ii <= trk_short(earlier[antenna].im) * trk_short(peak_q.value[antenna].im);
-            product_ri <= trk_short(earlier[antenna].re) * trk_short(peak_q.value[antenna].im);
-            product_ir <= trk_short(earlier[antenna].im) * trk_short(peak_q.value[antenna].re);
-            engine     <= ENG_ACCUMULATE;
-          end
-        end
-
-        ENG_ACCUMULATE: begin
-          vec_x <= cross_x;
-          vec_y <= cross_y;
-          if (last_antenna && (work == WORK_ALIAS)) begin
-            engine <= peak_q.alias_last ? ENG_NORMALIZE : ENG_IDLE;
-          end else if (last_antenna) begin
-            engine <= ENG_NORMALIZE;
-          end else begin
-            antenna <= antenna + 1'b1;
-            engine  <= ENG_PRODUCT;
-          end
-        end
-
-        ENG_NORMALIZE: begin
-          if (vec_fits) begin
-            cordic_wait <= '0;
-            engine      <= ENG_VECTOR;
-          end else begin
-            vec_x <= vec_x >>> 1;
-            vec_y <= vec_y >>> 1;
-          end
-        end
-
-        ENG_VECTOR: begin
-          if (cordic_out_valid) begin
-            angle    <= cordic_angle;
-            negative <= cordic_angle[ANGLE_W-1];
-            if (work == WORK_ALIAS) begin
-              dividend <= TRK_DIVIDEND_W'(absolute(
-                  cordic_angle
-              )) * TRK_DIVIDEND_W'({peak_q.frame_len, 1'b0});
-              alias_stage <= 1'b0;
-            end else begin
-              dividend <= TRK_DIVIDEND_W'(absolute(cordic_angle)) << 15;
-              divisor  <= measure_carrier ? pair_distance : TRK_DIVISOR_W'(coarse_q.delay);
-            end
-            remainder <= '0;
-            div_count <= '0;
-            engine <= measure_carrier ? ENG_SPAN_PRODUCT
-                : (work == WORK_ALIAS) ? ENG_ALIAS_SCALE : ENG_DIVIDE;
-          end
-        end
-
-        // Heads of one check may have different spans, so the summed phase is divided by
-        // their mean span
-        ENG_ALIAS_SCALE: begin
-          dividend <= dividend * TRK_DIVIDEND_W'(alias_reports);
-          divisor  <= TRK_DIVISOR_W'(alias_span);
-          engine   <= ENG_DIVIDE;
-        end
-
-        // Old word's share of the pair, formed in the carrier loop
-        ENG_SPAN_PRODUCT: begin
-          engine <= ENG_SPAN_SUM;
-        end
-
-        ENG_SPAN_SUM: begin
-          engine <= ENG_SPAN_ADD;
-        end
-
-        ENG_SPAN_ADD: begin
-          engine <= ENG_SPAN_ABS;
-        end
-
-        ENG_SPAN_ABS: begin
-          negative <= fine_num[TRK_FINE_NUM_W-1];
-          dividend <= TRK_DIVIDEND_W'(fine_num[TRK_FINE_NUM_W-1] ? -fine_num : fine_num);
-          engine   <= ENG_DIVIDE;
-        end
-
-        ENG_DIVIDE: begin
-          if (div_count == COUNT_W'(TRK_DIVIDEND_W)) begin
-            signed_quotient <= negative ? -$signed({1'b0, quotient}) : $signed({1'b0, quotient});
-            if (work == WORK_ALIAS) begin
-              engine <= alias_stage ? ENG_ALIAS_APPLY : ENG_ALIAS_K;
-            end else begin
-              engine <= (work != WORK_PEAK || !engine_timing) ? ENG_CARRIER
-                  : engine_rate ? ENG_TIMING_LEAD : ENG_TIMING_CLIP;
-            end
-          end else begin
-            div_count <= div_count + 1'b1;
-            dividend  <= dividend << 1;
-            if (!trial[TRK_DIVISOR_W+1]) begin
-              remainder <= trial[TRK_DIVISOR_W-1:0];
-              quotient  <= {quotient[TRK_DIVIDEND_W-2:0], 1'b1};
-            end else begin
-              remainder <= {remainder[TRK_DIVISOR_W-2:0], dividend[TRK_DIVIDEND_W-1]};
-              quotient  <= {quotient[TRK_DIVIDEND_W-2:0], 1'b0};
-            end
-          end
-        end
-
-        ENG_CARRIER: begin
-          if (!in_time) begin
-            deadline_miss  <= 1'b1;
-            deadline_error <= 1'b1;
-          end
-          if (work == WORK_PEAK) begin
-            engine <= ENG_TIMING;
-          end else if (work == WORK_DRIFT) begin
-            engine <= ENG_DRIFT_DONE;
-          end else begin
-            coarse_done            <= 1'b1;
-            coarse_result.angle    <= angle;
-            coarse_result.apply_at <= apply_at;
-            coarse_result.skipped  <= !in_time;
-            engine                 <= ENG_IDLE;
-          end
-        end
-
-        ENG_TIMING: begin
-          antenna <= '0;
-          engine  <= timing_run ? ENG_TIMING_PRODUCT : ENG_FINISH;
-        end
-
-        ENG_TIMING_PRODUCT: begin
-          engine <= ENG_TIMING_SUM;
-        end
-
-        ENG_TIMING_SUM: begin
-          if (last_antenna) begin
-            engine <= ENG_TIMING_SETUP;
-          end else begin
-            antenna <= antenna + 1'b1;
-            engine  <= ENG_TIMING_PRODUCT;
-          end
-        end
-
-        ENG_TIMING_SETUP: begin
-          if (ted_zero) begin
-            signed_quotient <= '0;
-            engine          <= ENG_TIMING_CLIP;
-          end else begin
-            negative  <= ted_negative;
-            dividend  <= ted_dividend;
-            divisor   <= ted_divisor;
-            remainder <= '0;
-            div_count <= '0;
-            engine    <= ENG_DIVIDE;
-          end
-        end
-
-        ENG_TIMING_CLIP: begin
-          engine <= ENG_TIMING_SQUARE;
-        end
-
-        // Reading corrected for the curve of the detector
-        ENG_TIMING_SQUARE: begin
-          engine <= ENG_TIMING_CUBE;
-        end
-
-        ENG_TIMING_CUBE: begin
-          engine <= ENG_TIMING_FIFTH;
-        end
-
-        ENG_TIMING_FIFTH: begin
-          engine <= ENG_TIMING_LINEAR;
-        end
-
-        ENG_TIMING_LINEAR: begin
-          engine <= drift_pair ? ENG_TIMING_DRIFT : ENG_TIMING_GAIN;
-        end
-
-        // Drift over the pair of reports, divided by their distance
-        ENG_TIMING_DRIFT: begin
-          engine <= ENG_TIMING_RATE;
-        end
-
-        ENG_TIMING_RATE: begin
-          negative  <= rate_negative;
-          dividend  <= rate_dividend;
-          divisor   <= rate_divisor;
-          remainder <= '0;
-          div_count <= '0;
-          engine    <= ENG_DIVIDE;
-        end
-
-        ENG_TIMING_LEAD: begin
-          engine <= ENG_TIMING_SCALE;
-        end
-
-        ENG_TIMING_SCALE: begin
-          engine <= ENG_TIMING_GAIN;
-        end
-
-        ENG_TIMING_GAIN: begin
-          engine <= ENG_TIMING_APPLY;
-        end
-
-        ENG_TIMING_APPLY: begin
-          if (!in_time) begin
-            deadline_miss  <= 1'b1;
-            deadline_error <= 1'b1;
-          end
-          engine <= ENG_FINISH;
-        end
-
-        ENG_ALIAS_K: begin
-          dividend    <= TRK_DIVIDEND_W'(2 ** 31);
-          divisor     <= TRK_DIVISOR_W'(peak_q.frame_len);
-          remainder   <= '0;
-          div_count   <= '0;
-          alias_stage <= 1'b1;
-          engine      <= ENG_DIVIDE;
-        end
-
-        // A late alias move is issued at the soonest index instead of being skipped, because
-        // without it the relock lands on the same alias. A move behind a waiting carrier update
-        // is kept back in the carrier loop.
-        ENG_ALIAS_APPLY: begin
-          engine <= ENG_IDLE;
-        end
-
-        ENG_DRIFT_DONE: begin
-          engine <= ENG_IDLE;
-        end
-
-        ENG_FINISH: begin
-          engine <= ENG_IDLE;
-        end
-
-        default: begin
-          engine <= ENG_IDLE;
-        end
-      endcase
-
-      if (engine == ENG_VECTOR) begin
-        cordic_wait <= cordic_wait + 1'b1;
-      end
-    end
-  end
-
-  // The divider serves the timing error once the carrier part is done
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_timing <= 1'b0;
-    end else if (engine == ENG_TIMING) begin
-      engine_timing <= 1'b1;
-    end else if (engine == ENG_IDLE) begin
-      engine_timing <= 1'b0;
-    end
-  end
-
-  // The second division of a timing update is the drift rate
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_rate <= 1'b0;
-    end else if (engine == ENG_TIMING_RATE) begin
-      engine_rate <= 1'b1;
-    end else if (engine == ENG_IDLE) begin
-      engine_rate <= 1'b0;
-    end
-  end
-
-  function automatic logic [ANGLE_W:0] absolute(logic signed [ANGLE_W-1:0] value);
-    return (value < 0) ?
-        (ANGLE_W + 1)'(-$signed({value[ANGLE_W-1], value})) : (ANGLE_W + 1)'(value);
-  endfunction
-
+  assign busy       = (engine != ENG_IDLE) || held_coarse_valid || held_peak_valid;
   assign status.cfo = carrier_word;
   assign status.sco = timing_integral;
 
 `ifndef SYNTHESIS
-  a_cordic_answers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      engine == ENG_VECTOR |-> cordic_wait <= ($bits(
-      cordic_wait
-  ))'(CORDIC_LATENCY + 1))
-  else $error("hfs_trk CORDIC result did not arrive");
-
   a_taken_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (engine == ENG_IDLE) && (held_coarse_valid || held_peak_valid) |=> engine != ENG_IDLE
@@ -664,10 +229,6 @@ module hfs_trk
       (engine == ENG_ALIAS_APPLY) && (alias_multiple != '0) |=>
       (cnco_valid || move_held) && !deadline_miss)
   else $error("hfs_trk dropped an alias move");
-
-  a_divisor_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) engine == ENG_DIVIDE |-> divisor != '0)
-  else $error("hfs_trk divide by zero");
 `endif
 
 endmodule

@@ -1,52 +1,45 @@
-// Carrier loop of hfs_trk: the frequency word, the fine DPLL state and the frame-rate alias sums.
+// Carrier loop of hfs_trk: the frequency word, the fine DPLL state and the frame-rate alias move.
 //
 // The engine of hfs_trk vectors and divides, and this module keeps what the carrier loop needs
-// between reports: the kept peak and drift report that start the next pair, where the latest
-// update applies, the old word's share of a pair, and the settling and narrowing counts that
-// pick the DPLL shift. It also issues the held word while nco_hold is set, and keeps back an alias
-// move that finds the previous carrier update still waiting in the NCO until that one has applied.
+// between reports: where the kept peak and drift report that start the next pair lie, where the
+// latest update applies, the old word's share of a pair, and the settling and narrowing counts
+// that pick the DPLL shift. It also issues the held word while nco_hold is set, and keeps back an
+// alias move that finds the previous carrier update still waiting in the NCO until that one has
+// applied.
 module hfs_trk_carrier
   import hfs_pkg::*;
   import hfs_trk_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The configuration, symbol and report structs pass whole, and the carrier loop reads its
     // own fields
-    input  hfs_trk_cfg_t                            cfg,
-    input  hfs_sym_meta_t                           sym_meta,
-    input  hfs_peak_t                               peak_q,
-    input  logic            [   TRK_DIVIDEND_W-1:0] quotient,
+    input  hfs_trk_cfg_t                         cfg,
+    input  hfs_sym_meta_t                        sym_meta,
+    input  hfs_peak_t                            peak_q,
+    input  logic            [TRK_DIVIDEND_W-1:0] quotient,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                    sym_valid,
-    input  hfs_trk_engine_e                         engine,
-    input  hfs_trk_work_e                           work,
-    input  logic                                    take_coarse,
-    input  logic                                    last_antenna,
-    input  logic signed     [      TRK_CROSS_W-1:0] cross_x,
-    input  logic signed     [      TRK_CROSS_W-1:0] cross_y,
-    input  logic                                    cordic_out_valid,
-    input  logic signed     [          ANGLE_W-1:0] cordic_angle,
-    input  logic signed     [          ANGLE_W-1:0] angle,
-    input  logic signed     [     TRK_DIVIDEND_W:0] signed_quotient,
-    input  logic            [        SYM_IDX_W-1:0] apply_at,
-    input  logic            [        SYM_IDX_W-1:0] latest,
-    input  logic            [        SYM_IDX_W-1:0] soonest,
-    input  logic                                    in_time,
-    output logic                                    fine_ok,
-    output logic            [    TRK_DIVISOR_W-1:0] pair_distance,
-    output hfs_acc_t        [     MAX_ANTENNAS-1:0] prev_value,
-    output logic signed     [      TRK_CROSS_W-1:0] alias_x,
-    output logic signed     [      TRK_CROSS_W-1:0] alias_y,
-    output logic            [ TRK_ALIAS_SPAN_W-1:0] alias_span,
-    output logic            [TRK_ALIAS_COUNT_W-1:0] alias_reports,
-    output logic            [    TRK_ALIAS_K_W-1:0] alias_multiple,
-    output logic signed     [   TRK_FINE_NUM_W-1:0] fine_num,
-    output logic                                    cnco_valid,
-    output hfs_cnco_upd_t                           cnco_upd,
-    output logic                                    move_held,
-    output logic signed     [           CNCO_W-1:0] carrier_word
+    input  logic                                 sym_valid,
+    input  hfs_trk_engine_e                      engine,
+    input  hfs_trk_work_e                        work,
+    input  logic                                 take_coarse,
+    input  logic                                 cordic_out_valid,
+    input  logic signed     [       ANGLE_W-1:0] cordic_angle,
+    input  logic signed     [       ANGLE_W-1:0] angle,
+    input  logic signed     [  TRK_DIVIDEND_W:0] signed_quotient,
+    input  logic            [     SYM_IDX_W-1:0] apply_at,
+    input  logic            [     SYM_IDX_W-1:0] latest,
+    input  logic            [     SYM_IDX_W-1:0] soonest,
+    input  logic                                 in_time,
+    output logic                                 fine_ok,
+    output logic            [ TRK_DIVISOR_W-1:0] pair_distance,
+    output logic            [ TRK_ALIAS_K_W-1:0] alias_multiple,
+    output logic signed     [TRK_FINE_NUM_W-1:0] fine_num,
+    output logic                                 cnco_valid,
+    output hfs_cnco_upd_t                        cnco_upd,
+    output logic                                 move_held,
+    output logic signed     [        CNCO_W-1:0] carrier_word
 );
 
   localparam int unsigned MAX_DISTANCE = 8191;
@@ -73,7 +66,6 @@ module hfs_trk_carrier
   logic                           carrier_applied;
   logic        [   SYM_IDX_W-1:0] carrier_applied_at;
   logic        [   SYM_IDX_W-1:0] carrier_lead;
-  logic                           fine_fresh;
   logic                           carrier_wide;
 
   // Kept drift report. While drift reports arrive in lock the peak pairs leave the carrier alone.
@@ -87,6 +79,7 @@ module hfs_trk_carrier
   logic        [   SYM_IDX_W-1:0] pair_start;
   logic                           measure_carrier;
   logic        [   SYM_IDX_W-1:0] distance;
+  logic                           distance_ok;
 
   // Part of the pair distance that ran under the word before the latest update
   logic        [   SYM_IDX_W-1:0] carrier_span;
@@ -97,14 +90,10 @@ module hfs_trk_carrier
   logic signed [ SPAN_TERM_W-1:0] span_high;
   logic signed [ SPAN_TERM_W-1:0] span_term;
 
-  assign pair_start = (work == WORK_DRIFT) ? drift_pos : prev_pos;
+  assign pair_start      = (work == WORK_DRIFT) ? drift_pos : prev_pos;
   assign measure_carrier = (work == WORK_PEAK) || (work == WORK_DRIFT);
-  assign drift_first = (work == WORK_DRIFT) && !drift_started;
-  assign distance = peak_q.pos - pair_start;
-  assign pair_distance = TRK_DIVISOR_W'(distance);
-  assign fine_ok = cfg.fine_enable && peak_q.pair && (distance != '0)
-      && (distance <= SYM_IDX_W'(MAX_DISTANCE)) && fine_fresh
-      && ((work == WORK_DRIFT) ? (have_drift && cfg.drift_enable) : (have_prev && !drift_active));
+  assign drift_first     = (work == WORK_DRIFT) && !drift_started;
+  assign pair_distance   = TRK_DIVISOR_W'(distance);
 
   // Alias move behind a waiting update. Both tests are registered off the engine path and settle
   // during the divides before the move. A waiting test that lags a new symbol index by a cycle
@@ -163,7 +152,6 @@ module hfs_trk_carrier
       cnco_upd           <= '0;
       hold_sent          <= 1'b0;
       have_prev          <= 1'b0;
-      prev_value         <= '0;
       prev_pos           <= '0;
       carrier_applied    <= 1'b0;
       carrier_applied_at <= '0;
@@ -176,17 +164,15 @@ module hfs_trk_carrier
       span_high          <= '0;
       span_term          <= '0;
       fine_num           <= '0;
-      fine_fresh         <= 1'b0;
+      distance           <= '0;
+      distance_ok        <= 1'b0;
+      fine_ok            <= 1'b0;
       carrier_wide       <= 1'b0;
       fine_wide_left     <= WIDE_W'(WIDE_FINE_REPORTS);
       settled_updates    <= '0;
       negative_alias     <= 1'b0;
       move_held          <= 1'b0;
       held_after         <= '0;
-      alias_x            <= '0;
-      alias_y            <= '0;
-      alias_span         <= '0;
-      alias_reports      <= '0;
       alias_multiple     <= '0;
       have_drift         <= 1'b0;
       drift_locked       <= 1'b0;
@@ -227,8 +213,10 @@ module hfs_trk_carrier
           end
         end
 
-        // Freshness and the old word's share, one add per cycle
+        // Freshness and the old word's share, one add per cycle. The engine reads fine_ok and
+        // pair_distance from these registers.
         ENG_FRESH_LEAD: begin
+          distance       <= peak_q.pos - pair_start;
           carrier_lead   <= peak_q.pos - carrier_applied_at;
           carrier_span   <= carrier_applied_at - pair_start;
           drift_age      <= peak_q.pos - drift_pos;
@@ -236,6 +224,7 @@ module hfs_trk_carrier
         end
 
         ENG_FRESH_NEED: begin
+          distance_ok <= (distance != '0) && (distance <= SYM_IDX_W'(MAX_DISTANCE));
           span <= (carrier_applied && ($signed(
               carrier_span
           ) > 0) && (carrier_span < SYM_IDX_W'(2 ** TRK_SPAN_W))) ? TRK_SPAN_W'(carrier_span) : '0;
@@ -248,17 +237,10 @@ module hfs_trk_carrier
         end
 
         ENG_FRESH_TEST: begin
-          fine_fresh <= !carrier_applied ||
-              ($signed(carrier_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS)));
-        end
-
-        ENG_ACCUMULATE: begin
-          if (last_antenna && (work == WORK_ALIAS)) begin
-            alias_x       <= cross_x;
-            alias_y       <= cross_y;
-            alias_span    <= (peak_q.pair ? '0 : alias_span) + TRK_ALIAS_SPAN_W'(peak_q.head_len);
-            alias_reports <= (peak_q.pair ? '0 : alias_reports) + 1'b1;
-          end
+          fine_ok <= cfg.fine_enable && peak_q.pair && distance_ok &&
+              (!carrier_applied || ($signed(carrier_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS))))
+              && ((work == WORK_DRIFT) ?
+                  (have_drift && cfg.drift_enable) : (have_prev && !drift_active));
         end
 
         ENG_VECTOR: begin
@@ -312,10 +294,6 @@ module hfs_trk_carrier
         end
 
         ENG_ALIAS_APPLY: begin
-          alias_x       <= '0;
-          alias_y       <= '0;
-          alias_span    <= '0;
-          alias_reports <= '0;
           if (alias_multiple != '0) begin
             carrier_before     <= carrier_word;
             carrier_word       <= carrier_word + alias_step;
@@ -339,23 +317,16 @@ module hfs_trk_carrier
         end
 
         ENG_FINISH: begin
-          have_prev  <= 1'b1;
-          prev_value <= peak_q.value_next;
-          prev_pos   <= peak_q.pos_next;
+          have_prev <= 1'b1;
+          prev_pos  <= peak_q.pos_next;
         end
 
         default: begin
         end
       endcase
 
-      // Clear the alias sums under the hold, because the report that would restart them can
-      // be ignored while it is set
       if (cfg.nco_hold) begin
-        move_held     <= 1'b0;
-        alias_x       <= '0;
-        alias_y       <= '0;
-        alias_span    <= '0;
-        alias_reports <= '0;
+        move_held <= 1'b0;
       end
     end
   end

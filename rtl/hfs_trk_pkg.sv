@@ -56,7 +56,9 @@ package hfs_trk_pkg;
     ENG_TIMING_SQUARE,
     ENG_TIMING_CUBE,
     ENG_TIMING_FIFTH,
-    ENG_TIMING_LINEAR
+    ENG_TIMING_LINEAR,
+    ENG_TIMING_MAGNITUDE,
+    ENG_TIMING_DIVIDEND
   } hfs_trk_engine_e;
 
   typedef enum logic [2:0] {

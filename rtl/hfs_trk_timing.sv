@@ -75,7 +75,6 @@ module hfs_trk_timing
   logic                           timing_applied;
   logic        [   SYM_IDX_W-1:0] timing_applied_at;
   logic        [   SYM_IDX_W-1:0] timing_lead;
-  logic                           timing_fresh;
   logic        [      WIDE_W-1:0] timing_wide_left;
   logic        [             4:0] kp_shift;
   logic        [             4:0] ki_shift;
@@ -115,28 +114,59 @@ module hfs_trk_timing
   logic signed [     FIFTH_W-1:0] reading_fifth;
   logic signed [    LINEAR_W-1:0] reading;
 
-  assign timing_run = cfg.timing_enable && timing_fresh;
-
-  // Error operands, both shifted so that the power fits 16 bits
-  logic signed [TIMING_NUM_W-1:0] timing_num_short;
-  logic        [     SHORT_W-1:0] power_on;
+  // Error operands, both shifted so that the power fits 16 bits. Every divider operand leaves
+  // this module from a register, because the engine loads it in the same cycle.
+  logic        [             5:0] power_top;
   logic        [             5:0] power_shift;
+  logic        [     SHORT_W-1:0] power_on;
+  logic signed [TIMING_NUM_W-1:0] timing_num_short;
+  logic        [TIMING_NUM_W-1:0] ted_magnitude;
 
   always_comb begin
-    power_shift = '0;
+    power_top = '0;
     for (int b = SHORT_W; b < PEAK_POWER_W; b++) begin
       if (peak_q.on_time[b]) begin
-        power_shift = 6'(b - SHORT_W + 1);
+        power_top = 6'(b - SHORT_W + 1);
       end
     end
-    power_on         = SHORT_W'(peak_q.on_time >> power_shift);
-    timing_num_short = timing_num >>> power_shift;
   end
 
-  assign ted_zero = (power_on == '0);
-  assign ted_negative = timing_num_short[TIMING_NUM_W-1];
-  assign ted_dividend = TRK_DIVIDEND_W'(absolute_num(timing_num_short)) * TRK_DIVIDEND_W'(TED_GAIN);
-  assign ted_divisor = TRK_DIVISOR_W'(power_on);
+  assign power_on         = SHORT_W'(peak_q.on_time >> power_shift);
+  assign timing_num_short = timing_num >>> power_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_shift   <= '0;
+      ted_zero      <= 1'b0;
+      ted_divisor   <= '0;
+      ted_negative  <= 1'b0;
+      ted_magnitude <= '0;
+      ted_dividend  <= '0;
+    end else begin
+      case (engine)
+        ENG_TIMING: begin
+          power_shift <= power_top;
+        end
+
+        ENG_TIMING_PRODUCT: begin
+          ted_zero    <= (power_on == '0);
+          ted_divisor <= TRK_DIVISOR_W'(power_on);
+        end
+
+        ENG_TIMING_MAGNITUDE: begin
+          ted_negative  <= timing_num_short[TIMING_NUM_W-1];
+          ted_magnitude <= absolute_num(timing_num_short);
+        end
+
+        ENG_TIMING_DIVIDEND: begin
+          ted_dividend <= TRK_DIVIDEND_W'(ted_magnitude) * TRK_DIVIDEND_W'(TED_GAIN);
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
 
   // The nominal rate is registered before the rate add, because the port arrives late in the
   // cycle. It changes only with a register commit, long before a report can use it.
@@ -223,7 +253,7 @@ module hfs_trk_timing
       timing_applied     <= 1'b0;
       timing_applied_at  <= '0;
       timing_lead        <= '0;
-      timing_fresh       <= 1'b0;
+      timing_run         <= 1'b0;
       timing_wide_left   <= WIDE_W'(WIDE_TIMING_REPORTS);
       timing_num         <= '0;
       timing_part_re     <= '0;
@@ -273,8 +303,8 @@ module hfs_trk_timing
         end
 
         ENG_FRESH_TEST: begin
-          timing_fresh <= !timing_applied ||
-              ($signed(timing_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS)));
+          timing_run <= cfg.timing_enable &&
+              (!timing_applied || ($signed(timing_lead) >= $signed(SYM_IDX_W'(TRK_SETTLE_SYMS))));
         end
 
         // An unpaired report opens a new search, after a loss or a head-mode commit, so it aligns
@@ -466,6 +496,12 @@ module hfs_trk_timing
   assert property (@(posedge clk) disable iff (!rst_n)
       (engine == ENG_TIMING_GAIN) && drift_pair |-> (timing_wide_left != '0) && !aligning)
   else $error("hfs_trk_timing closed a drift pair outside the full-gain updates");
+
+  a_operands_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) engine == ENG_TIMING_SETUP |-> $past(
+      engine
+  ) == ENG_TIMING_DIVIDEND)
+  else $error("hfs_trk_timing handed over the error before its operands were registered");
 
   a_lead_of_pair :
   assert property (@(posedge clk) disable iff (!rst_n)

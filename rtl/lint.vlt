@@ -96,14 +96,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_peak.sv" -match "*'beat'*"
 // hfs_acq_echo: the scan needs the path test and the lag of a beat, not the other metric outputs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_echo.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_acq_echo.sv" -match "*'power_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'sym_meta'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'coarse_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'peak_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'sym_meta'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'coarse_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'peak_q'*"
 // hfs_corr: the reference generators are read for their chip, not their state
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'gen_a_state'*"
 // hfs_corr: the last tag stage no longer needs the coarse flag, which only selects the product
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_corr.sv" -match "*'tag5'*"
-// hfs_trk: vectoring uses the angle only, and the tag carries nothing
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'cordic_x'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'cordic_y'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk.sv" -match "*'cordic_tag'*"
+// hfs_trk_engine: vectoring uses the angle only, and the tag carries nothing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'cordic_x'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'cordic_y'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hfs_trk_engine.sv" -match "*'cordic_tag'*"

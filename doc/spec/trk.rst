@@ -11,20 +11,31 @@ exception is the move of a frame-rate alias report, which is then issued at
 the soonest symbol it can still meet. One sequential engine with a CORDIC in vectoring mode and a divider serves all three,
 because each runs at most a few times per frame.
 
-The engine, the CORDIC and the divider sit in ``hfs_trk`` itself. The state
+The engine, the CORDIC and the divider sit in ``hfs_trk_engine``, and
+``hfs_trk`` itself only connects it to the intake and the two loops. The state
 that each function keeps between measurements sits in a module of its own,
 which follows the engine state and works on the engine's registered report:
 
 ========================= ========================================================
 module                    content
 ========================= ========================================================
+``hfs_trk_engine``        the engine state, the CORDIC and the divider, the values
+                          of the kept peak and the alias sums
 ``hfs_trk_intake``        the two measurement slots, their order and the lost count
-``hfs_trk_carrier``       ``W``, the kept peak and drift report, the old word's share
-                          of a pair, settling and narrowing, the alias sums and the
-                          held word
+``hfs_trk_carrier``       ``W``, where the kept peak and drift report lie, the old
+                          word's share of a pair, settling and narrowing, the
+                          alias move and the held word
 ``hfs_trk_timing``        the early-late products, ``I``, the gains and the step
 ``hfs_trk_pkg``           the engine states and the widths that the modules share
 ========================= ========================================================
+
+No path runs straight from an input to an output of the engine or of either
+loop, so each can be laid out on its own. A loop hands every operand and
+decision to the engine from a register. The pair distance and ``fine_ok`` are registered
+during the freshness steps that come before them anyway, while the timing
+error takes two engine cycles more, one for its magnitude and one for the gain
+product. Every update still names its symbol index, so the extra cycles change
+no update as long as the deadline is met.
 
 Ports
 -----

@@ -5,7 +5,7 @@ ACQ_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w
   rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \
   rtl/hfs_acq.sv rtl/hfs_acq_alias.sv rtl/hfs_acq_issue.sv rtl/hfs_acq_lock.sv \
   rtl/hfs_acq_search.sv rtl/hfs_trk_pkg.sv rtl/hfs_trk_intake.sv rtl/hfs_trk_carrier.sv \
-  rtl/hfs_trk_timing.sv rtl/hfs_trk.sv dv/acq/tb_acq.sv
+  rtl/hfs_trk_timing.sv rtl/hfs_trk_engine.sv rtl/hfs_trk.sv dv/acq/tb_acq.sv
 ACQ_TOOLS := $(BUILD)/model/hfs_gen $(BUILD)/model/hfs_check
 ACQ_GEN_COMMON := --rate sym --lead 1234 --taps 29 --snr 20 --sco 50
 

@@ -3,7 +3,7 @@
 # read the recorded vectors after the run.
 comma := ,
 TRK_SOURCES := rtl/hfs_trk_pkg.sv rtl/hfs_trk_intake.sv rtl/hfs_trk_carrier.sv \
-  rtl/hfs_trk_timing.sv rtl/hfs_trk.sv
+  rtl/hfs_trk_timing.sv rtl/hfs_trk_engine.sv rtl/hfs_trk.sv
 SYNC_SOURCES := rtl/hfs_pkg.sv rtl/hfs_lfsr.sv rtl/hfs_ram_sp.sv rtl/hfs_ram_1r1w.sv \
   rtl/hfs_cordic.sv rtl/hfs_corr_lanes.sv rtl/hfs_corr.sv rtl/hfs_acq_metric.sv \
   rtl/hfs_acq_peak.sv rtl/hfs_acq_ident.sv rtl/hfs_acq_echo_rank.sv rtl/hfs_acq_echo.sv \

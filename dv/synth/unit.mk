@@ -21,7 +21,7 @@ unit_netlist = $(abspath $(SYNTH_DIR))/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 # hfs_sched, and it is laid out for that hold path.
 SYNTH_PARTS ?= hfs_rsmp_mf hfs_corr_lanes hfs_chest_lane hfs_regs_commit hfs_regs_snap \
   hfs_fft_kernel7 hfs_fft_kernel5 hfs_acq_echo hfs_acq_lock hfs_acq_peak hfs_sched_taps \
-  hfs_trk_timing hfs_trk_carrier hfs_trk_intake
+  hfs_trk_timing hfs_trk_carrier hfs_trk_intake hfs_trk_engine
 SYNTH_TARGETS := $(sort $(filter-out hfs_top,$(SYNTH_UNITS)) $(SYNTH_PARTS))
 
 # Remainder of a unit with its sub-units as black boxes (make synth-hfs_acq-rest).
@@ -35,7 +35,7 @@ REST_PARTS_hfs_chest := hfs_chest_lane
 REST_PARTS_hfs_regs := hfs_regs_commit hfs_regs_snap
 REST_PARTS_hfs_acq := hfs_acq_echo hfs_acq_lock hfs_acq_peak
 REST_PARTS_hfs_fft := hfs_fft_kernel7 hfs_fft_kernel5
-REST_PARTS_hfs_trk := hfs_trk_timing hfs_trk_carrier hfs_trk_intake
+REST_PARTS_hfs_trk := hfs_trk_timing hfs_trk_carrier hfs_trk_intake hfs_trk_engine
 REST_UNITS := hfs_corr hfs_rsmp hfs_chest hfs_regs hfs_acq hfs_fft hfs_trk
 REST_TARGETS := $(addsuffix -rest,$(REST_UNITS))
 
