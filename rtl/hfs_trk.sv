@@ -66,7 +66,6 @@ module hfs_trk
   // Engine outputs
   hfs_trk_work_e                      work;
   hfs_peak_t                          peak_q;
-  logic          [ TRK_ANTENNA_W-1:0] antenna;
   logic                               cordic_out_valid;
   logic signed   [       ANGLE_W-1:0] cordic_angle;
   logic signed   [       ANGLE_W-1:0] angle;
@@ -126,7 +125,6 @@ module hfs_trk
       .engine          (engine),
       .work            (work),
       .peak_q          (peak_q),
-      .antenna         (antenna),
       .cordic_out_valid(cordic_out_valid),
       .cordic_angle    (cordic_angle),
       .angle           (angle),
@@ -180,7 +178,6 @@ module hfs_trk
       .tnco_nominal   (tnco_nominal),
       .engine         (engine),
       .take_coarse    (take_coarse),
-      .antenna        (antenna),
       .signed_quotient(signed_quotient),
       .apply_at       (apply_at),
       .in_time        (in_time),

@@ -40,7 +40,6 @@ module hfs_trk_engine
     output hfs_trk_engine_e                         engine,
     output hfs_trk_work_e                           work,
     output hfs_peak_t                               peak_q,
-    output logic               [ TRK_ANTENNA_W-1:0] antenna,
     output logic                                    cordic_out_valid,
     output logic signed        [       ANGLE_W-1:0] cordic_angle,
     output logic signed        [       ANGLE_W-1:0] angle,
@@ -75,6 +74,7 @@ module hfs_trk_engine
 
   // Engine registers
   hfs_coarse_meas_t                         coarse_q;
+  logic             [    TRK_ANTENNA_W-1:0] antenna;
   logic                                     last_antenna;
   logic signed      [           2*IQ_W-1:0] product_rr;
   logic signed      [           2*IQ_W-1:0] product_ii;

@@ -22,7 +22,6 @@ module hfs_trk_timing
     input  logic            [        TNCO_W-1:0] tnco_nominal,
     input  hfs_trk_engine_e                      engine,
     input  logic                                 take_coarse,
-    input  logic            [ TRK_ANTENNA_W-1:0] antenna,
     input  logic signed     [  TRK_DIVIDEND_W:0] signed_quotient,
     input  logic            [     SYM_IDX_W-1:0] apply_at,
     input  logic                                 in_time,
@@ -72,55 +71,60 @@ module hfs_trk_timing
   localparam int unsigned CUBE_SHIFT = 4;
   localparam int unsigned LINEAR_W = WIDE_READ_W + 1;
 
-  logic                           timing_applied;
-  logic        [   SYM_IDX_W-1:0] timing_applied_at;
-  logic        [   SYM_IDX_W-1:0] timing_lead;
-  logic        [      WIDE_W-1:0] timing_wide_left;
-  logic        [             4:0] kp_shift;
-  logic        [             4:0] ki_shift;
-  logic signed [TIMING_NUM_W-1:0] timing_num;
-  logic signed [        2*IQ_W:0] timing_part_re;
-  logic signed [        2*IQ_W:0] timing_part_im;
-  logic signed [       ANGLE_W:0] timing_error;
-  logic signed [      TNCO_W-1:0] integral_q;
-  logic signed [   TNCO_FRAC_W:0] phase_step;
-  logic signed [ERROR_SUM_W+15:0] proportional;
-  logic signed [      TNCO_W-1:0] integral_next;
-  logic                           wide_report;
+  logic                            timing_applied;
+  logic        [    SYM_IDX_W-1:0] timing_applied_at;
+  logic        [    SYM_IDX_W-1:0] timing_lead;
+  logic        [       WIDE_W-1:0] timing_wide_left;
+  logic        [              4:0] kp_shift;
+  logic        [              4:0] ki_shift;
+  logic signed [ TIMING_NUM_W-1:0] timing_num;
+  logic        [TRK_ANTENNA_W-1:0] operand_antenna;
+  logic signed [         IQ_W-1:0] value_re;
+  logic signed [         IQ_W-1:0] value_im;
+  logic signed [           IQ_W:0] spread_re;
+  logic signed [           IQ_W:0] spread_im;
+  logic signed [         2*IQ_W:0] timing_part_re;
+  logic signed [         2*IQ_W:0] timing_part_im;
+  logic signed [        ANGLE_W:0] timing_error;
+  logic signed [       TNCO_W-1:0] integral_q;
+  logic signed [    TNCO_FRAC_W:0] phase_step;
+  logic signed [ ERROR_SUM_W+15:0] proportional;
+  logic signed [       TNCO_W-1:0] integral_next;
+  logic                            wide_report;
 
   // Reference report of the drift pair, and the latest update's step and lead
-  logic                           reference_valid;
-  logic        [   SYM_IDX_W-1:0] reference_pos;
-  logic signed [    LINEAR_W-1:0] reference_delta;
-  logic signed [STEP_SHARE_W-1:0] applied_step;
-  logic signed [      LEAD_W-1:0] applied_lead;
-  logic        [   SYM_IDX_W-1:0] pair_span;
-  logic        [   SYM_IDX_W-1:0] since_reference;
-  logic        [   SYM_IDX_W-1:0] reference_distance;
-  logic signed [   SYM_IDX_W-1:0] pair_offset;
-  logic signed [        LEAD_W:0] step_share;
-  logic signed [      LEAD_W+1:0] pair_carry;
-  logic signed [   SYM_IDX_W-1:0] drift_base;
-  logic signed [   SYM_IDX_W-1:0] drift_raw;
-  logic        [   SYM_IDX_W-1:0] lead_raw;
-  logic        [  LEAD_LEN_W-1:0] lead_len;
-  logic signed [      RATE_W-1:0] rate;
-  logic signed [      RATE_W-1:0] integral_step;
-  logic signed [      LEAD_W-1:0] lead;
-  logic        [     DRIFT_W-2:0] drift_magnitude;
-  logic signed [ WIDE_READ_W-1:0] reading_wide;
-  logic        [    SQUARE_W-1:0] reading_square;
-  logic signed [      CUBE_W-1:0] reading_cube;
-  logic signed [     FIFTH_W-1:0] reading_fifth;
-  logic signed [    LINEAR_W-1:0] reading;
+  logic                            reference_valid;
+  logic        [    SYM_IDX_W-1:0] reference_pos;
+  logic signed [     LINEAR_W-1:0] reference_delta;
+  logic signed [ STEP_SHARE_W-1:0] applied_step;
+  logic signed [       LEAD_W-1:0] applied_lead;
+  logic        [    SYM_IDX_W-1:0] pair_span;
+  logic        [    SYM_IDX_W-1:0] since_reference;
+  logic        [    SYM_IDX_W-1:0] reference_distance;
+  logic signed [    SYM_IDX_W-1:0] pair_offset;
+  logic signed [         LEAD_W:0] step_share;
+  logic signed [       LEAD_W+1:0] pair_carry;
+  logic signed [    SYM_IDX_W-1:0] drift_base;
+  logic signed [    SYM_IDX_W-1:0] drift_raw;
+  logic        [    SYM_IDX_W-1:0] lead_raw;
+  logic        [   LEAD_LEN_W-1:0] lead_len;
+  logic signed [       RATE_W-1:0] rate;
+  logic signed [       RATE_W-1:0] integral_step;
+  logic signed [       LEAD_W-1:0] lead;
+  logic        [      DRIFT_W-2:0] drift_magnitude;
+  logic signed [  WIDE_READ_W-1:0] reading_wide;
+  logic        [     SQUARE_W-1:0] reading_square;
+  logic signed [       CUBE_W-1:0] reading_cube;
+  logic signed [      FIFTH_W-1:0] reading_fifth;
+  logic signed [     LINEAR_W-1:0] reading;
 
   // Error operands, both shifted so that the power fits 16 bits. Every divider operand leaves
   // this module from a register, because the engine loads it in the same cycle.
-  logic        [             5:0] power_top;
-  logic        [             5:0] power_shift;
-  logic        [     SHORT_W-1:0] power_on;
-  logic signed [TIMING_NUM_W-1:0] timing_num_short;
-  logic        [TIMING_NUM_W-1:0] ted_magnitude;
+  logic        [              5:0] power_top;
+  logic        [              5:0] power_shift;
+  logic        [      SHORT_W-1:0] power_on;
+  logic signed [ TIMING_NUM_W-1:0] timing_num_short;
+  logic        [ TIMING_NUM_W-1:0] ted_magnitude;
 
   always_comb begin
     power_top = '0;
@@ -256,6 +260,11 @@ module hfs_trk_timing
       timing_run         <= 1'b0;
       timing_wide_left   <= WIDE_W'(WIDE_TIMING_REPORTS);
       timing_num         <= '0;
+      operand_antenna    <= '0;
+      value_re           <= '0;
+      value_im           <= '0;
+      spread_re          <= '0;
+      spread_im          <= '0;
       timing_part_re     <= '0;
       timing_part_im     <= '0;
       timing_error       <= '0;
@@ -310,6 +319,11 @@ module hfs_trk_timing
         // An unpaired report opens a new search, after a loss or a head-mode commit, so it aligns
         // the phase again and leaves the integral alone
         ENG_TIMING: begin
+          operand_antenna    <= TRK_ANTENNA_W'(1);
+          value_re           <= trk_short(peak_q.value[0].re);
+          value_im           <= trk_short(peak_q.value[0].im);
+          spread_re          <= spread(peak_q.value_late[0].re, peak_q.value_early[0].re);
+          spread_im          <= spread(peak_q.value_late[0].im, peak_q.value_early[0].im);
           timing_num         <= '0;
           pair_span          <= peak_q.pos - reference_pos;
           since_reference    <= timing_applied_at - reference_pos;
@@ -326,22 +340,28 @@ module hfs_trk_timing
         end
 
         ENG_TIMING_PRODUCT: begin
-          pair_offset <= pair_span - reference_distance;
-          step_share <= (LEAD_W + 1)'(applied_step) - (LEAD_W + 1)'(applied_lead);
-          timing_part_re <= (2 * IQ_W + 1)'(trk_short(
-              peak_q.value[antenna].re
-          )) * (2 * IQ_W + 1)'(spread(
-              peak_q.value_late[antenna].re, peak_q.value_early[antenna].re
-          ));
-          timing_part_im <= (2 * IQ_W + 1)'(trk_short(
-              peak_q.value[antenna].im
-          )) * (2 * IQ_W + 1)'(spread(
-              peak_q.value_late[antenna].im, peak_q.value_early[antenna].im
-          ));
+          pair_offset    <= pair_span - reference_distance;
+          step_share     <= (LEAD_W + 1)'(applied_step) - (LEAD_W + 1)'(applied_lead);
+          timing_part_re <= (2 * IQ_W + 1)'(value_re) * (2 * IQ_W + 1)'(spread_re);
+          timing_part_im <= (2 * IQ_W + 1)'(value_im) * (2 * IQ_W + 1)'(spread_im);
         end
 
         ENG_TIMING_SUM: begin
           timing_num <= timing_num + TIMING_NUM_W'(timing_part_re) + TIMING_NUM_W'(timing_part_im);
+
+          // The next antenna's operands are picked a cycle ahead of their product, which keeps
+          // the antenna multiplexer and the spread out of the multiplier stage
+          if (32'(operand_antenna) < MAX_ANTENNAS) begin
+            operand_antenna <= operand_antenna + 1'b1;
+            value_re <= trk_short(peak_q.value[operand_antenna].re);
+            value_im <= trk_short(peak_q.value[operand_antenna].im);
+            spread_re <= spread(
+                peak_q.value_late[operand_antenna].re, peak_q.value_early[operand_antenna].re
+            );
+            spread_im <= spread(
+                peak_q.value_late[operand_antenna].im, peak_q.value_early[operand_antenna].im
+            );
+          end
           drift_pair <= pair_allowed && pair_near;
           if (timing_applied && ($signed(since_reference) > 0)) begin
             pair_carry <= (LEAD_W + 2)'(step_share) - (LEAD_W + 2)'(reference_delta);
