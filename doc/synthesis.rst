@@ -178,7 +178,7 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ``hfs_rsmp``  162,205 684.3    873.0    30.8    33.2    23 (6,128 bits)  none
 ``hfs_corr``  168,788 718.6    1,436.7  2.1     2.1     9 (4,546 bits)   none
 ``hfs_acq``   96,028  394.2    776.6    32.3    33.2    29 (3,642 bits)  none
-``hfs_trk``   54,513  454.1    1,325.4  28.3    33.2    3 (2,560 bits)   none
+``hfs_trk``   54,972  679.4    1,270.6  28.3    33.2    3 (2,560 bits)   none
 ``hfs_chest`` 397,257 115.6    982.1    17.9    33.2    4 (1,920 bits)   20 (37,376 bits)
 ``hfs_pnr``   35,165  823.9    1,345.5  30.8    34.7    none             none
 ``hfs_fft``   64,943  1,033.9  1,493.2  30.8    62.7    none             30 (24,320 bits)
@@ -188,8 +188,11 @@ unit          cells   setup WC setup BC hold BC hold WC RAMs in flops    ROMs in
 ============= ======= ======== ======== ======= ======= ================ =================
 
 The ``hfs_acq``, ``hfs_chest`` and ``hfs_regs`` rows are of the RTL of
-this release (4e38019 and 13ae829, ``make synth-<unit>``), the others of
-e8c681f, whose RTL of those units is unchanged. ``hfs_chest`` misses the
+this release (4e38019 and 13ae829, ``make synth-<unit>``), the ``hfs_trk``
+row of 8b168fa, which splits out its engine and registers the loops' outputs
+(see Sub-units), and the others of e8c681f, whose RTL of those units is
+unchanged. ``hfs_trk`` keeps 679.4 ps on the path from ``cfg[10]`` into
+``u_engine.apply_at[31]``, against 454.1 ps on e8c681f. ``hfs_chest`` misses the
 300 ps that we keep, by 184.4 ps. Its worst path at WC runs from
 ``slot_fitted[0]`` through the choice between the fitted pulse and the
 average of a far lag and the mux over the 52 far lags into the ``tap``
@@ -460,7 +463,7 @@ hfs_chest  ``hfs_chest_lane`` (one per antenna, the same module), then the rest
 hfs_regs   ``hfs_regs_commit``, ``hfs_regs_snap``, then the rest
 hfs_acq    ``hfs_acq_echo``, ``hfs_acq_lock``, ``hfs_acq_peak``, then the rest
 hfs_fft    ``hfs_fft_kernel7``, ``hfs_fft_kernel5``, then the rest
-hfs_trk    ``hfs_trk_timing``, ``hfs_trk_carrier``, ``hfs_trk_intake``, then the rest
+hfs_trk    ``hfs_trk_timing``, ``hfs_trk_carrier``, ``hfs_trk_intake``, ``hfs_trk_engine``
 ========== ===============================================================================
 
 The sub-units of the large build were synthesized by ``make synth-<part>`` on
@@ -471,7 +474,8 @@ latches the shadow head mode in the commit sequencer (``make
 synth-hfs_regs_commit``). The rows of bff8746 are of the previous round and of
 the earlier constraint file. ``hfs_corr_lanes`` has changed since (f798ea9),
 and of ``hfs_rsmp_mf`` only the shared package has. The rows of e8c681f are of
-the RTL of this release:
+the RTL of this release, and the tracking rows are of 8b168fa, which splits
+the engine out of ``hfs_trk`` (below):
 
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC RAMs in flops
@@ -487,9 +491,10 @@ sub-unit            RTL     cells   area (um2) setup WC setup BC hold BC hold WC
 ``hfs_rsmp_mf``     bff8746 90,132  11,805     684.8    1569.7   30.8    67.2    1 (64 bits)
 ``hfs_chest_lane``  4e1eb9f 94,448  15,282     819.3    1445.4   20.2    34.7    2 (960 bits)
 ``hfs_acq_lock``    e8c681f 15,207  1,940      681.5    905.6    37.3    33.2    none
-``hfs_trk_timing``  e8c681f 22,110  2,688      -659.0   226.3    38.2    33.2    none
-``hfs_trk_carrier`` e8c681f 8,820   1,139      -120.1   484.9    28.3    62.7    none
-``hfs_trk_intake``  e8c681f 3,261   567        907.8    974.7    38.5    58.7    none
+``hfs_trk_timing``  8b168fa 22,301  2,748      502.3    1198.2   38.2    33.2    none
+``hfs_trk_carrier`` 8b168fa 8,068   1,038      350.4    1123.5   36.2    59.9    none
+``hfs_trk_intake``  8b168fa 3,261   567        907.8    974.7    38.5    58.7    none
+``hfs_trk_engine``  8b168fa 26,007  3,637      380.1    1145.6   30.8    60.8    3 (2,560 bits)
 =================== ======= ======= ========== ======== ======== ======= ======= ==============
 
 Every sub-unit of ``hfs_acq`` and ``hfs_fft``, and ``hfs_regs_snap``, is below
@@ -503,34 +508,51 @@ sequencer latches the head period and the entry count when it checks the
 shadow set, so the slip-map and reader-table writes that follow no longer
 start at the ``shadow`` port.
 
-The tracking sub-units are the three loop modules of ``hfs_trk``, and the
-engine with its CORDIC and divider stays in the rest. Two of them fail at WC
-as tops, and only on paths that run straight from an input to an output and
-so get 40% of the cycle (1,041.6 ps). In ``hfs_trk_timing`` these are 26 bits
-of ``ted_dividend`` (worst -659.0 ps from ``peak_q[449]`` to
-``ted_dividend[34]``), and in ``hfs_trk_carrier`` the single output
-``fine_ok`` (-120.1 ps from ``work[1]``). Inside ``hfs_trk`` both ends are
-flops of the engine. The report ``peak_q`` and the engine state ``work`` are
-registers, ``ted_dividend`` is loaded into the divider's ``dividend`` and
-``fine_ok`` steers the next engine state, so the path has the whole cycle
-less the engine's own load logic. This is the worst path of ``hfs_trk``
-synthesized whole (``peak_q`` into ``dividend``, 454.1 ps). We also timed
-each netlist by path kind at WC, in an OpenSTA run of our own that no make
-target repeats. The timing module keeps 775.2 ps between its own flops, 163.8 ps
-from a flop to an output (``timing_num[15]`` to ``ted_dividend[34]``) and
-112.4 ps from an input to a flop (``peak_q[9]`` to ``timing_part_re[32]``),
-which is again a path from an engine register and below the 300 ps that we
-keep before placement. The carrier module keeps 1,025.9 ps, 617.7 ps and
-357.4 ps on the same kinds.
+The tracking sub-units are the three loop modules of ``hfs_trk`` and its
+engine (``hfs_trk_engine``), which holds the engine state, the CORDIC and the
+divider. ``hfs_trk`` itself only connects them. On e8c681f the engine still
+sat in ``hfs_trk``, and two loop modules failed at WC as tops on paths that
+ran straight from an input to an output and so got 40% of the cycle
+(1,041.6 ps). In ``hfs_trk_timing`` these were 26 bits of ``ted_dividend``
+(worst -659.0 ps from ``peak_q[449]`` to ``ted_dividend[34]``), and in
+``hfs_trk_carrier`` the single output ``fine_ok`` (-120.1 ps from
+``work[1]``). Inside ``hfs_trk`` both ends were engine flops.
 
-These port lists need a budget that the constraint file does not give. The
-inputs ``peak_q`` and ``work`` would take the clock-to-output delay of an
-engine flop, and the outputs ``ted_dividend`` and ``fine_ok`` the load logic
-and setup of the engine flops behind them, in place of 30% of the cycle on
-each side. The constraint file keeps its budgets, so both sub-units were laid
-out under them and fail there on the same paths (see Layout, Results). The
-linked rest below times these paths through both netlists with the real
-flops at each end.
+We removed these paths in the RTL and left the port budgets alone. The timing
+loop now registers the detector's power shift when the engine enters its
+timing steps, and the divisor and the zero test one step later. The magnitude
+of the shifted error and its product with the detector gain take two new
+engine steps (``ENG_TIMING_MAGNITUDE`` and ``ENG_TIMING_DIVIDEND``) ahead of
+the divider setup. ``timing_run`` is decided in the freshness test. The
+carrier loop registers the pair distance in the first freshness step, its
+range test in the second and ``fine_ok`` in the third, which is where the
+engine already waited for them, so only the timing error costs the engine two
+cycles. The timing loop also keeps its own antenna count and registers the
+next antenna's operands while the engine sums the previous one. Before that
+change its layout kept only 51.9 ps after the floorplan, on the path from the
+engine's ``antenna`` through the operand multiplexer into
+``timing_part_im[32]``. The engine keeps the values of the kept peak and the
+alias sums, which only it reads, so no adder output of the engine leaves it
+either. The tracking tests, ``make test-top_bittrue`` and ``make
+test-top_bittrue_skips`` pass on 8b168fa with every update unchanged.
+
+We timed each netlist of 8b168fa by path kind at WC in an OpenSTA run of our
+own, which no make target repeats. It found no path from an input to an
+output of ``hfs_trk_timing``, ``hfs_trk_carrier`` or ``hfs_trk_engine``,
+while the same run lists ``engine_idle`` to ``take_coarse`` of
+``hfs_trk_intake`` (907.8 ps). The other kinds keep at least this much:
+
+=================== ============== ============== ============
+sub-unit            input to flop  flop to output flop to flop
+=================== ============== ============== ============
+``hfs_trk_timing``  502.3          981.1          1,137.6
+``hfs_trk_carrier`` 350.4          1,362.2        1,011.0
+``hfs_trk_engine``  684.8          380.1          963.0
+=================== ============== ============== ============
+
+The worst path of the carrier loop runs from the input ``quotient[3]``
+through the alias multiple into ``carrier_word[31]``, and that of the engine
+from ``latest[0]`` through the deadline test to the output ``in_time``.
 
 The remainders of the large build were synthesized by ``make
 synth-<unit>-rest`` on 4e1eb9f and timed again in this round by ``make
@@ -547,7 +569,7 @@ remainder         RTL     own cells linked cells unit whole setup WC setup BC ho
 ``hfs_acq-rest``  4e1eb9f 42,982    79,397       69,485     560.8    843.0    32.3    33.2
 ``hfs_fft-rest``  4e1eb9f 24,201    66,793       64,217     1152.6   1510.7   30.8    62.7
 ``hfs_regs-rest`` 4e1eb9f 18,366    76,044       71,708     260.7    1065.1   1.4     44.6
-``hfs_trk-rest``  e8c681f 25,929    60,117       54,513     504.9    1282.5   28.3    33.2
+``hfs_trk-rest``  8b168fa 7         59,640       54,972     711.7    1284.1   30.8    33.2
 ================= ======= ========= ============ ========== ======== ======== ======= =======
 
 ``hfs_acq`` is thus covered by four layouts of 4,829, 14,671, 16,918 and
@@ -570,21 +592,17 @@ and the RTL was not changed for it. The worst hold path is the commit walk
 driving the write data of the ``u_acq_table`` macro (1.4 ps), as in
 ``hfs_regs_commit`` alone.
 
-``hfs_trk`` is covered by 22,110, 8,820, 3,261 and 25,929 cells, and every
-part is below 40,000. Linked, it keeps 504.9 ps at WC against 454.1 ps for
-the unit synthesized whole, so the split costs it no margin. Its worst path
-runs from the engine's ``antenna`` register into
-``u_timing/timing_part_im[31]``, and the paths that fail in the two loop
-modules alone keep at least that much with the engine flops at both ends.
-The rest holds the engine, the CORDIC and the divider.
+The ``hfs_trk-rest`` row is of 8b168fa (``make synth-hfs_trk-rest``), where
+the rest of ``hfs_trk`` is only the top that connects the four sub-units, and
+the unit whole is its own run on the same RTL (``make synth-hfs_trk``).
+``hfs_trk`` is thus covered by 22,301, 8,068, 3,261 and 26,007 cells, every
+part below 40,000. Linked, it keeps 711.7 ps at WC, and the unit synthesized
+whole 679.4 ps, both from ``cfg[10]`` into the engine's ``apply_at``. All four
+sub-units are laid out on their own (see Layout), so no remainder of
+``hfs_trk`` needs a layout.
 
 A layout of a remainder needs the flow to take its sub-units as black boxes
-without a layout view, which has not been tried. The rest of ``hfs_trk``
-(25,929 cells) is small enough for this machine, and its three sub-units are
-routed, so it could be laid out with abstract views (LEF and timing models)
-of their layouts in place of the boxes. The flow can write such views from a
-routed block, but the project has no target for it, and the failing port
-paths of the two loop modules would then be timed through their views.
+without a layout view, which has not been tried.
 
 The lane bank and the matched filter contain no module below them that could
 be synthesized on its own. ``hfs_corr_lanes`` builds its 24 lanes in one
@@ -697,6 +715,9 @@ unit                RTL     WC (ps)        BC (ps)
 ``hfs_acq_lock``    e8c681f 155.0 to 183.2 87.5 to 105.6
 ``hfs_trk_timing``  e8c681f 125.6 to 157.4 71.8 to 94.2
 ``hfs_trk_carrier`` e8c681f 117.0 to 142.9 64.5 to 80.9
+``hfs_trk_timing``  8b168fa 152.2 to 179.8 87.3 to 104.2
+``hfs_trk_carrier`` 8b168fa 110.5 to 135.6 61.4 to 76.4
+``hfs_trk_engine``  8b168fa 177.0 to 214.9 104.2 to 132.6
 ``hfs_trk_intake``  e8c681f 131.7 to 151.9 66.5 to 78.5
 ``hfs_acq_echo``    6a95aa8 150.7 to 185.4 84.2 to 105.5
 ``hfs_acq_echo``    5af0ced 154.3 to 192.2 86.8 to 111.5
@@ -721,7 +742,8 @@ Results
 Slack is in ps and power in mW. Every row was measured by ``make
 pnr-<unit>`` (the sub-units by ``make pnr-<part>``), except ``hfs_trk``,
 whose routed layout was timed again by ``make pnr-sta-hfs_trk`` under the
-current constraints. Cell area leaves out the macros:
+current constraints, and ``hfs_trk_engine``, whose detailed routing was
+resumed as described below. Cell area leaves out the macros:
 
 =================== ======= ======== ======== ======= ======= === ======== ====== ========== =========== ===== =====
 unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells  cell area  utilization power power
@@ -735,6 +757,9 @@ unit                RTL     setup WC setup BC hold WC hold BC DRC unrouted cells
 ``hfs_trk_timing``  e8c681f -661.9   250.4    40.3    37.1    0   0        24,916 2,863      42.7%       16.50 27.80
 ``hfs_trk_carrier`` e8c681f -101.1   502.8    46.0    36.1    0   0        10,756 1,255      44.3%       4.24  7.07
 ``hfs_trk_intake``  e8c681f 791.3    927.6    50.2    46.5    0   0        5,642  718        50.9%       1.16  1.85
+``hfs_trk_timing``  8b168fa 439.5    1,180.8  33.4    37.3    0   0        24,361 2,856      41.7%       20.30 34.30
+``hfs_trk_carrier`` 8b168fa 164.7    1,075.5  56.5    36.5    0   0        9,458  1,115      43.2%       4.37  7.28
+``hfs_trk_engine``  8b168fa 232.4    1,097.4  53.4    25.1    0   0        29,810 3,906      43.1%       39.20 65.70
 ``hfs_acq_echo``    6a95aa8 900.1    977.1    39.1    21.4    0   0        17,605 2,296      41.0%       5.95  9.87
 ``hfs_acq_echo``    5af0ced 892.2    974.0    27.0    18.7    0   0        19,178 2,506      41.1%       6.38  10.50
 ``hfs_sched_taps``  6a95aa8 449.4    772.8    40.6    15.7    0   0        3,761  361.5      42.7%       9.25  9.52
@@ -809,45 +834,51 @@ path at WC is still the one from ``ref_power`` (bit 10 now) into
 hold path at BC is again a flop that holds its own value (``peak[548]``), and
 the worst at WC is the removal check of ``rst_n`` at ``frame_event[6]``.
 
-``hfs_trk_timing`` (RTL of e8c681f, ``make pnr-hfs_trk_timing``) is the
-timing loop of ``hfs_trk`` in its first layout. Its floorplan held 22,110
-instances on a die of 84.0 um square with 1,054 pins, and added 884 TIEHI and
-22 TIELO cells. The setup repair after the clock tree started from 30 failing
-endpoints (worst -740.8 ps) and left 29 at -672.3 ps with 47 buffers, and
-after global routing it added 46 more without clearing them. The hold repair
-found nothing at either step, and global routing left no overflow. Detailed
-routing went from 3,823 violations after its first pass to none after the
-fifth and took 28 of the 45 minutes of the run.
+The first layouts of ``hfs_trk_timing`` and ``hfs_trk_carrier`` (RTL of
+e8c681f) were routed with no DRC violation and met hold at both corners, but
+failed setup at WC on their input-to-output paths under the port budgets, by
+661.9 ps at 29 bits of ``ted_dividend`` and by 101.1 ps at ``fine_ok``. These
+paths are gone on 8b168fa (see Sub-units), and both modules were laid out
+again on it together with ``hfs_trk_engine``. The rows of e8c681f stay in the
+tables above for comparison.
 
-The module is routed with no DRC violation and meets hold at both corners
-and setup at BC, but it fails setup at WC at 29 endpoints, every one a bit of
-``ted_dividend``. The worst runs from ``peak_q[449]`` to ``ted_dividend[34]``
-(-661.9 ps). These are the input-to-output paths described under Sub-units,
-which get 40% of the cycle here and run between two engine flops inside
-``hfs_trk``. Timed by path kind as under Sub-units, at WC on the routed design
-with its parasitics, the module keeps 546.3 ps between its own flops,
-145.0 ps from a flop to an output and 41.7 ps from an input to a flop
-(``peak_q`` into ``timing_part_re[32]``). A second attempt was not run. The
-failing paths lose 60% of the cycle to the port budgets before a cell is
-placed, and no change of the layout can give that back.
+``hfs_trk_timing`` (RTL of 8b168fa, ``make pnr-hfs_trk_timing``) held 22,301
+instances in a core of 6,844 um2 with 1,050 pins, and the floorplan added
+1,048 TIEHI and 22 TIELO cells. Neither repair found a setup or hold
+violation after the clock tree or after global routing, which left no
+overflow. Detailed routing went from 3,627 violations after its first pass
+to none after the sixth and took 27 of the 56 minutes of the run on the
+loaded machine. Every check is met. The worst setup path at WC runs from the
+input ``peak_q[550]`` into ``pair_span[31]`` (439.5 ps), the worst hold path at
+BC is a flop that holds its own value (``ted_magnitude[26]``), and the worst
+at WC runs from ``tnco_nominal[20]`` into ``nominal_q[20]``. An earlier start
+on de46bc5 was stopped after the floorplan, where the operand path of the
+products kept 51.9 ps, and 8b168fa registers those operands.
 
-``hfs_trk_carrier`` (RTL of e8c681f, ``make pnr-hfs_trk_carrier``) is the
-carrier loop of ``hfs_trk`` in its first layout. Its floorplan held 8,820
-instances on a die of 55.4 um square with 1,376 pins, and added 783 TIEHI
-cells. The setup repair after the clock tree found the one failing endpoint
-of its synthesis (``fine_ok``, -130.1 ps) and left it at -114.2 ps, and the
-hold repair found nothing after the clock tree or after global routing,
-which left no overflow. Detailed routing went from 1,984 violations after its
-first pass to none after the sixth and took 10 of the 15 minutes of the run.
-It is routed with no DRC violation and meets hold at both corners and setup
-at BC. At WC it fails at that one endpoint, by 101.1 ps from ``work[0]`` to
-``fine_ok``, which is again a path between two engine flops in ``hfs_trk``.
-Timed by path kind in the same way at WC, it keeps 699.9 ps between its own flops, 598.7 ps from a
-flop to an output and 143.0 ps from an input to a flop (into
-``cnco_upd[63]``). The worst hold path at BC is a register pair
-(``carrier_span[11]`` to ``span[11]``), and the worst at WC is the removal
-check of ``rst_n`` at ``fine_num[15]``. For the reason given for the timing
-loop, a second attempt was not run.
+``hfs_trk_carrier`` (RTL of 8b168fa, ``make pnr-hfs_trk_carrier``) held 8,068
+instances with 1,106 pins, and the floorplan added 625 TIEHI cells. Again no
+repair found a violation, and global routing left no overflow. Detailed
+routing went from 1,938 violations after its first pass to none after the
+fourth, and the run took 11 minutes. Every check is met. The worst setup path
+at WC runs from the input ``quotient[1]`` through the alias multiple into
+``carrier_word[31]`` (164.7 ps). The worst hold path at BC is again
+``drift_active`` holding its value, and the worst at WC is the removal check
+of ``rst_n`` at ``fine_num[11]``.
+
+``hfs_trk_engine`` (RTL of 8b168fa, ``make pnr-hfs_trk_engine``) is the first
+layout of the engine, the CORDIC and the divider. Its floorplan held 26,007
+instances with 2,034 pins and added 1,354 TIEHI and 2 TIELO cells. No repair
+found a violation, and global routing left no overflow. The first detailed
+routing was killed at 20% of its first pass, when the jobs on the machine
+used up its memory (the router held 6.5 GB). It was resumed from the saved
+global route with the flow's own steps and then timed and summarized with
+the commands of ``make pnr-hfs_trk_engine``. The resumed router went from
+5,899 violations after its first pass to none after the fifth in 24 minutes
+and held up to 9.3 GB. Every check is met. The worst setup path at WC runs
+from ``latest[0]`` through the deadline test to the output ``in_time``
+(232.4 ps), the worst hold path at BC is a register pair inside the CORDIC
+(``u_cordic.z[13][1]`` to ``z[14][1]``), and the worst at WC runs from the
+input ``held_coarse[19]`` into ``coarse_q[19]``.
 
 ``hfs_trk_intake`` (RTL of e8c681f, ``make pnr-hfs_trk_intake``) holds the two
 measurement slots of ``hfs_trk`` and meets every check at its first layout.
@@ -1096,6 +1127,15 @@ unit                RTL     make target                    ended in             
 ``hfs_trk_carrier`` e8c681f ``pnr-hfs_trk_carrier``        final report           routed, 0 DRC, setup at WC -101.1 ps at
                                                                                   the input-to-output path into ``fine_ok``
 ``hfs_trk_intake``  e8c681f ``pnr-hfs_trk_intake``         final report           routed, every check met (Results)
+``hfs_trk_timing``  de46bc5 ``pnr-hfs_trk_timing``         placement              stopped after the floorplan, 51.9 ps left
+                                                                                  into ``timing_part_im[32]``
+``hfs_trk_engine``  de46bc5 ``pnr-hfs_trk_engine``         placement              stopped for the RTL change of 8b168fa
+``hfs_trk_timing``  8b168fa ``pnr-hfs_trk_timing``         final report           routed, every check met (Results)
+``hfs_trk_engine``  8b168fa ``pnr-hfs_trk_engine``         final report           router killed at 20% of its first pass
+                                                                                  when the machine ran out of memory,
+                                                                                  resumed from the global route, every
+                                                                                  check met (Results)
+``hfs_trk_carrier`` 8b168fa ``pnr-hfs_trk_carrier``        final report           routed, every check met (Results)
 ``hfs_acq_echo``    6a95aa8 ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_echo``    5af0ced ``pnr-hfs_acq_echo``           final report           routed, every check met (Results)
 ``hfs_acq_peak``    6a95aa8 ``pnr-hfs_acq_peak``           detailed routing       stopped for lack of time, 1,361 violations
@@ -1235,8 +1275,9 @@ time that was left. It did not fail, and its routing is not finished.
 ``hfs_regs_snap``, ``hfs_fft_kernel5`` and ``hfs_fft_kernel7`` were laid out
 for the first time, one after the other once the third attempt at
 ``hfs_sched`` had stopped, and each met every check at its first attempt. A
-third attempt at ``hfs_trk`` has not been run, and the other sub-units and
-the remainders have not been laid out.
+third attempt at ``hfs_trk`` whole has not been run, because its four
+sub-units are now laid out on their own and meet every check. The other
+sub-units and the remainders have not been laid out.
 
 Gate-level reset check
 ----------------------
@@ -1303,6 +1344,7 @@ gate-trk   ed3366a ``corr_vectors_two``, first 200 us         99,995 pass, track
 gate-acq   e8c681f ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models
 gate-chest e8c681f ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models
 gate-trk   e8c681f ``corr_vectors_two``, first 200 us         99,995 pass, netlist of ``make synth-hfs_trk`` on this release
+gate-trk   8b168fa ``corr_vectors_two``, first 200 us         99,995 pass, netlist of ``make synth-hfs_trk`` with the engine split out
 gate-acq   4e38019 ``tb_sync`` dpll mode, first 25,000 cycles 24,995 pass, platform-like macro models, RTL of this release
 gate-chest 4e38019 ``chest_large``, first 8,000 cycles        7,995  pass, platform-like macro models, RTL of this release
 gate-regs  13ae829 ``regs_table_enables``, whole test (18 us) 9,015  pass, platform-like macro models, RTL of this release
@@ -1395,11 +1437,8 @@ What was not run
 
 Of the units and sub-units laid out, ``hfs_acq_lock``, ``hfs_acq_echo``,
 ``hfs_trk_intake`` and ``hfs_regs_commit`` are of the RTL of this release and
-meet every check.
-``hfs_trk_timing`` and ``hfs_trk_carrier`` are routed on it with no DRC
-violation but fail setup at WC on their input-to-output paths under the port
-budgets (-661.9 ps and -101.1 ps), and the rest of ``hfs_trk`` has not been
-laid out. ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e)
+meet every check, and so do ``hfs_trk_timing``, ``hfs_trk_carrier`` and
+``hfs_trk_engine`` on 8b168fa, which cover the rest of ``hfs_trk``. ``hfs_fe`` and ``hfs_pnr`` are of older RTL (c2dc4a7 and 600052e)
 and of the first port constraints, ``hfs_trk`` whole is of 2c66ec1 and meets
 every check when timed again under the present constraints, and
 ``hfs_sched_taps`` is of d380bea (its RTL unchanged since), and

@@ -286,9 +286,9 @@ outside `make test` name their own runs.
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build, unit netlists of the RTL of this release: core 275.5 ps setup at WC (`u_chest/antenna` into `u_regs/u_snap.taps_q`), 1,189.6 ps at BC, hold 1.4 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; 1,180,032 cells, none unconstrained, 751 crossings all of a known kind; small build (units' netlists of c41a832 and older): core 461.3 ps setup at WC, hold 2.0 ps, 376 crossings | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 115.6 ps (fail), from the fitted bit of a far slot through the sent-value choice and the far-lag mux into the `tap` port; `hfs_acq` 394.2 ps (the lag-pair scan), `hfs_trk` 454.1 ps, `hfs_regs` 476.2 ps (the commit walk's latched mode), the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
-| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of this release: `hfs_acq_lock` setup 374.2 ps (WC), hold 37.4 ps (BC), 18,921 cells; `hfs_acq_echo` setup 892.2 ps, hold 18.7 ps, 19,178 cells; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros) setup 56.7 ps, hold 37.0 ps, 44,281 cells, every macro pin within hold by 42.8 ps at BC; `hfs_trk` by sub-unit: `hfs_trk_intake` setup 791.3 ps, hold 46.5 ps, 5,642 cells, but `hfs_trk_timing` (24,916 cells) and `hfs_trk_carrier` (10,756 cells) routed with setup -661.9 and -101.1 ps at WC on input-to-output paths under the sub-unit port budgets (fail), and the rest of `hfs_trk` (25,929 cells) not laid out; all 0 DRC, no unrouted net. Earlier RTL: `hfs_trk` whole (RTL of 2c66ec1, timed again) setup 70.0 ps, hold 22.6 ps, 45,982 cells; `hfs_sched_taps` (d380bea, RTL unchanged since) setup 531.3 ps, hold 1.2 ps, 3,939 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells, `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells, `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells (6a95aa8); `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells and `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells on older RTL and port constraints. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_regs_commit`, `make pnr-hfs_trk_intake`, `make pnr-hfs_trk_timing`, `make pnr-hfs_trk_carrier`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
-| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_acq` (24,995 cycles), `hfs_chest` (7,995) and `hfs_regs` (9,015) pass on netlists of the RTL of this release, `hfs_trk` (99,995) on its RTL of this release (unchanged since), `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270) and `hfs_pnr` (11,284) on netlists of d380bea, whose RTL of these units is that of this release; `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 115.6 ps (fail), from the fitted bit of a far slot through the sent-value choice and the far-lag mux into the `tap` port; `hfs_acq` 394.2 ps (the lag-pair scan), `hfs_trk` 679.4 ps (RTL of 8b168fa, with its engine split out), `hfs_regs` 476.2 ps (the commit walk's latched mode), the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of this release: `hfs_acq_lock` setup 374.2 ps (WC), hold 37.4 ps (BC), 18,921 cells; `hfs_acq_echo` setup 892.2 ps, hold 18.7 ps, 19,178 cells; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros) setup 56.7 ps, hold 37.0 ps, 44,281 cells, every macro pin within hold by 42.8 ps at BC; `hfs_trk` by sub-unit: `hfs_trk_intake` setup 791.3 ps, hold 46.5 ps, 5,642 cells; on 8b168fa `hfs_trk_timing` setup 439.5 ps, hold 33.4 ps (WC), 24,361 cells, `hfs_trk_carrier` setup 164.7 ps, hold 36.5 ps, 9,458 cells, and `hfs_trk_engine` (engine, CORDIC and divider) setup 232.4 ps, hold 25.1 ps, 29,810 cells, its detailed routing resumed from the global route after the machine ran out of memory; all 0 DRC, no unrouted net. Earlier RTL: `hfs_trk` whole (RTL of 2c66ec1, timed again) setup 70.0 ps, hold 22.6 ps, 45,982 cells; `hfs_sched_taps` (d380bea, RTL unchanged since) setup 531.3 ps, hold 1.2 ps, 3,939 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells, `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells, `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells (6a95aa8); `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells and `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells on older RTL and port constraints. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_regs_commit`, `make pnr-hfs_trk_intake`, `make pnr-hfs_trk_timing`, `make pnr-hfs_trk_carrier`, `make pnr-hfs_trk_engine`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
+| Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_acq` (24,995 cycles), `hfs_chest` (7,995) and `hfs_regs` (9,015) pass on netlists of the RTL of this release, `hfs_trk` (99,995) on the netlist of 8b168fa, with its engine split out, `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270) and `hfs_pnr` (11,284) on netlists of d380bea, whose RTL of these units is that of this release; `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
 | Planted faults | every survivor killed by a test or proved equivalent, at most 2 waived | 34 of 39 counted rows killed (42 rows, M05 and M08 left out because their lines were rewritten, M19 because it does not build), M17 and M21 proved equivalent, M20 and M28 waived, M42 listed as surviving (fail) | `make mutants` (in `.ci/run`) |
 | CI time on a clean clone, 8 cores | about half an hour | 52 min 34 s for `.ci/run` of 40da95e on 2026-12-23 (lint, elaboration and the proofs beside 265 passing tests, 20 listed failures and 42 planted-fault rows; 18,667 processor seconds in 455 test and fault jobs, 1,880 in 53 model builds), with a synthesis, a layout and two gate-level runs at low priority beside it; the run misses the half hour (fail) | `.ci/run` |
@@ -304,7 +304,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
 | no known data corruption or hang | not met: every echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
-| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met on the RTL of this release by `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_commit`, `hfs_trk_intake` and `hfs_sched_taps`, and by `hfs_trk` whole, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; `hfs_trk_timing` and `hfs_trk_carrier` routed but miss setup under the sub-unit port budgets; not met for the other units (see Layout state below) |
+| `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met on the RTL of this release by `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_commit`, `hfs_trk_intake` and `hfs_sched_taps`, by `hfs_trk_timing`, `hfs_trk_carrier` and `hfs_trk_engine` on 8b168fa, which cover all of `hfs_trk`, and by `hfs_trk` whole, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq`, `hfs_chest` and `hfs_regs` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
 | full-size design synthesized and timed | met for the large build on the RTL of this release (`make synth-hfs_top`, 275.5 ps at WC), although `hfs_chest` alone misses the 300 ps kept before placement; the small build last ran on older unit netlists |
@@ -480,15 +480,11 @@ Missed targets and sign-off work not done:
 - Layouts of the RTL of this release. The units that this release and the
   one before it change were laid out again where they fit this machine:
   `hfs_acq_lock`, `hfs_acq_echo` and `hfs_regs_commit` meet every check.
-  `hfs_trk` (54,513 cells) was laid out by sub-unit. `hfs_trk_intake` meets
-  every check, but `hfs_trk_timing` and `hfs_trk_carrier` miss setup at WC
-  by 661.9 and 101.1 ps on paths that run from an input straight to an
-  output (`peak_q` to `ted_dividend`, `work` to `fine_ok`), which the port
-  budgets give 40% of the cycle although both ends are engine registers
-  inside `hfs_trk`, where the same path keeps 454.1 ps. A register on those
-  outputs, or budgets that follow the engine, is the fix, and neither was
-  made. The rest of `hfs_trk` (25,929 cells) and `hfs_chest` (393,000
-  cells) are not laid out.
+  `hfs_trk` (54,972 cells) is laid out by sub-unit, and on 8b168fa all four
+  sub-units meet every check. The engine moved into `hfs_trk_engine`, and
+  the loops hand their divider operands and decisions to it from registers,
+  so no path runs from an input to an output of a loop or the engine.
+  `hfs_chest` (393,000 cells) is not laid out.
 - `hfs_chest` keeps 115.6 ps before placement against the 300 ps we keep, a
   miss after two attempts this round. The send decision of the far slots is
   registered, which took the `margin` path (-118.5 ps before) off the list,
@@ -550,9 +546,8 @@ budgets are unchanged. On the RTL of this release `hfs_acq_lock`,
 last with a 25 ps hold margin for its repair, because the macro models carry
 one corner and the routed reader-table write-data pins fell 15.2 ps short at
 BC without it. `hfs_trk` is laid out by sub-unit (`hfs_trk_intake`,
-`hfs_trk_timing`, `hfs_trk_carrier`); the two loop modules miss setup on
-their input-to-output paths (see Known issues), and the rest of the unit is
-not laid out. Earlier layouts that still stand: `hfs_trk` whole (RTL of
+`hfs_trk_timing`, `hfs_trk_carrier`, `hfs_trk_engine`), and every sub-unit
+meets every check. Earlier layouts that still stand: `hfs_trk` whole (RTL of
 2c66ec1, timed again with `make pnr-sta-hfs_trk`), `hfs_sched_taps`,
 `hfs_regs_snap`, `hfs_fft_kernel5` and `hfs_fft_kernel7`, and `hfs_fe` and
 `hfs_pnr` on older RTL and the earlier port constraints. `hfs_sched` failed
