@@ -288,7 +288,7 @@ outside `make test` name their own runs.
 | IQ image rejection, 3% and 3 degrees | | 30.4 dB before, 80.5 dB after | `make test-fe_iq` |
 | Resampler chain SNR on a 0.9 MHz tone | | 72 dB | `make test-rsmp_tone` |
 | Whole-block slack before placement (units' netlists linked), worst per clock | met at 384 MHz and 30.4 MHz | large build, unit netlists of the RTL of this release: core 275.5 ps setup at WC (`u_chest/antenna` into `u_regs/u_snap.taps_q`), 1,189.6 ps at BC, hold 1.4 ps at BC; ADC clock 2,439.7 ps setup at WC, hold 30.8 ps; 1,180,032 cells, none unconstrained, 751 crossings all of a known kind; small build (units' netlists of c41a832 and older): core 461.3 ps setup at WC, hold 2.0 ps, 376 crossings | `make synth-hfs_top`, `make synth-hfs_top HFS_BUILD=small` |
-| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 465.2 ps (a far unit's rotation product; the `tap` port path that missed at 115.6 ps now takes the far tap from registers); `hfs_acq` 394.2 ps (the lag-pair scan), `hfs_trk` 679.4 ps (RTL of 8b168fa, with its engine split out), `hfs_regs` 476.2 ps (the commit walk's latched mode), the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
+| Unit setup slack before placement, every unit | at least 300 ps kept | this release, every unit of the large build: `hfs_chest` 390.7 ps on the RTL of 6040b94 with the far-tap correction and the 23-lag far pulse (473,067 cells; a far unit's rotation product; the `tap` port path that missed at 115.6 ps now takes the far tap from registers); `hfs_acq` 335.3 ps on 6040b94 (the scan with border pairs), `hfs_trk` 679.4 ps (RTL of 8b168fa, with its engine split out), `hfs_regs` 476.2 ps (the commit walk's latched mode), the others 630.3 ps or more (see the synthesis notes); the small build last ran on earlier RTL (least `hfs_regs` 461.3 ps) | `make synth-<unit>`, `make synth-<unit> HFS_BUILD=small` |
 | Layout per unit (`hfs_fe` with both clocks) | routed, DRC clean, setup and hold met at WC and BC | core ports timed from a reference pin, RTL of this release: `hfs_acq_lock` setup 374.2 ps (WC), hold 37.4 ps (BC), 18,921 cells; `hfs_acq_echo` setup 903.8 ps, hold 28.2 ps, 19,469 cells; `hfs_regs_commit` (the reader tables and phase-table banks with their six macros) setup 56.7 ps, hold 37.0 ps, 44,281 cells, every macro pin within hold by 42.8 ps at BC; `hfs_trk` by sub-unit: `hfs_trk_intake` setup 791.3 ps, hold 46.5 ps, 5,642 cells; on 8b168fa `hfs_trk_timing` setup 439.5 ps, hold 33.4 ps (WC), 24,361 cells, `hfs_trk_carrier` setup 164.7 ps, hold 36.5 ps, 9,458 cells, and `hfs_trk_engine` (engine, CORDIC and divider) setup 232.4 ps, hold 25.1 ps, 29,810 cells, its detailed routing resumed from the global route after the machine ran out of memory; all 0 DRC, no unrouted net. Earlier RTL: `hfs_trk` whole (RTL of 2c66ec1, timed again) setup 70.0 ps, hold 22.6 ps, 45,982 cells; `hfs_sched_taps` (d380bea, RTL unchanged since) setup 531.3 ps, hold 1.2 ps, 3,939 cells; `hfs_regs_snap` setup 142.0 ps, hold 37.5 ps, 16,587 cells, `hfs_fft_kernel5` setup 817.0 ps, hold 17.7 ps, 14,973 cells, `hfs_fft_kernel7` setup 831.0 ps, hold 22.6 ps, 29,597 cells (6a95aa8); `hfs_fe` setup 1,072.4 ps, hold 23.1 ps, 19,139 cells and `hfs_pnr` setup 279.2 ps, hold 24.9 ps, 36,769 cells on older RTL and port constraints. `hfs_sched` a miss after three attempts (the third placed, stopped in detailed routing for lack of memory), `hfs_acq_peak` not routed to the end in three; the other units and sub-units not laid out | `make pnr-hfs_acq_lock`, `make pnr-hfs_acq_echo`, `make pnr-hfs_regs_commit`, `make pnr-hfs_trk_intake`, `make pnr-hfs_trk_timing`, `make pnr-hfs_trk_carrier`, `make pnr-hfs_trk_engine`, `make pnr-hfs_trk` with `make pnr-sta-hfs_trk`, `make pnr-hfs_sched_taps`, `make pnr-hfs_regs_snap`, `make pnr-hfs_fft_kernel5`, `make pnr-hfs_fft_kernel7`, `make pnr-hfs_fe`, `make pnr-hfs_pnr`, `make pnr-hfs_sched`, `make pnr-grt-sta-hfs_sched`, `make pnr-hfs_acq_peak` |
 | Gate-level reset check from power-on | no unknown output after reset, outputs equal to the RTL | with macro models that drive unknown read data after every edge without a read, as the platform's do: `hfs_acq` (24,995 cycles), `hfs_chest` (7,995) and `hfs_regs` (9,015) pass on netlists of the RTL of this release, `hfs_trk` (99,995) on the netlist of 8b168fa, with its engine split out, `hfs_sched` (9,995), `hfs_corr` (24,995), `hfs_fe` (16,270) and `hfs_pnr` (11,284) on netlists of d380bea, whose RTL of these units is that of this release; `hfs_fft` (24,996), `hfs_rsmp` (9,995) and `hfs_eq` (29,995) passed on earlier netlists of unchanged RTL | `make gate-fe`, `make gate-sched`, `make gate-regs`, `make gate-trk`, `make gate-pnr`, `make gate-acq`, `make gate-chest`, `make gate-eq`, `make gate-corr`, `make gate-fft`, `make gate-rsmp` |
 | Proofs | unbounded or bounded with a stated depth | all six proofs pass unbounded (k-induction for fifo_order, sched_own, sched_wait, regs_entry; PDR for fifo_flush, fifo_mark) | `make formal` |
@@ -305,7 +305,7 @@ This is version 1.0 of the block, and the `VERSION` register reads 1.0
 | release rule | state |
 | --- | --- |
 | every feature built | every unit and feature of the requirements is built; the accuracy misses below are listed |
-| no known data corruption or hang | not met: an echo at the rank border (234.5 at FH420) is delivered from frame 1 before the scan publishes it on five of six seeds, with up to 2,782 wrong decisions per frame (`top_long_echo_border`, `top_long_echo_border_large`); every other echo past L - m in the tests is placed before delivery, but one between two lags or at 300.2 on some seeds is delivered with up to 300 to 800 wrong decisions per frame, several times the true-channel model's (`top_long_echo_frac_seeds`, `top_long_echo_half`, `top_long_echo_frac_sweep`, `top_long_echo_945_seeds`), from the far-slot estimate; with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
+| no known data corruption or hang | not met: with this release's far-slot changes (23 sent lags, far lags past the clean span, pairs across rank borders, far taps' share taken out of the retained lags) every echo past L - m in the tests is placed before delivery, and 300.5, 234.5 and most 300.2 seeds are within their limits, but 240.5 (up to 714 wrong decisions per frame), 300.75 (432 on its first frame), 300.2 on seeds 414 and 415, FH945 800 on seed 432 (419 on its first frame) and the rank-border echo on the large build stay above them (`top_long_echo_frac_sweep`, `top_long_echo_frac_seeds`, `top_long_echo_945_seeds`, `top_long_echo_border_large`); with the alias check off, a lock one frame rate off delivers one frame of other data before the alias exit rule leaves it (see Known issues) |
 | `make pnr`: every unit routed, DRC clean, setup and hold met at both corners | met on the RTL of this release by `hfs_acq_lock`, `hfs_acq_echo`, `hfs_regs_commit`, `hfs_trk_intake` and `hfs_sched_taps`, by `hfs_trk_timing`, `hfs_trk_carrier` and `hfs_trk_engine` on 8b168fa, which cover all of `hfs_trk`, and by `hfs_trk` whole, `hfs_regs_snap`, `hfs_fft_kernel5`, `hfs_fft_kernel7`, `hfs_fe` and `hfs_pnr` on earlier RTL; not met for the other units (see Layout state below) |
 | the synthesized netlist passes one top-level test | not run |
 | gate-level reset check from X | met: every unit passes on a netlist of its present RTL (`hfs_acq`, `hfs_chest` and `hfs_regs` on this release's), `hfs_eq`, `hfs_rsmp` and `hfs_fft` on earlier netlists of unchanged RTL |
@@ -451,24 +451,22 @@ named, or a missing verdict still fails the run. The listed tests are:
   eight frames carry 301 to 349 wrong decisions (limit 300, true-channel
   model at most 149). At 800 seed 432 delivers its first two frames with 489
   and 305, from the young averages of the far slot, and seed 433 passes.
-- `top_long_echo_border`: FH420 with the -6 dB echo at 234.5 symbols, between
-  the last near lag (234) and the first far lag (235). The pair rule does not
-  join two lags of different ranks, so on seeds 451 and 452 the first
-  complete scan publishes nothing and delivery starts at frame 1. The scan
-  publishes 235 on the head of frame 5, and frames 1 to 5 read 6.7 to 7.6 dB
-  with about 2,700 wrong decisions each, frame 6 10.9 dB and frames 7 and 8
-  14.7 to 14.9 dB (about 920). Seed 453 publishes 235 on the first scan and
-  is placed, but every frame reads 14.5 to 14.8 dB (920 to 1,040 wrong).
-  The limit is 250 and the true-channel model makes at most 125. The
-  estimating double model makes about the same counts as the RTL, so the
-  rule is short at the border.
+- `top_long_echo_border`: FH420, the -6 dB echo at 234.5 symbols at the rank
+  border. The scan now pairs lags across the border and publishes 235, and
+  the far slot sends the pulse on its lags below L - m, so all three seeds
+  are placed and within the limit (at most 194, 246 and 234 wrong decisions
+  against 250). The list line stays so that the run reports it as passing.
 - `top_long_echo_border_large`: the same echo on the large build, seeds 454
-  to 456. Every seed delivers from frame 1 before 235 is published. The
-  first frames read 14.5 to 15.0 dB (seeds 454 and 456) and 9.1 to 9.3 dB
-  (seed 455), and the later ones 22.7 to 23.2 dB and 17.0 to 17.3 dB, with
-  70 to 510 wrong decisions against a limit of 25 (true-channel model at
-  most 4). On frames 1 to 4 of seed 455 the RTL makes 1,383 to 2,427 wrong
-  decisions where the estimating double model makes 440 to 1,528.
+  to 456: placed before delivery now, but up to 40, 36 and 84 wrong
+  decisions against a limit of 25 (true-channel model at most 4), on the
+  first frames of the young far slot.
+- `top_long_echo_two_large`: two -6 dB echoes at 250 and 350 on the large
+  build: one frame of eight carries 26 wrong decisions against 25 (double
+  model of the same estimator 22 on that frame) since the far taps' share is
+  taken out of the retained lags; it passed at 25 before.
+- `top_echo_fh420_350`: MER 0.257 dB below the double model (limit 0.25 dB,
+  0.242 dB before this release's far-slot changes) and the noise variance
+  above twice the true one on some frames.
 - `top_prelock_sco44_t00`: FH420, -263 Hz, 66.372 ppm, sampling phase 0,
   25 dB: `TRK_SCO` 3.6% short at lock and no frame over its decision limit,
   but the first 8 frames lie 0.251 dB below the double model (limit
